@@ -1,0 +1,31 @@
+# Tool commands for the Makefile
+
+# Simulator (Poppy)
+SIM_TOOL := poppy
+export SIM_COMMAND := poppy sim --timescale 1ns/1ps --cache {cache} {filelists} --top {top} --seed {seed} {init} {plusargs}
+export SIM_FILELIST := -f {file}
+export SIM_RANDOM_INIT := --two-state=random:{seed} --two-state-module {module}
+export SIM_ERROR_PATTERN := ^(ERROR|FATAL):
+
+# Elaboration check (gatesyn lint)
+ELAB_TOOL := gatesyn
+ELAB_CLOCK_GATE := blm_clock_gate
+ELAB_CELL_OPTIONS := $(foreach file,$(CELL_MODELS),--ours $(file) --blackbox $(basename $(notdir $(file))))
+
+# Black-box the clock gate everywhere but in its own build, where gatesyn would find no top (SV-240)
+elab_command = gatesyn lint --top $(1) --rules chip --no-latches \
+  $(if $(filter $(ELAB_CLOCK_GATE),$(1)),,--blackbox $(ELAB_CLOCK_GATE)) \
+  $(ELAB_CELL_OPTIONS) -f $(2)
+
+# Synthesis (gatesyn)
+SYNTH_TOOL := gatesyn
+SYNTH_SCRIPT := tools/synth.tcl
+
+# Run the synthesis script and add the layout estimate (FLOW-040) to the summary
+synth_command = gatesyn $(SYNTH_SCRIPT) top=$(1) out=$(2) sdc=$(SDC) \
+  filelists="$(3)" libs="$(SYNTH_LIBS)" dont_use="$(DONT_USE_CELLS)" \
+  reset=$(SYNTH_RESET) threads=$(JOBS) 2>&1 | tee $(2)/synth.log \
+  && estimate="$$(sed -n 's/.*\[FLOW-040\] [^;]*; *//p' $(2)/synth.log)" \
+  && test -n "$$estimate" \
+  && sed -i "/^worst setup slack/a layout estimate: $$estimate" $(2)/synth_report.txt
+
