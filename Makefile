@@ -1,0 +1,110 @@
+# Basinet-LMON build
+
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := ci
+
+BUILD_DIR := build
+JOBS ?= $(shell nproc)
+
+# File lists
+RTL_FILELIST := rtl/blm_lmon.f
+MACRO_SIM_FILELIST := rtl/blm_macro_sim.f
+ASSERT_FILELIST := rtl/blm_lmon_assert.f
+TEST_LIST := dv/tests.list
+
+# Shipped builds, each a top module and its file list
+SHIPPED_BUILDS := \
+  blm_ram_sp:$(RTL_FILELIST) \
+  blm_clock_gate:$(RTL_FILELIST) \
+  blm_sync:$(RTL_FILELIST)
+
+# Lint waivers, each with its reason, are kept in this file
+LINT_WAIVERS := rtl/blm_lint.vlt
+
+# Models of the macros and cells that the RTL instantiates
+CELL_MODELS := $(shell sed -e 's@//.*@@' $(MACRO_SIM_FILELIST)) rtl/macro/ICGx1_ASAP7_75t_R.sv
+
+# Synthesis at the ASAP7 slow corner, with the platform's own dont-use list so layout agrees
+SYNTH_TOP ?= blm_lmon
+SYNTH_FILELISTS ?= $(RTL_FILELIST)
+SYNTH_RESET ?= rst_n
+SYNTH_DIR := $(BUILD_DIR)/synth
+SDC := syn/blm_lmon.sdc
+ASAP7_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYNTH_LIBS = \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+  $(ASAP7_LIB_DIR)/fakeram7_64x256.lib \
+  $(ASAP7_LIB_DIR)/fakeram7_256x34.lib \
+  $(ASAP7_LIB_DIR)/fakeram7_256x256.lib
+DONT_USE_CELLS := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYNTH_SECTIONS := "total cells:" "standard cells:" "SRAM macros:" "SRAM (KiB):" \
+  "worst setup slack (ps):" "layout estimate:" "cells per instance:"
+
+include tools/tools.mk
+
+build_top = $(word 1,$(subst :, ,$(1)))
+build_list = $(word 2,$(subst :, ,$(1)))
+
+.PHONY: ci lint test elab synth model check-tools clean
+
+ci:
+	@echo "ci: lint, test and elab"
+	$(MAKE) --no-print-directory lint
+	$(MAKE) --no-print-directory test
+	$(MAKE) --no-print-directory elab
+	@echo "ci: passed"
+
+check-tools:
+	@missing=""; \
+	for tool in verilator slang $(sort $(SIM_TOOL) $(ELAB_TOOL) $(SYNTH_TOOL)) python3; do \
+	  if command -v $$tool > /dev/null; then echo "found $$tool"; else missing="$$missing $$tool"; fi; \
+	done; \
+	if [ -n "$$missing" ]; then echo "check-tools: not on PATH:$$missing"; exit 1; fi
+
+lint:
+	@for build in $(SHIPPED_BUILDS); do \
+	  top=$${build%%:*}; list=$${build#*:}; \
+	  echo "lint: $$top ($$list) with Verilator"; \
+	  verilator --lint-only -Wall $(LINT_WAIVERS) --top-module $$top \
+	    -f $$list -f $(MACRO_SIM_FILELIST) -f $(ASSERT_FILELIST); \
+	  echo "lint: $$top ($$list) with slang"; \
+	  slang -q -Werror --top $$top -f $$list -f $(MACRO_SIM_FILELIST) -f $(ASSERT_FILELIST); \
+	done
+	@echo "lint: passed"
+
+test:
+	python3 dv/run_tests.py --list $(TEST_LIST) --out $(BUILD_DIR)/test --jobs $(JOBS)$(if $(TESTS), --only '$(TESTS)')
+
+elab:
+	@$(foreach build,$(SHIPPED_BUILDS), \
+	  echo "elab: $(call build_top,$(build)) ($(call build_list,$(build)))"; \
+	  $(call elab_command,$(call build_top,$(build)),$(call build_list,$(build)));)
+	@echo "elab: passed"
+
+synth:
+	@if [ -z "$${FLOW_HOME:-}" ]; then echo "synth: FLOW_HOME is not set"; exit 1; fi
+	@for lib in $(SYNTH_LIBS); do \
+	  if [ ! -f $$lib ]; then echo "synth: missing library $$lib"; exit 1; fi; \
+	done
+	@echo "synth: $(SYNTH_TOP) from $(SYNTH_FILELISTS), log in $(SYNTH_DIR)/synth.log"
+	@rm -rf $(SYNTH_DIR)
+	@mkdir -p $(SYNTH_DIR)
+	@$(call synth_command,$(SYNTH_TOP),$(SYNTH_DIR),$(SYNTH_FILELISTS))
+	@for section in $(SYNTH_SECTIONS); do \
+	  if ! grep -q "^$$section" $(SYNTH_DIR)/synth_report.txt; then \
+	    echo "synth: the report lacks '$$section'"; exit 1; \
+	  fi; \
+	done
+	@cat $(SYNTH_DIR)/synth_report.txt
+
+# Protocol models run outside CI
+model:
+	$(MAKE) -C dv/model
+
+clean:
+	rm -rf $(BUILD_DIR)

@@ -1,0 +1,9 @@
+// Lint waivers for the open linter
+
+`verilator_config
+
+// The package serves every unit, so a build of one unit leaves most constants unused
+lint_off -rule UNUSEDPARAM -file "*rtl/blm_pkg.sv"
+
+// The bound checker samples rst_n on clk, which nothing is built from
+lint_off -rule SYNCASYNCNET -file "*rtl/blm_sync.sv"
