@@ -1,0 +1,372 @@
+// Shared FEC decoder
+
+module blm_fec_dec
+  import blm_pkg::*;
+(
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  logic                    flush,
+    input  logic       [NumDir-1:0] align_fec_ready,
+    input  beat_data_t [NumDir-1:0] align_fec_data,
+    input  ts_t        [NumDir-1:0] align_fec_ts,
+    output logic       [NumDir-1:0] fec_align_pop,
+    output beat_t                   fec_crc_beat,
+    output fec_info_t               fec_crc_info
+);
+
+  localparam int unsigned LineStages = 5;
+  localparam int unsigned LastStage = LineStages - 1;
+  localparam int unsigned SymbolW = 8;
+  localparam int unsigned PhaseShortBytes = BeatBytes / Interleaves;
+  localparam beat_idx_t LastBeat = beat_idx_t'(BeatsPerFlit - 1);
+
+  typedef logic [SymbolW-1:0] symbol_t;
+  typedef logic [Interleaves-1:0][SymbolW-1:0] symbol_set_t;
+
+  // Interleave lengths and the offset of each interleave's last byte from byte 255
+  localparam symbol_t InterleaveLength[Interleaves] = '{8'd86, 8'd85, 8'd85};
+  localparam symbol_t LastByteOffset[Interleaves] = '{8'd0, 8'd2, 8'd1};
+
+  // Byte j of beat b belongs to interleave (b + j) mod 3, so phase j mod 3 rotates with the beat
+  function automatic int unsigned phase_of(input int unsigned interleave, input beat_idx_t idx);
+    return (interleave + Interleaves - (int'(idx) % Interleaves)) % Interleaves;
+  endfunction
+
+  function automatic int unsigned interleave_of(input int unsigned phase, input beat_idx_t idx);
+    return (phase + int'(idx)) % Interleaves;
+  endfunction
+
+  // Round-robin flit arbitration
+  logic      busy_q;
+  beat_idx_t pop_idx_q;
+  dir_t      pop_dir_q;
+  dir_t      last_dir_q;
+  logic      grant;
+  dir_t      grant_dir;
+  logic      read_valid;
+  dir_t      read_dir;
+  beat_idx_t read_idx;
+
+  // Prefer the direction not granted last when both are ready
+  always_comb begin
+    if (align_fec_ready[0] && align_fec_ready[1]) begin
+      grant_dir = ~last_dir_q;
+    end else begin
+      grant_dir = align_fec_ready[1];
+    end
+  end
+
+  assign grant      = !busy_q && !flush && (|align_fec_ready);
+  assign read_valid = grant || (busy_q && !flush);
+  assign read_dir   = busy_q ? pop_dir_q : grant_dir;
+  assign read_idx   = busy_q ? pop_idx_q : '0;
+
+  for (genvar dir = 0; dir < NumDir; dir++) begin : g_pop
+    assign fec_align_pop[dir] = read_valid && (read_dir == dir_t'(dir));
+  end
+
+  // Count the four reads of the granted flit
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q     <= 1'b0;
+      pop_idx_q  <= '0;
+      pop_dir_q  <= 1'b0;
+      last_dir_q <= 1'b1;
+    end else if (flush) begin
+      busy_q     <= 1'b0;
+      pop_idx_q  <= '0;
+      pop_dir_q  <= 1'b0;
+      last_dir_q <= 1'b1;
+    end else begin
+      if (grant) begin
+        busy_q     <= 1'b1;
+        pop_idx_q  <= beat_idx_t'(1);
+        pop_dir_q  <= grant_dir;
+        last_dir_q <= grant_dir;
+      end else if (busy_q) begin
+        busy_q    <= (pop_idx_q != LastBeat);
+        pop_idx_q <= pop_idx_q + beat_idx_t'(1);
+      end
+    end
+  end
+
+  // Flit timestamp, taken at the grant
+  logic ts_clk;
+  ts_t  ts_s0;
+
+  blm_clock_gate u_ts_gate (
+      .clk    (clk),
+      .en     (grant),
+      .test_en(1'b0),
+      .gclk   (ts_clk)
+  );
+
+  always_ff @(posedge ts_clk) begin
+    ts_s0 <= align_fec_ts[grant_dir];
+  end
+
+  // Beat line
+  beat_data_t                  read_data;
+  logic       [LineStages-1:0] line_valid_q;
+  dir_t       [LineStages-1:0] line_dir_q;
+  beat_idx_t  [LineStages-1:0] line_idx_q;
+  beat_data_t [LineStages-1:0] line_data_q;
+  beat_data_t                  last_data;
+  beat_idx_t                   last_idx;
+  logic                        tail_s0;
+  logic                        head_last;
+
+  assign read_data = align_fec_data[read_dir];
+
+  // Shift control fields under reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_valid_q <= '0;
+      line_dir_q   <= '0;
+      line_idx_q   <= '0;
+    end else if (flush) begin
+      line_valid_q <= '0;
+      line_dir_q   <= '0;
+      line_idx_q   <= '0;
+    end else begin
+      line_valid_q <= {line_valid_q[LastStage-1:0], read_valid};
+      line_dir_q   <= {line_dir_q[LastStage-1:0], read_dir};
+      line_idx_q   <= {line_idx_q[LastStage-1:0], read_idx};
+    end
+  end
+
+  // Invert the data at every stage, because the library's flops have only an inverted output and
+  // synthesis keeps each register's polarity. Odd stages hold the complement and need no inverter.
+  always_ff @(posedge clk) begin
+    line_data_q[0] <= read_data;
+    for (int unsigned stage = 1; stage < LineStages; stage++) begin
+      line_data_q[stage] <= ~line_data_q[stage-1];
+    end
+  end
+
+  assign last_data = line_data_q[LastStage] ^ {BeatW{LastStage % 2 == 1}};
+  assign last_idx  = line_idx_q[LastStage];
+  assign tail_s0   = line_valid_q[0] && (line_idx_q[0] == LastBeat);
+  assign head_last = line_valid_q[LastStage] && (last_idx == '0);
+
+  // Syndrome accumulation over the reads, complete when the last beat is in s0
+  symbol_set_t beat_parity;
+  symbol_set_t beat_weighted;
+  symbol_set_t scaled_short;
+  symbol_set_t scaled_long;
+  symbol_set_t parity_next;
+  symbol_set_t weighted_next;
+  symbol_set_t parity_s0;
+  symbol_set_t weighted_s0;
+
+  blm_fec_syndrome u_syndrome (
+      .data    (read_data),
+      .parity  (beat_parity),
+      .weighted(beat_weighted)
+  );
+
+  // Scale the running S1 by the symbols this beat adds to the interleave
+  for (genvar interleave = 0; interleave < Interleaves; interleave++) begin : g_scale
+    blm_gf_const_mul #(
+        .EXPONENT(PhaseShortBytes)
+    ) u_short (
+        .value  (weighted_s0[interleave]),
+        .product(scaled_short[interleave])
+    );
+
+    blm_gf_const_mul #(
+        .EXPONENT(1)
+    ) u_long (
+        .value  (scaled_short[interleave]),
+        .product(scaled_long[interleave])
+    );
+  end
+
+  // Restart at beat 0, otherwise fold the beat's phase into its interleave
+  always_comb begin
+    for (int unsigned interleave = 0; interleave < Interleaves; interleave++) begin
+      int unsigned phase;
+      phase = phase_of(interleave, read_idx);
+      if (read_idx == '0) begin
+        parity_next[interleave]   = beat_parity[phase];
+        weighted_next[interleave] = beat_weighted[phase];
+      end else begin
+        parity_next[interleave] = parity_s0[interleave] ^ beat_parity[phase];
+        if (phase == 0) begin
+          weighted_next[interleave] = scaled_long[interleave] ^ beat_weighted[phase];
+        end else begin
+          weighted_next[interleave] = scaled_short[interleave] ^ beat_weighted[phase];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    parity_s0   <= parity_next;
+    weighted_s0 <= weighted_next;
+  end
+
+  // Error degree from the syndrome ratio, held while the flit's beats are corrected
+  symbol_set_t                   parity_log;
+  symbol_set_t                   weighted_log;
+  symbol_set_t                   degree_next;
+  logic        [Interleaves-1:0] candidate_next;
+  logic        [Interleaves-1:0] failed_next;
+  symbol_set_t                   degree_s1;
+  symbol_set_t                   value_s1;
+  logic        [Interleaves-1:0] candidate_s1;
+  logic        [Interleaves-1:0] failed_s1;
+
+  for (genvar interleave = 0; interleave < Interleaves; interleave++) begin : g_log
+    blm_gf_log_rom u_parity_log (
+        .value    (parity_s0[interleave]),
+        .log_value(parity_log[interleave])
+    );
+
+    blm_gf_log_rom u_weighted_log (
+        .value    (weighted_s0[interleave]),
+        .log_value(weighted_log[interleave])
+    );
+  end
+
+  // Subtract logs modulo 255; a borrow wraps by adding 255, which is one less modulo 256
+  always_comb begin
+    for (int unsigned interleave = 0; interleave < Interleaves; interleave++) begin
+      logic [SymbolW:0] difference;
+      logic parity_zero;
+      logic weighted_zero;
+      difference = {1'b0, weighted_log[interleave]} - {1'b0, parity_log[interleave]};
+      if (difference[SymbolW]) begin
+        degree_next[interleave] = difference[SymbolW-1:0] - symbol_t'(1);
+      end else begin
+        degree_next[interleave] = difference[SymbolW-1:0];
+      end
+      parity_zero                = (parity_s0[interleave] == '0);
+      weighted_zero              = (weighted_s0[interleave] == '0);
+      candidate_next[interleave] = !parity_zero && !weighted_zero;
+      failed_next[interleave]    = parity_zero != weighted_zero;
+    end
+  end
+
+  // Hold the flit's decode and timestamp while its beats pass the last stage
+  logic tail_clk;
+  ts_t  ts_s1;
+
+  blm_clock_gate u_tail_gate (
+      .clk    (clk),
+      .en     (tail_s0),
+      .test_en(1'b0),
+      .gclk   (tail_clk)
+  );
+
+  always_ff @(posedge tail_clk) begin
+    candidate_s1 <= candidate_next;
+    failed_s1    <= failed_next;
+    degree_s1    <= degree_next;
+    value_s1     <= parity_s0;
+    ts_s1        <= ts_s0;
+  end
+
+  // Correction of the beat in the last line stage
+  logic        [Interleaves-1:0] fixed;
+  logic        [Interleaves-1:0] applied;
+  logic                          uncorrectable;
+  symbol_set_t                   position;
+  symbol_set_t                   phase_value;
+  logic        [  BeatBytes-1:0] hit;
+  beat_data_t                    correction;
+  fec_result_e                   result;
+  logic        [            1:0] symbols;
+
+  // Map each interleave's degree to its flit byte
+  always_comb begin
+    for (int unsigned interleave = 0; interleave < Interleaves; interleave++) begin
+      fixed[interleave] = candidate_s1[interleave] &&
+          (degree_s1[interleave] < InterleaveLength[interleave]);
+      position[interleave] = symbol_t'(8'd255 - LastByteOffset[interleave]) -
+          symbol_t'(3 * degree_s1[interleave]);
+    end
+  end
+
+  assign uncorrectable = |(failed_s1 | (candidate_s1 & ~fixed));
+  assign applied       = uncorrectable ? '0 : fixed;
+
+  // Flip the one byte of each corrected interleave that falls in this beat
+  always_comb begin
+    for (int unsigned phase = 0; phase < Interleaves; phase++) begin
+      phase_value[phase] = value_s1[interleave_of(phase, last_idx)];
+    end
+    for (int unsigned byte_index = 0; byte_index < BeatBytes; byte_index++) begin
+      hit[byte_index] = 1'b0;
+      for (int unsigned interleave = 0; interleave < Interleaves; interleave++) begin
+        if (applied[interleave] && (position[interleave] == {last_idx, 6'(byte_index)})) begin
+          hit[byte_index] = 1'b1;
+        end
+      end
+      correction[8*byte_index+:8] = hit[byte_index] ? phase_value[byte_index%Interleaves] : '0;
+    end
+  end
+
+  // Summarize the flit
+  always_comb begin
+    if (uncorrectable) begin
+      result = FEC_UNCORRECTABLE;
+    end else if (|fixed) begin
+      result = FEC_CORRECTED;
+    end else begin
+      result = FEC_CLEAN;
+    end
+    symbols = 2'(applied[0]) + 2'(applied[1]) + 2'(applied[2]);
+  end
+
+  // Output registers
+  logic       out_valid_q;
+  dir_t       out_dir_q;
+  beat_idx_t  out_idx_q;
+  beat_data_t out_data_n_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q <= 1'b0;
+      out_dir_q   <= 1'b0;
+      out_idx_q   <= '0;
+    end else if (flush) begin
+      out_valid_q <= 1'b0;
+      out_dir_q   <= 1'b0;
+      out_idx_q   <= '0;
+    end else begin
+      out_valid_q <= line_valid_q[LastStage];
+      out_dir_q   <= line_dir_q[LastStage];
+      out_idx_q   <= last_idx;
+    end
+  end
+
+  // Keep the output data as its complement, for the same reason as the line
+  always_ff @(posedge clk) begin
+    out_data_n_q <= ~(last_data ^ correction);
+  end
+
+  assign fec_crc_beat = '{
+          valid: out_valid_q,
+          dir: out_dir_q,
+          idx: out_idx_q,
+          data: ~out_data_n_q
+      };
+
+  // Flit summary, defined in the cycle of beat 0 only
+  fec_result_e info_result_q;
+  logic [1:0] info_symbols_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      info_result_q  <= FEC_CLEAN;
+      info_symbols_q <= '0;
+    end else if (head_last) begin
+      info_result_q  <= result;
+      info_symbols_q <= symbols;
+    end
+  end
+
+  assign fec_crc_info = '{result: info_result_q, symbols: info_symbols_q, ts: ts_s1};
+
+endmodule
