@@ -3,3 +3,10 @@ rtl/blm_pkg.sv
 rtl/blm_sync.sv
 rtl/blm_clock_gate.sv
 rtl/blm_ram_sp.sv
+rtl/blm_lane_align.sv
+rtl/blm_gf_const_mul.sv
+rtl/blm_gf_log_rom.sv
+rtl/blm_fec_syndrome.sv
+rtl/blm_fec_dec.sv
+rtl/blm_crc64_matrix.sv
+rtl/blm_crc_chk.sv
