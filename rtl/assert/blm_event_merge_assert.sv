@@ -1,0 +1,145 @@
+// Event merger checks
+
+module blm_event_merge_assert
+  import blm_pkg::*;
+#(
+    parameter int unsigned Sources = 6,
+    parameter logic [Sources-1:0] TimeoutSource = '0,
+    parameter int unsigned QueueDepth = 4,
+    localparam int unsigned FillW = $clog2(QueueDepth) + 1
+) (
+    input logic                            clk,
+    input logic                            rst_n,
+    input event_t [Sources-1:0]            unit_merge_event,
+    input event_t                          merge_host_event,
+    input logic   [Sources-1:0]            merge_regs_lost,
+    input logic   [Sources-1:0]            queue_busy,
+    input logic   [Sources-1:0]            push,
+    input logic   [Sources-1:0]            coalesce,
+    input logic   [Sources-1:0]            lost,
+    input logic   [Sources-1:0]            grant,
+    input logic   [Sources-1:0][FillW-1:0] fill
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // Sampling rst_n in the checks trips the sync-and-async flop warning on the design's reset
+  /* verilator lint_off SYNCASYNCNET */
+  default disable iff (!rst_n);
+
+  // Checks that look back one cycle also wait for a cycle out of reset, because an attempt may
+  // start in the cycle the reset is released
+
+  // Check the arbiter
+  a_grant_onehot :
+  assert property ($onehot0(grant))
+  else $error("blm_event_merge: grant %b is not one-hot", grant);
+
+  a_grant_busy :
+  assert property ((grant & ~queue_busy) == '0)
+  else $error("blm_event_merge: grant %b to an empty queue (busy %b)", grant, queue_busy);
+
+  a_work_conserving :
+  assert property ((queue_busy != '0) |-> (grant != '0))
+  else $error("blm_event_merge: queues %b wait with no grant", queue_busy);
+
+  a_flit_first :
+  assert property (((grant & TimeoutSource) != '0) |-> ((queue_busy & ~TimeoutSource) == '0))
+  else $error("blm_event_merge: timeout queue served while a flit-shown queue waits");
+
+  // Check the merged output
+  a_output_follows_grant :
+  assert property ($past(rst_n) |-> merge_host_event.valid == $past(grant != '0))
+  else $error("blm_event_merge: output valid does not follow the grant");
+
+  a_output_count :
+  assert property (merge_host_event.valid |-> (merge_host_event.count != '0))
+  else $error("blm_event_merge: merged event with count 0");
+
+  a_output_known :
+  assert property (merge_host_event.valid |-> !$isunknown(merge_host_event))
+  else $error("blm_event_merge: merged event has unknown bits");
+
+  a_lost_registered :
+  assert property ($past(rst_n) |-> merge_regs_lost == $past(lost))
+  else $error("blm_event_merge: lost pulses do not follow the queues");
+
+  for (genvar s = 0; s < Sources; s++) begin : g_source
+    // Check the source contract
+    a_source_count :
+    assert property (unit_merge_event[s].valid |-> (unit_merge_event[s].count != '0))
+    else $error("blm_event_merge: source %0d sent an event with count 0", s);
+
+    a_source_known :
+    assert property (!$isunknown(unit_merge_event[s].valid))
+    else $error("blm_event_merge: source %0d valid is unknown", s);
+
+    // Queue, merge or lose each event once
+    a_one_outcome :
+    assert property (unit_merge_event[s].valid |-> $onehot({push[s], coalesce[s], lost[s]}))
+    else
+      $error(
+          "blm_event_merge: source %0d event has outcome %b", s, {push[s], coalesce[s], lost[s]}
+      );
+
+    a_no_outcome :
+    assert property (!unit_merge_event[s].valid |-> !(push[s] || coalesce[s] || lost[s]))
+    else $error("blm_event_merge: source %0d acts with no event", s);
+
+    // Check the queue
+    a_fill_range :
+    assert property (fill[s] <= FillW'(QueueDepth))
+    else $error("blm_event_merge: source %0d fill %0d above depth", s, fill[s]);
+
+    a_push_room :
+    assert property (push[s] |-> (fill[s] < FillW'(QueueDepth)) || grant[s])
+    else $error("blm_event_merge: source %0d pushed into a full queue", s);
+
+    a_lost_full :
+    assert property (lost[s] |-> (fill[s] == FillW'(QueueDepth)) && !grant[s])
+    else $error("blm_event_merge: source %0d lost an event with room left", s);
+
+    a_coalesce_busy :
+    assert property (coalesce[s] |-> (fill[s] != '0))
+    else $error("blm_event_merge: source %0d merged into an empty queue", s);
+
+    a_fill_step :
+    assert property ($past(
+        rst_n
+    ) |-> fill[s] == $past(
+        fill[s]
+    ) + FillW'($past(
+        push[s]
+    )) - FillW'($past(
+        grant[s]
+    )))
+    else $error("blm_event_merge: source %0d fill did not follow push and pop", s);
+
+    // Serve a flit-shown queue within one round
+    if (!TimeoutSource[s]) begin : g_bounded
+      a_bounded_wait :
+      assert property (queue_busy[s] |-> ##[0:Sources-1] grant[s])
+      else $error("blm_event_merge: source %0d waited more than %0d cycles", s, Sources);
+    end
+  end
+
+endmodule
+
+bind blm_event_merge blm_event_merge_assert #(
+    .Sources      (Sources),
+    .TimeoutSource(TimeoutSource),
+    .QueueDepth   (QueueDepth)
+) u_event_merge_assert (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .unit_merge_event(unit_merge_event),
+    .merge_host_event(merge_host_event),
+    .merge_regs_lost (merge_regs_lost),
+    .queue_busy      (queue_busy),
+    .push            (push),
+    .coalesce        (coalesce),
+    .lost            (lost),
+    .grant           (grant),
+    .fill            (fill)
+);

@@ -1,0 +1,391 @@
+// APB register file
+
+module blm_apb_regs
+  import blm_pkg::*;
+#(
+    parameter int unsigned Sources = 6
+) (
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  ts_t                         now,
+    input  logic                        psel,
+    input  logic                        penable,
+    input  logic                        pwrite,
+    // Leave address bits 1:0, data and strobes above the implemented fields, and pprot undecoded
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic          [       11:0] paddr,
+    input  logic          [       31:0] pwdata,
+    input  logic          [        3:0] pstrb,
+    input  logic          [        2:0] pprot,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic          [       31:0] prdata,
+    output logic                        pready,
+    output logic                        pslverr,
+    output cfg_link_t                   regs_all_cfg,
+    output logic                        regs_all_flush,
+    output logic                        regs_host_irq,
+    input  align_status_t [ NumDir-1:0] align_regs_status,
+    input  align_stat_t   [ NumDir-1:0] align_regs_stat,
+    input  crc_stat_t     [ NumDir-1:0] crc_regs_stat,
+    input  track_stat_t   [ NumDir-1:0] track_regs_stat,
+    input  rebuild_stat_t [ NumDir-1:0] rebuild_regs_stat,
+    input  event_t                      merge_regs_event,
+    input  logic          [Sources-1:0] merge_regs_lost
+);
+
+  // Register words (byte offset / 4)
+  localparam logic [9:0] WordId = 10'h000;
+  localparam logic [9:0] WordCtrl = 10'h001;
+  localparam logic [9:0] WordAlignCfg = 10'h002;
+  localparam logic [9:0] WordReseedCfg = 10'h003;
+  localparam logic [9:0] WordStatus = 10'h004;
+  localparam logic [9:0] WordIrqStatus = 10'h005;
+  localparam logic [9:0] WordIrqEnable = 10'h006;
+  localparam logic [9:0] WordEvlogStatus = 10'h008;
+  localparam logic [9:0] WordEvlogEvent = 10'h009;
+  localparam logic [9:0] WordEvlogTsLo = 10'h00A;
+  localparam logic [9:0] WordEvlogTsHi = 10'h00B;
+  localparam logic [9:0] WordEvlogPop = 10'h00C;
+
+  localparam logic [31:0] IdValue = 32'h424C_4D01;
+
+  // CTRL bits
+  localparam int unsigned CtrlEnable = 0;
+  localparam int unsigned CtrlFlush = 1;
+  localparam int unsigned CtrlSnapshot = 2;
+  localparam int unsigned CtrlClearStats = 3;
+
+  // Configuration reset values
+  localparam logic [7:0] UncorrLimitReset = 8'd8;
+  localparam logic [15:0] ReseedCyclesReset = 16'd2048;
+
+  // Interrupt bits
+  localparam int unsigned IrqBits = 8;
+  localparam int unsigned IrqEventLogged = 0;
+  localparam int unsigned IrqEventLost = 1;
+  localparam int unsigned IrqAlignLost = 2;
+  localparam int unsigned IrqGap = 4;
+  localparam int unsigned IrqFlitError = 6;
+  localparam int unsigned IrqAckUnsent = 7;
+
+  // Event log
+  localparam int unsigned LogDepth = 16;
+  localparam int unsigned LogPtrW = $clog2(LogDepth);
+  localparam int unsigned LogFillW = LogPtrW + 1;
+  localparam int unsigned LostW = $clog2(Sources + 2);
+  localparam int unsigned StatusDirW = 8;
+
+  typedef struct packed {
+    event_code_e code;
+    dir_t        dir;
+    seq_t        seq;
+    logic [7:0]  count;
+    ts_t         ts;
+  } log_entry_t;
+
+  // APB transfer
+  logic                                  ready_q;
+  logic                                  access;
+  logic                                  write_access;
+  logic                                  transfer_pending;
+  logic          [                  9:0] word;
+  logic          [                 31:0] read_data;
+  logic                                  read_hit;
+  logic          [                 31:0] prdata_q;
+  logic                                  error_q;
+
+  // Control and configuration
+  logic                                  ctrl_write;
+  logic                                  enable_q;
+  logic                                  flush_q;
+  logic                                  snapshot;
+  logic                                  clear_stats;
+  logic          [                  7:0] uncorr_limit_q;
+  logic          [                 15:0] reseed_cycles_q;
+
+  // Unit inputs, registered once
+  align_status_t [           NumDir-1:0] align_status_s1;
+  align_stat_t   [           NumDir-1:0] align_stat_s1;
+  crc_stat_t     [           NumDir-1:0] crc_stat_s1;
+  track_stat_t   [           NumDir-1:0] track_stat_s1;
+  rebuild_stat_t [           NumDir-1:0] rebuild_stat_s1;
+
+  // Interrupts
+  logic          [          IrqBits-1:0] irq_status_q;
+  logic          [          IrqBits-1:0] irq_enable_q;
+  logic          [          IrqBits-1:0] irq_set;
+  logic          [          IrqBits-1:0] irq_clear;
+
+  // Event log
+  log_entry_t                            log_row_q        [LogDepth];
+  logic          [         LogDepth-1:0] log_row_write;
+  logic          [          LogPtrW-1:0] log_write_ptr_q;
+  logic          [          LogPtrW-1:0] log_read_ptr_q;
+  logic          [         LogFillW-1:0] log_fill_q;
+  logic                                  log_push;
+  logic                                  log_pop;
+  logic                                  log_lost;
+  log_entry_t                            log_head;
+  logic          [            LostW-1:0] lost_increment;
+
+  // Statistics readout
+  logic          [                 31:0] stat_regs_rdata;
+  logic                                  stat_regs_hit;
+  logic          [NumDir*StatusDirW-1:0] status_word;
+
+  // Accept transfers only once out of reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+    end
+  end
+
+  assign word = paddr[11:2];
+  assign access = psel && penable && ready_q;
+  assign write_access = access && pwrite;
+  assign transfer_pending = psel && !access;
+
+  // Decode CTRL writes
+  assign ctrl_write = write_access && (word == WordCtrl) && pstrb[0];
+  assign snapshot = ctrl_write && pwdata[CtrlSnapshot];
+  assign clear_stats = ctrl_write && pwdata[CtrlClearStats];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enable_q <= 1'b1;
+    end else if (ctrl_write) begin
+      enable_q <= pwdata[CtrlEnable];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_q <= 1'b0;
+    end else begin
+      flush_q <= ctrl_write && pwdata[CtrlFlush];
+    end
+  end
+
+  // Write the configuration byte by byte
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      uncorr_limit_q <= UncorrLimitReset;
+    end else if (write_access && (word == WordAlignCfg) && pstrb[0]) begin
+      uncorr_limit_q <= pwdata[7:0];
+    end
+  end
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_reseed_lane
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        reseed_cycles_q[8*lane+:8] <= ReseedCyclesReset[8*lane+:8];
+      end else if (write_access && (word == WordReseedCfg) && pstrb[lane]) begin
+        reseed_cycles_q[8*lane+:8] <= pwdata[8*lane+:8];
+      end
+    end
+  end
+
+  assign regs_all_cfg = '{
+          enable: enable_q,
+          uncorrectable_limit: uncorr_limit_q,
+          reseed_cycles: reseed_cycles_q
+      };
+  assign regs_all_flush = flush_q;
+
+  // Register the unit inputs
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      align_status_s1 <= '0;
+      align_stat_s1   <= '0;
+      crc_stat_s1     <= '0;
+      track_stat_s1   <= '0;
+      rebuild_stat_s1 <= '0;
+    end else begin
+      align_status_s1 <= align_regs_status;
+      align_stat_s1   <= align_regs_stat;
+      crc_stat_s1     <= crc_regs_stat;
+      track_stat_s1   <= track_regs_stat;
+      rebuild_stat_s1 <= rebuild_regs_stat;
+    end
+  end
+
+  // Collect interrupt causes
+  always_comb begin
+    irq_set = '0;
+    irq_set[IrqEventLogged] = log_push;
+    irq_set[IrqEventLost] = (merge_regs_lost != '0) || log_lost;
+    for (int unsigned d = 0; d < NumDir; d++) begin
+      irq_set[IrqAlignLost+d] = align_stat_s1[d].lost;
+      irq_set[IrqGap+d] = rebuild_stat_s1[d].gap;
+      irq_set[IrqFlitError] = irq_set[IrqFlitError] || crc_stat_s1[d].uncorrectable
+          || crc_stat_s1[d].miscorrected;
+      irq_set[IrqAckUnsent] = irq_set[IrqAckUnsent] || track_stat_s1[d].ack_unsent;
+    end
+  end
+
+  // Let a new cause win over a write-1-to-clear in the same cycle
+  assign irq_clear = (write_access && (word == WordIrqStatus) && pstrb[0])
+      ? pwdata[IrqBits-1:0] : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_status_q <= '0;
+    end else if ((irq_set != '0) || (irq_clear != '0)) begin
+      irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_enable_q <= '0;
+    end else if (write_access && (word == WordIrqEnable) && pstrb[0]) begin
+      irq_enable_q <= pwdata[IrqBits-1:0];
+    end
+  end
+
+  assign regs_host_irq = (irq_status_q & irq_enable_q) != '0;
+
+  // Log merged events, using the room a pop makes in the same cycle
+  assign log_pop = write_access && (word == WordEvlogPop) && (log_fill_q != '0);
+  assign log_push = merge_regs_event.valid && ((log_fill_q != LogFillW'(LogDepth)) || log_pop);
+  assign log_lost = merge_regs_event.valid && !log_push;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      log_write_ptr_q <= '0;
+    end else if (log_push) begin
+      log_write_ptr_q <= log_write_ptr_q + LogPtrW'(1);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      log_read_ptr_q <= '0;
+    end else if (log_pop) begin
+      log_read_ptr_q <= log_read_ptr_q + LogPtrW'(1);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      log_fill_q <= '0;
+    end else if (log_push != log_pop) begin
+      log_fill_q <= log_push ? log_fill_q + LogFillW'(1) : log_fill_q - LogFillW'(1);
+    end
+  end
+
+  for (genvar i = 0; i < LogDepth; i++) begin : g_log_row
+    logic       row_clk;
+    log_entry_t entry_q;
+
+    assign log_row_write[i] = log_push && (log_write_ptr_q == LogPtrW'(i));
+
+    blm_clock_gate u_row_gate (
+        .clk    (clk),
+        .en     (log_row_write[i]),
+        .test_en(1'b0),
+        .gclk   (row_clk)
+    );
+
+    always_ff @(posedge row_clk) begin
+      entry_q <= '{
+          code: merge_regs_event.code,
+          dir: merge_regs_event.dir,
+          seq: merge_regs_event.seq,
+          count: merge_regs_event.count,
+          ts: merge_regs_event.ts
+      };
+    end
+
+    assign log_row_q[i] = entry_q;
+  end
+
+  // Read an empty log as zero
+  assign log_head = (log_fill_q != '0) ? log_row_q[log_read_ptr_q] : '0;
+
+  // Count every loss of this cycle
+  always_comb begin
+    lost_increment = LostW'(log_lost);
+    for (int unsigned s = 0; s < Sources; s++) begin
+      lost_increment = lost_increment + LostW'(merge_regs_lost[s]);
+    end
+  end
+
+  blm_stat_counters #(
+      .LostW(LostW)
+  ) u_stat_counters (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .now               (now),
+      .align_regs_stat   (align_stat_s1),
+      .crc_regs_stat     (crc_stat_s1),
+      .track_regs_stat   (track_stat_s1),
+      .rebuild_regs_stat (rebuild_stat_s1),
+      .regs_stat_lost    (lost_increment),
+      .regs_stat_snapshot(snapshot),
+      .regs_stat_clear   (clear_stats),
+      .regs_stat_word    (word),
+      .stat_regs_rdata   (stat_regs_rdata),
+      .stat_regs_hit     (stat_regs_hit)
+  );
+
+  // Pack the alignment status, one byte per direction
+  for (genvar d = 0; d < NumDir; d++) begin : g_status
+    assign status_word[StatusDirW*d+:StatusDirW] = {
+      1'b0,
+      align_status_s1[d].mode.rate,
+      align_status_s1[d].mode.reverse,
+      align_status_s1[d].mode.width,
+      align_status_s1[d].confirmed,
+      align_status_s1[d].aligned
+    };
+  end
+
+  // Decode reads
+  always_comb begin
+    read_data = '0;
+    read_hit  = 1'b1;
+    case (word)
+      WordId: read_data = IdValue;
+      WordCtrl: read_data[CtrlEnable] = enable_q;
+      WordAlignCfg: read_data[7:0] = uncorr_limit_q;
+      WordReseedCfg: read_data[15:0] = reseed_cycles_q;
+      WordStatus: read_data[NumDir*StatusDirW-1:0] = status_word;
+      WordIrqStatus: read_data[IrqBits-1:0] = irq_status_q;
+      WordIrqEnable: read_data[IrqBits-1:0] = irq_enable_q;
+      WordEvlogStatus: read_data[LogFillW-1:0] = log_fill_q;
+      WordEvlogEvent: begin
+        read_data[5:0] = log_head.code;
+        read_data[7] = log_head.dir;
+        read_data[8+:SeqW] = log_head.seq;
+        read_data[31:24] = log_head.count;
+      end
+      WordEvlogTsLo: read_data = log_head.ts[31:0];
+      WordEvlogTsHi: read_data = log_head.ts[63:32];
+      WordEvlogPop: read_data = '0;
+      default: begin
+        read_data = stat_regs_rdata;
+        read_hit  = stat_regs_hit;
+      end
+    endcase
+  end
+
+  // Sample read data while the transfer waits, so the access phase drives a flop
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prdata_q <= '0;
+      error_q  <= 1'b0;
+    end else if (transfer_pending) begin
+      prdata_q <= pwrite ? '0 : read_data;
+      error_q  <= !read_hit;
+    end
+  end
+
+  assign prdata  = prdata_q;
+  // Hold pready low for the whole reset, including before the first clock edge of a simulation
+  assign pready  = ready_q && rst_n;
+  assign pslverr = access && error_q;
+
+endmodule
