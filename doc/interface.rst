@@ -615,7 +615,8 @@ Every event is an ``event_t`` record.
      - Sequence number of that flit (the received value for a bad flit), or
        of the NAK, acknowledgement or gap named
    * - ``count``
-     - Number of coalesced repeats, 1 to 255
+     - Number of coalesced repeats, 1 to 255. For a gap event, the number of
+       missing sequence numbers (saturating at 255), and 1 for a realign gap
    * - ``ts``
      - Arrival time of the flit that shows it, or the cycle in which a timer
        expired or a gap was declared
@@ -705,8 +706,11 @@ occurrence is counted even when events are coalesced or lost. Events go
 through one merger that presents at most one event per cycle on
 ``lmon_host_event``, to the event log and to the interrupt logic. Each source
 has a queue of four entries. An event equal in code, direction and sequence
-to the newest entry of its queue adds its count to that entry (saturating at
-255) instead of taking a new one. The merger serves the queues round robin,
+to the newest entry of its queue, arriving one to three cycles after the event
+that opened that entry (within one flit time), adds its count to that entry
+(saturating at 255) instead of taking a new one. The entry keeps the first
+event's timestamp. An event reaches ``lmon_host_event`` two cycles after its
+unit issues it when its queue is empty. The merger serves the queues round robin,
 with events shown by flits ahead of timer events. An event that finds its
 queue full is counted in ``EVENT_LOST`` and raises the event-lost interrupt.
 No event is dropped without being counted.
@@ -754,9 +758,885 @@ is stopped. A window read while capture is armed returns zero with
 Registers
 ---------
 
-The register map chapter of this specification lists every register with its
-address, fields, access and reset value, and the software header is generated
-from its tables.
+The register file is an APB4 completer with 32-bit data and a 12-bit byte
+address, so the map spans 4 KiB. Every register is one aligned 32-bit word.
+Transfers complete with zero wait states: once the block is out of reset,
+``pready`` is high in every access phase. The register file holds the link
+configuration, the alignment status, the interrupt registers, a 16-entry log
+of merged events and the shadow copies of the statistics counters.
+
+The C header ``sw/blm_lmon_regs.h`` gives every offset, field shift, field
+mask and reset value below. It is generated from the tables of this section
+by ``sw/gen_regs_header.py``, so you change the tables first and then
+regenerate the header.
+
+Accessing the registers
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Address bits 1:0 are ignored, so a transfer always reaches the whole word.
+``pprot`` is ignored.
+
+* An access to an address outside the map completes with ``pslverr`` high. A
+  read then returns 0 and a write changes nothing. The reserved ranges in the
+  block table are outside the map, and so is every offset inside a block that
+  no table below lists.
+* A write to a read-only register or field is ignored and completes without
+  an error.
+* ``pstrb`` is honored on writable fields. A byte lane whose strobe is low
+  keeps its old value, and a write-1 action bit only acts when its byte lane
+  is written.
+* A read returns the register as it was in the setup phase of the transfer.
+  A write takes effect at the clock edge that completes its access phase, so
+  the setup phase of the next transfer already sees it.
+
+.. list-table:: Access types
+   :header-rows: 1
+
+   * - Access
+     - Meaning
+   * - RO
+     - Read only
+   * - RW
+     - Read and write
+   * - W1C
+     - Reads the bit; writing 1 clears it, writing 0 has no effect
+   * - W1P
+     - Writing 1 starts the action for one cycle; reads as 0
+   * - WO
+     - Any write starts the action, whatever the data and strobes; reads as 0
+
+Map overview
+~~~~~~~~~~~~
+
+.. list-table:: Register blocks
+   :header-rows: 1
+
+   * - Offset
+     - Size
+     - Block
+     - Contents
+   * - 0x000
+     - 0x040
+     - CONTROL
+     - Identification, control, configuration, status, interrupts, event log
+   * - 0x040
+     - 0x0C0
+     - RSVD_CHECK
+     - Reserved for the matcher and checker configuration (``NAK_TIMEOUT``,
+       ``CPL_TIMEOUT``, aging tick)
+   * - 0x100
+     - 0x100
+     - RSVD_TRIGGER
+     - Reserved for the trigger comparators, sequencer states and filter
+   * - 0x200
+     - 0x100
+     - RSVD_CAPTURE
+     - Reserved for the capture configuration and status
+   * - 0x300
+     - 0x100
+     - RSVD_SPARE
+     - Reserved
+   * - 0x400
+     - 0x100
+     - STATS_DIR0
+     - Statistics shadows of direction 0
+   * - 0x500
+     - 0x100
+     - STATS_DIR1
+     - Statistics shadows of direction 1, in the same layout as direction 0
+   * - 0x600
+     - 0x100
+     - STATS_GLOBAL
+     - Snapshot time and event-lost count
+   * - 0x700
+     - 0x100
+     - RSVD_WINDOW
+     - Reserved for the capture window
+   * - 0x800
+     - 0x800
+     - RSVD_UPPER
+     - Reserved
+
+Inside STATS_DIR0 and STATS_DIR1, offsets 0x88 to 0xFF are reserved for the
+counters of the matcher, framer and checker. Inside STATS_GLOBAL, offsets from
+0x0C are reserved.
+
+Control and configuration
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table:: ID
+   :header-rows: 1
+   :widths: 8 16 16 6 6 12 36
+
+   * - Offset
+     - Register
+     - Field
+     - Bits
+     - Access
+     - Reset
+     - Meaning
+   * - 0x000
+     - ID
+     - ID
+     - 31:0
+     - RO
+     - 0x424C4D01
+     - "BLM" in bits 31:8 and the register map version (1) in bits 7:0
+
+.. list-table:: CTRL
+   :header-rows: 1
+   :widths: 8 16 16 6 6 12 36
+
+   * - Offset
+     - Register
+     - Field
+     - Bits
+     - Access
+     - Reset
+     - Meaning
+   * - 0x004
+     - CTRL
+     - ENABLE
+     - 0
+     - RW
+     - 1
+     - Monitoring is enabled. Clearing it makes both directions lose
+       alignment and keeps them unaligned.
+   * -
+     -
+     - FLUSH
+     - 1
+     - W1P
+     - 0
+     - Flushes the datapath (see "Flush")
+   * -
+     -
+     - SNAPSHOT
+     - 2
+     - W1P
+     - 0
+     - Copies every statistics counter and the timestamp into the shadows
+   * -
+     -
+     - CLEAR_STATS
+     - 3
+     - W1P
+     - 0
+     - Clears every live statistics counter
+
+.. list-table:: ALIGN_CFG
+   :header-rows: 1
+   :widths: 8 16 16 6 6 12 36
+
+   * - Offset
+     - Register
+     - Field
+     - Bits
+     - Access
+     - Reset
+     - Meaning
+   * - 0x008
+     - ALIGN_CFG
+     - UNCORR_LIMIT
+     - 7:0
+     - RW
+     - 8
+     - Consecutive uncorrectable flits that lose a confirmed alignment, 0
+       disables the rule
+
+.. list-table:: RESEED_CFG
+   :header-rows: 1
+   :widths: 8 16 16 6 6 12 36
+
+   * - Offset
+     - Register
+     - Field
+     - Bits
+     - Access
+     - Reset
+     - Meaning
+   * - 0x00C
+     - RESEED_CFG
+     - CYCLES
+     - 15:0
+     - RW
+     - 2048
+     - Cycles a direction may stay unaligned before its sequence state
+       becomes unknown
+
+The configuration fields reach the units in the cycle after the write
+completes.
+
+Status
+~~~~~~
+
+Each direction's alignment status occupies one byte. The mode fields hold the
+width, reversal and rate sampled when the direction last acquired alignment.
+
+.. list-table:: STATUS
+   :header-rows: 1
+   :widths: 8 16 16 6 6 12 36
+
+   * - Offset
+     - Register
+     - Field
+     - Bits
+     - Access
+     - Reset
+     - Meaning
+   * - 0x010
+     - STATUS
+     - ALIGNED0
+     - 0
+     - RO
+     - 0
+     - Direction 0 is aligned
+   * -
+     -
+     - CONFIRMED0
+     - 1
+     - RO
+     - 0
+     - Direction 0 alignment is confirmed by two good flits
+   * -
+     -
+     - WIDTH0
+     - 3:2
+     - RO
+     - 0
+     - Direction 0 width (``width_e``)
+   * -
+     -
+     - REVERSE0
+     - 4
+     - RO
+     - 0
+     - Direction 0 lane reversal
+   * -
+     -
+     - RATE0
+     - 6:5
+     - RO
+     - 0
+     - Direction 0 rate (``rate_e``)
+   * -
+     -
+     - ALIGNED1
+     - 8
+     - RO
+     - 0
+     - Direction 1 is aligned
+   * -
+     -
+     - CONFIRMED1
+     - 9
+     - RO
+     - 0
+     - Direction 1 alignment is confirmed by two good flits
+   * -
+     -
+     - WIDTH1
+     - 11:10
+     - RO
+     - 0
+     - Direction 1 width (``width_e``)
+   * -
+     -
+     - REVERSE1
+     - 12
+     - RO
+     - 0
+     - Direction 1 lane reversal
+   * -
+     -
+     - RATE1
+     - 14:13
+     - RO
+     - 0
+     - Direction 1 rate (``rate_e``)
+
+STATUS follows the aligners with one cycle of delay.
+
+Interrupts
+~~~~~~~~~~
+
+A cause sets its bit in IRQ_STATUS, and the bit stays set until you write 1
+to it. ``lmon_host_irq`` is the OR of the IRQ_STATUS bits whose IRQ_ENABLE bit
+is set, with no further delay. A cause that comes from a unit's statistics
+pulse sets its bit at the second clock edge after the pulse. The two event
+causes set their bits at the clock edge at which the merged event is logged or
+found lost.
+
+When a cause sets a bit at the same clock edge at which your write of 1
+clears it, the bit stays set.
+
+.. list-table:: IRQ_STATUS
+   :header-rows: 1
+   :widths: 8 16 16 6 6 12 36
+
+   * - Offset
+     - Register
+     - Field
+     - Bits
+     - Access
+     - Reset
+     - Meaning
+   * - 0x014
+     - IRQ_STATUS
+     - EVENT_LOGGED
+     - 0
+     - W1C
+     - 0
+     - An event was written into the event log
+   * -
+     -
+     - EVENT_LOST
+     - 1
+     - W1C
+     - 0
+     - An event was lost in the merger or at the full event log
+   * -
+     -
+     - ALIGN_LOST0
+     - 2
+     - W1C
+     - 0
+     - Direction 0 lost alignment
+   * -
+     -
+     - ALIGN_LOST1
+     - 3
+     - W1C
+     - 0
+     - Direction 1 lost alignment
+   * -
+     -
+     - GAP0
+     - 4
+     - W1C
+     - 0
+     - Direction 0 declared a gap
+   * -
+     -
+     - GAP1
+     - 5
+     - W1C
+     - 0
+     - Direction 1 declared a gap
+   * -
+     -
+     - FLIT_ERROR
+     - 6
+     - W1C
+     - 0
+     - A flit of either direction was uncorrectable or miscorrected
+   * -
+     -
+     - ACK_UNSENT
+     - 7
+     - W1C
+     - 0
+     - Either direction acknowledged a flit that was never sent
+
+.. list-table:: IRQ_ENABLE
+   :header-rows: 1
+   :widths: 8 16 16 6 6 12 36
+
+   * - Offset
+     - Register
+     - Field
+     - Bits
+     - Access
+     - Reset
+     - Meaning
+   * - 0x018
+     - IRQ_ENABLE
+     - ENABLE
+     - 7:0
+     - RW
+     - 0
+     - One enable per IRQ_STATUS bit, in the same positions
+
+Bits 31:8 of both registers are reserved for the interrupts of later units and
+read as 0.
+
+Event log
+~~~~~~~~~
+
+Every event that leaves the merger on ``lmon_host_event`` is also written into
+the event log, a FIFO of 16 entries, at the end of the cycle in which it is
+presented. You read the oldest entry through EVLOG_EVENT, EVLOG_TS_LO and
+EVLOG_TS_HI in any order, because the entry does not change until you remove
+it with a write to EVLOG_POP. Reading an empty log returns 0. A pop of an
+empty log does nothing.
+
+When the log holds 16 entries, a new event is counted in EVENT_LOST and sets
+IRQ_STATUS.EVENT_LOST. A pop that completes at the same clock edge makes room
+first, so that event is logged.
+
+.. list-table:: EVLOG_STATUS
+   :header-rows: 1
+   :widths: 8 16 16 6 6 12 36
+
+   * - Offset
+     - Register
+     - Field
+     - Bits
+     - Access
+     - Reset
+     - Meaning
+   * - 0x020
+     - EVLOG_STATUS
+     - COUNT
+     - 4:0
+     - RO
+     - 0
+     - Entries in the log, 0 to 16
+
+.. list-table:: EVLOG_EVENT
+   :header-rows: 1
+   :widths: 8 16 16 6 6 12 36
+
+   * - Offset
+     - Register
+     - Field
+     - Bits
+     - Access
+     - Reset
+     - Meaning
+   * - 0x024
+     - EVLOG_EVENT
+     - CODE
+     - 5:0
+     - RO
+     - 0
+     - ``event_code_e`` of the oldest entry
+   * -
+     -
+     - DIR
+     - 7
+     - RO
+     - 0
+     - Direction
+   * -
+     -
+     - SEQ
+     - 17:8
+     - RO
+     - 0
+     - Sequence number
+   * -
+     -
+     - COUNT
+     - 31:24
+     - RO
+     - 0
+     - Number of coalesced repeats
+
+.. list-table:: EVLOG_TS_LO
+   :header-rows: 1
+   :widths: 8 16 16 6 6 12 36
+
+   * - Offset
+     - Register
+     - Field
+     - Bits
+     - Access
+     - Reset
+     - Meaning
+   * - 0x028
+     - EVLOG_TS_LO
+     - TS
+     - 31:0
+     - RO
+     - 0
+     - Timestamp bits 31:0 of the oldest entry
+
+.. list-table:: EVLOG_TS_HI
+   :header-rows: 1
+   :widths: 8 16 16 6 6 12 36
+
+   * - Offset
+     - Register
+     - Field
+     - Bits
+     - Access
+     - Reset
+     - Meaning
+   * - 0x02C
+     - EVLOG_TS_HI
+     - TS
+     - 31:0
+     - RO
+     - 0
+     - Timestamp bits 63:32 of the oldest entry
+
+.. list-table:: EVLOG_POP
+   :header-rows: 1
+   :widths: 8 16 16 6 6 12 36
+
+   * - Offset
+     - Register
+     - Field
+     - Bits
+     - Access
+     - Reset
+     - Meaning
+   * - 0x030
+     - EVLOG_POP
+     - POP
+     - 31:0
+     - WO
+     - 0
+     - Removes the oldest entry
+
+Statistics
+~~~~~~~~~~
+
+Every field of the units' statistics outputs drives its own live counter. The
+increments come straight from the units, several counters can move in one
+cycle, and the symbols counter adds 0 to 3 at a time. A unit's pulse is
+registered once on entry, so it reaches its live counter at the second clock
+edge after the pulse. The flit counters are 48 bits wide and the others 32
+bits. Every counter saturates: a counter at all ones stays there.
+
+You never read a live counter. Writing 1 to CTRL.SNAPSHOT copies every live
+counter, and the timestamp of the snapshot cycle, into read-only shadows at
+the clock edge that completes the write. The shadows then hold a coherent set
+until the next snapshot, so you may read the LO and HI words of a 48-bit
+counter in either order without tearing. Writing 1 to CTRL.CLEAR_STATS clears
+every live counter at the clock edge that completes the write. The shadows
+read 0 after reset until the first snapshot.
+
+.. list-table:: Same-cycle rules
+   :header-rows: 1
+
+   * - Requests at one clock edge
+     - Outcome
+   * - Snapshot and an increment of a counter
+     - The shadow takes the value before the increment, and the live counter
+       keeps the increment
+   * - Clear and an increment of a counter
+     - The clear wins and that increment is lost
+   * - Snapshot and clear in one write
+     - The shadows take the values before the clear, so you read and clear
+       the counters as one operation
+   * - Increment of a counter at all ones
+     - The counter stays at all ones
+
+The tables below give the offsets of direction 0. The counters of direction 1
+are at the same offsets plus 0x100.
+
+.. list-table:: Aligner counters
+   :header-rows: 1
+   :widths: 8 24 8 6 6 8 40
+
+   * - Offset
+     - Register
+     - Field
+     - Bits
+     - Access
+     - Reset
+     - Meaning
+   * - 0x400
+     - ALIGN_FLIT_LO
+     - COUNT
+     - 31:0
+     - RO
+     - 0
+     - Flits cut by the aligner, bits 31:0
+   * - 0x404
+     - ALIGN_FLIT_HI
+     - COUNT
+     - 15:0
+     - RO
+     - 0
+     - Flits cut by the aligner, bits 47:32
+   * - 0x408
+     - ALIGN_OS_BEAT
+     - COUNT
+     - 31:0
+     - RO
+     - 0
+     - Ordered-set beats
+   * - 0x40C
+     - ALIGN_ACQUIRED
+     - COUNT
+     - 31:0
+     - RO
+     - 0
+     - Acquisitions of alignment
+   * - 0x410
+     - ALIGN_LOST
+     - COUNT
+     - 31:0
+     - RO
+     - 0
+     - Losses of alignment
+   * - 0x414
+     - ALIGN_OVERFLOW
+     - COUNT
+     - 31:0
+     - RO
+     - 0
+     - Gearbox overflows
+
+.. list-table:: CRC checker counters
+   :header-rows: 1
+   :widths: 8 24 8 6 6 8 40
+
+   * - Offset
+     - Register
+     - Field
+     - Bits
+     - Access
+     - Reset
+     - Meaning
+   * - 0x420
+     - CRC_CLEAN_LO
+     - COUNT
+     - 31:0
+     - RO
+     - 0
+     - Clean flits, bits 31:0
+   * - 0x424
+     - CRC_CLEAN_HI
+     - COUNT
+     - 15:0
+     - RO
+     - 0
+     - Clean flits, bits 47:32
+   * - 0x428
+     - CRC_CORRECTED
+     - COUNT
+     - 31:0
+     - RO
+     - 0
+     - Corrected flits
+   * - 0x42C
+     - CRC_UNCORRECTABLE
+     - COUNT
+     - 31:0
+     - RO
+     - 0
+     - Uncorrectable flits
+   * - 0x430
+     - CRC_MISCORRECTED
+     - COUNT
+     - 31:0
+     - RO
+     - 0
+     - Miscorrected flits
+   * - 0x434
+     - CRC_ERROR
+     - COUNT
+     - 31:0
+     - RO
+     - 0
+     - Flits with a CRC error and no FEC error
+   * - 0x438
+     - CRC_SYMBOLS
+     - COUNT
+     - 31:0
+     - RO
+     - 0
+     - Symbols corrected
+
+.. list-table:: Tracker counters
+   :header-rows: 1
+   :widths: 8 24 8 6 6 8 40
+
+   * - Offset
+     - Register
+     - Field
+     - Bits
+     - Access
+     - Reset
+     - Meaning
+   * - 0x440
+     - TRACK_NEW_LO
+     - COUNT
+     - 31:0
+     - RO
+     - 0
+     - New payload flits, bits 31:0
+   * - 0x444
+     - TRACK_NEW_HI
+     - COUNT
+     - 15:0
+     - RO
+     - 0
+     - New payload flits, bits 47:32
+   * - 0x448
+     - TRACK_IDLE_LO
+     - COUNT
+     - 31:0
+     - RO
+     - 0
+     - Idle flits, bits 31:0
+   * - 0x44C
+     - TRACK_IDLE_HI
+     - COUNT
+     - 15:0
+     - RO
+     - 0
+     - Idle flits, bits 47:32
+   * - 0x450
+     - TRACK_REPEAT
+     - COUNT
+     - 31:0
+     - RO
+     - 0
+     - Repeated payload flits
+   * - 0x454
+     - TRACK_RESERVED
+     - COUNT
+     - 31:0
+     - RO
+     - 0
+     - Good flits with a reserved type or NAK kind
+   * - 0x458
+     - TRACK_ACK
+     - COUNT
+     - 31:0
+     - RO
+     - 0
+     - Acknowledgements routed to the opposite direction
+   * - 0x45C
+     - TRACK_NAK_SELECTIVE
+     - COUNT
+     - 31:0
+     - RO
+     - 0
+     - Selective NAKs
+   * - 0x460
+     - TRACK_NAK_GOBACK
+     - COUNT
+     - 31:0
+     - RO
+     - 0
+     - Go-back NAKs
+   * - 0x464
+     - TRACK_ACK_UNSENT
+     - COUNT
+     - 31:0
+     - RO
+     - 0
+     - Acknowledgements of a flit that was never sent
+
+.. list-table:: Rebuilder counters
+   :header-rows: 1
+   :widths: 8 24 8 6 6 8 40
+
+   * - Offset
+     - Register
+     - Field
+     - Bits
+     - Access
+     - Reset
+     - Meaning
+   * - 0x470
+     - REBUILD_DELIVERED_LO
+     - COUNT
+     - 31:0
+     - RO
+     - 0
+     - Flits delivered in the rebuilt stream, bits 31:0
+   * - 0x474
+     - REBUILD_DELIVERED_HI
+     - COUNT
+     - 15:0
+     - RO
+     - 0
+     - Flits delivered in the rebuilt stream, bits 47:32
+   * - 0x478
+     - REBUILD_DUPLICATE
+     - COUNT
+     - 31:0
+     - RO
+     - 0
+     - Duplicates dropped
+   * - 0x47C
+     - REBUILD_WINDOW_DROP
+     - COUNT
+     - 31:0
+     - RO
+     - 0
+     - Flits dropped beyond the window while a NAK was pending
+   * - 0x480
+     - REBUILD_GAP
+     - COUNT
+     - 31:0
+     - RO
+     - 0
+     - Gaps declared
+   * - 0x484
+     - REBUILD_LATE_REPLAY
+     - COUNT
+     - 31:0
+     - RO
+     - 0
+     - Late replays
+
+.. list-table:: Global statistics
+   :header-rows: 1
+   :widths: 8 24 8 6 6 8 40
+
+   * - Offset
+     - Register
+     - Field
+     - Bits
+     - Access
+     - Reset
+     - Meaning
+   * - 0x600
+     - SNAPSHOT_TIME_LO
+     - TS
+     - 31:0
+     - RO
+     - 0
+     - Timestamp of the last snapshot, bits 31:0
+   * - 0x604
+     - SNAPSHOT_TIME_HI
+     - TS
+     - 31:0
+     - RO
+     - 0
+     - Timestamp of the last snapshot, bits 63:32
+   * - 0x608
+     - EVENT_LOST
+     - COUNT
+     - 31:0
+     - RO
+     - 0
+     - Events lost in a full merger queue or at the full event log. It is a
+       statistics counter, so a snapshot copies it and CTRL.CLEAR_STATS
+       clears it.
+
+Reset and first access
+~~~~~~~~~~~~~~~~~~~~~~
+
+``rst_n`` clears every register, counter, shadow, the event log and the
+timestamp, and returns the configuration to its reset values. ``pready`` is
+low for as long as the synchronized reset is asserted. Counting the first
+rising edge of ``clk`` after ``rst_n`` rises as edge 1, the synchronized reset
+is released after edge 2, ``pready`` rises after edge 3, and edge 4 is the
+first at which an access can complete. An access whose setup phase starts
+earlier waits in its access phase until then and completes normally.
+
+Flush
+~~~~~
+
+A write of 1 to CTRL.FLUSH completes like any other write. The flush is
+issued to every datapath unit for one cycle, the cycle after the write
+completes, and clears their pipelines, tables, hold buffers and pointers. It
+never affects an APB transfer, so your next access can follow at once.
+
+The flush keeps the register file as it is: configuration, status history,
+IRQ_STATUS and IRQ_ENABLE, the event log, the live counters and their shadows
+and the timestamp. Events that were already queued in the merger are still
+presented and logged. An event that arrives after the flush is never
+coalesced with one from before it.
 
 Reset and flush
 ---------------
@@ -765,7 +1645,7 @@ Reset and flush
 timestamp. It is asserted asynchronously and released through a two-stage
 synchronizer, and no port accepts a transfer while the logic behind it is in
 reset. PCS beats are ignored and ``pready`` stays low until the synchronized
-reset is released. The register map chapter gives the first clock edge after
+reset is released. The "Registers" section gives the first clock edge after
 ``rst_n`` rises at which an APB access can complete.
 
 A flush is requested by writing 1 to ``CTRL.FLUSH``. It clears every
@@ -785,7 +1665,7 @@ Concurrent requests
    * - Requests that meet
      - Outcome
    * - APB write and hardware update of one register field
-     - Stated per field in the register map chapter
+     - Stated per field in the "Registers" section
    * - W1C of an interrupt bit and a new interrupt of that bit in one cycle
      - The bit stays set
    * - Snapshot and a counter increment in one cycle
@@ -895,9 +1775,12 @@ made because a concrete case failed under the plan's rule.
        other's watermark and neither moves. Credit limits only grow, so a
        transaction within the latest known limit can pass at once.
 
-The area plan changes with the checker's width and table contents. The
-budget below replaces the plan's, and ``make synth`` reports the measured
-figure of every unit.
+The area plan changes with the checker's width and table contents, and with
+the first synthesis of the link path. The CRC matrix shares its XOR terms and
+came in far below its line, while the statistics counters, their shadows and
+the event queues need more flops than the plan allowed. The budget below
+replaces the plan's, and ``make synth`` reports the measured figure of every
+unit.
 
 .. list-table::
    :header-rows: 1
@@ -909,7 +1792,7 @@ figure of every unit.
    * - FEC decoder
      - 9,000
    * - CRC checker
-     - 18,000
+     - 9,000
    * - Link tracker
      - 2,000
    * - Replay matchers (2)
@@ -925,8 +1808,8 @@ figure of every unit.
    * - Capture
      - 5,000
    * - Register file and events
-     - 10,000
+     - 18,000
    * - Top level
-     - 2,000
+     - 3,000
    * - Total
      - 117,000 of 120,000
