@@ -37,6 +37,7 @@ module blm_fec_dec
   endfunction
 
   // Round-robin flit arbitration
+  logic      active_q;
   logic      busy_q;
   beat_idx_t pop_idx_q;
   dir_t      pop_dir_q;
@@ -56,13 +57,24 @@ module blm_fec_dec
     end
   end
 
-  assign grant      = !busy_q && !flush && (|align_fec_ready);
+  assign grant      = active_q && !busy_q && !flush && (|align_fec_ready);
   assign read_valid = grant || (busy_q && !flush);
   assign read_dir   = busy_q ? pop_dir_q : grant_dir;
   assign read_idx   = busy_q ? pop_idx_q : '0;
 
   for (genvar dir = 0; dir < NumDir; dir++) begin : g_pop
     assign fec_align_pop[dir] = read_valid && (read_dir == dir_t'(dir));
+  end
+
+  // Hold off grants until the first cycle out of reset
+  // The pop is combinational from ready, so without this a source that stays
+  // ready through reset would see pops while the decoder is held.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
   end
 
   // Count the four reads of the granted flit

@@ -10,6 +10,7 @@ module blm_fec_dec_assert
     input logic      [NumDir-1:0] fec_align_pop,
     input beat_t                  fec_crc_beat,
     input fec_info_t              fec_crc_info,
+    input logic                   active_q,
     input logic                   busy_q,
     input logic                   grant,
     input dir_t                   grant_dir,
@@ -59,12 +60,12 @@ module blm_fec_dec_assert
   else $error("blm_fec_dec: direction %0d granted twice while both were ready", grant_dir);
 
   a_work_conserving :
-  assert property (!busy_q && (|align_fec_ready) |-> grant)
+  assert property (active_q && !busy_q && (|align_fec_ready) |-> grant)
   else $error("blm_fec_dec: idle while a flit waits");
 
   for (genvar dir = 0; dir < NumDir; dir++) begin : g_dir
     a_bounded_wait :
-    assert property (align_fec_ready[dir] && !fec_align_pop[dir] |->
+    assert property (active_q && align_fec_ready[dir] && !fec_align_pop[dir] |->
         ##[1:MaxWait] fec_align_pop[dir])
     else $error("blm_fec_dec: direction %0d waited more than %0d cycles", dir, MaxWait);
 
