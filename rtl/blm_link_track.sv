@@ -1,0 +1,277 @@
+// Link header parser and sequence tracker
+
+module blm_link_track
+  import blm_pkg::*;
+(
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       flush,
+    input  cfg_link_t                  cfg,
+    input  ts_t                        now,
+    input  verdict_t                   crc_down_verdict,
+    input  align_status_t [NumDir-1:0] align_track_status,
+    output track_flit_t                track_flit,
+    output ack_t                       track_ack,
+    output track_stat_t   [NumDir-1:0] track_regs_stat,
+    output event_t                     track_event
+);
+
+  localparam int unsigned OutageW = $bits(cfg.reseed_cycles);
+  localparam seq_t BadCountMax = '1;
+
+  // Per-direction sequence state
+  logic         [NumDir-1:0]              known_q;
+  seq_t         [NumDir-1:0]              highest_q;
+  seq_t         [NumDir-1:0]              bad_count_q;
+  logic         [NumDir-1:0][OutageW-1:0] outage_q;
+
+  logic         [NumDir-1:0]              known_d;
+  seq_t         [NumDir-1:0]              highest_d;
+  seq_t         [NumDir-1:0]              bad_count_d;
+  logic         [NumDir-1:0][OutageW-1:0] outage_d;
+  logic         [NumDir-1:0]              outage_expired;
+
+  // Verdict fields
+  logic                                   verdict_here;
+  dir_t                                   verdict_dir;
+  dir_t                                   named_dir;
+  logic                                   verdict_good;
+  logic                                   verdict_reserved;
+  logic                                   verdict_idle;
+  seq_t                                   verdict_seq;
+  seq_t                                   verdict_ack;
+  seq_t                                   seq_ahead_distance;
+  logic                                   seq_ahead;
+  seq_t                                   ack_ahead_distance;
+  logic                                   ack_unsent;
+
+  // Classification
+  seq_class_e                             flit_class;
+  logic                                   flit_seed;
+  logic                                   ack_routed;
+
+  // Output registers
+  logic                                   flit_valid_q;
+  dir_t                                   flit_dir_q;
+  seq_class_e                             flit_class_q;
+  logic                                   flit_seed_q;
+  flit_status_e                           flit_status_q;
+  signature_t                             flit_signature_q;
+  link_hdr_t                              flit_hdr_q;
+  ts_t                                    flit_ts_q;
+  logic                                   ack_valid_q;
+  logic                                   event_valid_q;
+  event_code_e                            event_code_q;
+  track_stat_t  [NumDir-1:0]              stat_d;
+  track_stat_t  [NumDir-1:0]              stat_q;
+
+  // Decode the verdict
+  assign verdict_here = crc_down_verdict.valid;
+  assign verdict_dir = crc_down_verdict.dir;
+  assign named_dir = ~crc_down_verdict.dir;
+  assign verdict_good = is_good(crc_down_verdict.status);
+  assign verdict_reserved = (crc_down_verdict.hdr.ftype != FTYPE_IDLE &&
+                             crc_down_verdict.hdr.ftype != FTYPE_PAYLOAD) ||
+      (crc_down_verdict.hdr.nak == NAK_RSVD);
+  assign verdict_idle = crc_down_verdict.hdr.ftype == FTYPE_IDLE;
+  assign verdict_seq = crc_down_verdict.hdr.seq[SeqW-1:0];
+  assign verdict_ack = crc_down_verdict.hdr.ack[SeqW-1:0];
+
+  // Compare with the flit's own direction and the direction its ack names
+  assign seq_ahead_distance = seq_diff(verdict_seq, highest_q[verdict_dir]);
+  assign seq_ahead = (seq_ahead_distance != '0) && !seq_ahead_distance[SeqW-1];
+  assign ack_ahead_distance = seq_diff(verdict_ack, highest_q[named_dir]);
+  assign ack_unsent = known_q[named_dir] && (ack_ahead_distance != '0) &&
+      !ack_ahead_distance[SeqW-1] && (ack_ahead_distance > bad_count_q[named_dir]);
+
+  // Classify the flit
+  always_comb begin
+    flit_class = SEQ_BAD;
+    flit_seed  = 1'b0;
+    if (!verdict_good) begin
+      flit_class = SEQ_BAD;
+    end else if (verdict_reserved) begin
+      flit_class = SEQ_RSVD;
+    end else if (verdict_idle) begin
+      flit_class = SEQ_IDLE;
+    end else if (!known_q[verdict_dir]) begin
+      flit_class = SEQ_NEW;
+      flit_seed  = 1'b1;
+    end else if (seq_ahead) begin
+      flit_class = SEQ_NEW;
+    end else begin
+      flit_class = SEQ_REPEAT;
+    end
+  end
+
+  assign ack_routed = verdict_here && verdict_good && !verdict_reserved;
+
+  // Count unaligned cycles per direction
+  for (genvar dir = 0; dir < NumDir; dir++) begin : g_outage
+    assign outage_expired[dir] = !align_track_status[dir].aligned &&
+        (outage_q[dir] >= cfg.reseed_cycles);
+
+    always_comb begin
+      outage_d[dir] = outage_q[dir];
+      if (align_track_status[dir].aligned) begin
+        outage_d[dir] = '0;
+      end else if (!outage_expired[dir]) begin
+        outage_d[dir] = outage_q[dir] + 1'b1;
+      end
+    end
+  end
+
+  // Update the sequence state of the flit's direction
+  always_comb begin
+    known_d = known_q;
+    highest_d = highest_q;
+    bad_count_d = bad_count_q;
+
+    if (verdict_here) begin
+      unique case (flit_class)
+        SEQ_BAD: begin
+          if (bad_count_q[verdict_dir] != BadCountMax) begin
+            bad_count_d[verdict_dir] = bad_count_q[verdict_dir] + 1'b1;
+          end
+        end
+        SEQ_NEW: begin
+          known_d[verdict_dir] = 1'b1;
+          highest_d[verdict_dir] = verdict_seq;
+          bad_count_d[verdict_dir] = '0;
+        end
+        default: begin
+        end
+      endcase
+    end
+
+    // A long outage wins over a verdict of the same cycle
+    for (int dir = 0; dir < NumDir; dir++) begin
+      if (outage_expired[dir]) begin
+        known_d[dir] = 1'b0;
+      end
+    end
+  end
+
+  // Collect the increments
+  always_comb begin
+    stat_d = '0;
+    if (verdict_here) begin
+      stat_d[verdict_dir].new_flit = flit_class == SEQ_NEW;
+      stat_d[verdict_dir].repeat_flit = flit_class == SEQ_REPEAT;
+      stat_d[verdict_dir].idle_flit = flit_class == SEQ_IDLE;
+      stat_d[verdict_dir].reserved_flit = flit_class == SEQ_RSVD;
+    end
+    if (ack_routed) begin
+      stat_d[named_dir].ack = 1'b1;
+      stat_d[named_dir].nak_selective = crc_down_verdict.hdr.nak == NAK_SELECTIVE;
+      stat_d[named_dir].nak_goback = crc_down_verdict.hdr.nak == NAK_GOBACK;
+      stat_d[named_dir].ack_unsent = ack_unsent;
+    end
+  end
+
+  // Sequence state registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      known_q <= '0;
+      highest_q <= '0;
+      bad_count_q <= '0;
+      outage_q <= '0;
+    end else if (flush) begin
+      known_q <= '0;
+      highest_q <= '0;
+      bad_count_q <= '0;
+      outage_q <= '0;
+    end else begin
+      known_q <= known_d;
+      highest_q <= highest_d;
+      bad_count_q <= bad_count_d;
+      outage_q <= outage_d;
+    end
+  end
+
+  // Flit record, acknowledgement and event, one cycle after the verdict
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flit_valid_q <= 1'b0;
+      flit_dir_q <= 1'b0;
+      flit_class_q <= SEQ_BAD;
+      flit_seed_q <= 1'b0;
+      flit_status_q <= FLIT_CLEAN;
+      flit_signature_q <= '0;
+      flit_hdr_q <= '0;
+      flit_ts_q <= '0;
+      ack_valid_q <= 1'b0;
+      event_valid_q <= 1'b0;
+      event_code_q <= EV_NONE;
+      stat_q <= '0;
+    end else if (flush) begin
+      flit_valid_q <= 1'b0;
+      ack_valid_q <= 1'b0;
+      event_valid_q <= 1'b0;
+      stat_q <= '0;
+    end else begin
+      flit_valid_q <= verdict_here;
+      ack_valid_q <= ack_routed;
+      event_valid_q <= 1'b0;
+      stat_q <= stat_d;
+      if (verdict_here) begin
+        flit_dir_q <= verdict_dir;
+        flit_class_q <= flit_class;
+        flit_seed_q <= flit_seed;
+        flit_status_q <= crc_down_verdict.status;
+        flit_signature_q <= crc_down_verdict.signature;
+        flit_hdr_q <= crc_down_verdict.hdr;
+        flit_ts_q <= crc_down_verdict.ts;
+        if (flit_class == SEQ_RSVD) begin
+          event_valid_q <= 1'b1;
+          event_code_q  <= EV_FLIT_RESERVED;
+        end else if (ack_routed && ack_unsent) begin
+          event_valid_q <= 1'b1;
+          event_code_q  <= EV_ACK_UNSENT;
+        end
+      end
+    end
+  end
+
+  // Drive the outputs from the shared registers
+  assign track_flit = '{
+          valid: flit_valid_q,
+          dir: flit_dir_q,
+          seq_class: flit_class_q,
+          seed: flit_seed_q,
+          status: flit_status_q,
+          signature: flit_signature_q,
+          hdr: flit_hdr_q,
+          ts: flit_ts_q
+      };
+
+  assign track_ack = '{
+          valid: ack_valid_q,
+          dir: ~flit_dir_q,
+          ack: flit_hdr_q.ack[SeqW-1:0],
+          nak: nak_kind_e'(flit_hdr_q.nak),
+          ts: flit_ts_q
+      };
+
+  assign track_event = '{
+          valid: event_valid_q,
+          code: event_code_q,
+          dir: (event_code_q == EV_ACK_UNSENT) ? ~flit_dir_q : flit_dir_q,
+          seq:
+          (
+          event_code_q == EV_ACK_UNSENT
+          ) ?
+          flit_hdr_q.ack[SeqW-1:0]
+          :
+          flit_hdr_q.seq[SeqW-1:0],
+          count: 8'd1,
+          ts: flit_ts_q
+      };
+
+  assign track_regs_stat = stat_q;
+
+  // The timestamp and the rest of the configuration keep every unit on one interface
+  logic unused_inputs;
+  assign unused_inputs = ^{now, cfg.enable, cfg.uncorrectable_limit, align_track_status};
+
+endmodule
