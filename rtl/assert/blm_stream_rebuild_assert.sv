@@ -1,0 +1,297 @@
+// Stream rebuilder checks
+
+// Checkers look at a few fields of wide records and sample the reset in their disable condition
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off SYNCASYNCNET */
+
+module blm_stream_rebuild_assert
+  import blm_pkg::*;
+#(
+    localparam int unsigned SlotGroups = HoldSlots / HoldBanks,
+    localparam int unsigned GroupW = (SlotGroups > 1) ? $clog2(SlotGroups) : 1,
+    localparam int unsigned SlotW = GroupW + 3,
+    localparam int unsigned MapEntries = 2 ** $clog2(HoldWindow + 1),
+    localparam int unsigned TagW = $clog2(MapEntries),
+    localparam int unsigned ParkDepth = 2,
+    localparam int unsigned ParkW = $clog2(ParkDepth + 1),
+    localparam int unsigned HeldW = $clog2(HoldSlots + 1)
+) (
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               flush,
+    input beat_t                              crc_down_beat,
+    input stream_t                            rebuild_host_stream,
+    input event_t                             rebuild_event,
+    input logic                               beat_here,
+    input logic                               beat_first,
+    input logic                               beat_write,
+    input logic    [    SlotW-1:0]            beat_slot,
+    input logic                               alloc,
+    input logic                               spare_valid,
+    input logic    [    SlotW-1:0]            spare_slot,
+    input logic    [          1:0]            queue_count_q,
+    input logic    [          1:0]            queue_has_slot_q,
+    input logic                               flit_here,
+    input logic                               flit_stores,
+    input logic                               flit_frees,
+    input logic    [    SlotW-1:0]            head_slot,
+    input logic                               seed_now,
+    input logic                               realign_now,
+    input logic                               park_push,
+    input logic                               park_frees,
+    input logic    [    ParkW-1:0]            park_count_q,
+    input logic    [ParkDepth-1:0][SlotW-1:0] park_slot_q,
+    input logic                               bind_en,
+    input logic                               find_hit,
+    input logic    [     TagW-1:0]            find_tag,
+    input logic    [    SlotW-1:0]            bind_slot,
+    input logic                               late_en,
+    input logic                               gap_shown,
+    input logic                               gap_emit,
+    input logic                               scan_step,
+    input logic                               scan_jump,
+    input seq_t                               jump_target,
+    input logic                               look_hit,
+    input logic                               seeded_q,
+    input seq_t                               expect_q,
+    input seq_t                               flit_seq,
+    input logic    [HoldSlots-1:0]            slot_bound,
+    input logic    [HoldSlots-1:0][ TagW-1:0] slot_tag,
+    input logic                               release_active_q,
+    input logic                               release_orphan_q,
+    input logic    [    SlotW-1:0]            release_slot_q,
+    input logic    [    SlotW-1:0]            look_slot_q,
+    input logic                               release_start,
+    input logic                               release_done,
+    input logic                               release_advance,
+    input logic                               release_grant,
+    input logic    [    HeldW-1:0]            held_count
+);
+
+  typedef enum logic [1:0] {
+    SHADOW_FREE,
+    SHADOW_ARRIVING,
+    SHADOW_HELD,
+    SHADOW_RELEASING
+  } shadow_e;
+
+  // Follow every slot from the unit's own transfer signals
+  shadow_e   shadow_q          [SlotGroups*8];
+  int        shadow_free;
+  int        shadow_held;
+  int        queued_slots;
+  logic      tags_unique;
+  logic      bound_owned;
+  beat_idx_t stream_last_idx_q;
+
+  function automatic int slot_number(input logic [SlotW-1:0] slot);
+    return int'(slot);
+  endfunction
+
+  function automatic int slot_of_index(input int index);
+    return (index / HoldBanks) * 8 + index % HoldBanks;
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      foreach (shadow_q[i]) shadow_q[i] <= SHADOW_FREE;
+    end else if (flush) begin
+      foreach (shadow_q[i]) shadow_q[i] <= SHADOW_FREE;
+    end else begin
+      if (realign_now) begin
+        foreach (shadow_q[i]) begin
+          if (shadow_q[i] == SHADOW_HELD) begin
+            shadow_q[i] <= SHADOW_FREE;
+          end
+        end
+      end
+      if (alloc) shadow_q[slot_number(spare_slot)] <= SHADOW_ARRIVING;
+      if (flit_stores) shadow_q[slot_number(head_slot)] <= SHADOW_HELD;
+      if (flit_frees) shadow_q[slot_number(head_slot)] <= SHADOW_FREE;
+      if (park_frees) shadow_q[slot_number(park_slot_q[0])] <= SHADOW_FREE;
+      if (release_start) shadow_q[slot_number(look_slot_q)] <= SHADOW_RELEASING;
+      if (release_done) shadow_q[slot_number(release_slot_q)] <= SHADOW_FREE;
+    end
+  end
+
+  always_comb begin
+    shadow_free = 0;
+    shadow_held = 0;
+    for (int index = 0; index < HoldSlots; index++) begin
+      if (shadow_q[slot_of_index(index)] == SHADOW_FREE) shadow_free++;
+      if (shadow_q[slot_of_index(index)] == SHADOW_HELD) shadow_held++;
+    end
+    queued_slots = 0;
+    for (int i = 0; i < 2; i++) begin
+      if (i < int'(queue_count_q) && queue_has_slot_q[i]) queued_slots++;
+    end
+  end
+
+  // No two bound slots name one position, and every bound slot is held or releasing
+  always_comb begin
+    tags_unique = 1'b1;
+    bound_owned = 1'b1;
+    for (int i = 0; i < HoldSlots; i++) begin
+      if (slot_bound[i]) begin
+        if (shadow_q[slot_of_index(
+                i
+            )] == SHADOW_FREE || shadow_q[slot_of_index(
+                i
+            )] == SHADOW_ARRIVING) begin
+          bound_owned = 1'b0;
+        end
+        for (int j = i + 1; j < HoldSlots; j++) begin
+          if (slot_bound[j] && slot_tag[j] == slot_tag[i]) tags_unique = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Remember the last beat index, which a flush or reset may cut short
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stream_last_idx_q <= 2'd3;
+    end else if (flush) begin
+      stream_last_idx_q <= 2'd3;
+    end else if (rebuild_host_stream.valid) begin
+      stream_last_idx_q <= rebuild_host_stream.kind == STREAM_GAP ? 2'd3 : rebuild_host_stream.idx;
+    end
+  end
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Slot ownership
+  a_alloc_free :
+  assert property (alloc |-> shadow_q[slot_number(spare_slot)] == SHADOW_FREE);
+  a_write_arriving :
+  assert property (beat_write && !beat_first |-> shadow_q[slot_number(
+      beat_slot
+  )] == SHADOW_ARRIVING);
+  a_decide_arriving :
+  assert property ((flit_stores || flit_frees) |-> shadow_q[slot_number(
+      head_slot
+  )] == SHADOW_ARRIVING);
+  a_start_held :
+  assert property (release_start |-> shadow_q[slot_number(look_slot_q)] == SHADOW_HELD);
+  a_done_releasing :
+  assert property (release_done |-> shadow_q[slot_number(release_slot_q)] == SHADOW_RELEASING);
+  a_park_free_held :
+  assert property (park_frees |-> shadow_q[slot_number(park_slot_q[0])] == SHADOW_HELD);
+  a_unpark_held :
+  assert property (bind_en && !flit_here |-> shadow_q[slot_number(bind_slot)] == SHADOW_HELD);
+  a_slot_total :
+  assert property (!flush |-> shadow_free + shadow_held + queued_slots + int'(release_active_q) ==
+                   HoldSlots);
+  a_held_count :
+  assert property (!flush |-> int'(held_count) == shadow_held);
+  a_spare_exists :
+  assert property ($past(rst_n) && $past(shadow_free) > 1 |-> spare_valid);
+  a_tags_unique :
+  assert property (tags_unique);
+  a_bound_owned :
+  assert property (bound_owned);
+  a_bind_new_position :
+  assert property (bind_en && !seed_now |-> !find_hit);
+
+  // Sizing: a slot is always free at beat 0 and the queues never overflow
+  a_slot_at_beat0 :
+  assert property (beat_first |-> spare_valid);
+  a_queue_room :
+  assert property (beat_first && !flit_here |-> queue_count_q < 2'd2);
+  a_queue_record :
+  assert property (flit_here |-> queue_count_q != '0);
+  a_park_room :
+  assert property (park_push |-> park_count_q < ParkW'(ParkDepth));
+
+  // Beats of one flit arrive in order on consecutive cycles
+  a_beat_order :
+  assert property ($past(
+      rst_n
+  ) && beat_here && crc_down_beat.idx != 2'd0 |-> $past(
+      beat_here && !flush
+  ) && $past(
+      crc_down_beat.idx
+  ) == crc_down_beat.idx - 2'd1);
+
+  // E moves only by a seed, a scan step or a finished release, and a step never passes a bound slot
+  a_expect_moves :
+  assert property ($past(
+      rst_n
+  ) && seeded_q && !$past(
+      flush
+  ) && $past(
+      seeded_q
+  ) && expect_q != $past(
+      expect_q
+  ) |-> ($past(
+      seed_now
+  ) && expect_q == $past(
+      flit_seq
+  )) || ($past(
+      scan_jump
+  ) && expect_q == $past(
+      jump_target
+  )) || ($past(
+      scan_step && !scan_jump
+  ) && expect_q == $past(
+      expect_q
+  ) + 1'b1) || ($past(
+      release_advance
+  ) && expect_q == $past(
+      expect_q
+  ) + 1'b1));
+  a_step_unbound :
+  assert property (scan_step |-> !look_hit && !release_active_q);
+
+  // A release reads the slot bound to E and ends by unbinding it
+  a_start_bound :
+  assert property (release_start |-> slot_bound[slot_index(
+      look_slot_q
+  )] && slot_tag[slot_index(
+      look_slot_q
+  )] == expect_q[TagW-1:0]);
+  a_done_bound :
+  assert property (release_advance |-> slot_bound[slot_index(
+      release_slot_q
+  )] && slot_tag[slot_index(
+      release_slot_q
+  )] == expect_q[TagW-1:0]);
+
+  // One stream item and one event per cycle, and stream order within a flit
+  a_gap_alone :
+  assert property (gap_emit |-> !release_active_q && !release_grant);
+  a_event_alone :
+  assert property (!(gap_shown && late_en));
+  a_stream_beat_order :
+  assert property (rebuild_host_stream.valid && rebuild_host_stream.kind == STREAM_FLIT |->
+                   rebuild_host_stream.idx == stream_last_idx_q + 2'd1);
+  a_stream_gap_between :
+  assert property (rebuild_host_stream.valid && rebuild_host_stream.kind == STREAM_GAP |->
+                   stream_last_idx_q == 2'd3);
+  a_event_code :
+  assert property (rebuild_event.valid |-> rebuild_event.code inside
+                   {EV_GAP_LOST, EV_GAP_OVERFLOW, EV_GAP_REALIGN, EV_LATE_REPLAY});
+
+  // Interesting cases
+  c_park :
+  cover property (park_push);
+  c_realign_releasing :
+  cover property (realign_now && release_active_q);
+  c_late :
+  cover property (late_en);
+  c_read_waits :
+  cover property (release_active_q && !release_grant);
+  c_orphan :
+  cover property (release_done && release_orphan_q);
+  c_jump :
+  cover property (scan_jump);
+
+  function automatic int slot_index(input logic [SlotW-1:0] slot);
+    return int'(slot[SlotW-1:3]) * HoldBanks + int'(slot[2:0]);
+  endfunction
+
+endmodule
+
+bind blm_stream_rebuild blm_stream_rebuild_assert u_stream_rebuild_assert (.*);
