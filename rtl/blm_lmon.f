@@ -10,3 +10,11 @@ rtl/blm_fec_syndrome.sv
 rtl/blm_fec_dec.sv
 rtl/blm_crc64_matrix.sv
 rtl/blm_crc_chk.sv
+rtl/blm_link_track.sv
+rtl/blm_hold_banks.sv
+rtl/blm_hold_slots.sv
+rtl/blm_stream_rebuild.sv
+rtl/blm_stat_counters.sv
+rtl/blm_event_merge.sv
+rtl/blm_apb_regs.sv
+rtl/blm_lmon.sv

@@ -4,3 +4,9 @@ rtl/assert/blm_ram_sp_assert.sv
 rtl/assert/blm_lane_align_assert.sv
 rtl/assert/blm_fec_dec_assert.sv
 rtl/assert/blm_crc_chk_assert.sv
+rtl/assert/blm_link_track_assert.sv
+rtl/assert/blm_hold_banks_assert.sv
+rtl/assert/blm_stream_rebuild_assert.sv
+rtl/assert/blm_stat_counters_assert.sv
+rtl/assert/blm_event_merge_assert.sv
+rtl/assert/blm_apb_regs_assert.sv
