@@ -15,6 +15,7 @@ TEST_LIST := dv/tests.list
 
 # Shipped builds, each a top module and its file list
 SHIPPED_BUILDS := \
+  blm_lmon:$(RTL_FILELIST) \
   blm_ram_sp:$(RTL_FILELIST) \
   blm_clock_gate:$(RTL_FILELIST) \
   blm_sync:$(RTL_FILELIST)
@@ -79,6 +80,15 @@ lint:
 
 test:
 	python3 dv/run_tests.py --list $(TEST_LIST) --out $(BUILD_DIR)/test --jobs $(JOBS)$(if $(TESTS), --only '$(TESTS)')
+
+# Planted faults, each run on its own copy of rtl/
+MUTANT_TABLE ?= dv/mutants/mutants.tsv
+MUTANT_DIR ?= $(BUILD_DIR)/mutants
+MUTANT_UNITS ?=
+
+.PHONY: mutants
+mutants:
+	python3 dv/mutants/run.py --table $(MUTANT_TABLE) --out $(MUTANT_DIR) --jobs $(JOBS)$(if $(MUTANT_UNITS), --units '$(MUTANT_UNITS)')
 
 elab:
 	@$(foreach build,$(SHIPPED_BUILDS), \

@@ -171,7 +171,8 @@ Alignment is lost when:
 * any mode input differs from the sampled mode;
 * the configured number of consecutive ``FLIT_UNCORRECTABLE`` verdicts is
   reached while confirmed (``ALIGN_CFG.UNCORR_LIMIT``, 0 disables the rule);
-* ``CTRL.ENABLE`` is cleared.
+* ``CTRL.ENABLE`` is cleared. This loss is not reported as ``EV_ALIGN_LOST``
+  and is not counted, and beats are dropped until the bit is set again.
 
 The partial flit is discarded. Whole flits already in the gearbox continue to
 the decoder. A ``sod`` beat that causes the loss acquires again at once. An
@@ -264,7 +265,10 @@ bytes then pass uncorrected), and corrected otherwise.
 Both directions share one decoder. It takes a direction's flit only when all
 four 64-byte beats of it are in that direction's gearbox and reads them on
 four consecutive cycles. Arbitration is round robin per flit, so a ready
-direction waits at most one flit of the other.
+direction waits at most one flit of the other. After reset or a flush,
+direction 0 wins the first tie. The number of corrected symbols reported for
+a flit counts the interleaves corrected, so it is 0 for an uncorrectable flit
+and may be nonzero for a miscorrected one.
 
 CRC, flit status and content signature
 --------------------------------------
@@ -346,7 +350,10 @@ recognized as duplicates and dropped.
 An acknowledgement names the opposite direction's flits. When that direction's
 state is known and ``ack`` is ahead of its highest sequence by more than its
 bad-flit count, the flit acknowledges a flit that was never sent, and
-``EV_ACK_UNSENT`` is reported with the ``ack`` value as its sequence.
+``EV_ACK_UNSENT`` is reported with the direction of the flit that carries the
+acknowledgement and the ``ack`` value as its sequence. The acknowledgement,
+NAK and unsent-acknowledgement counters also count under the direction of the
+carrying flit.
 
 Replay matching
 ---------------
@@ -420,7 +427,9 @@ back-to-back copies of one flit never both bind.
        then store
    * - The far end's ``ack`` is not behind E
      - Release held flits and declare gaps (reason lost) up to ``ack``
-   * - First good payload flit after the state became unknown
+   * - First good payload flit after reset or a flush
+     - E set to its ``seq``, store, no gap
+   * - First good payload flit after an outage made the state unknown
      - One realign gap, held flits discarded, E set to its ``seq``, store
 
 A NAK covers E when it is a pending selective NAK for E, or a pending go-back
@@ -428,10 +437,20 @@ NAK for N with E not behind N. The rebuilder tracks the far end's last NAK
 itself, from the routed acknowledgements, and holds it pending until the far
 end's ``ack`` is no longer behind its sequence.
 
+A flit beyond the window with no NAK covering E is stored at once when it is
+fewer than 64 positions ahead of E, and E advances until it fits. A flit 64 or
+more positions ahead waits in a two-entry queue while E advances. A third such
+flit is dropped and counted as a window drop, so that flit is later declared
+lost. It takes a second fault to get there, because the window must be full
+and the far end's acknowledgements unseen for 37 flits.
+
 Release reads the slot bound to E, sends its four beats, frees the slot and
 advances E. A gap is a single-cycle marker in the stream, in sequence order.
 It names the first missing sequence and the length of a run of consecutive
 missing sequence numbers. A realign gap has length 0, which means unknown.
+Beats of one flit may be spaced by idle cycles while a hold bank is written.
+When a realign gap is declared while a flit is being released, that flit is
+still delivered and the marker names the position after it.
 
 .. list-table::
    :header-rows: 1
@@ -453,12 +472,13 @@ missing sequence numbers. A realign gap has length 0, which means unknown.
        ``GAP_OVERFLOW`` (hold overflow), ``GAP_REALIGN`` (sequence state
        unknown after an outage)
    * - ``status``
-     - Flit status, clean or corrected
+     - Flit status, clean or corrected, on every beat
    * - ``ts``
-     - Arrival time of the flit (the cycle of its last lane beat), valid on
-       beat 3, or the time a gap was declared
+     - Arrival time of the flit (the cycle of its last lane beat) on beat 3
+       and zero on beats 0 to 2, or the time a gap marker is shown
    * - ``data``
-     - Flit bytes, byte j of beat b at ``[8j +: 8]`` for flit byte 64b+j
+     - Flit bytes, byte j of beat b at ``[8j +: 8]`` for flit byte 64b+j.
+       Zero for a gap marker
 
 In the rebuilt stream, bytes 242 to 249 carry the arrival time, most
 significant byte first, byte 250 carries the status in bits 2:0, and bytes

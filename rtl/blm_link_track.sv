@@ -162,10 +162,10 @@ module blm_link_track
       stat_d[verdict_dir].reserved_flit = flit_class == SEQ_RSVD;
     end
     if (ack_routed) begin
-      stat_d[named_dir].ack = 1'b1;
-      stat_d[named_dir].nak_selective = crc_down_verdict.hdr.nak == NAK_SELECTIVE;
-      stat_d[named_dir].nak_goback = crc_down_verdict.hdr.nak == NAK_GOBACK;
-      stat_d[named_dir].ack_unsent = ack_unsent;
+      stat_d[verdict_dir].ack = 1'b1;
+      stat_d[verdict_dir].nak_selective = crc_down_verdict.hdr.nak == NAK_SELECTIVE;
+      stat_d[verdict_dir].nak_goback = crc_down_verdict.hdr.nak == NAK_GOBACK;
+      stat_d[verdict_dir].ack_unsent = ack_unsent;
     end
   end
 
@@ -256,7 +256,7 @@ module blm_link_track
   assign track_event = '{
           valid: event_valid_q,
           code: event_code_q,
-          dir: (event_code_q == EV_ACK_UNSENT) ? ~flit_dir_q : flit_dir_q,
+          dir: flit_dir_q,
           seq:
           (
           event_code_q == EV_ACK_UNSENT

@@ -25,7 +25,7 @@ module blm_crc_chk_assert
 
   // The checks read the asynchronous reset only to switch themselves off
   /* verilator lint_off SYNCASYNCNET */
-  default disable iff (!rst_n || flush);
+  default disable iff (!rst_n || $sampled(flush));
   /* verilator lint_on SYNCASYNCNET */
 
   // Known inputs and outputs

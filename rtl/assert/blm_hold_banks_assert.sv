@@ -34,7 +34,7 @@ module blm_hold_banks_assert
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n || flush);
+  default disable iff (!rst_n || $sampled(flush));
 
   // Row 7 is written before the next flit's row 7 arrives, and before it is read
   a_pend_not_lost :

@@ -45,7 +45,7 @@ module blm_lane_align_assert
 
   // The checks read the asynchronous reset only to switch themselves off
   /* verilator lint_off SYNCASYNCNET */
-  default disable iff (!rst_n || flush);
+  default disable iff (!rst_n || $sampled(flush));
   /* verilator lint_on SYNCASYNCNET */
 
   assign grant = fec_align_pop && rd_beat == '0;
