@@ -1,0 +1,51 @@
+// Directed register, reset and design review tests
+
+function automatic blm_test_base make_directed_test(string name, virtual blm_tb_if vif);
+  case (name)
+    "regs_reset_values": begin
+      blm_test_regs_reset_values test = new(vif);
+      return test;
+    end
+    "regs_snapshot": begin
+      blm_test_regs_snapshot test = new(vif);
+      return test;
+    end
+    "regs_w1c_race": begin
+      blm_test_regs_w1c_race test = new(vif);
+      return test;
+    end
+    "reset_mid_traffic": begin
+      blm_test_reset_mid_traffic test = new(vif);
+      return test;
+    end
+    "flush_mid_traffic": begin
+      blm_test_flush_mid_traffic test = new(vif);
+      return test;
+    end
+    "review_r1_hold32": begin
+      blm_test_review_r1_hold32 test = new(vif);
+      return test;
+    end
+    "review_r2_alias": begin
+      blm_test_review_r2_alias test = new(vif);
+      return test;
+    end
+    "review_r3_goback": begin
+      blm_test_review_r3_goback test = new(vif);
+      return test;
+    end
+    "review_r9_outage": begin
+      blm_test_review_r9_outage test = new(vif);
+      return test;
+    end
+    "review_s1_full_hold_release": begin
+      blm_test_review_s1_full_hold_release test = new(vif);
+      return test;
+    end
+    "review_s2_short_outage": begin
+      blm_test_review_s2_short_outage test = new(vif);
+      return test;
+    end
+    default: return null;
+  endcase
+endfunction

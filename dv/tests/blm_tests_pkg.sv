@@ -1,0 +1,56 @@
+// Link monitor top-level tests
+
+package blm_tests_pkg;
+
+  import blm_pkg::*;
+  import blm_tb_pkg::*;
+
+  `include "blm_test_base.svh"
+  `include "blm_test_smoke.svh"
+  `include "blm_test_throughput.svh"
+  `include "blm_test_correction.svh"
+  `include "blm_test_latency.svh"
+  `include "blm_test_modes.svh"
+  `include "blm_test_replay.svh"
+  `include "blm_test_reset.svh"
+  `include "blm_test_directed_base.svh"
+  `include "blm_test_regs.svh"
+  `include "blm_test_reset_traffic.svh"
+  `include "blm_test_review.svh"
+  `include "blm_test_directed_list.svh"
+
+  function automatic blm_test_base make_test(string name, virtual blm_tb_if vif);
+    case (name)
+      "smoke": begin
+        blm_test_smoke test = new(vif);
+        return test;
+      end
+      "throughput": begin
+        blm_test_throughput test = new(vif);
+        return test;
+      end
+      "correction": begin
+        blm_test_correction test = new(vif);
+        return test;
+      end
+      "latency": begin
+        blm_test_latency test = new(vif);
+        return test;
+      end
+      "modes": begin
+        blm_test_modes test = new(vif);
+        return test;
+      end
+      "replay": begin
+        blm_test_replay test = new(vif);
+        return test;
+      end
+      "reset": begin
+        blm_test_reset test = new(vif);
+        return test;
+      end
+      default: return make_directed_test(name, vif);
+    endcase
+  endfunction
+
+endpackage
