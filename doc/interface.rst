@@ -315,7 +315,8 @@ The tracker keeps, per direction, whether the sequence state is known, the
 highest sequence number seen in a good payload flit, and the number of bad
 flits since that flit. Sequence arithmetic is modulo 1,024. Sequence S is
 ahead of R when ``(S - R) mod 1024`` is between 1 and 511, and behind R
-otherwise.
+when it is between 512 and 1023. S is not behind R when the difference is
+below 512, which includes S equal to R.
 
 .. list-table::
    :header-rows: 1
@@ -332,9 +333,14 @@ otherwise.
    * - Good idle
      - idle
      - ``ack`` and ``nak`` routed to the opposite direction
-   * - Good payload, state unknown
+   * - Good payload, state unknown, ``replay`` clear
      - new, seed
      - Highest set, state known, ``ack`` routed
+   * - Good payload, state unknown, ``replay`` set
+     - repeat
+     - ``ack`` routed. An old copy never seeds the state, because after a long
+       outage the transmitter's replay timer may resend flits the rebuilder
+       delivered long ago
    * - Good payload, ``seq`` ahead of highest
      - new
      - Highest set, bad count cleared, ``ack`` routed
@@ -355,13 +361,21 @@ acknowledgement and the ``ack`` value as its sequence. The acknowledgement,
 NAK and unsent-acknowledgement counters also count under the direction of the
 carrying flit.
 
+A direction that loses alignment may miss any number of flits, which the
+bad-flit count cannot show. From the loss of alignment until its next good
+payload flit, acknowledgements of that direction's flits are not checked for
+this rule.
+
 Replay matching
 ---------------
 
 Each direction has a 256-entry table indexed by sequence bits 7 to 0 that
 holds the content signature and sequence bits 9 and 8 of the last good
 payload flit with that index. A good payload flit is a replay when its
-``replay`` flag is set or its sequence number is already recorded. A replay
+``replay`` flag is set, or when the tracker does not class it as new and its
+sequence number is already recorded. A new flit whose three predecessors with
+the same index were all bad can find an entry from 1,024 flits earlier, so the
+tracker's class decides. A replay
 whose sequence is ahead of the highest sequence by more than the bad-flit
 count is a replay of a flit never sent (``EV_REPLAY_UNSENT``). When the
 original was seen good, the replay's signature must equal the stored one, or
@@ -417,8 +431,9 @@ back-to-back copies of one flit never both bind.
    * - Good payload flit, ``seq`` from E to E+36, already held
      - Drop, count duplicate
    * - Good payload flit, ``seq`` behind E
-     - Drop. Report ``EV_LATE_REPLAY`` if ``seq`` was declared a gap within
-       the last 64 sequence numbers, else count duplicate
+     - Drop. Report ``EV_LATE_REPLAY`` and count a late replay for the
+       first copy of a sequence that was declared a gap within the last 64
+       sequence numbers, else count duplicate
    * - Good payload flit beyond E+36, a NAK covering E pending
      - Drop, count window drop. The far receiver fell back to go-back and will
        resend it
@@ -432,10 +447,24 @@ back-to-back copies of one flit never both bind.
    * - First good payload flit after an outage made the state unknown
      - One realign gap, held flits discarded, E set to its ``seq``, store
 
+A gap counts as declared when its marker is shown on the stream. A copy of
+the flit that reaches the rebuilder between the acknowledgement that causes
+the gap and the marker may be counted either as a duplicate or as a late
+replay, so the order of the two is free.
+
 A NAK covers E when it is a pending selective NAK for E, or a pending go-back
 NAK for N with E not behind N. The rebuilder tracks the far end's last NAK
-itself, from the routed acknowledgements, and holds it pending until the far
-end's ``ack`` is no longer behind its sequence.
+itself, from the routed acknowledgements. A selective NAK for N stays pending
+until the far end's ``ack`` is no longer behind N. A go-back NAK stays pending
+until the far end's ``ack`` is no longer behind H, the highest sequence seen in
+the direction when the NAK arrived, because the transmitter resends the whole
+range N to H and the far receiver discarded what it held beyond N. Retiring it
+at N would turn the flits that were dropped beyond the window into overflow
+gaps, although their go-back copies are still on the way.
+
+While a direction's sequence state is unknown, the far end's acknowledgements
+of that direction are ignored, so no gap is declared for flits the monitor did
+not see during a long outage. The realign gap covers them instead.
 
 A flit beyond the window with no NAK covering E is stored at once when it is
 fewer than 64 positions ahead of E, and E advances until it fits. A flit 64 or
@@ -1582,7 +1611,8 @@ are at the same offsets plus 0x100.
      - 31:0
      - RO
      - 0
-     - Flits dropped beyond the window while a NAK was pending
+     - Flits dropped beyond the window while a NAK was pending, and held
+       flits discarded at a realign gap
    * - 0x480
      - REBUILD_GAP
      - COUNT
@@ -1667,6 +1697,10 @@ synchronizer, and no port accepts a transfer while the logic behind it is in
 reset. PCS beats are ignored and ``pready`` stays low until the synchronized
 reset is released. The "Registers" section gives the first clock edge after
 ``rst_n`` rises at which an APB access can complete.
+
+Flits that are inside the pipeline when a flush arrives are discarded, so the
+statistics counters can end below the number of flits that reached the PCS
+inputs by the flits that arrived in the last 64 cycles before the flush.
 
 A flush is requested by writing 1 to ``CTRL.FLUSH``. It clears every
 datapath unit, table, hold buffer and capture pointer in one cycle, and keeps
