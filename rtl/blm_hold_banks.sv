@@ -21,7 +21,8 @@ module blm_hold_banks
     input  logic         [SlotW-1:0] rebuild_banks_read_slot,
     input  beat_idx_t                rebuild_banks_read_idx,
     output logic                     banks_rebuild_grant,
-    output beat_data_t               banks_rebuild_data
+    output beat_data_t               banks_rebuild_data,
+    output ts_t                      banks_rebuild_meta_ts
 );
 
   localparam int unsigned RowBytes = 32;
@@ -267,6 +268,9 @@ module blm_hold_banks
       ({RowW{hi_select_q[1]}} & bank_rdata[BANK_HI1]) |
       ({RowW{hi_select_q[2]}} & bank_rdata[BANK_SHARED]);
   assign banks_rebuild_data = {read_hi_row, read_lo_row};
+
+  // Lend the latched timestamp to the decision, which comes before the next flit's record
+  assign banks_rebuild_meta_ts = pend_ts_q;
 
   // Row 7 is a high row, so the low half of its placement is never used
   logic unused_pend_place;

@@ -13,11 +13,18 @@ module blm_link_track
     output track_flit_t                track_flit,
     output ack_t                       track_ack,
     output track_stat_t   [NumDir-1:0] track_regs_stat,
-    output event_t                     track_event
+    output event_t                     track_event,
+    output logic          [NumDir-1:0] track_rebuild_known,
+    output seq_t          [NumDir-1:0] track_rebuild_highest
 );
 
   localparam int unsigned OutageW = $bits(cfg.reseed_cycles);
   localparam seq_t BadCountMax = '1;
+  localparam int unsigned SinceW = 7;
+  localparam logic [SinceW-1:0] SinceMax = '1;
+
+  // The aligner shows a loss two cycles after the lane beat that causes it
+  localparam logic [SinceW-1:0] AlignLag = SinceW'(2);
 
   // Per-direction sequence state
   logic         [NumDir-1:0]              known_q;
@@ -30,6 +37,20 @@ module blm_link_track
   seq_t         [NumDir-1:0]              bad_count_d;
   logic         [NumDir-1:0][OutageW-1:0] outage_d;
   logic         [NumDir-1:0]              outage_expired;
+
+  // Acknowledgement check held off from a loss of alignment
+  logic         [NumDir-1:0]              aligned_q;
+  logic         [NumDir-1:0]              check_off_q;
+  logic         [NumDir-1:0][ SinceW-1:0] since_loss_q;
+  logic         [NumDir-1:0]              align_fell;
+  logic         [SinceW-1:0]              flit_age;
+  logic                                   flit_after_loss;
+  logic                                   check_resume;
+
+  // Known state as it stood when the verdict's flit arrived
+  logic         [NumDir-1:0][ SinceW-1:0] since_unknown_q;
+  logic         [NumDir-1:0]              known_at_arrival;
+  logic         [NumDir-1:0]              rebuild_known_q;
 
   // Verdict fields
   logic                                   verdict_here;
@@ -81,7 +102,8 @@ module blm_link_track
   assign seq_ahead_distance = seq_diff(verdict_seq, highest_q[verdict_dir]);
   assign seq_ahead = (seq_ahead_distance != '0) && !seq_ahead_distance[SeqW-1];
   assign ack_ahead_distance = seq_diff(verdict_ack, highest_q[named_dir]);
-  assign ack_unsent = known_q[named_dir] && (ack_ahead_distance != '0) &&
+  assign ack_unsent = known_at_arrival[named_dir] && !check_off_q[named_dir] &&
+      (ack_ahead_distance != '0) &&
       !ack_ahead_distance[SeqW-1] && (ack_ahead_distance > bad_count_q[named_dir]);
 
   // Classify the flit
@@ -95,8 +117,8 @@ module blm_link_track
     end else if (verdict_idle) begin
       flit_class = SEQ_IDLE;
     end else if (!known_q[verdict_dir]) begin
-      flit_class = SEQ_NEW;
-      flit_seed  = 1'b1;
+      flit_class = crc_down_verdict.hdr.replay ? SEQ_REPEAT : SEQ_NEW;
+      flit_seed  = !crc_down_verdict.hdr.replay;
     end else if (seq_ahead) begin
       flit_class = SEQ_NEW;
     end else begin
@@ -117,6 +139,68 @@ module blm_link_track
         outage_d[dir] = '0;
       end else if (!outage_expired[dir]) begin
         outage_d[dir] = outage_q[dir] + 1'b1;
+      end
+    end
+  end
+
+  // Hold off the acknowledgement check from a loss of alignment to the next good payload flit.
+  // Flits already in the gearbox reach the verdict after the loss, so only a flit whose last lane
+  // beat came after the loss resumes the check. A flit reaches its verdict well within the
+  // counter's range, so a saturated counter lets every flit through.
+  assign flit_age = SinceW'(now - crc_down_verdict.ts);
+  assign flit_after_loss = flit_age <= since_loss_q[verdict_dir];
+  assign check_resume = verdict_here && (flit_class inside {SEQ_NEW, SEQ_REPEAT}) &&
+      flit_after_loss;
+
+  for (genvar dir = 0; dir < NumDir; dir++) begin : g_check_off
+    assign align_fell[dir] = aligned_q[dir] && !align_track_status[dir].aligned;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        aligned_q[dir] <= 1'b0;
+        check_off_q[dir] <= 1'b0;
+        since_loss_q[dir] <= '0;
+      end else if (flush) begin
+        aligned_q[dir] <= 1'b0;
+        check_off_q[dir] <= 1'b0;
+        since_loss_q[dir] <= '0;
+      end else begin
+        aligned_q[dir] <= align_track_status[dir].aligned;
+        if (align_fell[dir]) begin
+          check_off_q[dir]  <= 1'b1;
+          since_loss_q[dir] <= '0;
+        end else begin
+          if (check_resume && verdict_dir == dir) begin
+            check_off_q[dir] <= 1'b0;
+          end
+          if (since_loss_q[dir] != SinceMax) begin
+            since_loss_q[dir] <= since_loss_q[dir] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Judge acknowledgements by the state at the arrival of their flit. A flit reaches its verdict
+  // some cycles after its last lane beat, so one that arrived before an outage made the state
+  // unknown still counts. The counter starts at the aligner's lag to measure from the lane beat.
+  for (genvar dir = 0; dir < NumDir; dir++) begin : g_known
+    assign known_at_arrival[dir] = known_q[dir] || (flit_age > since_unknown_q[dir]);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        since_unknown_q[dir] <= SinceMax;
+        rebuild_known_q[dir] <= 1'b0;
+      end else if (flush) begin
+        since_unknown_q[dir] <= SinceMax;
+        rebuild_known_q[dir] <= 1'b0;
+      end else begin
+        if (known_q[dir] && !known_d[dir]) begin
+          since_unknown_q[dir] <= AlignLag;
+        end else if (since_unknown_q[dir] != SinceMax) begin
+          since_unknown_q[dir] <= since_unknown_q[dir] + 1'b1;
+        end
+        rebuild_known_q[dir] <= verdict_here ? known_at_arrival[dir] : known_q[dir];
       end
     end
   end
@@ -269,9 +353,12 @@ module blm_link_track
       };
 
   assign track_regs_stat = stat_q;
+  assign track_rebuild_known = rebuild_known_q;
+  assign track_rebuild_highest = highest_q;
 
   // The timestamp and the rest of the configuration keep every unit on one interface
   logic unused_inputs;
-  assign unused_inputs = ^{now, cfg.enable, cfg.uncorrectable_limit, align_track_status};
+  assign unused_inputs = ^{now[TsW-1:SinceW], cfg.enable, cfg.uncorrectable_limit,
+                           align_track_status};
 
 endmodule

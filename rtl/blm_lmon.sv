@@ -65,6 +65,8 @@ module blm_lmon
   ack_t                              track_ack;
   track_stat_t    [      NumDir-1:0] track_regs_stat;
   event_t                            track_event;
+  logic           [      NumDir-1:0] track_rebuild_known;
+  seq_t           [      NumDir-1:0] track_rebuild_highest;
 
   stream_t        [      NumDir-1:0] rebuild_host_stream;
   rebuild_stat_t  [      NumDir-1:0] rebuild_regs_stat;
@@ -155,17 +157,19 @@ module blm_lmon
 
   // Track sequence numbers
   blm_link_track u_link_track (
-      .clk               (clk),
-      .rst_n             (rst_sync_n),
-      .flush             (regs_all_flush),
-      .cfg               (regs_all_cfg),
-      .now               (now_q),
-      .crc_down_verdict  (crc_down_verdict),
-      .align_track_status(align_regs_status),
-      .track_flit        (track_flit),
-      .track_ack         (track_ack),
-      .track_regs_stat   (track_regs_stat),
-      .track_event       (track_event)
+      .clk                  (clk),
+      .rst_n                (rst_sync_n),
+      .flush                (regs_all_flush),
+      .cfg                  (regs_all_cfg),
+      .now                  (now_q),
+      .crc_down_verdict     (crc_down_verdict),
+      .align_track_status   (align_regs_status),
+      .track_flit           (track_flit),
+      .track_ack            (track_ack),
+      .track_regs_stat      (track_regs_stat),
+      .track_event          (track_event),
+      .track_rebuild_known  (track_rebuild_known),
+      .track_rebuild_highest(track_rebuild_highest)
   );
 
   // Tie off the release pause until the protocol checker exists
@@ -176,18 +180,20 @@ module blm_lmon
     blm_stream_rebuild #(
         .Dir(dir_t'(d))
     ) u_stream_rebuild (
-        .clk                (clk),
-        .rst_n              (rst_sync_n),
-        .flush              (regs_all_flush),
-        .cfg                (regs_all_cfg),
-        .now                (now_q),
-        .crc_down_beat      (crc_down_beat),
-        .track_flit         (track_flit),
-        .track_ack          (track_ack),
-        .check_rebuild_pause(check_rebuild_pause),
-        .rebuild_host_stream(rebuild_host_stream[d]),
-        .rebuild_regs_stat  (rebuild_regs_stat[d]),
-        .rebuild_event      (rebuild_event[d])
+        .clk                  (clk),
+        .rst_n                (rst_sync_n),
+        .flush                (regs_all_flush),
+        .cfg                  (regs_all_cfg),
+        .now                  (now_q),
+        .crc_down_beat        (crc_down_beat),
+        .track_flit           (track_flit),
+        .track_ack            (track_ack),
+        .track_rebuild_known  (track_rebuild_known),
+        .track_rebuild_highest(track_rebuild_highest),
+        .check_rebuild_pause  (check_rebuild_pause),
+        .rebuild_host_stream  (rebuild_host_stream[d]),
+        .rebuild_regs_stat    (rebuild_regs_stat[d]),
+        .rebuild_event        (rebuild_event[d])
     );
   end
 

@@ -5,18 +5,20 @@ module blm_stream_rebuild
 #(
     parameter blm_pkg::dir_t Dir = 1'b0
 ) (
-    input  logic          clk,
-    input  logic          rst_n,
-    input  logic          flush,
-    input  cfg_link_t     cfg,
-    input  ts_t           now,
-    input  beat_t         crc_down_beat,
-    input  track_flit_t   track_flit,
-    input  ack_t          track_ack,
-    input  logic          check_rebuild_pause,
-    output stream_t       rebuild_host_stream,
-    output rebuild_stat_t rebuild_regs_stat,
-    output event_t        rebuild_event
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       flush,
+    input  cfg_link_t                  cfg,
+    input  ts_t                        now,
+    input  beat_t                      crc_down_beat,
+    input  track_flit_t                track_flit,
+    input  ack_t                       track_ack,
+    input  logic          [NumDir-1:0] track_rebuild_known,
+    input  seq_t          [NumDir-1:0] track_rebuild_highest,
+    input  logic                       check_rebuild_pause,
+    output stream_t                    rebuild_host_stream,
+    output rebuild_stat_t              rebuild_regs_stat,
+    output event_t                     rebuild_event
 );
 
   // Sizes
@@ -87,6 +89,27 @@ module blm_stream_rebuild
   logic                          held_add_q;
   logic          [          1:0] held_sub_q;
 
+  // Flit record pipeline: s0 registers it, s1 looks it up, s2 decides
+  logic                          record_here;
+  logic                          record_s1_q;
+  logic                          record_s2_q;
+  seq_t                          record_seq_q;
+  seq_class_e                    record_class_q;
+  logic                          record_seed_q;
+  logic                          record_known_q;
+  logic                          record_corrected_q;
+  logic                          record_hit;
+  logic                          record_hit_q;
+  logic                          record_ahead_ovf_q;
+  logic                          advance_s1_q;
+  seq_t                          record_distance;
+  logic          [          3:0] stay_flags;
+  logic          [          3:0] step_flags;
+  logic          [          3:0] stay_flags_q;
+  logic          [          3:0] step_flags_q;
+  logic          [          3:0] place_flags;
+  ts_t                           record_ts;
+
   // Arrival
   logic                          beat_here;
   logic                          beat_first;
@@ -100,17 +123,18 @@ module blm_stream_rebuild
   logic          [          1:0] queue_has_slot_q;
   logic                          head_has_slot;
   slot_id_t                      head_slot;
-  logic                          last_beat_s1_q;
-  logic                          last_beat_s2_q;
 
   // Decision
   logic                          flit_here;
   seq_t                          flit_seq;
   logic                          flit_payload;
   logic                          flit_corrected;
-  seq_t                          flit_distance;
+  logic                          flit_behind;
+  logic                          flit_late_zone;
   logic                          flit_in_map;
+  logic                          flit_in_window;
   logic                          flit_late_hit;
+  logic                          flit_ahead_ovf;
   logic          [    LateW-1:0] late_index;
   logic                          late_gapped;
   action_e                       decide;
@@ -146,6 +170,9 @@ module blm_stream_rebuild
   // Acknowledgement, NAK and overflow
   logic                          ack_here;
   seq_t                          ack_seq;
+  seq_t                          nak_first;
+  seq_t                          nak_end_q;
+  logic          [    DropW-1:0] drop_add_q;
   logic                          ack_valid_q;
   seq_t                          ack_seq_q;
   seq_t                          ack_distance;
@@ -243,18 +270,10 @@ module blm_stream_rebuild
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_ok_q <= 1'b0;
-      last_beat_s1_q <= 1'b0;
-      last_beat_s2_q <= 1'b0;
     end else if (flush) begin
       write_ok_q <= 1'b0;
-      last_beat_s1_q <= 1'b0;
-      last_beat_s2_q <= 1'b0;
-    end else begin
-      if (beat_here) begin
-        write_ok_q <= beat_first ? spare_valid : (write_ok_q && crc_down_beat.idx != 2'd3);
-      end
-      last_beat_s1_q <= beat_here && (crc_down_beat.idx == 2'd3);
-      last_beat_s2_q <= last_beat_s1_q;
+    end else if (beat_here) begin
+      write_ok_q <= beat_first ? spare_valid : (write_ok_q && crc_down_beat.idx != 2'd3);
     end
   end
 
@@ -303,27 +322,92 @@ module blm_stream_rebuild
   end
 
   //--------------------------------------------------------------------------------------------
+  // Flit record pipeline
+  //--------------------------------------------------------------------------------------------
+
+  // Register the record. Records of one direction come at least four cycles apart, so the fields
+  // hold still until the decision two cycles later.
+  assign record_here = track_flit.valid && (track_flit.dir == Dir);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_s1_q <= 1'b0;
+      record_s2_q <= 1'b0;
+    end else if (flush) begin
+      record_s1_q <= 1'b0;
+      record_s2_q <= 1'b0;
+    end else begin
+      record_s1_q <= record_here;
+      record_s2_q <= record_s1_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (record_here) begin
+      record_seq_q <= track_flit.hdr.seq[SeqW-1:0];
+      record_class_q <= track_flit.seq_class;
+      record_seed_q <= track_flit.seed;
+      record_known_q <= track_rebuild_known[Dir];
+      record_corrected_q <= track_flit.status == FLIT_CORRECTED;
+    end
+  end
+
+  // Place the record against E and against E+1, because a release may advance E before the
+  // decision. Nothing else moves E while a record holds the port.
+  function automatic logic [3:0] place_of(input seq_t distance);
+    return {
+      !ahead_or_equal(distance), distance >= LateFirst, distance < MapSize, distance < WindowSize
+    };
+  endfunction
+
+  assign record_distance = seq_diff(record_seq_q, expect_q);
+  assign stay_flags = place_of(record_distance);
+  assign step_flags = place_of(record_distance - 1'b1);
+
+  // Drop a hit on the slot that a release frees in this cycle. A record one map span ahead of E
+  // shares its tag, and E+1 would place it inside the map at the decision.
+  assign record_hit = find_hit && !(release_advance && record_distance[TagW-1:0] == '0);
+
+  always_ff @(posedge clk) begin
+    if (record_s1_q) begin
+      stay_flags_q <= stay_flags;
+      step_flags_q <= step_flags;
+      advance_s1_q <= release_advance;
+      record_hit_q <= record_hit;
+      record_ahead_ovf_q <= seq_diff(
+          record_seq_q, ovf_seq_q
+      ) != '0 && ahead_or_equal(
+          seq_diff(record_seq_q, ovf_seq_q)
+      );
+    end
+  end
+
+  //--------------------------------------------------------------------------------------------
   // Decision at the flit record
   //--------------------------------------------------------------------------------------------
 
-  assign flit_here = track_flit.valid && (track_flit.dir == Dir);
-  assign flit_seq = track_flit.hdr.seq[SeqW-1:0];
-  assign flit_payload = (track_flit.seq_class == SEQ_NEW) || (track_flit.seq_class == SEQ_REPEAT);
-  assign flit_corrected = track_flit.status == FLIT_CORRECTED;
-  assign flit_distance = seq_diff(flit_seq, expect_q);
-  assign flit_in_map = flit_distance < MapSize;
+  assign flit_here = record_s2_q;
+  assign flit_seq = record_seq_q;
+  assign flit_payload = (record_class_q == SEQ_NEW) || (record_class_q == SEQ_REPEAT);
+  assign flit_corrected = record_corrected_q;
+  assign place_flags = advance_s1_q ? step_flags_q : stay_flags_q;
+  assign flit_behind = place_flags[3];
+  assign flit_late_zone = place_flags[2];
+  assign flit_in_map = place_flags[1];
+  assign flit_in_window = place_flags[0];
+  assign flit_ahead_ovf = record_ahead_ovf_q;
   assign late_index = late_seq[LateW-1:0];
   assign late_gapped = late_gapped_q[late_index];
-  assign flit_late_hit = (flit_distance >= LateFirst) && late_gapped;
+  assign flit_late_hit = flit_late_zone && late_gapped;
 
   // Look the flit or the first parked flit up among the bound slots. A parked flit takes the port
   // every other cycle, and the release learns nothing about E in a cycle it lends the port.
-  assign park_turn = !flit_here && (park_count_q != '0) && park_turn_q;
+  assign park_turn = !record_s1_q && !flit_here && (park_count_q != '0) && park_turn_q;
   assign park_candidate = park_turn && !gap_shown && (!ahead_or_equal(
       park_distance
   ) || park_distance < MapSize);
-  assign port_busy = flit_here || park_turn;
-  assign find_tag = flit_here ? flit_seq[TagW-1:0] : park_seq_q[0][TagW-1:0];
+  assign port_busy = record_s1_q || flit_here || park_turn;
+  assign find_tag = (record_s1_q || flit_here) ? flit_seq[TagW-1:0] : park_seq_q[0][TagW-1:0];
   assign port_tag = port_busy ? find_tag : look_tag;
 
   assign find_hit = |port_match;
@@ -337,21 +421,22 @@ module blm_stream_rebuild
   // A flit beyond the window may only take a slot while the next beat 0 still finds one free
   assign slots_spare = (held_count + HeldW'(release_active_q)) <= HeldW'(HoldSlots - 3);
 
-  // Sort the flit
+  // Sort the flit. While the state is unknown only a fresh copy may seed, so older copies are
+  // dropped as duplicates.
   always_comb begin
     decide = ACT_NONE;
     if (flit_here) begin
       if (!flit_payload) begin
         decide = ACT_FREE;
-      end else if (!seeded_q) begin
-        decide = ACT_SEED;
-      end else if (track_flit.seed) begin
-        decide = ACT_REALIGN;
-      end else if (!ahead_or_equal(flit_distance)) begin
-        decide = flit_late_hit ? ACT_LATE : ACT_DUPLICATE;
-      end else if (flit_in_map && find_hit) begin
+      end else if (record_seed_q) begin
+        decide = seeded_q ? ACT_REALIGN : ACT_SEED;
+      end else if (!seeded_q || !record_known_q) begin
         decide = ACT_DUPLICATE;
-      end else if (flit_distance < WindowSize) begin
+      end else if (flit_behind) begin
+        decide = flit_late_hit ? ACT_LATE : ACT_DUPLICATE;
+      end else if (flit_in_map && record_hit_q) begin
+        decide = ACT_DUPLICATE;
+      end else if (flit_in_window) begin
         decide = ACT_BIND;
       end else if (nak_covers || !slots_spare) begin
         decide = ACT_DROP;
@@ -369,7 +454,7 @@ module blm_stream_rebuild
   assign flit_frees = head_has_slot && (decide inside {ACT_FREE, ACT_DUPLICATE, ACT_LATE, ACT_DROP});
   assign flit_drops = (decide == ACT_DROP) ||
       (!head_has_slot && (decide inside {ACT_SEED, ACT_REALIGN, ACT_BIND, ACT_PARK}));
-  assign flit_beyond = flit_distance >= WindowSize;
+  assign flit_beyond = !flit_in_window;
   assign seed_now = decide inside {ACT_SEED, ACT_REALIGN};
   assign realign_now = decide == ACT_REALIGN;
 
@@ -377,7 +462,7 @@ module blm_stream_rebuild
   assign ovf_distance = seq_diff(ovf_seq_q, expect_q);
   assign ovf_active = ovf_valid_q && ahead_or_equal(ovf_distance) && (ovf_distance >= WindowSize);
   assign ovf_update = head_has_slot && (decide inside {ACT_BIND, ACT_PARK}) && flit_beyond &&
-      (!ovf_active || flit_distance > ovf_distance);
+      (!ovf_active || flit_ahead_ovf);
 
   // Bind the head of the park queue once E has come within reach of the tags. A gap marker on the
   // stream holds the unpark for a cycle, so its event never meets a late replay.
@@ -402,12 +487,10 @@ module blm_stream_rebuild
   // Merge binds and late replays
   assign bind_en = (flit_stores && decide != ACT_PARK) || (unpark == ACT_BIND);
   assign bind_slot = flit_here ? head_slot : park_slot_q[0];
-  assign flit_late = flit_here && flit_payload && seeded_q && !track_flit.seed && !ahead_or_equal(
-      flit_distance
-  ) && flit_late_hit;
+  assign flit_late = decide == ACT_LATE;
   assign late_en = flit_late || (unpark == ACT_LATE);
   assign late_seq = flit_here ? flit_seq : park_seq_q[0];
-  assign late_ts = flit_here ? track_flit.ts : now;
+  assign late_ts = flit_here ? record_ts : now;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -445,7 +528,9 @@ module blm_stream_rebuild
   // Acknowledgements and NAKs of the far end
   //--------------------------------------------------------------------------------------------
 
-  assign ack_here = track_ack.valid && (track_ack.dir == Dir);
+  // Ignore an acknowledgement whose flit arrived while the sequence state was unknown, so a long
+  // outage declares no lost gaps
+  assign ack_here = track_ack.valid && (track_ack.dir == Dir) && track_rebuild_known[Dir];
   assign ack_seq = track_ack.ack;
   assign ack_distance = seq_diff(ack_seq_q, expect_q);
   assign ack_active = ack_valid_q && ahead_or_equal(ack_distance);
@@ -469,19 +554,28 @@ module blm_stream_rebuild
     end
   end
 
-  // Track the pending NAK
+  // Track the pending NAK. A selective NAK for N retires once the ack reaches N. A go-back NAK
+  // retires once the ack reaches the highest sequence seen when it arrived, because everything the
+  // far receiver dropped beyond N comes again. A go-back NAK that finds nothing seen beyond N
+  // retires at N like a selective one.
+  assign nak_first = ack_seq + 1'b1;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       nak_valid_q  <= 1'b0;
       nak_goback_q <= 1'b0;
       nak_seq_q    <= '0;
+      nak_end_q    <= '0;
     end else if (flush || realign_now) begin
       nak_valid_q <= 1'b0;
     end else if (ack_here && track_ack.nak inside {NAK_SELECTIVE, NAK_GOBACK}) begin
-      nak_valid_q  <= 1'b1;
+      nak_valid_q <= 1'b1;
       nak_goback_q <= track_ack.nak == NAK_GOBACK;
-      nak_seq_q    <= ack_seq + 1'b1;
-    end else if (ack_here && ahead_or_equal(seq_diff(ack_seq, nak_seq_q))) begin
+      nak_seq_q <= nak_first;
+      nak_end_q <= (track_ack.nak == NAK_GOBACK && ahead_or_equal(
+          seq_diff(track_rebuild_highest[Dir], nak_first)
+      )) ? track_rebuild_highest[Dir] : nak_first;
+    end else if (ack_here && ahead_or_equal(seq_diff(ack_seq, nak_end_q))) begin
       nak_valid_q <= 1'b0;
     end
   end
@@ -523,11 +617,11 @@ module blm_stream_rebuild
       (ovf_distance >= LateSize + WindowLast);
   assign scan_jump = scan_step && (slot_bound == '0) && (park_count_q == '0) && jump_far;
 
-  // End the run and show its marker. The marker waits while a flit record is due next cycle,
-  // because its event would meet a late replay.
+  // End the run and show its marker. The marker waits while a decision is due next cycle, because
+  // its event would meet a late replay.
   assign run_end = scan_active_q && !scan_step && !port_busy &&
       (!scan_ready || scan_reason_q != step_reason || run_full);
-  assign emit_ok = !last_beat_s2_q;
+  assign emit_ok = !record_s1_q;
   assign emit_run = run_end && emit_ok;
   assign emit_realign = realign_pending_q && !scan_active_q && !release_active_q && emit_ok;
   assign gap_emit = emit_run || emit_realign;
@@ -643,14 +737,15 @@ module blm_stream_rebuild
       .rebuild_banks_write_slot (beat_slot),
       .rebuild_banks_write_idx  (crc_down_beat.idx),
       .rebuild_banks_write_data (crc_down_beat.data),
-      .rebuild_banks_meta       (flit_here),
+      .rebuild_banks_meta       (record_here),
       .rebuild_banks_meta_ts    (track_flit.ts),
       .rebuild_banks_meta_status(track_flit.status),
       .rebuild_banks_read       (release_read),
       .rebuild_banks_read_slot  (release_read_slot),
       .rebuild_banks_read_idx   (release_read_idx),
       .banks_rebuild_grant      (release_grant),
-      .banks_rebuild_data       (banks_data)
+      .banks_rebuild_data       (banks_data),
+      .banks_rebuild_meta_ts    (record_ts)
   );
 
   //--------------------------------------------------------------------------------------------
@@ -857,16 +952,21 @@ module blm_stream_rebuild
     end
   end
 
-  // Count window drops one a cycle
-  assign drop_total = drop_owed_q + DropW'(flit_drops) + (realign_now ? DropW'(held_count) : '0);
+  // Count window drops one a cycle, with held flits discarded at a realign among them
+  assign drop_total = drop_owed_q + drop_add_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      drop_add_q  <= '0;
       drop_owed_q <= '0;
     end else if (flush) begin
+      drop_add_q  <= '0;
       drop_owed_q <= '0;
-    end else if (drop_total != '0) begin
-      drop_owed_q <= drop_total - 1'b1;
+    end else begin
+      drop_add_q <= DropW'(flit_drops) + (realign_now ? DropW'(held_count) : '0);
+      if (drop_total != '0) begin
+        drop_owed_q <= drop_total - 1'b1;
+      end
     end
   end
 
@@ -891,8 +991,9 @@ module blm_stream_rebuild
 
   assign rebuild_regs_stat = stat_q;
 
-  // The configuration port keeps every unit on one interface, and the rebuilder uses none of it
+  // The configuration port keeps every unit on one interface, and the rebuilder uses none of it.
+  // Only this direction's known flag and highest sequence are read.
   logic unused_inputs;
-  assign unused_inputs = ^{cfg, track_flit.signature, track_flit.hdr, track_ack.ts};
+  assign unused_inputs = ^{cfg, track_flit.signature, track_flit.hdr, track_ack.ts, track_rebuild_known, track_rebuild_highest};
 
 endmodule

@@ -10,12 +10,15 @@ module blm_link_track_assert
     input logic                     clk,
     input logic                     rst_n,
     input logic                     flush,
+    input ts_t                      now,
     input verdict_t                 crc_down_verdict,
     input track_flit_t              track_flit,
     input ack_t                     track_ack,
     input event_t                   track_event,
     input logic        [NumDir-1:0] known_q,
-    input seq_t        [NumDir-1:0] highest_q
+    input seq_t        [NumDir-1:0] highest_q,
+    input logic        [NumDir-1:0] check_off_q,
+    input logic        [NumDir-1:0] track_rebuild_known
 );
 
   default clocking cb @(posedge clk);
@@ -74,7 +77,36 @@ module blm_link_track_assert
         highest_q[dir]
     ) |-> track_flit.valid && track_flit.dir == dir && track_flit.seq_class == SEQ_NEW &&
         highest_q[dir] == track_flit.hdr.seq[SeqW-1:0]);
+
+    c_old_copy_unknown :
+    cover property (track_flit.valid && track_flit.dir == dir && track_flit.hdr.replay &&
+                    track_flit.seq_class == SEQ_REPEAT && !$past(
+        known_q[dir]
+    ));
   end
+
+  // Only a fresh copy seeds, and the known flag goes out as it is held
+  a_seed_fresh :
+  assert property (track_flit.valid && track_flit.seed |-> !track_flit.hdr.replay);
+  a_known_out :
+  assert property ($past(
+      rst_n
+  ) && !$past(
+      flush
+  ) && !$past(
+      crc_down_verdict.valid
+  ) |-> track_rebuild_known == $past(
+      known_q
+  ));
+
+  // A flit reaches its verdict well within the range of the loss counter
+  a_verdict_age :
+  assert property (crc_down_verdict.valid |-> (now - crc_down_verdict.ts) < 64);
+
+  // No unsent acknowledgement is reported while the check is held off
+  a_unsent_held_off :
+  assert property (crc_down_verdict.valid && check_off_q[~crc_down_verdict.dir] && !flush |=>
+                   !(track_event.valid && track_event.code == EV_ACK_UNSENT));
 
   // Events only with their flit
   a_event_record :
@@ -84,6 +116,9 @@ module blm_link_track_assert
   cover property (track_event.valid && track_event.code == EV_ACK_UNSENT);
   c_reserved :
   cover property (track_flit.valid && track_flit.seq_class == SEQ_RSVD);
+  c_held_off :
+  cover property (crc_down_verdict.valid && check_off_q[~crc_down_verdict.dir]);
+
 
 endmodule
 

@@ -7,6 +7,7 @@
 module blm_stream_rebuild_assert
   import blm_pkg::*;
 #(
+    parameter blm_pkg::dir_t Dir = 1'b0,
     localparam int unsigned SlotGroups = HoldSlots / HoldBanks,
     localparam int unsigned GroupW = (SlotGroups > 1) ? $clog2(SlotGroups) : 1,
     localparam int unsigned SlotW = GroupW + 3,
@@ -14,58 +15,76 @@ module blm_stream_rebuild_assert
     localparam int unsigned TagW = $clog2(MapEntries),
     localparam int unsigned ParkDepth = 2,
     localparam int unsigned ParkW = $clog2(ParkDepth + 1),
-    localparam int unsigned HeldW = $clog2(HoldSlots + 1)
+    localparam int unsigned HeldW = $clog2(HoldSlots + 1),
+    localparam int unsigned LateSpan = (SeqSpace / 2 < 64) ? SeqSpace / 2 : 64
 ) (
-    input logic                               clk,
-    input logic                               rst_n,
-    input logic                               flush,
-    input beat_t                              crc_down_beat,
-    input stream_t                            rebuild_host_stream,
-    input event_t                             rebuild_event,
-    input logic                               beat_here,
-    input logic                               beat_first,
-    input logic                               beat_write,
-    input logic    [    SlotW-1:0]            beat_slot,
-    input logic                               alloc,
-    input logic                               spare_valid,
-    input logic    [    SlotW-1:0]            spare_slot,
-    input logic    [          1:0]            queue_count_q,
-    input logic    [          1:0]            queue_has_slot_q,
-    input logic                               flit_here,
-    input logic                               flit_stores,
-    input logic                               flit_frees,
-    input logic    [    SlotW-1:0]            head_slot,
-    input logic                               seed_now,
-    input logic                               realign_now,
-    input logic                               park_push,
-    input logic                               park_frees,
-    input logic    [    ParkW-1:0]            park_count_q,
-    input logic    [ParkDepth-1:0][SlotW-1:0] park_slot_q,
-    input logic                               bind_en,
-    input logic                               find_hit,
-    input logic    [     TagW-1:0]            find_tag,
-    input logic    [    SlotW-1:0]            bind_slot,
-    input logic                               late_en,
-    input logic                               gap_shown,
-    input logic                               gap_emit,
-    input logic                               scan_step,
-    input logic                               scan_jump,
-    input seq_t                               jump_target,
-    input logic                               look_hit,
-    input logic                               seeded_q,
-    input seq_t                               expect_q,
-    input seq_t                               flit_seq,
-    input logic    [HoldSlots-1:0]            slot_bound,
-    input logic    [HoldSlots-1:0][ TagW-1:0] slot_tag,
-    input logic                               release_active_q,
-    input logic                               release_orphan_q,
-    input logic    [    SlotW-1:0]            release_slot_q,
-    input logic    [    SlotW-1:0]            look_slot_q,
-    input logic                               release_start,
-    input logic                               release_done,
-    input logic                               release_advance,
-    input logic                               release_grant,
-    input logic    [    HeldW-1:0]            held_count
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic                                   flush,
+    input beat_t                                  crc_down_beat,
+    input stream_t                                rebuild_host_stream,
+    input event_t                                 rebuild_event,
+    input logic                                   beat_here,
+    input logic                                   beat_first,
+    input logic                                   beat_write,
+    input logic        [    SlotW-1:0]            beat_slot,
+    input logic                                   alloc,
+    input logic                                   spare_valid,
+    input logic        [    SlotW-1:0]            spare_slot,
+    input logic        [          1:0]            queue_count_q,
+    input logic        [          1:0]            queue_has_slot_q,
+    input logic                                   flit_here,
+    input logic                                   flit_stores,
+    input logic                                   flit_frees,
+    input logic        [    SlotW-1:0]            head_slot,
+    input logic                                   seed_now,
+    input logic                                   realign_now,
+    input logic                                   park_push,
+    input logic                                   park_frees,
+    input logic        [    ParkW-1:0]            park_count_q,
+    input logic        [ParkDepth-1:0][SlotW-1:0] park_slot_q,
+    input logic                                   bind_en,
+    input logic                                   find_hit,
+    input logic        [     TagW-1:0]            find_tag,
+    input logic        [    SlotW-1:0]            bind_slot,
+    input logic                                   late_en,
+    input logic                                   gap_shown,
+    input logic                                   gap_emit,
+    input logic                                   scan_step,
+    input logic                                   scan_jump,
+    input seq_t                                   jump_target,
+    input logic                                   look_hit,
+    input logic                                   seeded_q,
+    input seq_t                                   expect_q,
+    input seq_t                                   flit_seq,
+    input logic        [HoldSlots-1:0]            slot_bound,
+    input logic        [HoldSlots-1:0][ TagW-1:0] slot_tag,
+    input logic                                   release_active_q,
+    input logic                                   release_orphan_q,
+    input logic        [    SlotW-1:0]            release_slot_q,
+    input logic        [    SlotW-1:0]            look_slot_q,
+    input logic                                   release_start,
+    input logic                                   release_done,
+    input logic                                   release_advance,
+    input logic                                   release_grant,
+    input logic        [    HeldW-1:0]            held_count,
+    input logic                                   record_here,
+    input logic                                   record_s1_q,
+    input logic                                   record_s2_q,
+    input logic                                   record_hit_q,
+    input logic                                   flit_behind,
+    input logic                                   flit_late_zone,
+    input logic                                   flit_in_map,
+    input logic                                   flit_in_window,
+    input ack_t                                   track_ack,
+    input logic        [   NumDir-1:0]            track_rebuild_known,
+    input track_flit_t                            track_flit,
+    input ts_t                                    record_ts,
+    input logic                                   ack_valid_q,
+    input logic                                   nak_valid_q,
+    input logic                                   nak_goback_q,
+    input seq_t                                   nak_seq_q,
+    input seq_t                                   nak_end_q
 );
 
   typedef enum logic [1:0] {
@@ -259,6 +278,39 @@ module blm_stream_rebuild_assert
       release_slot_q
   )] == expect_q[TagW-1:0]);
 
+  // Records come far enough apart to hold their fields until the decision
+  a_record_spacing :
+  assert property (record_here |-> !record_s1_q && !record_s2_q);
+
+  // The decision sees the record placed against the current E and the current bindings
+  a_place_current :
+  assert property (record_s2_q |-> flit_behind == !ahead_or_equal(
+      seq_diff(flit_seq, expect_q)
+  ) && flit_late_zone == (seq_diff(
+      flit_seq, expect_q
+  ) >= seq_t'(SeqSpace - LateSpan)) && flit_in_map == (seq_diff(
+      flit_seq, expect_q
+  ) < seq_t'(MapEntries)) && flit_in_window == (seq_diff(
+      flit_seq, expect_q
+  ) < seq_t'(HoldWindow)));
+  a_hit_current :
+  assert property (record_s2_q && !flit_behind && flit_in_map |-> record_hit_q == find_hit);
+
+  // An acknowledgement from an unknown state never sets a gap target
+  a_ack_ignored_unknown :
+  assert property (track_ack.valid && track_ack.dir == Dir && !track_rebuild_known[Dir] &&
+                   !ack_valid_q && !flush |=> !ack_valid_q);
+
+  // The decision reads its own flit's arrival time from the banks
+  a_record_ts :
+  assert property ($past(rst_n, 2) && record_s2_q |-> record_ts == $past(track_flit.ts, 2));
+
+  // A go-back NAK never retires before its own sequence
+  a_nak_end :
+  assert property (nak_valid_q |-> ahead_or_equal(
+      seq_diff(nak_end_q, nak_seq_q)
+  ) && (nak_goback_q || nak_end_q == nak_seq_q));
+
   // One stream item and one event per cycle, and stream order within a flit
   a_gap_alone :
   assert property (gap_emit |-> !release_active_q && !release_grant);
@@ -287,6 +339,16 @@ module blm_stream_rebuild_assert
   cover property (release_done && release_orphan_q);
   c_jump :
   cover property (scan_jump);
+  c_goback_range :
+  cover property (nak_valid_q && nak_goback_q && nak_end_q != nak_seq_q);
+  c_unknown_copy :
+  cover property (record_s2_q && seeded_q && !$past(track_rebuild_known[Dir], 2));
+  c_unknown_ack :
+  cover property (track_ack.valid && track_ack.dir == Dir && !track_rebuild_known[Dir] && seeded_q);
+
+  function automatic logic ahead_or_equal(input seq_t distance);
+    return !distance[SeqW-1];
+  endfunction
 
   function automatic int slot_index(input logic [SlotW-1:0] slot);
     return int'(slot[SlotW-1:3]) * HoldBanks + int'(slot[2:0]);
@@ -294,4 +356,4 @@ module blm_stream_rebuild_assert
 
 endmodule
 
-bind blm_stream_rebuild blm_stream_rebuild_assert u_stream_rebuild_assert (.*);
+bind blm_stream_rebuild blm_stream_rebuild_assert #(.Dir(Dir)) u_stream_rebuild_assert (.*);
