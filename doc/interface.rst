@@ -264,9 +264,11 @@ bytes then pass uncorrected), and corrected otherwise.
 
 Both directions share one decoder. It takes a direction's flit only when all
 four 64-byte beats of it are in that direction's gearbox and reads them on
-four consecutive cycles. Arbitration is round robin per flit, so a ready
-direction waits at most one flit of the other. After reset or a flush,
-direction 0 wins the first tie. The number of corrected symbols reported for
+four consecutive cycles. Arbitration is round robin per flit. The next
+direction is chosen one cycle ahead from the ready flags, so a ready
+direction waits at most five cycles: one flit of the other and the cycle of
+the choice. At full load in both directions the flits alternate with no idle
+cycle. After reset or a flush, direction 0 wins the first tie. The number of corrected symbols reported for
 a flit counts the interleaves corrected, so it is 0 for an uncorrectable flit
 and may be nonzero for a miscorrected one.
 

@@ -40,27 +40,44 @@ module blm_fec_dec
   logic      active_q;
   logic      busy_q;
   beat_idx_t pop_idx_q;
-  dir_t      pop_dir_q;
   dir_t      last_dir_q;
   logic      grant;
   dir_t      grant_dir;
   logic      read_valid;
   dir_t      read_dir;
+  dir_t      read_dir_q;
+  dir_t      next_dir;
+  logic      continuing;
   beat_idx_t read_idx;
 
   // Prefer the direction not granted last when both are ready
   always_comb begin
-    if (align_fec_ready[0] && align_fec_ready[1]) begin
-      grant_dir = ~last_dir_q;
+    if (align_fec_ready[0] != align_fec_ready[1]) begin
+      next_dir = align_fec_ready[1];
     end else begin
-      grant_dir = align_fec_ready[1];
+      next_dir = ~last_dir_q;
     end
   end
 
-  assign grant      = active_q && !busy_q && !flush && (|align_fec_ready);
+  // The choice is made one cycle ahead, so the 512-bit read select comes from a flop rather than
+  // from the ready inputs. An idle decoder therefore takes one cycle to turn to a newly ready
+  // direction, and a ready direction waits at most five cycles.
+  assign grant_dir  = read_dir_q;
+  assign grant      = active_q && !busy_q && !flush && align_fec_ready[read_dir_q];
   assign read_valid = grant || (busy_q && !flush);
-  assign read_dir   = busy_q ? pop_dir_q : grant_dir;
+  assign read_dir   = read_dir_q;
   assign read_idx   = busy_q ? pop_idx_q : '0;
+  assign continuing = grant || (busy_q && (pop_idx_q != LastBeat));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_dir_q <= 1'b0;
+    end else if (flush) begin
+      read_dir_q <= 1'b0;
+    end else if (!continuing) begin
+      read_dir_q <= next_dir;
+    end
+  end
 
   for (genvar dir = 0; dir < NumDir; dir++) begin : g_pop
     assign fec_align_pop[dir] = read_valid && (read_dir == dir_t'(dir));
@@ -82,18 +99,15 @@ module blm_fec_dec
     if (!rst_n) begin
       busy_q     <= 1'b0;
       pop_idx_q  <= '0;
-      pop_dir_q  <= 1'b0;
       last_dir_q <= 1'b1;
     end else if (flush) begin
       busy_q     <= 1'b0;
       pop_idx_q  <= '0;
-      pop_dir_q  <= 1'b0;
       last_dir_q <= 1'b1;
     end else begin
       if (grant) begin
         busy_q     <= 1'b1;
         pop_idx_q  <= beat_idx_t'(1);
-        pop_dir_q  <= grant_dir;
         last_dir_q <= grant_dir;
       end else if (busy_q) begin
         busy_q    <= (pop_idx_q != LastBeat);

@@ -14,7 +14,9 @@ module blm_fec_dec_assert
     input logic                   busy_q,
     input logic                   grant,
     input dir_t                   grant_dir,
-    input dir_t                   last_dir_q
+    input dir_t                   last_dir_q,
+    input logic                   continuing,
+    input dir_t                   read_dir_q
 );
 
   localparam beat_idx_t LastBeat = beat_idx_t'(BeatsPerFlit - 1);
@@ -22,15 +24,17 @@ module blm_fec_dec_assert
   // Last beat read to last corrected beat out
   localparam int unsigned Latency = 6;
 
-  // A ready direction is read within one flit of the other
-  localparam int unsigned MaxWait = BeatsPerFlit;
+  // A ready direction is read within one flit of the other and the cycle of the choice
+  localparam int unsigned MaxWait = BeatsPerFlit + 1;
 
   default clocking cb @(posedge clk);
   endclocking
 
   // The checks read the asynchronous reset only to switch themselves off
   /* verilator lint_off SYNCASYNCNET */
-  default disable iff (!rst_n || $sampled(flush));
+  default disable iff (!rst_n || $sampled(
+      flush
+  ));
   /* verilator lint_on SYNCASYNCNET */
 
   // Known outputs
@@ -56,11 +60,11 @@ module blm_fec_dec_assert
   else $error("blm_fec_dec: grant to direction %0d, which is not ready", grant_dir);
 
   a_round_robin :
-  assert property (grant && (&align_fec_ready) |-> grant_dir != last_dir_q)
-  else $error("blm_fec_dec: direction %0d granted twice while both were ready", grant_dir);
+  assert property (!continuing && (&align_fec_ready) |=> read_dir_q != last_dir_q)
+  else $error("blm_fec_dec: direction %0d chosen twice while both were ready", read_dir_q);
 
   a_work_conserving :
-  assert property (active_q && !busy_q && (|align_fec_ready) |-> grant)
+  assert property (active_q && !busy_q && (|align_fec_ready) |-> ##[0:1] grant)
   else $error("blm_fec_dec: idle while a flit waits");
 
   for (genvar dir = 0; dir < NumDir; dir++) begin : g_dir
