@@ -365,8 +365,9 @@ carrying flit.
 
 A direction that loses alignment may miss any number of flits, which the
 bad-flit count cannot show. From the loss of alignment until its next good
-payload flit, acknowledgements of that direction's flits are not checked for
-this rule.
+payload flit whose last lane beat came after the loss, acknowledgements of
+that direction's flits are not checked for this rule. A flit that was already
+whole in the gearbox at the loss does not end the exemption.
 
 Replay matching
 ---------------
@@ -459,7 +460,7 @@ NAK for N with E not behind N. The rebuilder tracks the far end's last NAK
 itself, from the routed acknowledgements. A selective NAK for N stays pending
 until the far end's ``ack`` is no longer behind N. A go-back NAK stays pending
 until the far end's ``ack`` is no longer behind H, the highest sequence seen in
-the direction when the NAK arrived, because the transmitter resends the whole
+the direction when the NAK arrived (or N, when H is behind N), because the transmitter resends the whole
 range N to H and the far receiver discarded what it held beyond N. Retiring it
 at N would turn the flits that were dropped beyond the window into overflow
 gaps, although their go-back copies are still on the way.
@@ -1831,12 +1832,11 @@ made because a concrete case failed under the plan's rule.
        other's watermark and neither moves. Credit limits only grow, so a
        transaction within the latest known limit can pass at once.
 
-The area plan changes with the checker's width and table contents, and with
-the first synthesis of the link path. The CRC matrix shares its XOR terms and
-came in far below its line, while the statistics counters, their shadows and
-the event queues need more flops than the plan allowed. The budget below
-replaces the plan's, and ``make synth`` reports the measured figure of every
-unit.
+The area plan changes with the checker's width and table contents. The CRC
+matrix shares its XOR terms and came in far below its line at the first
+synthesis, which pays for the wider checker. The budget below replaces the
+plan's. ``make synth`` reports the measured figure of every unit, and a unit
+far over its line is redesigned rather than its line moved.
 
 .. list-table::
    :header-rows: 1
@@ -1864,8 +1864,8 @@ unit.
    * - Capture
      - 5,000
    * - Register file and events
-     - 18,000
+     - 12,000
    * - Top level
-     - 3,000
+     - 2,000
    * - Total
-     - 117,000 of 120,000
+     - 110,000 of 120,000

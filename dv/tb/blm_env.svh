@@ -317,6 +317,11 @@ class blm_env;
             sb.fail($sformatf("counter %s dir %0d reads %0d, expected %0d within %0d", map.counters[k].name, d, value,
                               expected, model.ambiguous[d]));
           end
+        end else if (map.counters[k].name == "TRACK_ACK_UNSENT" && model.ack_unsent_optional[d] > 0) begin
+          if (value < expected || value > expected + model.ack_unsent_optional[d]) begin
+            sb.fail($sformatf("counter %s dir %0d reads %0d, expected %0d to %0d", map.counters[k].name, d, value,
+                              expected, expected + model.ack_unsent_optional[d]));
+          end
         end else if (value !== expected) begin
           sb.fail($sformatf("counter %s dir %0d reads %0d, expected %0d", map.counters[k].name, d, value, expected));
         end
@@ -376,6 +381,7 @@ class blm_env;
   task check_interrupts();
     logic [31:0] status;
     logic [7:0] expected = '0;
+    logic [7:0] either = '0;
 
     expected[0] = sb.presented > 0;
     expected[1] = sb.presented > 16;
@@ -384,10 +390,14 @@ class blm_env;
       expected[4+d] = sb.gap_marker_count[d] > 0;
       expected[6] |= model.stat(d, "crc_uncorrectable") + model.stat(d, "crc_miscorrected") > 0;
       expected[7] |= model.stat(d, "track_ack_unsent") > 0;
+      either[7] |= model.ack_unsent_optional[d] > 0;
     end
+    either[7] &= !expected[7];
+
+    // Take a bit whose cause the model leaves open as the DUT shows it
     apb.read(RegIrqStatus, status);
-    $display("IRQ_STATUS reads %02h, expected %02h", status, expected);
-    if (status !== 32'(expected)) sb.fail($sformatf("IRQ_STATUS reads %08h, expected %02h", status, expected));
+    $display("IRQ_STATUS reads %02h, expected %02h%s", status, expected, pick(either != 0, $sformatf(" (%02h either)", either), ""));
+    if ((status & ~32'(either)) !== 32'(expected)) sb.fail($sformatf("IRQ_STATUS reads %08h, expected %02h", status, expected));
     if (vif.lmon_host_irq !== 1'b0) sb.fail("lmon_host_irq is set with every enable off");
   endtask
 

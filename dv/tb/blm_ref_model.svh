@@ -18,6 +18,13 @@ class blm_stream_item;
   blm_stream_item alternatives[$];
 endclass
 
+// Whether acknowledgements naming a direction are checked for ACK_UNSENT
+typedef enum int {
+  EXEMPT_NONE = 0,
+  EXEMPT_MAYBE,
+  EXEMPT_FULL
+} exempt_e;
+
 class blm_replay_item;
   int dir;
   int seq;
@@ -58,6 +65,7 @@ class blm_ref_model;
   blm_ref_code_pkg::flit_t waiting_flit[NumDir][$];
   blm_flit_rec waiting_rec[NumDir][$];
   longint waiting_ts[NumDir][$];
+  int waiting_epoch[NumDir][$];
   longint decoder_free;
   int tie_winner;
 
@@ -65,6 +73,12 @@ class blm_ref_model;
   bit known[NumDir];
   int highest[NumDir];
   int bad_count[NumDir];
+
+  // Acquisitions since reset, and the ACK_UNSENT exemption of a direction that lost alignment
+  int epoch[NumDir];
+  int loss_epoch[NumDir];
+  exempt_e ack_exempt[NumDir];
+  longint ack_unsent_optional[NumDir];
 
   // Matcher
   bit table_valid[NumDir][256];
@@ -89,9 +103,12 @@ class blm_ref_model;
   blm_stream_item held[NumDir][int];
   bit gap_declared[NumDir][SeqMod];
   longint gap_time[NumDir][SeqMod];
+  bit late_either[NumDir][SeqMod];
+  longint gap_shown_by[NumDir][SeqMod];
   bit far_nak_pending[NumDir];
   nak_kind_e far_nak_kind[NumDir];
   int far_nak_seq[NumDir];
+  int far_nak_high[NumDir];
 
   // Release times of the positions behind E, at the fastest release rate and at a slow bound
   longint release_fast[NumDir][$];
@@ -129,16 +146,21 @@ class blm_ref_model;
     confirmed[d] = 0;
     known[d] = 0;
     bad_count[d] = 0;
+    ack_exempt[d] = EXEMPT_NONE;
+    held[d].delete();
     forget_sequence(d);
   endfunction
 
+  // Keep the held flits after an outage, because the realign gap discards and counts them
   function void forget_sequence(int d, bit after_outage = 0);
     known[d] = 0;
     e_known[d] = 0;
     outage[d] = after_outage;
-    held[d].delete();
     for (int i = 0; i < 256; i++) table_valid[d][i] = 0;
-    for (int i = 0; i < SeqMod; i++) gap_declared[d][i] = 0;
+    for (int i = 0; i < SeqMod; i++) begin
+      gap_declared[d][i] = 0;
+      late_either[d][i] = 0;
+    end
     selective_pending[d] = 0;
     goback_valid[d] = 0;
     timeout_active[d] = 0;
@@ -154,6 +176,7 @@ class blm_ref_model;
       waiting_flit[d].delete();
       waiting_rec[d].delete();
       waiting_ts[d].delete();
+      waiting_epoch[d].delete();
     end
     decoder_free = 0;
     tie_winner = 0;
@@ -194,6 +217,8 @@ class blm_ref_model;
     aligned[d] = 0;
     beat_count[d] = 0;
     unaligned_cycles[d] = 0;
+    loss_epoch[d] = epoch[d];
+    ack_exempt[d] = EXEMPT_FULL;
     count(d, "align_lost");
     emit(EV_ALIGN_LOST, d, 0, now);
   endfunction
@@ -202,6 +227,7 @@ class blm_ref_model;
     aligned[d] = 1;
     sampled[d] = mode;
     beat_count[d] = 0;
+    epoch[d]++;
     confirmed[d] = 0;
     good_run[d] = 0;
     uncorrectable_run[d] = 0;
@@ -255,6 +281,7 @@ class blm_ref_model;
       waiting_flit[d].push_back(buffer[d]);
       waiting_rec[d].push_back(buffer_rec[d]);
       waiting_ts[d].push_back(now);
+      waiting_epoch[d].push_back(epoch[d]);
     end
   endfunction
 
@@ -268,7 +295,8 @@ class blm_ref_model;
     else return;
     tie_winner = 1 - d;
     decoder_free = now + BeatsPerFlit;
-    flit_arrival(d, waiting_flit[d].pop_front(), waiting_rec[d].pop_front(), waiting_ts[d].pop_front());
+    flit_arrival(d, waiting_flit[d].pop_front(), waiting_rec[d].pop_front(), waiting_ts[d].pop_front(),
+                 waiting_epoch[d].pop_front());
   endfunction
 
   // Feed the verdict back to the aligner
@@ -296,11 +324,12 @@ class blm_ref_model;
 
   // Decode, check and track one flit
 
-  function void flit_arrival(int d, blm_ref_code_pkg::flit_t flit, blm_flit_rec rec, longint now);
+  function void flit_arrival(int d, blm_ref_code_pkg::flit_t flit, blm_flit_rec rec, longint now, int flit_epoch);
     blm_ref_code_pkg::fec_decode_t decoded;
     flit_status_e status;
     link_hdr_t hdr;
     link_hdr_t raw_hdr;
+    bit is_new;
 
     decoded = code.fec_decode(flit);
     status = code.flit_status(decoded.result, decoded.flit);
@@ -346,8 +375,10 @@ class blm_ref_model;
       return;
     end
 
-    match_flit(d, hdr, decoded.flit, rec, now);
-    if (!known[d] || seq_ahead(hdr.seq, highest[d])) begin
+    // Seed an unknown state only from a flit sent for the first time
+    is_new = known[d] ? seq_ahead(hdr.seq, highest[d]) : !hdr.replay;
+    match_flit(d, hdr, is_new, decoded.flit, rec, now);
+    if (is_new) begin
       count(d, "track_new");
       known[d] = 1;
       highest[d] = hdr.seq;
@@ -355,6 +386,12 @@ class blm_ref_model;
     end else begin
       count(d, "track_repeat");
     end
+
+    // End the exemption at the first good payload flit after the loss. A flit that was whole
+    // before the loss may or may not end it, since the pipeline order of the two is not specified.
+    if (flit_epoch > loss_epoch[d]) ack_exempt[d] = EXEMPT_NONE;
+    else if (ack_exempt[d] == EXEMPT_FULL) ack_exempt[d] = EXEMPT_MAYBE;
+
     rebuild_flit(d, hdr, decoded.flit, status, rec, now);
     route_ack(d, hdr, now);
   endfunction
@@ -366,12 +403,18 @@ class blm_ref_model;
     if (hdr.nak == NAK_SELECTIVE) count(d, "track_nak_selective");
     if (hdr.nak == NAK_GOBACK) count(d, "track_nak_goback");
 
-    if (known[o] && seq_ahead(hdr.ack, highest[o]) && seq_dist(hdr.ack, highest[o]) > bad_count[o]) begin
-      count(d, "track_ack_unsent");
-      emit(EV_ACK_UNSENT, d, hdr.ack, now);
+    if (known[o] && seq_ahead(hdr.ack, highest[o]) && seq_dist(hdr.ack, highest[o]) > bad_count[o]
+        && ack_exempt[o] != EXEMPT_FULL) begin
+      if (ack_exempt[o] == EXEMPT_MAYBE) begin
+        ack_unsent_optional[d]++;
+        sb.expect_optional_event(EV_ACK_UNSENT, d, hdr.ack);
+      end else begin
+        count(d, "track_ack_unsent");
+        emit(EV_ACK_UNSENT, d, hdr.ack, now);
+      end
       if (cfg.verbose) begin
-        $display("[%0d] model: dir %0d ACK %0d of unsent flit, highest of dir %0d is %0d with %0d bad", now, d, hdr.ack,
-                 o, highest[o], bad_count[o]);
+        $display("[%0d] model: dir %0d ACK %0d of unsent flit%s, highest of dir %0d is %0d with %0d bad", now, d, hdr.ack,
+                 pick(ack_exempt[o] == EXEMPT_MAYBE, " (optional)", ""), o, highest[o], bad_count[o]);
       end
     end
 
@@ -421,7 +464,7 @@ class blm_ref_model;
     end
   endfunction
 
-  function void match_flit(int d, link_hdr_t hdr, blm_ref_code_pkg::flit_t flit, blm_flit_rec rec,
+  function void match_flit(int d, link_hdr_t hdr, bit is_new, blm_ref_code_pkg::flit_t flit, blm_flit_rec rec,
                            longint now);
     int s = hdr.seq;
     int index = s % 256;
@@ -429,7 +472,7 @@ class blm_ref_model;
     signature_t signature = code.signature(flit);
     blm_replay_item item;
 
-    if (hdr.replay || recorded) begin
+    if (hdr.replay || (recorded && !is_new)) begin
       item = new();
       item.dir = d;
       item.seq = s;
@@ -509,6 +552,7 @@ class blm_ref_model;
       count(d, "rebuild_delivered");
       note_release(d, now, 4, 6);
       gap_declared[d][e_seq[d]] = 0;
+      late_either[d][e_seq[d]] = 0;
       held[d].delete(e_seq[d]);
       e_seq[d] = seq_dist(e_seq[d], -1);
     end
@@ -531,7 +575,9 @@ class blm_ref_model;
       length++;
       note_release(d, now, 0, 1);
       gap_declared[d][e_seq[d]] = 1;
+      late_either[d][e_seq[d]] = 0;
       gap_time[d][e_seq[d]] = now;
+      gap_shown_by[d][e_seq[d]] = release_slow[d][$];
       e_seq[d] = seq_dist(e_seq[d], -1);
     end
     close_run(d, first, length, reason, now);
@@ -560,16 +606,57 @@ class blm_ref_model;
     return !seq_behind(e, far_nak_seq[d]);
   endfunction
 
+  // Follow the far end's ACK and NAK, ignored while the sequence state is unknown
   function void rebuild_ack(int o, link_hdr_t hdr, longint now);
-    if (far_nak_pending[o] && !seq_behind(hdr.ack, far_nak_seq[o])) far_nak_pending[o] = 0;
-    if (e_known[o] && !seq_behind(hdr.ack, e_seq[o])) begin
-      advance_to(o, seq_dist(hdr.ack, -1), GAP_LOST, now);
+    int retire_at;
+
+    if (!e_known[o]) return;
+
+    // Retire a go-back NAK only once the far end has everything up to H, because the flits
+    // dropped beyond the window are still on their way as go-back copies
+    if (far_nak_pending[o]) begin
+      retire_at = far_nak_kind[o] == NAK_GOBACK ? far_nak_high[o] : far_nak_seq[o];
+      if (!seq_behind(hdr.ack, retire_at)) far_nak_pending[o] = 0;
     end
+
+    if (!seq_behind(hdr.ack, e_seq[o])) advance_to(o, seq_dist(hdr.ack, -1), GAP_LOST, now);
+
     if (hdr.nak != NAK_NONE) begin
       far_nak_pending[o] = 1;
       far_nak_kind[o] = nak_kind_e'(hdr.nak);
       far_nak_seq[o] = seq_dist(hdr.ack, -1);
+      far_nak_high[o] = highest[o];
+      if (cfg.verbose) begin
+        $display("[%0d] model: dir %0d rebuilder takes a %s NAK for %0d, highest %0d", now, o,
+                 pick(hdr.nak == NAK_SELECTIVE, "selective", "go-back"), far_nak_seq[o], highest[o]);
+      end
     end
+  endfunction
+
+  // Classify a flit behind E. Only the first copy after the marker is a late replay, and a copy
+  // that meets a marker not yet shown may be either, so the next copy may be the late one.
+  function void rebuild_behind(int d, int s, longint now);
+    bit recent = now - gap_time[d][s] < 48 || now <= gap_shown_by[d][s];
+
+    if (gap_declared[d][s] && seq_dist(e_seq[d], s) <= 64) begin
+      gap_declared[d][s] = 0;
+      count(d, "rebuild_late_replay");
+      if (recent) begin
+        sb.expect_optional_event(EV_LATE_REPLAY, d, s);
+        late_either[d][s] = 1;
+        ambiguous[d]++;
+      end else begin
+        emit(EV_LATE_REPLAY, d, s, now);
+      end
+    end else if (late_either[d][s] && seq_dist(e_seq[d], s) <= 64) begin
+      late_either[d][s] = 0;
+      count(d, "rebuild_duplicate");
+      sb.expect_optional_event(EV_LATE_REPLAY, d, s);
+      ambiguous[d]++;
+    end else begin
+      count(d, "rebuild_duplicate");
+    end
+    if (cfg.verbose) $display("[%0d] model: dir %0d flit %0d behind E %0d%s", now, d, s, e_seq[d], pick(recent, ", gap recent", ""));
   endfunction
 
   function void rebuild_flit(int d, link_hdr_t hdr, blm_ref_code_pkg::flit_t flit, flit_status_e status,
@@ -577,11 +664,11 @@ class blm_ref_model;
     blm_stream_item item = new();
     int s = hdr.seq;
     int offset;
-    int offset_fast;
-    int offset_slow;
     int e_fast;
     int e_slow;
-    bit covered;
+    int outcome;
+    bit drop_any = 0;
+    bit drop_all = 1;
 
     item.dir = d;
     item.gap = 0;
@@ -594,8 +681,14 @@ class blm_ref_model;
     item.data[8*FecFirst+:8] = 8'(status);
     for (int k = FecFirst + 1; k < FlitBytes; k++) item.data[8*k+:8] = 8'h00;
 
-    // Seed E from the first good flit, behind a realign gap only after an outage
+    // Seed E from the first good flit sent for the first time, behind a realign gap only after
+    // an outage. An old copy is only a repeat.
     if (!e_known[d]) begin
+      if (hdr.replay) begin
+        count(d, "rebuild_duplicate");
+        if (cfg.verbose) $display("[%0d] model: dir %0d drops replay %0d while the state is unknown", now, d, s);
+        return;
+      end
       if (outage[d]) begin
         blm_stream_item marker = new();
         marker.dir = d;
@@ -605,6 +698,8 @@ class blm_ref_model;
         marker.ts = now;
         sb.expect_item(marker);
         count(d, "rebuild_gap");
+        count(d, "rebuild_window_drop", held[d].num());
+        if (cfg.verbose) $display("[%0d] model: dir %0d realigns at %0d, %0d held flits discarded", now, d, s, held[d].num());
       end
       held[d].delete();
       e_known[d] = 1;
@@ -615,58 +710,46 @@ class blm_ref_model;
     // Offer a later copy of a flit whose first copy the DUT may have dropped
     if (maybe_items[d].exists(s)) maybe_items[d][s].alternatives.push_back(item);
 
-    // Test the window against where the DUT's pointer can be while it releases a run
-    lagging_e(d, now, e_fast, e_slow);
     offset = seq_dist(s, e_seq[d]);
-    offset_fast = seq_dist(s, e_fast);
-    offset_slow = seq_dist(s, e_slow);
-    covered = nak_covers(d, e_slow);
-    if (offset < 512 && offset_fast >= HoldWindow && offset_fast < 512 && covered) begin
-      count(d, "rebuild_window_drop");
+    if (offset >= 512) begin
+      rebuild_behind(d, s, now);
       return;
     end
-    if (offset <= HoldWindow - 1) begin
-      if (held[d].exists(s)) begin
-        count(d, "rebuild_duplicate");
-        return;
-      end
-      if (offset_slow >= HoldWindow && offset_slow < 512 && covered) begin
-        item.maybe = 1;
-        maybe_items[d][s] = item;
-        ambiguous[d]++;
-      end
-      held[d][s] = item;
-      deliver_held(d, now);
-    end else if (offset >= 512) begin
-      if (gap_declared[d][s] && seq_dist(e_seq[d], s) <= 64) begin
-        count(d, "rebuild_late_replay");
 
-        // Allow a duplicate instead when the gap is too recent to be shown yet
-        if (now - gap_time[d][s] < 48) begin
-          sb.expect_optional_event(EV_LATE_REPLAY, d, s);
-          ambiguous[d]++;
-        end else begin
-          emit(EV_LATE_REPLAY, d, s, now);
-        end
-      end else begin
-        count(d, "rebuild_duplicate");
-      end
-      if (cfg.verbose) begin
-        $display("[%0d] model: dir %0d flit %0d behind E %0d, %s", now, d, s, e_seq[d],
-                 pick(gap_declared[d][s] && seq_dist(e_seq[d], s) <= 64, "late replay", "duplicate"));
-      end
-    end else if (nak_covers(d, e_seq[d])) begin
+    // Test the window at every place the DUT's pointer can be while it releases a run
+    lagging_e(d, now, e_fast, e_slow);
+    for (int e = e_slow; ; e = seq_dist(e, -1)) begin
+      outcome = seq_dist(s, e) >= HoldWindow && seq_dist(s, e) < 512 && nak_covers(d, e);
+      drop_any |= outcome;
+      drop_all &= outcome;
+      if (e == e_fast) break;
+    end
+    if (drop_all || (offset >= HoldWindow && nak_covers(d, e_seq[d]))) begin
       count(d, "rebuild_window_drop");
       if (cfg.verbose) $display("[%0d] model: dir %0d drops %0d beyond the window of E %0d", now, d, s, e_seq[d]);
-    end else begin
+      return;
+    end
+    if (offset < HoldWindow && held[d].exists(s)) begin
+      count(d, "rebuild_duplicate");
+      return;
+    end
+
+    // Take either copy where the window test depends on how far the release has got
+    if (drop_any) begin
+      item.maybe = 1;
+      maybe_items[d][s] = item;
+      ambiguous[d]++;
+      if (cfg.verbose) $display("[%0d] model: dir %0d stores %0d, which the DUT may drop (E %0d to %0d)", now, d, s, e_slow, e_fast);
+    end
+    if (offset >= HoldWindow) begin
       if (cfg.verbose) begin
         $display("[%0d] model: dir %0d flit %0d beyond the window of E %0d, far NAK %s kind %0d seq %0d", now, d, s,
                  e_seq[d], pick(far_nak_pending[d], "pending", "none"), far_nak_kind[d], far_nak_seq[d]);
       end
       advance_to(d, seq_dist(s, HoldWindow - 1), GAP_OVERFLOW, now);
-      held[d][s] = item;
-      deliver_held(d, now);
     end
+    held[d][s] = item;
+    deliver_held(d, now);
   endfunction
 
   // Expire no-replay timers

@@ -48,6 +48,10 @@ class blm_scoreboard;
   longint gap_markers[string];
   longint gap_events[string];
 
+  // Events presented since reset, and the ones the 16-entry event log keeps
+  longint presented;
+  event_t logged[$];
+
   // Cleared in the instance that checks the model's own stream
   bit compare_model = 1;
 
@@ -479,10 +483,6 @@ class blm_scoreboard;
                         EV_REPLAY_MISMATCH, EV_REPLAY_UNSENT, EV_ACK_UNSENT, EV_GAP_LOST,
                         EV_GAP_OVERFLOW, EV_GAP_REALIGN, EV_LATE_REPLAY};
   endfunction
-
-  // Events presented since reset, and the ones the 16-entry event log keeps
-  longint presented;
-  event_t logged[$];
 
   function void observe_event(event_t ev, longint now);
     string key;

@@ -46,6 +46,22 @@ function automatic blm_test_base make_directed_test(string name, virtual blm_tb_
       blm_test_review_s2_short_outage test = new(vif);
       return test;
     end
+    "review_short_outage_acks": begin
+      blm_test_review_short_outage_acks test = new(vif);
+      return test;
+    end
+    "review_realign_replay": begin
+      blm_test_review_realign_replay test = new(vif);
+      return test;
+    end
+    "review_realign_held": begin
+      blm_test_review_realign_held test = new(vif);
+      return test;
+    end
+    "review_late_copies": begin
+      blm_test_review_late_copies test = new(vif);
+      return test;
+    end
     default: return null;
   endcase
 endfunction

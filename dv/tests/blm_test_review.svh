@@ -344,3 +344,227 @@ class blm_test_review_s2_short_outage extends blm_test_review_base;
   endtask
 
 endclass
+
+// A monitor-only outage shorter than RESEED_CFG.CYCLES, whose flits the far end acknowledges
+class blm_test_review_short_outage_acks extends blm_test_review_base;
+
+  function new(virtual blm_tb_if vif);
+    super.new("review_short_outage_acks", vif);
+  endfunction
+
+  virtual function void configure();
+    cfg.new_flits = 1200;
+    cfg.density = 100;
+    max_cycles = 100_000;
+  endfunction
+
+  virtual task body();
+    int next;
+    start_steps();
+    env.traffic_on = 1;
+    run_until_sent(300, next);
+    monitor_outage(0, 150);
+    finish_traffic();
+  endtask
+
+  virtual task check();
+    $display("review_short_outage_acks: outage of %0d cycles, %0d flits to the far end only; dir 0 lost positions %0d, realign gaps %0d; ACK_UNSENT events %0d",
+             outage_end - outage_begin, outage_flits, env.sb.gap_seqs[0][GAP_LOST], env.sb.gap_seqs[0][GAP_REALIGN],
+             event_count(EV_ACK_UNSENT));
+    if (outage_flits < 150) fail($sformatf("only %0d flits went by during the outage", outage_flits));
+    if (outage_end - outage_begin >= cfg.reseed_cycles) fail("the outage is long enough to make the state unknown");
+    if (env.sb.gap_seqs[0][GAP_REALIGN] != 0) fail("a short outage gave a realign gap");
+    if (env.sb.gap_seqs[0][GAP_LOST] == 0) fail("no flit of the outage was declared lost");
+    if (event_count(EV_ACK_UNSENT) != 0) fail("an acknowledgement of a flit sent during the outage was reported as unsent");
+    for (int d = 0; d < NumDir; d++) begin
+      if (env.model.stat(d, "track_ack_unsent") != 0) fail($sformatf("the model counts ACK_UNSENT on dir %0d", d));
+    end
+    expect_no_gaps(1);
+    expect_complete(1);
+  endtask
+
+endclass
+
+// A long monitor-only outage after which the transmitter resends its unacknowledged flits, so
+// that the first good flits after the realignment carry the replay flag
+class blm_test_review_realign_replay extends blm_test_review_base;
+
+  int replay_first;
+  int replay_count;
+  int first_new;
+
+  function new(virtual blm_tb_if vif);
+    super.new("review_realign_replay", vif);
+  endfunction
+
+  virtual function void configure();
+    cfg.new_flits = 1500;
+    cfg.density = 100;
+    max_cycles = 100_000;
+  endfunction
+
+  virtual task body();
+    blm_partner tx = env.partners[0];
+    blm_replay_entry entry;
+    int next;
+
+    start_steps();
+    env.traffic_on = 1;
+    run_until_sent(300, next);
+    monitor_outage(0, 400);
+
+    // Resend every unacknowledged flit, as after a retrain
+    tx.replay_queue.delete();
+    replay_first = tx.tx_acked_abs + 1;
+    for (int abs_seq = replay_first; abs_seq < tx.tx_next_abs; abs_seq++) begin
+      entry = new();
+      entry.abs_seq = abs_seq;
+      entry.cause = CAUSE_TIMER;
+      tx.replay_queue.push_back(entry);
+    end
+    replay_count = tx.replay_queue.size();
+    first_new = tx.tx_next_abs;
+    $display("[%0d] review_realign_replay: %0d replays from %0d queued ahead of new flit %0d", env.now, replay_count,
+             replay_first % SeqMod, first_new % SeqMod);
+    finish_traffic();
+  endtask
+
+  virtual task check();
+    int shown = 0;
+    int resent = 0;
+
+    // Count the replays sent, since the transmitter skips those acknowledged before their turn
+    for (int abs_seq = replay_first; abs_seq < first_new; abs_seq++) begin
+      if (env.sb.covered[0].exists(abs_seq)) shown++;
+      if (env.sb.transmissions[0][abs_seq].size() > 1) resent++;
+    end
+    $display("review_realign_replay: outage of %0d cycles; dir 0 realign gaps %0d, %0d flits of the replayed range on the stream, %0d resent, new flit %0d delivered %s; duplicates %0d (model)",
+             outage_end - outage_begin, env.sb.gap_seqs[0][GAP_REALIGN], shown, resent, first_new % SeqMod,
+             pick(env.sb.covered[0].exists(first_new), "yes", "no"), env.model.stat(0, "rebuild_duplicate"));
+    if (resent == 0) fail("no flit was resent after the outage");
+    if (env.sb.gap_seqs[0][GAP_REALIGN] != 1) fail($sformatf("dir 0 shows %0d realign gaps, expected 1", env.sb.gap_seqs[0][GAP_REALIGN]));
+    if (shown != 0) fail($sformatf("%0d flits of the replayed range are on the stream, so a replay seeded the sequence state", shown));
+    if (!env.sb.covered[0].exists(first_new)) fail($sformatf("new flit %0d, which seeds the state, is not on the stream", first_new % SeqMod));
+    if (env.model.stat(0, "rebuild_duplicate") < resent) begin
+      fail($sformatf("%0d flits resent but %0d duplicates (model)", resent, env.model.stat(0, "rebuild_duplicate")));
+    end
+    expect_no_gaps(1);
+    expect_complete(1);
+  endtask
+
+endclass
+
+// Flits held behind a monitor-only loss when both directions go dark for longer than
+// RESEED_CFG.CYCLES, so that the realign gap discards them
+class blm_test_review_realign_held extends blm_test_review_base;
+
+  int lost;
+
+  function new(virtual blm_tb_if vif);
+    super.new("review_realign_held", vif);
+  endfunction
+
+  virtual function void configure();
+    cfg.new_flits = 1500;
+    cfg.density = 100;
+    max_cycles = 100_000;
+  endfunction
+
+  virtual task body();
+    blm_partner tx = env.partners[0];
+    int next;
+
+    start_steps();
+    env.traffic_on = 1;
+    run_until_sent(300, next);
+    lost = next + 2;
+    env.channels[0].force_error(SEG_TAP, ERR_TWO, lost);
+
+    // Cut both directions three flits after the loss, before its acknowledgement comes back
+    while (tx.tx_next_abs < lost + 4) @(stepped);
+    fork
+      monitor_outage(0, 400);
+      monitor_outage(1, 400);
+    join
+    finish_traffic();
+  endtask
+
+  virtual task check();
+    $display("review_realign_held: lost %0d at the tap; realign gaps %0d and %0d; window drops %0d (model), held discarded at the realign",
+             lost % SeqMod, env.sb.gap_seqs[0][GAP_REALIGN], env.sb.gap_seqs[1][GAP_REALIGN],
+             env.model.stat(0, "rebuild_window_drop"));
+    if (env.channels[0].forced.size() != 0) fail("the forced tap error was not used");
+    for (int d = 0; d < NumDir; d++) begin
+      if (env.sb.gap_seqs[d][GAP_REALIGN] != 1) fail($sformatf("dir %0d shows %0d realign gaps, expected 1", d, env.sb.gap_seqs[d][GAP_REALIGN]));
+      if (env.sb.gap_seqs[d][GAP_LOST] + env.sb.gap_seqs[d][GAP_OVERFLOW] != 0) fail($sformatf("dir %0d shows lost or overflow gaps", d));
+    end
+    if (env.model.stat(0, "rebuild_window_drop") == 0) fail("no held flit was discarded at the realign gap");
+    if (env.model.ambiguous[0] != 0) fail("the model left the rebuilder's counts of dir 0 open, so the check is not exact");
+  endtask
+
+endclass
+
+// Two copies of a flit that the monitor declared lost, sent after its gap marker and before the
+// transmitter has the acknowledgement. Only the first is a late replay.
+class blm_test_review_late_copies extends blm_test_review_base;
+
+  int lost;
+  longint marker_at = -1;
+  longint copies_at = -1;
+
+  function new(virtual blm_tb_if vif);
+    super.new("review_late_copies", vif);
+  endfunction
+
+  virtual task body();
+    blm_partner tx = env.partners[0];
+    blm_replay_entry entry;
+    string key;
+    longint waited = 0;
+    int next;
+
+    start_steps();
+    env.traffic_on = 1;
+    run_until_sent(100, next);
+    lost = next + 4;
+    env.channels[0].force_error(SEG_TAP, ERR_TWO, lost);
+
+    // Wait for the marker, then long enough that the first copy meets a gap already shown
+    key = $sformatf("EV_GAP_LOST/0/%0d", lost % SeqMod);
+    while (!env.sb.gap_markers.exists(key) && waited++ < 20_000) @(stepped);
+    if (!env.sb.gap_markers.exists(key)) begin
+      fail($sformatf("no lost gap marker for %0d", lost % SeqMod));
+    end else begin
+      marker_at = env.now;
+      wait_cycles(60);
+      if (tx.tx_acked_abs >= lost) fail("the transmitter already has the acknowledgement, so it would not resend");
+      for (int k = 0; k < 2; k++) begin
+        entry = new();
+        entry.abs_seq = lost;
+        entry.cause = CAUSE_TIMER;
+        tx.replay_queue.push_front(entry);
+      end
+      copies_at = env.now;
+      $display("[%0d] review_late_copies: gap marker for %0d shown at %0d, two copies queued", env.now, lost % SeqMod,
+               marker_at);
+    end
+    finish_traffic();
+  endtask
+
+  virtual task check();
+    $display("review_late_copies: lost %0d at the tap, sent %0d times; late replay events %0d, late replays %0d and duplicates %0d (model)",
+             lost % SeqMod, env.sb.transmissions[0][lost].size(), event_count(EV_LATE_REPLAY),
+             env.model.stat(0, "rebuild_late_replay"), env.model.stat(0, "rebuild_duplicate"));
+    if (env.sb.transmissions[0][lost].size() != 3) fail($sformatf("flit %0d was sent %0d times, expected 3", lost % SeqMod, env.sb.transmissions[0][lost].size()));
+    if (env.sb.gap_seqs[0][GAP_LOST] != 1) fail($sformatf("dir 0 shows %0d lost gap positions, expected 1", env.sb.gap_seqs[0][GAP_LOST]));
+    if (event_count(EV_LATE_REPLAY) != 1) fail($sformatf("%0d late replay events, expected 1", event_count(EV_LATE_REPLAY)));
+    if (env.model.stat(0, "rebuild_late_replay") != 1) fail("the model does not count exactly one late replay");
+    if (env.model.stat(0, "rebuild_duplicate") < 1) fail("the second copy was not counted as a duplicate");
+    if (env.model.ambiguous[0] != 0) fail("the model left the rebuilder's counts of dir 0 open, so the check is not exact");
+    if (env.sb.delivered[0] + 1 != env.partners[1].accepted_count) begin
+      fail($sformatf("dir 0 delivered %0d flits, the far end accepted %0d, and only the lost flit may be missing",
+                     env.sb.delivered[0], env.partners[1].accepted_count));
+    end
+  endtask
+
+endclass
