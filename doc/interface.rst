@@ -613,14 +613,14 @@ headers that still do not fit are counted as unchecked and reported as one
        differs
      - ``EV_LENGTH_ERROR``
    * - Completion timeout
-     - A read has no completion within ``CPL_TIMEOUT`` ticks
+     - A read has no completion within four periods of ``CPL_TICK``
      - ``EV_COMPLETION_TIMEOUT``, one per read, with the read's flit sequence
 
 The outstanding-read table of a direction holds, per tag, a valid bit, a
 two-bit age, the read's length and the sequence number of the flit that
 carried it. A programmable tick ages outstanding entries, and a read whose age
-reaches 3 and then sees another tick has timed out, so a timeout is found
-within one tick period of ``CPL_TIMEOUT``. Timed-out reads are reported one
+reaches 3 and then sees another tick has timed out, so a read times out
+between three and four periods of ``CPL_TICK`` after it was seen. Timed-out reads are reported one
 per cycle, each with its own sequence number.
 
 The two directions reach the checker with different delays, because one may be
@@ -875,7 +875,7 @@ Map overview
      - 0x0C0
      - RSVD_CHECK
      - Reserved for the matcher and checker configuration (``NAK_TIMEOUT``,
-       ``CPL_TIMEOUT``, aging tick)
+       ``CPL_TICK``, ``CHECK_CTRL``)
    * - 0x100
      - 0x100
      - RSVD_TRIGGER
@@ -1690,6 +1690,144 @@ IRQ_STATUS and IRQ_ENABLE, the event log, the live counters and their shadows
 and the timestamp. Events that were already queued in the merger are still
 presented and logged. An event that arrives after the flush is never
 coalesced with one from before it.
+
+Registers of the units still to be built
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The replay matcher, the framers, the checker, the trigger and the capture ring
+take the reserved blocks above. Their registers are fixed below so that the
+units can be built against them. Until a unit is built, its block stays
+reserved (an access gives ``pslverr``), and its registers are not in the C
+header. All fields reset to the value given, and unlisted bits read as 0.
+
+.. list-table:: Planned registers
+   :header-rows: 1
+   :widths: 10 18 44 8 20
+
+   * - Offset
+     - Name
+     - Fields (bits)
+     - Access
+     - Reset
+   * - 0x040
+     - NAK_TIMEOUT
+     - CYCLES (23:0), the no-replay timer of a NAK
+     - RW
+     - 0x004000
+   * - 0x044
+     - CPL_TICK
+     - CYCLES (23:0), the aging tick of the outstanding-read tables
+     - RW
+     - 0x001000
+   * - 0x048
+     - CHECK_CTRL
+     - CREDIT_EN (0), TAG_EN (1), SEQ_EN (2), enables of the check groups
+     - RW
+     - 0x7
+   * - 0x100
+     - TRIG_CTRL
+     - ARM (0), DISARM (1)
+     - W1P
+     - 0
+   * - 0x104
+     - TRIG_STATUS
+     - STATE (1:0), ARMED (2), FIRED (3)
+     - RO
+     - 0
+   * - 0x110 + 16k
+     - CMP_SEL_k (k = 0 to 7)
+     - SOURCE (1:0): 0 flit record, 1 transaction, 2 event. DIR (3:2): 0
+       direction 0, 1 direction 1, 2 either. FIELD (7:4), from the field
+       table below
+     - RW
+     - 0
+   * - 0x114 + 16k
+     - CMP_VALUE_k
+     - VALUE (31:0)
+     - RW
+     - 0
+   * - 0x118 + 16k
+     - CMP_MASK_k
+     - MASK (31:0)
+     - RW
+     - 0
+   * - 0x190 + 8s
+     - STATE_COND_s (s = 0 to 3)
+     - COMPARATORS (7:0), ALL (8): 1 all selected comparators, 0 any of them.
+       NEXT (11:10). FIRE (12)
+     - RW
+     - 0
+   * - 0x194 + 8s
+     - STATE_COUNT_s
+     - COUNT (15:0), occurrences before the state is left (0 acts as 1)
+     - RW
+     - 0
+   * - 0x1B0
+     - FILTER
+     - DIR0 (0), DIR1 (1), GOOD_NEW (2), DUPLICATE (3), REPLAY (4), BAD (5),
+       FULL (8): 1 full records, 0 header-only records
+     - RW
+     - 0x3F
+   * - 0x200
+     - CAP_CTRL
+     - ARM (0), STOP (1)
+     - W1P
+     - 0
+   * - 0x204
+     - CAP_STATUS
+     - ARMED (0), TRIGGERED (1), STOPPED (2), WRITE_ROW (24:16)
+     - RO
+     - 0
+   * - 0x208
+     - CAP_PRE
+     - ROWS (9:0), pre-trigger depth
+     - RW
+     - 0x100
+   * - 0x20C
+     - CAP_POST
+     - ROWS (9:0), post-trigger count
+     - RW
+     - 0x0FF
+   * - 0x210
+     - CAP_TRIGGER_ROW
+     - ROW (8:0), row of the trigger record
+     - RO
+     - 0
+   * - 0x214
+     - CAP_WINDOW_ROW
+     - ROW (8:0), ring row shown in the window
+     - RW
+     - 0
+   * - 0x700 + 4w
+     - CAP_WINDOW_w (w = 0 to 15)
+     - DATA (31:0), bytes 4w to 4w+3 of the selected row, byte 4w in bits
+       7:0. Returns 0 with ``pslverr`` while capture is armed
+     - RO
+     - 0
+
+.. list-table:: Comparator fields
+   :header-rows: 1
+
+   * - Source
+     - FIELD codes
+   * - Flit record
+     - 0 ``ftype``, 1 ``seq``, 2 ``ack``, 3 ``nak``, 4 ``replay``, 5 status,
+       6 replay class, 7 ``start``
+   * - Transaction
+     - 0 ``ttype``, 1 ``len_m1``, 2 ``tag``, 3 ``requester``, 4 the whole
+       header dword
+   * - Event
+     - 0 ``code``, 1 ``seq``, 2 ``count``
+
+The statistics blocks of both directions will take these counters at offsets
+0x88 onwards, in this order, each 32 bits: selective, go-back and timeout
+replays, replay content mismatches, replays of unsent flits, NAKs with no
+replay, NAKs answered but unseen, transaction headers framed, framing errors,
+unchecked headers, credit overflows, tag reuses, unexpected completions,
+length errors, completion timeouts and unverifiable checks. IRQ_STATUS and
+IRQ_ENABLE will take four more bits: trigger fired (8), capture stopped (9),
+sequence violation (10) and protocol violation (11).
+
 
 Reset and flush
 ---------------
