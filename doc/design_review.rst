@@ -26,7 +26,7 @@ of the README until it has one.
        resends, so a flit seen clean becomes a gap.
      - high
      - The window covers 37 positions, E to E+36 (see S1).
-     - not written yet
+     - ``tb_review_r1_hold32``
    * - R2
      - A flit written into slot ``seq mod 32`` before its verdict is
        overwritten by a replay or a bad flit whose header names the same slot,
@@ -34,14 +34,14 @@ of the README until it has one.
      - high
      - 40 slots from a free list. A slot is bound only on a good verdict, and
        no write targets a pending, held or releasing slot.
-     - not written yet
+     - ``tb_review_r2_alias``, and the slot ownership checks bound into the rebuilder
    * - R3
      - Flits dropped beyond the window while a NAK is pending are marked seen
        by the matcher, so the go-back copies are refused and lost.
      - high
      - The rebuilder decides storage from its own state. The matcher only
        classifies.
-     - not written yet
+     - ``tb_review_r3_goback``
    * - R4
      - A 12 and 16-byte transaction mix at full rate needs 10 cycles per flit
        at two headers per cycle, against 9.06 cycles per flit arriving.
@@ -55,7 +55,7 @@ of the README until it has one.
      - high
      - None within the area budget. The requirement stands, the held case is
        measured and listed as a known issue.
-     - not written yet
+     - not written yet. ``tb_latency`` measures the link-level events, which are never held
    * - R6
      - One flit with 59 tag reuses, or one tick expiring 512 reads, floods a
        merger that takes one event per cycle.
@@ -63,7 +63,7 @@ of the README until it has one.
      - Counters take increments directly. Sources coalesce repeats, flit
        events go ahead of timer events, and a lost event is counted and
        raises an interrupt.
-     - not written yet
+     - partly: ``tb_regs_w1c_race`` fills the event log and checks the lost count and its interrupt. The flood from one flit needs the checker, not built yet
    * - R7
      - Gearboxes without clock gating and an unshared CRC matrix use most of
        the area margin.
@@ -85,14 +85,14 @@ of the README until it has one.
      - high
      - An outage longer than ``RESEED_CFG.CYCLES`` makes the sequence state
        unknown, and the first good flit reseeds it behind one realign gap.
-     - not written yet
+     - ``tb_review_r9_outage``, ``tb_review_realign_held``, ``tb_review_realign_replay``
    * - R10
      - After a flush or a loss of alignment the aligner waits for a
        start-of-data marker that a running link does not send again.
      - high
      - Alignment is also acquired at the first data beat after any ordered
        set, and confirmed by two good verdicts.
-     - not written yet
+     - ``tb_reset_mid_traffic``, ``tb_flush_mid_traffic``, ``tb_reset``
    * - R11
      - A held write that overdrew its credits is checked after a later credit
        update and passes.
@@ -106,7 +106,7 @@ of the README until it has one.
      - low
      - ``pready`` stays low until the synchronized reset is released, and the
        specification states the first cycle of an access.
-     - not written yet
+     - ``tb_reset_mid_traffic``, ``tb_flush_mid_traffic``
    * - R13
      - A trigger condition over two comparators fires on two different items
        of one cycle, and one cycle can add several occurrences.
@@ -121,14 +121,14 @@ of the README until it has one.
      - high
      - Window E to E+36, and the window and duplicate tests are made at the
        verdict.
-     - not written yet
+     - ``tb_review_s1_full_hold``
    * - S2
      - After a short loss of alignment the transmitter replays from its oldest
        unacknowledged flit, and reseeding there delivers flits twice.
      - high
      - Sequence state, held flits and the replay table survive a loss of
        alignment. Only a long outage reseeds.
-     - not written yet
+     - ``tb_review_s2_short_outage``, ``tb_review_short_outage_acks``
    * - S3
      - Both directions hold flits for a replay, and each direction's checks
        wait for the other's watermark, so neither moves.

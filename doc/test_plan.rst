@@ -99,15 +99,18 @@ Tests
      - Each reset alone in mid-traffic with no new start-of-data marker, and
        an APB access in the first cycle after each ends
    * - ``tb_review_*``
-     - The design review cases named in the design review table
+     - The design review cases named in the design review table, and the
+       rules that followed from them: acknowledgements after a short outage
+       (``short_outage_acks``), no seed from an old replay
+       (``realign_replay``), held flits at a realign gap (``realign_held``)
+       and late copies of a gapped flit (``late_copies``)
 
 Cover points
 ------------
 
 Line and branch coverage will be measured with Verilator once every unit runs
 at the top level, and the coverage target will check the cover points below.
-Neither is measured yet. The tests reach every bin listed here by
-construction, but no run counts them.
+Neither is measured yet, so no bin below is known to be reached.
 
 .. list-table::
    :header-rows: 1
