@@ -430,7 +430,7 @@ package blm_fec_dec_tb_pkg;
     endfunction
 
     // Source and output state is lost with the aligners' and the decoder's
-    function void clear_all();
+    virtual function void clear_all();
       fec_flit granted[$];
       foreach (sources[dir]) begin
         foreach (sources[dir].queue[index]) begin
@@ -620,6 +620,7 @@ package blm_fec_dec_tb_pkg;
       next_idx = int'(beat.idx) + 1;
       if (next_idx == BeatsPerFlit) begin
         if (current.judge_status) judge(current);
+        flit_out(current);
         flits_out[current.dir]++;
         if (current.first_access) first_access_checked++;
         if ((flits_out[0] + flits_out[1]) % ReportEvery == 0) begin
@@ -628,6 +629,10 @@ package blm_fec_dec_tb_pkg;
         end
         current = null;
       end
+    endfunction
+
+    // Hand every checked flit to a checker further down the chain
+    virtual function void flit_out(fec_flit flit);
     endfunction
 
     // A flit with several errors in one interleave must never pass the CRC as good
@@ -651,7 +656,7 @@ package blm_fec_dec_tb_pkg;
     endfunction
 
     // One clock cycle
-    task step();
+    virtual task step();
       logic [NumDir-1:0] pop;
       beat_t beat;
       fec_info_t info;
