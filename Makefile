@@ -112,6 +112,55 @@ synth:
 	done
 	@cat $(SYNTH_DIR)/synth_report.txt
 
+# Proofs at the proof sizes, each a SymbiYosys file and one of its tasks. A cover task passes only
+# when every cover point of its harness is reached.
+FORMAL_DIR := $(BUILD_DIR)/formal
+FORMAL_TIMEOUT ?= 3600
+FORMAL_PROOFS := \
+  dv/formal/blm_stream_rebuild_owner.sby:bmc \
+  dv/formal/blm_stream_rebuild_owner.sby:cover \
+  dv/formal/blm_stream_rebuild_order.sby:bmc \
+  dv/formal/blm_stream_rebuild_order.sby:cover \
+  dv/formal/blm_stream_rebuild_unique.sby:bmc \
+  dv/formal/blm_stream_rebuild_unique.sby:cover \
+  dv/formal/blm_stream_rebuild_data.sby:bmc_low \
+  dv/formal/blm_stream_rebuild_data.sby:bmc_high \
+  dv/formal/blm_stream_rebuild_data.sby:bmc_tail \
+  dv/formal/blm_stream_rebuild_data.sby:cover \
+  dv/formal/blm_stream_rebuild_progress.sby:bmc \
+  dv/formal/blm_stream_rebuild_progress.sby:cover
+
+# Run every proof at once and fail unless each one passed. ABC hangs with a long TMPDIR, so the
+# proofs get /tmp.
+.PHONY: formal
+formal:
+	@mkdir -p $(FORMAL_DIR)
+	@echo "formal: $(words $(FORMAL_PROOFS)) proofs, logs in $(FORMAL_DIR)"
+	@for proof in $(FORMAL_PROOFS); do \
+	  file=$${proof%%:*}; task=$${proof#*:}; name=$$(basename $$file .sby)_$$task; \
+	  echo "formal: starting $$name"; \
+	  TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) sby -f -d $(FORMAL_DIR)/$$name $$file $$task \
+	    > $(FORMAL_DIR)/$$name.log 2>&1 & \
+	done; \
+	wait
+	@failed=0; \
+	for proof in $(FORMAL_PROOFS); do \
+	  file=$${proof%%:*}; task=$${proof#*:}; name=$$(basename $$file .sby)_$$task; \
+	  dir=$(FORMAL_DIR)/$$name; \
+	  verdict=$$(cut -d' ' -f1 $$dir/status 2>/dev/null || true); \
+	  mode=$$(sed -n 's/^mode *//p' $$dir/config.sby 2>/dev/null || true); \
+	  engine=$$(sed -n '/^\[engines\]/{n;p;}' $$dir/config.sby 2>/dev/null || true); \
+	  bound=$$(sed -n 's/^depth *//p' $$dir/config.sby 2>/dev/null || true); \
+	  case "$$mode" in \
+	    cover) depth="covers within depth $$bound" ;; \
+	    *) depth="bounded, depth $$bound" ;; \
+	  esac; \
+	  echo "formal: $$name: $${verdict:-ERROR} ($$engine, $$depth)"; \
+	  if [ "$$verdict" != PASS ]; then failed=1; fi; \
+	done; \
+	if [ $$failed -ne 0 ]; then echo "formal: failed"; exit 1; fi
+	@echo "formal: passed"
+
 # Protocol models run outside CI
 model:
 	$(MAKE) -C dv/model

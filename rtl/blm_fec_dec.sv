@@ -1,5 +1,8 @@
 // Shared FEC decoder
 
+// Keep the decoder's border. Optimized across it, the aligners' head-row selects fold into the
+// direction select here, which took more cells in all and set the block's worst path.
+(* keep_hierarchy *)
 module blm_fec_dec
   import blm_pkg::*;
 (
@@ -19,6 +22,8 @@ module blm_fec_dec
   localparam int unsigned SymbolW = 8;
   localparam int unsigned PhaseShortBytes = BeatBytes / Interleaves;
   localparam beat_idx_t LastBeat = beat_idx_t'(BeatsPerFlit - 1);
+  localparam int unsigned SelectCopies = 16;
+  localparam int unsigned CopyBits = BeatW / SelectCopies;
 
   typedef logic [SymbolW-1:0] symbol_t;
   typedef logic [Interleaves-1:0][SymbolW-1:0] symbol_set_t;
@@ -59,7 +64,7 @@ module blm_fec_dec
     end
   end
 
-  // The choice is made one cycle ahead, so the 512-bit read select comes from a flop rather than
+  // The choice is made one cycle ahead, so the 512-bit read select comes from flops rather than
   // from the ready inputs. An idle decoder therefore takes one cycle to turn to a newly ready
   // direction, and a ready direction waits at most five cycles.
   assign grant_dir  = read_dir_q;
@@ -81,6 +86,21 @@ module blm_fec_dec
 
   for (genvar dir = 0; dir < NumDir; dir++) begin : g_pop
     assign fec_align_pop[dir] = read_valid && (read_dir == dir_t'(dir));
+  end
+
+  // Copy the choice one-hot for each 32-bit slice of the read select. A single flop would drive
+  // over a thousand pins through a buffer tree that sets the decoder's worst path. The keep
+  // attribute stops synthesis from joining the equal copies again.
+  (* keep *) logic [SelectCopies-1:0][NumDir-1:0] read_select_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_select_q <= {SelectCopies{NumDir'(1)}};
+    end else if (flush) begin
+      read_select_q <= {SelectCopies{NumDir'(1)}};
+    end else if (!continuing) begin
+      read_select_q <= {SelectCopies{NumDir'(1) << next_dir}};
+    end
   end
 
   // Hold off grants until the first cycle out of reset
@@ -142,7 +162,16 @@ module blm_fec_dec
   logic                        tail_s0;
   logic                        head_last;
 
-  assign read_data = align_fec_data[read_dir];
+  // Select the read beat slice by slice
+  always_comb begin
+    read_data = '0;
+    for (int unsigned copy = 0; copy < SelectCopies; copy++) begin
+      for (int unsigned dir = 0; dir < NumDir; dir++) begin
+        read_data[copy*CopyBits+:CopyBits] |= align_fec_data[dir][copy*CopyBits+:CopyBits] &
+            {CopyBits{read_select_q[copy][dir]}};
+      end
+    end
+  end
 
   // Shift control fields under reset
   always_ff @(posedge clk or negedge rst_n) begin

@@ -1,5 +1,6 @@
 // Lane aligner and gearbox
 
+(* keep_hierarchy *)
 module blm_lane_align
   import blm_pkg::*;
 #(

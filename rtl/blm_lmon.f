@@ -17,4 +17,5 @@ rtl/blm_stream_rebuild.sv
 rtl/blm_stat_counters.sv
 rtl/blm_event_merge.sv
 rtl/blm_apb_regs.sv
+rtl/blm_timestamp.sv
 rtl/blm_lmon.sv

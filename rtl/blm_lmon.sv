@@ -86,13 +86,11 @@ module blm_lmon
   );
 
   // Count the timestamp, which a flush leaves running
-  always_ff @(posedge clk or negedge rst_sync_n) begin
-    if (!rst_sync_n) begin
-      now_q <= '0;
-    end else begin
-      now_q <= now_q + TsW'(1);
-    end
-  end
+  blm_timestamp u_timestamp (
+      .clk  (clk),
+      .rst_n(rst_sync_n),
+      .count(now_q)
+  );
 
   // Align each direction
   for (genvar d = 0; d < NumDir; d++) begin : g_dir

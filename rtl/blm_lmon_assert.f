@@ -10,3 +10,4 @@ rtl/assert/blm_stream_rebuild_assert.sv
 rtl/assert/blm_stat_counters_assert.sv
 rtl/assert/blm_event_merge_assert.sv
 rtl/assert/blm_apb_regs_assert.sv
+rtl/assert/blm_timestamp_assert.sv

@@ -2,21 +2,24 @@
 
 module blm_fec_dec_assert
   import blm_pkg::*;
-(
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic                   flush,
-    input logic      [NumDir-1:0] align_fec_ready,
-    input logic      [NumDir-1:0] fec_align_pop,
-    input beat_t                  fec_crc_beat,
-    input fec_info_t              fec_crc_info,
-    input logic                   active_q,
-    input logic                   busy_q,
-    input logic                   grant,
-    input dir_t                   grant_dir,
-    input dir_t                   last_dir_q,
-    input logic                   continuing,
-    input dir_t                   read_dir_q
+#(
+    parameter int unsigned SelectCopies = 16
+) (
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input logic                                     flush,
+    input logic      [      NumDir-1:0]             align_fec_ready,
+    input logic      [      NumDir-1:0]             fec_align_pop,
+    input beat_t                                    fec_crc_beat,
+    input fec_info_t                                fec_crc_info,
+    input logic                                     active_q,
+    input logic                                     busy_q,
+    input logic                                     grant,
+    input dir_t                                     grant_dir,
+    input dir_t                                     last_dir_q,
+    input logic                                     continuing,
+    input dir_t                                     read_dir_q,
+    input logic      [SelectCopies-1:0][NumDir-1:0] read_select_q
 );
 
   localparam beat_idx_t LastBeat = beat_idx_t'(BeatsPerFlit - 1);
@@ -54,6 +57,11 @@ module blm_fec_dec_assert
   a_pop_onehot :
   assert property ($onehot0(fec_align_pop))
   else $error("blm_fec_dec: both directions read at once");
+
+  // Every copy of the read select names the chosen direction
+  a_select_copies :
+  assert property (read_select_q == {SelectCopies{NumDir'(1) << read_dir_q}})
+  else $error("blm_fec_dec: read select copies disagree with direction %0d", read_dir_q);
 
   a_grant_ready :
   assert property (grant |-> align_fec_ready[grant_dir])
@@ -110,4 +118,4 @@ module blm_fec_dec_assert
 
 endmodule
 
-bind blm_fec_dec blm_fec_dec_assert u_fec_dec_assert (.*);
+bind blm_fec_dec blm_fec_dec_assert #(.SelectCopies(SelectCopies)) u_fec_dec_assert (.*);

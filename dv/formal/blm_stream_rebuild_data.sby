@@ -1,0 +1,34 @@
+[tasks]
+bmc_low bmc low
+bmc_high bmc high
+bmc_tail bmc tail
+cover low
+
+[options]
+bmc: mode bmc
+bmc: depth 23
+cover: mode cover
+cover: depth 40
+
+[engines]
+bmc: abc bmc3
+cover: smtbmc yices
+
+[script]
+low: read_slang -D FORMAL -D BLM_FORMAL -G ByteIndex=5 --top blm_stream_rebuild_data_fv blm_pkg.sv blm_ram_sp.sv blm_hold_banks.sv blm_hold_slots.sv blm_stream_rebuild.sv blm_fv_pkg.sv blm_stream_rebuild_stim.sv blm_stream_rebuild_bench.sv blm_stream_rebuild_data_fv.sv
+high: read_slang -D FORMAL -D BLM_FORMAL -G ByteIndex=40 --top blm_stream_rebuild_data_fv blm_pkg.sv blm_ram_sp.sv blm_hold_banks.sv blm_hold_slots.sv blm_stream_rebuild.sv blm_fv_pkg.sv blm_stream_rebuild_stim.sv blm_stream_rebuild_bench.sv blm_stream_rebuild_data_fv.sv
+tail: read_slang -D FORMAL -D BLM_FORMAL -G ByteIndex=49 --top blm_stream_rebuild_data_fv blm_pkg.sv blm_ram_sp.sv blm_hold_banks.sv blm_hold_slots.sv blm_stream_rebuild.sv blm_fv_pkg.sv blm_stream_rebuild_stim.sv blm_stream_rebuild_bench.sv blm_stream_rebuild_data_fv.sv
+prep -top blm_stream_rebuild_data_fv
+memory_map
+opt -full
+
+[files]
+rtl/blm_pkg.sv
+rtl/blm_ram_sp.sv
+rtl/blm_hold_banks.sv
+rtl/blm_hold_slots.sv
+rtl/blm_stream_rebuild.sv
+dv/formal/blm_fv_pkg.sv
+dv/formal/blm_stream_rebuild_stim.sv
+dv/formal/blm_stream_rebuild_bench.sv
+dv/formal/blm_stream_rebuild_data_fv.sv

@@ -1,0 +1,28 @@
+[tasks]
+bmc
+cover
+
+[options]
+bmc: mode bmc
+bmc: depth 30
+cover: mode cover
+cover: depth 40
+
+[engines]
+bmc: abc bmc3
+cover: smtbmc yices
+
+[script]
+read_slang -D FORMAL -D BLM_FORMAL --top blm_stream_rebuild_owner_fv blm_pkg.sv blm_ram_sp.sv blm_hold_banks.sv blm_hold_slots.sv blm_stream_rebuild.sv blm_fv_pkg.sv blm_stream_rebuild_stim.sv blm_stream_rebuild_bench.sv blm_stream_rebuild_owner_fv.sv
+prep -top blm_stream_rebuild_owner_fv
+
+[files]
+rtl/blm_pkg.sv
+rtl/blm_ram_sp.sv
+rtl/blm_hold_banks.sv
+rtl/blm_hold_slots.sv
+rtl/blm_stream_rebuild.sv
+dv/formal/blm_fv_pkg.sv
+dv/formal/blm_stream_rebuild_stim.sv
+dv/formal/blm_stream_rebuild_bench.sv
+dv/formal/blm_stream_rebuild_owner_fv.sv

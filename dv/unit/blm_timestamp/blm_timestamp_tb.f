@@ -1,0 +1,1 @@
+dv/unit/blm_timestamp/blm_timestamp_tb.sv
