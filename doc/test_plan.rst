@@ -138,3 +138,62 @@ Neither is measured yet, so no bin below is known to be reached.
        uncorrectable flits, enable cleared
    * - Reset and flush
      - Each in mid-flit, during a hold, during release
+
+Planned tests
+-------------
+
+These cases have their rule in the specification but no test yet, because the
+unit that handles them is not built or the test is not written. Each one stays
+in the known-issues list of the README until its test exists.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+     - Expected outcome
+   * - Held-flit reporting latency (design review R5)
+     - A violation in held flit E+k for k from 1 to 32, released after the
+       replay of E
+     - Reported within 64 cycles for flits that are not held. The held figure
+       is measured from the replay's last beat and printed
+   * - Event flood (R6)
+     - One flit with 59 reads that reuse tags, and an aging tick that times
+       out many reads, in the same cycle as a flit-shown violation
+     - Every occurrence counted, events coalesced, the flit-shown event ahead
+       of the timeouts, and a lost event counted with its interrupt
+   * - Replay bad at the monitor only (R8)
+     - A selective replay corrupted on the monitor tap only
+     - The NAK retires on the far end's ACK as answered but unseen, and no
+       NAK-with-no-replay is reported
+   * - Credit overdraft inside a hold (R11)
+     - A posted write that overdraws its credits, held behind a missing flit
+       while the other direction raises the limit
+     - ``EV_CREDIT_OVERFLOW`` against the limit at the write's arrival time
+   * - Trigger conditions (R13)
+     - Two comparators ANDed, matching on two different transactions of one
+       cycle, and several matches in one cycle
+     - The condition is true in that cycle, and one occurrence is added
+   * - Both directions holding (S3)
+     - Both directions miss a flit, hold later flits, and get their replays
+       with a posted write at the head of each queue
+     - No deadlock. Checks that the known limits satisfy pass at once, and
+       later headers are not blocked
+   * - Go-back train pairing (S4)
+     - A go-back NAK for S, and a train from S to S+50, with the far end's ACK
+       passing S during the train
+     - All 51 replays pair with the one go-back NAK, none with a timeout
+   * - Dense transactions (S5)
+     - Back-to-back flits of one-dword writes and one-dword reads at full rate
+     - Every header checked, no overrun
+   * - Completion length and timeout (S6)
+     - A read of 16 dwords answered with 8, and a read never answered
+     - ``EV_LENGTH_ERROR``, and ``EV_COMPLETION_TIMEOUT`` with the read's own
+       flit sequence, one per read
+   * - Protocol model counterexamples
+     - The cases listed in the protocol model report that are not yet covered
+       by a ``tb_review_*`` test (second go-back before the first train,
+       selective then go-back for one flit, retrain, reverse direction unseen,
+       replay moving the tracker, acknowledgement while a replay is in the
+       pipeline, checker pause during a full release)
+     - As the report states
