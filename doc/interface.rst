@@ -343,9 +343,14 @@ below 512, which includes S equal to R.
      - ``ack`` routed. An old copy never seeds the state, because after a long
        outage the transmitter's replay timer may resend flits the rebuilder
        delivered long ago
-   * - Good payload, ``seq`` ahead of highest
+   * - Good payload, ``seq`` ahead of highest, ``replay`` clear
      - new
      - Highest set, bad count cleared, ``ack`` routed
+   * - Good payload, ``seq`` ahead of highest by d, ``replay`` set
+     - new
+     - Highest set, bad count lowered by d (not below 0), ``ack`` routed.
+       A replay of a flit that was bad at the monitor fills only the
+       sequence numbers it passes
    * - Good payload, otherwise
      - repeat
      - ``ack`` routed

@@ -222,6 +222,13 @@ module blm_link_track
           known_d[verdict_dir] = 1'b1;
           highest_d[verdict_dir] = verdict_seq;
           bad_count_d[verdict_dir] = '0;
+
+          // A replay that moves the highest sequence fills only the flits it passes, so later
+          // flits that were bad at the monitor still count as possibly sent.
+          if (known_q[verdict_dir] && crc_down_verdict.hdr.replay &&
+              (bad_count_q[verdict_dir] > seq_ahead_distance)) begin
+            bad_count_d[verdict_dir] = bad_count_q[verdict_dir] - seq_ahead_distance;
+          end
         end
         default: begin
         end
