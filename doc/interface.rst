@@ -396,16 +396,29 @@ matched as follows.
   end's ``ack`` is no longer behind N, or until a go-back NAK supersedes it.
   The replay of N is classified selective and paired with it. At most one
   selective NAK is pending per direction.
-* A go-back NAK for N records a range from N to the highest sequence seen in
-  the direction when the NAK arrives. Every replay in that range is classified
-  go-back and paired with this NAK. The NAK stays available for pairing until
-  a replay of the range's last sequence arrives, until a new flit beyond the
-  range arrives, or until another go-back NAK replaces it.
-* A go-back NAK that arrives while a selective NAK is pending supersedes it,
-  and the selective replay, if it comes, is classified go-back.
+* A go-back NAK for N opens a record that pairs every replay at or after N
+  with this NAK and classifies it go-back. The first such replay, or an
+  ``ack`` that is no longer behind N, marks the NAK answered and stops its
+  no-replay timer, but the record stays open. The first good new flit (replay
+  flag clear) after the NAK is answered closes the record, because a
+  transmitter sends new flits only after its replay train.
+* A second go-back NAK that arrives while a record is open keeps the older
+  start and moves only the latest NAKed sequence. Replacing the start would
+  lose the older train when the second NAK reaches the monitor before the
+  transmitter has begun the first.
+* A go-back NAK for N that arrives while a selective NAK for N is pending
+  leaves the selective NAK pending, and the first copy of N pairs with it. The
+  selective replay is usually still on its way, and superseding it would pair
+  that copy with the wrong kind of NAK. A go-back NAK can never name a
+  sequence before a pending selective NAK, because both name ``ack + 1`` and
+  the ``ack`` never moves backwards.
 * A replay that no pending NAK covers is a timeout replay. Consecutive timeout
   replays in ascending order, up to the next flit that is not a replay, pair
   with one timeout, identified by the arrival time of the first of them.
+* When the direction that carries the NAKs has not been seen for more than
+  256 flit times, the pending NAKs of the other direction are retired as
+  answered but unseen, because their acknowledgements may have passed
+  unseen.
 * Every NAK starts a no-replay timer of ``NAK_TIMEOUT`` cycles. The first
   replay paired with the NAK, or an ``ack`` that is no longer behind N, stops
   it. A NAK retired by the ``ack`` without a replay seen good at the monitor
@@ -459,6 +472,11 @@ A gap counts as declared when its marker is shown on the stream. A copy of
 the flit that reaches the rebuilder between the acknowledgement that causes
 the gap and the marker may be counted either as a duplicate or as a late
 replay, so the order of the two is free.
+
+The rebuilder keeps the far end's latest ``ack`` only while it is not behind
+E-1, and moves it with E. A stored ``ack`` that is not refreshed would
+otherwise grow stale while the monitor keeps delivering, and after half the
+sequence space it would read as ahead of E and declare false gaps.
 
 A NAK covers E when it is a pending selective NAK for E, or a pending go-back
 NAK for N with E not behind N. The rebuilder tracks the far end's last NAK
