@@ -104,6 +104,11 @@ Tests
        (``short_outage_acks``), no seed from an old replay
        (``realign_replay``), held flits at a realign gap (``realign_held``)
        and late copies of a gapped flit (``late_copies``)
+   * - ``tb_model_*``
+     - The protocol model's counterexamples for the units that exist: a replay
+       that moves the tracker, the window during a release, two copies back to
+       back, an acknowledgement while a replay is in the pipeline, a retrain,
+       and the reverse direction unseen
 
 Cover points
 ------------
@@ -192,8 +197,7 @@ in the known-issues list of the README until its test exists.
        flit sequence, one per read
    * - Protocol model counterexamples
      - The cases listed in the protocol model report that are not yet covered
-       by a ``tb_review_*`` test (second go-back before the first train,
-       selective then go-back for one flit, retrain, reverse direction unseen,
-       replay moving the tracker, acknowledgement while a replay is in the
-       pipeline, checker pause during a full release)
+       by a ``tb_review_*`` or ``tb_model_*`` test (second go-back before the
+       first train, selective then go-back for one flit, checker pause during
+       a full release)
      - As the report states

@@ -69,6 +69,10 @@ class blm_ref_model;
   longint decoder_free;
   int tie_winner;
 
+  // Last flit given to the decoder per direction
+  blm_flit_rec decoded_rec[NumDir];
+  longint decoded_at[NumDir];
+
   // Tracker
   bit known[NumDir];
   int highest[NumDir];
@@ -295,6 +299,8 @@ class blm_ref_model;
     else return;
     tie_winner = 1 - d;
     decoder_free = now + BeatsPerFlit;
+    decoded_rec[d] = waiting_rec[d][0];
+    decoded_at[d] = now;
     flit_arrival(d, waiting_flit[d].pop_front(), waiting_rec[d].pop_front(), waiting_ts[d].pop_front(),
                  waiting_epoch[d].pop_front());
   endfunction
@@ -380,9 +386,17 @@ class blm_ref_model;
     match_flit(d, hdr, is_new, decoded.flit, rec, now);
     if (is_new) begin
       count(d, "track_new");
+
+      // Lower the bad count only by the distance a replay moves the highest sequence. Clearing
+      // it would make the far end's ACK of a later bad flit look like an ACK of an unsent flit.
+      if (known[d] && hdr.replay) begin
+        bad_count[d] -= seq_dist(hdr.seq, highest[d]);
+        if (bad_count[d] < 0) bad_count[d] = 0;
+      end else begin
+        bad_count[d] = 0;
+      end
       known[d] = 1;
       highest[d] = hdr.seq;
-      bad_count[d] = 0;
     end else begin
       count(d, "track_repeat");
     end

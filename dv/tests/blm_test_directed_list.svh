@@ -62,6 +62,34 @@ function automatic blm_test_base make_directed_test(string name, virtual blm_tb_
       blm_test_review_late_copies test = new(vif);
       return test;
     end
+    "model_replay_moves_tracker": begin
+      blm_test_model_replay_moves_tracker test = new(vif);
+      return test;
+    end
+    "model_window_during_release": begin
+      blm_test_model_window_during_release test = new(vif);
+      return test;
+    end
+    "model_two_copies": begin
+      blm_test_model_two_copies test = new(vif);
+      return test;
+    end
+    "model_ack_during_replay": begin
+      blm_test_model_ack_during_replay test = new(vif);
+      return test;
+    end
+    "model_retrain": begin
+      blm_test_model_retrain test = new(vif);
+      return test;
+    end
+    "model_reverse_unseen": begin
+      blm_test_model_reverse_unseen test = new(vif);
+      return test;
+    end
+    "realign_twice": begin
+      blm_test_realign_twice test = new(vif);
+      return test;
+    end
     default: return null;
   endcase
 endfunction

@@ -17,6 +17,8 @@ package blm_tests_pkg;
   `include "blm_test_regs.svh"
   `include "blm_test_reset_traffic.svh"
   `include "blm_test_review.svh"
+  `include "blm_test_model_cases.svh"
+  `include "blm_test_realign_twice.svh"
   `include "blm_test_directed_list.svh"
 
   function automatic blm_test_base make_test(string name, virtual blm_tb_if vif);
