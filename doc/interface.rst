@@ -134,7 +134,10 @@ link partners are built to these rules.
 * The acknowledgement of a flit, carried by the other direction, reaches the
   monitor's input at least 64 cycles after the last lane beat of that flit.
   The retimer's own latency and the far end's turnaround are both larger in
-  practice, so the rebuilder never gaps a flit that is still in its pipeline.
+  practice, so the rebuilder never gaps the first transmission of a flit while
+  it is still in its pipeline. A replayed copy that is still in the pipeline
+  when the acknowledgement arrives is not waited for. The flit is then
+  declared lost and the copy counted as a late replay.
 * Ordered-set beats appear only between flits, and the PCS inserts at least one
   ordered-set beat every 1,024 flits, so the monitor can acquire alignment on
   a running link.
