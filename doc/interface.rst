@@ -614,8 +614,8 @@ Protocol checker
 The checker accepts up to eight transaction headers per cycle per direction,
 which covers the densest legal traffic (59 one-dword reads in one flit) at
 full rate, so legal traffic is never left unchecked. Headers are queued per
-direction. Release of held flits pauses while a queue is nearly full, and
-headers that still do not fit are counted as unchecked and reported as one
+direction. Release of held flits pauses while a queue is nearly full, unless
+three or fewer hold slots are free, and headers that still do not fit are counted as unchecked and reported as one
 ``EV_CHECK_OVERRUN`` per flit.
 
 .. list-table::
