@@ -428,6 +428,12 @@ matched as follows.
   is counted as answered but unseen, not reported. A timer that expires
   reports ``EV_NAK_NO_REPLAY`` with N as its sequence.
 
+The table is a single-port SRAM read at beat 0 and written at the decision.
+When a read and a write-back fall in one cycle the read wins, the write waits
+in a one-entry buffer, and the buffer is forwarded to a younger flit whose
+header has the same index, so two back-to-back copies of one flit are
+classified as if the table were updated in arrival order.
+
 Each replay produces one record on ``lmon_host_replay`` with its sequence,
 class, whether its content matched, the NAK's sequence and the NAK's or the
 timeout's arrival time. The matcher classifies and pairs only. It never
