@@ -359,7 +359,9 @@ below 512, which includes S equal to R.
      - ``ack`` routed
 
 The state becomes unknown after reset, after a flush, and when the direction
-has been unaligned for more than ``RESEED_CFG.CYCLES`` consecutive cycles. A
+has been unaligned for more than ``RESEED_CFG.CYCLES`` consecutive cycles
+(at least 64, so that every flit of the old state has left the pipeline and
+its realign gap has been shown before the state can be lost again). A
 shorter outage keeps it, so replays of flits delivered before the outage are
 recognized as duplicates and dropped.
 
@@ -1046,7 +1048,7 @@ Control and configuration
      - RW
      - 2048
      - Cycles a direction may stay unaligned before its sequence state
-       becomes unknown
+       becomes unknown. Values below 64 are not supported
 
 The configuration fields reach the units in the cycle after the write
 completes.

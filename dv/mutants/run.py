@@ -23,11 +23,17 @@ from run_tests import ListError, parse_list  # noqa: E402
 SIM_SETTINGS = ("SIM_COMMAND", "SIM_FILELIST", "SIM_RANDOM_INIT", "SIM_ERROR_PATTERN")
 MAX_WAIVERS = 2
 RUNNER = "dv/run_tests.py"
+PROVER = "dv/mutants/equiv/prove.py"
+PROOF_TIMEOUT = 600
+
+# A waiver that names an equivalence proof, which every run repeats
+PROOF_WAIVER = re.compile(r"proved equivalent by eqy \((dv/mutants/equiv/[\w.-]+\.eqy)\)")
 
 # Top-level entries that a mutant's copy does not link back to the repository
 NOT_LINKED = {".git", "build", "rtl"}
 
-VERDICTS = ("killed", "survived", "timeout", "no-build", "no-verdict", "line-gone", "error")
+VERDICTS = ("killed", "survived", "not-proved", "timeout", "no-build", "no-verdict", "line-gone",
+            "error")
 
 
 @dataclass
@@ -204,6 +210,44 @@ def waiver_reason(status):
     return match.group(1).strip() if match else None
 
 
+def proof_file(row):
+    reason = waiver_reason(row["status"]) or ""
+    match = PROOF_WAIVER.fullmatch(reason)
+    return match.group(1) if match else None
+
+
+def run_proofs(repo_root, rows, out_dir, jobs):
+    # Prove each row again; a row passes only when its own proof file exists and proves
+    verdicts = {}
+    runnable = []
+    for row in rows:
+        config = proof_file(row)
+        if config != f"dv/mutants/equiv/{row['id']}.eqy" or not (repo_root / config).is_file():
+            verdicts[row["id"]] = f"no proof file {config}"
+        else:
+            runnable.append(row["id"])
+    if not runnable:
+        return verdicts
+    print(f"mutants: proving {', '.join(runnable)} equivalent again", flush=True)
+    command = [sys.executable, PROVER, *runnable, "--out", str(out_dir / "equiv"),
+               "--jobs", str(jobs), "--timeout", str(PROOF_TIMEOUT)]
+    try:
+        completed = subprocess.run(command, cwd=repo_root, capture_output=True, text=True,
+                                   timeout=PROOF_TIMEOUT * len(runnable) + 120, check=False)
+        output = completed.stdout + completed.stderr
+    except subprocess.TimeoutExpired:
+        output = ""
+    for identifier in runnable:
+        match = re.search(rf"^equiv: {identifier} (\S+) \((.*)\)$", output, re.MULTILINE)
+        if match and match.group(1) == "PASS":
+            verdicts[identifier] = ""
+            print(f"mutants: {identifier} proved equivalent ({match.group(2)})", flush=True)
+        else:
+            verdicts[identifier] = (f"proof {match.group(1)} ({match.group(2)})" if match
+                                    else "the proof gave no result")
+    return verdicts
+
+
 def record(table, results, prune):
     by_id = {result.row["id"]: result for result in results}
     kept = []
@@ -220,7 +264,9 @@ def record(table, results, prune):
         if result.line:
             row["line"] = result.line
         waived = waiver_reason(row["status"]) is not None
-        if result.verdict in ("killed", "survived", "timeout", "no-build") and not (
+        if result.verdict == "not-proved":
+            row["status"] = "survived"
+        elif result.verdict in ("killed", "survived", "timeout", "no-build") and not (
                 waived and result.verdict == "survived"):
             row["status"] = result.verdict
         kept.append(row)
@@ -264,8 +310,9 @@ def main():
     # Check the table before running anything
     problems = []
     waivers = [row for row in table.rows if waiver_reason(row["status"]) is not None]
-    if len(waivers) > MAX_WAIVERS:
-        problems.append(f"{len(waivers)} rows are waived, at most {MAX_WAIVERS} may be")
+    unproved = [row for row in waivers if proof_file(row) is None]
+    if len(unproved) > MAX_WAIVERS:
+        problems.append(f"{len(unproved)} rows are waived without a proof, at most {MAX_WAIVERS} may be")
     for row in waivers:
         if not waiver_reason(row["status"]):
             problems.append(f"{row['id']} is waived without a reason")
@@ -321,6 +368,16 @@ def main():
             if result.detail:
                 print(f"            {result.detail}", flush=True)
 
+    # Proofs of the rows waived as equivalent
+    proofs = run_proofs(repo_root, [result.row for result in results
+                                    if result.verdict == "survived" and proof_file(result.row)],
+                        out_dir, args.jobs)
+    for result in results:
+        problem = proofs.get(result.row["id"])
+        if problem:
+            result.verdict = "not-proved"
+            result.detail = problem
+
     # Results file
     results.sort(key=lambda result: result.row["id"])
     with open(out_dir / "results.tsv", "w", encoding="utf-8") as handle:
@@ -344,12 +401,15 @@ def main():
               for verdict in VERDICTS}
     waived_survivors = sum(1 for result in results if result.verdict == "survived"
                            and waiver_reason(result.row["status"]))
+    proved_survivors = sum(1 for result in results if result.verdict == "survived"
+                           and proof_file(result.row))
     for problem in problems:
         print(f"mutants: {problem}")
     if failed:
         print(f"mutants: not killed: {', '.join(failed)}")
     summary = ", ".join(f"{counts[verdict]} {verdict}" for verdict in VERDICTS if counts[verdict])
-    print(f"{len(results)} mutants: {summary} ({waived_survivors} survivors waived)", flush=True)
+    print(f"{len(results)} mutants: {summary} ({waived_survivors} survivors waived, "
+          f"{proved_survivors} of them proved equivalent)", flush=True)
     return 1 if failed or problems else 0
 
 

@@ -16,20 +16,24 @@ formalff -declockgate
 zinit -all
 async2sync
 
-[match *]
-nodefault
-
+# Match every net by name but the output flops and the beat they drive, because the flipped
+# reset value of out_dir_q shows only on the dir field of a beat whose valid is low. Names
+# that the reader makes up ($) are never matched, as they differ between the two sides.
 [match blm_fec_dec_equiv]
-gold-match clk
-gold-match rst_n
-gold-match flush
-gold-match align_fec_ready
-gold-match align_fec_data
-gold-match align_fec_ts
-gold-match fec_align_pop
-gold-match fec_crc_beat
-gold-match fec_crc_info
+gold-nomatch /.*\$.*/
+gate-nomatch /.*\$.*/
+gold-nomatch u_unit.out_dir_q
+gate-nomatch u_unit.out_dir_q
+gold-nomatch u_unit.out_valid_q
+gate-nomatch u_unit.out_valid_q
+gold-nomatch u_unit.fec_crc_beat
+gate-nomatch u_unit.fec_crc_beat
+gold-nomatch unit_beat
+gate-nomatch unit_beat
 
+# Prove all bits of a net in one partition, to keep the number of solver runs small
+[partition blm_fec_dec_equiv]
+merge /(.*)/ \1
 [strategy sby]
 use sby
 engine abc pdr

@@ -14,20 +14,35 @@ flatten
 zinit -all
 async2sync
 
-[match *]
-nodefault
-
+# Match every net by name but flit_symbols_q and the verdict valid chain that decides when it is
+# read, so that each partition that reads it also sees that it was loaded. The output nets that
+# carry the valid bit are sticky for the same reason. Names that the reader makes up ($) are
+# never matched, as they differ between the two sides.
 [match blm_crc_chk_equiv]
-gold-match clk
-gold-match rst_n
-gold-match flush
-gold-match fec_crc_beat
-gold-match fec_crc_info
-gold-match crc_down_beat
-gold-match crc_down_verdict
-gold-match crc_align_verdict
-gold-match crc_regs_stat
-gold-match crc_event
+gold-nomatch /.*\$.*/
+gate-nomatch /.*\$.*/
+gold-nomatch u_unit.flit_symbols_q
+gate-nomatch u_unit.flit_symbols_q
+gold-nomatch u_unit.symbols_s2
+gate-nomatch u_unit.symbols_s2
+gold-nomatch u_unit.open_q
+gate-nomatch u_unit.open_q
+gold-nomatch u_unit.check_s1
+gate-nomatch u_unit.check_s1
+gold-nomatch u_unit.valid_s2
+gate-nomatch u_unit.valid_s2
+gold-nomatch u_unit.verdict_s2
+gate-nomatch u_unit.verdict_s2
+gold-nomatch u_unit.g_dir*.mine
+gate-nomatch u_unit.g_dir*.mine
+
+# Prove all bits of a net in one partition, to keep the number of solver runs small
+[partition blm_crc_chk_equiv]
+merge /(.*)/ \1
+sticky crc_down_verdict
+sticky u_unit.crc_down_verdict
+sticky crc_align_verdict
+sticky u_unit.crc_align_verdict
 
 [strategy sby]
 use sby

@@ -16,25 +16,37 @@ formalff -declockgate
 zinit -all
 async2sync
 
-[match *]
-nodefault
-
+# Match every net by name but uncorrectable_run and the alignment state that decides when it is
+# cleared and read, so that each partition that reads it also sees that state. The status
+# output that carries the alignment state is sticky for the same reason. Names that the reader
+# makes up ($) are never matched, as they differ between the two sides.
 [match blm_lane_align_equiv]
-gold-match clk
-gold-match rst_n
-gold-match flush
-gold-match cfg
-gold-match now
-gold-match pcs_align_beat
-gold-match pcs_align_mode
-gold-match crc_align_verdict
-gold-match align_fec_ready
-gold-match align_fec_data
-gold-match align_fec_ts
-gold-match fec_align_pop
-gold-match align_regs_status
-gold-match align_regs_stat
-gold-match align_event
+gold-nomatch /.*\$.*/
+gate-nomatch /.*\$.*/
+gold-nomatch u_unit.uncorrectable_run
+gate-nomatch u_unit.uncorrectable_run
+gold-nomatch u_unit.run_next
+gate-nomatch u_unit.run_next
+gold-nomatch u_unit.run_limit_hit
+gate-nomatch u_unit.run_limit_hit
+gold-nomatch u_unit.verdict_break
+gate-nomatch u_unit.verdict_break
+gold-nomatch u_unit.lose
+gate-nomatch u_unit.lose
+gold-nomatch u_unit.stay_aligned
+gate-nomatch u_unit.stay_aligned
+gold-nomatch u_unit.acquire
+gate-nomatch u_unit.acquire
+gold-nomatch u_unit.aligned
+gate-nomatch u_unit.aligned
+gold-nomatch u_unit.confirmed
+gate-nomatch u_unit.confirmed
+
+# Prove all bits of a net in one partition, to keep the number of solver runs small
+[partition blm_lane_align_equiv]
+merge /(.*)/ \1
+sticky align_regs_status
+sticky u_unit.align_regs_status
 
 [strategy sby]
 use sby

@@ -46,10 +46,25 @@ def prove(row, repo_root, out_dir, jobs, timeout):
                                    text=True, timeout=timeout, check=False)
     except subprocess.TimeoutExpired:
         return "timeout", f"no answer within {timeout} s"
+    except OSError as error:
+        return "ERROR", f"eqy did not start: {error}"
     (work / "eqy.log").write_text(completed.stdout + completed.stderr, encoding="utf-8")
-    status_path = work / "proof" / "status"
-    status = status_path.read_text().split()[0] if status_path.exists() else "ERROR"
-    return status, f"see {work / 'eqy.log'}"
+    log = f"see {work / 'eqy.log'}"
+    if completed.returncode != 0:
+        verdict = "FAIL" if (work / "proof" / "FAIL").exists() else "ERROR"
+        return verdict, f"exit status {completed.returncode}, {log}"
+
+    # Count the partitions whose last strategy proved them
+    proof = work / "proof"
+    targets_path = proof / "summary_targets.list"
+    targets = targets_path.read_text().split() if targets_path.exists() else []
+    proved = sum(1 for target in targets
+                 if (proof / target).exists() and (proof / target).read_text().startswith("PASS"))
+    if not targets:
+        return "ERROR", f"no partitions, {log}"
+    if not (proof / "PASS").exists() or proved != len(targets):
+        return "FAIL", f"{proved} of {len(targets)} partitions proved, {log}"
+    return "PASS", f"all {len(targets)} partitions proved, {log}"
 
 
 def main():
