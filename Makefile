@@ -54,15 +54,16 @@ build_list = $(word 2,$(subst :, ,$(1)))
 .PHONY: ci lint test elab synth model check-tools clean
 
 ci:
-	@echo "ci: lint, test and elab"
+	@echo "ci: lint, test, elab and mutants"
 	$(MAKE) --no-print-directory lint
 	$(MAKE) --no-print-directory test
 	$(MAKE) --no-print-directory elab
+	$(MAKE) --no-print-directory mutants
 	@echo "ci: passed"
 
 check-tools:
 	@missing=""; \
-	for tool in verilator slang $(sort $(SIM_TOOL) $(ELAB_TOOL) $(SYNTH_TOOL)) python3; do \
+	for tool in verilator slang eqy yosys $(sort $(SIM_TOOL) $(ELAB_TOOL) $(SYNTH_TOOL)) python3; do \
 	  if command -v $$tool > /dev/null; then echo "found $$tool"; else missing="$$missing $$tool"; fi; \
 	done; \
 	if [ -n "$$missing" ]; then echo "check-tools: not on PATH:$$missing"; exit 1; fi
