@@ -65,21 +65,111 @@ top level and are held idle (`lmon_host_replay` reads zero and
 ## Building and testing
 
 The test command is `make ci`. It runs lint (Verilator and slang), every
-test in `dv/tests.list` in the simulator with the bound checkers on, and an
+test in `dv/tests.list` in the simulator with the bound checkers on, an
 elaboration check that refuses latches, combinational loops and undriven or
-multiply driven nets.
+multiply driven nets, and the planted-fault table. It takes about five
+minutes on eight cores.
 
 | Target | What it does |
 | --- | --- |
-| `make ci` | `lint`, `test` and `elab`, as CI runs them |
+| `make ci` | `lint`, `test`, `elab` and `mutants`, as CI runs them |
 | `make test TESTS=REGEX` | Only the tests whose names match |
 | `make synth` | Full-size synthesis at the ASAP7 slow corner at 425 MHz |
 | `make model` | The Murphi protocol models (outside CI) |
-| `make mutants` | The planted-fault runs listed in `dv/mutants/mutants.tsv` |
-| `make formal` | The SymbiYosys proofs of the stream rebuilder |
+| `make mutants` | The deliberate test bugs of `dv/mutants/mutants.tsv`, each planted in a copy of `rtl/` and run against its test, and the equivalence proofs of the rows that no port can show |
+| `make formal` | The SymbiYosys proofs of the stream rebuilder at the proof sizes (about 13 minutes, outside CI) |
 
 `.ci/run` installs what the build needs and calls `make ci`.
 
 ## Measured results
 
+Each figure names the make target that measured it. Synthesis figures are
+from the ASAP7 slow corner at 425 MHz (a 2,353 ps clock), before placement.
+
+| Figure | Target | Result |
+| --- | --- | --- |
+| Tests | `make test` | 56 passed, 0 failed |
+| Throughput: both directions at x4 and 24 Gb/s, back-to-back flits, one flit in 1,000 in error | `make test` (`tb_throughput`) | 200,094 flits delivered of 200,094 accepted by the far ends, none lost, duplicated or corrupted |
+| Correction: every single-symbol error of every interleave | `make test` (`fec_single`, `tb_correction`) | all corrected, in both directions |
+| Correction: 100,000 flits with two or three errors in one interleave | `make test` (`fec_multi`, `tb_correction`) | none delivered as good (67,227 uncorrectable, 32,773 miscorrected) |
+| Reporting latency of link-level events | `make test` (`tb_latency`) | 20 cycles at most, against 64 |
+| Cells, whole design as built | `make synth` | 65,339 cells |
+| SRAM macros | `make synth` | 20 KiB (10 hold-buffer macros) |
+| Worst setup slack, ideal clocks and no buffering | `make synth` | −182.3 ps, in the stream rebuilder (see the known issues) |
+| Timing with the synthesis tool's layout estimate | `make synth` | met, with 128 ps to spare |
+| Rebuilder proofs at 8-flit buffers and 6-bit sequence numbers | `make formal` | 12 of 12 pass, every one bounded (depths 23 to 48) |
+| Protocol models | `make model` | 5 of 5 configurations pass, and each of 13 rejected rules fails with its expected check |
+| Planted faults | `make mutants` | 18 of 30 drawn so far: 14 killed, 3 proved equivalent, 1 waived with its reason |
+
+Cells per unit from `make synth`, against the budget in the specification's
+design notes:
+
+| Unit | Cells | Budget |
+| --- | --- | --- |
+| Lane aligners (2) | 8,782 + 8,705 | 18,000 |
+| FEC decoder | 8,726 | 9,000 |
+| CRC checker | 7,946 | 9,000 |
+| Link tracker | 933 | 2,000 |
+| Stream rebuilders (2) | 5,008 + 5,013 | 8,000 |
+| Register file and event merger | 13,481 + 4,353 | 12,000 |
+| Top level, timestamp and reset synchronizer | 2,392 | 2,000 |
+| Total as built | 65,339 | 110,000 planned for the whole block, 120,000 required |
+
 ## Known issues
+
+Each line gives the issue and its reason.
+
+- The replay matcher, transaction framers, protocol checker, trigger and
+  capture ring are not built. `lmon_host_replay` reads zero, the trigger stays
+  low, and their register blocks answer with `pslverr`. The scoreboard's check
+  that every duplicate pairs with exactly one NAK or timeout is written but
+  stays off (`+check_replay`) until the matcher exists.
+- The stream rebuilders take 10,021 cells against a budget of 8,000 after two
+  attempts at their area. A trial with clock-gated slot tags reached 8,278
+  cells but made timing worse, so it was not kept.
+- The register file and event merger take 17,834 cells against 12,000 after
+  two attempts. The counters, their shadows, the event log and the merger
+  queues alone need about 7,200 flops, which the specification's counter
+  widths and depths fix.
+- The worst setup slack with ideal clocks is −182.3 ps, on the rebuilder's
+  path from its flit record to the late-replay history. The layout estimate
+  meets the clock, but place and route, equivalence of the routed netlist and
+  the gate-level test are not set up yet, so timing closure is not shown.
+  `make pnr` is to run unit by unit with the reduced sizes of the
+  specification (an 8-flit hold window, a 64-entry replay table and a 4 KiB
+  capture ring, set by `BLM_REDUCED`).
+- The reporting latency of a violation in a held flit (design review R5) is
+  not measured, because the checker that reports such violations is not
+  built.
+- Line and branch coverage are not measured, and there is no coverage target
+  yet.
+- Every rebuilder proof is bounded (depths 23 to 48). Unbounded engines did
+  not close within 25 minutes. `make formal` takes about 13 minutes and is not
+  part of CI. The link tracker has no proof.
+- A proof trace shows the rebuilder waiting 16 cycles to start releasing a
+  bound flit while a parked flit and hold-bank writes contend, against 8 in
+  the plan's latency budget.
+- An outage is counted in cycles with training included, so a long retrain
+  that misses no flit still shows one realign gap (`tb_model_retrain` prints
+  it). The protocol model's rule, which counts data beats only and places E
+  from the far end's acknowledgement, is not adopted yet.
+- A replayed copy of a flit that is still in the pipeline when the far end's
+  acknowledgement arrives is not waited for, so the flit becomes a lost gap
+  and the copy a late replay (`tb_model_ack_during_replay`). The protocol
+  model recommends waiting for the copy.
+- After more than 511 consecutive bad flits in one direction, the tracker's
+  highest sequence lies half the sequence space behind, and the next new
+  flits of that direction are classed as repeats until it catches up. This
+  follows the specification and matters once the matcher uses the class.
+- A third flit 64 or more positions beyond a full window is dropped and later
+  gapped. It takes a second fault to get there.
+- Counter saturation and carries between the halves of a 48-bit counter
+  cannot be reached in simulation time, so they are checked by the design of
+  the counters only.
+- 12 of the 30 planted faults wait for the units not yet built. M008 is waived
+  because it only shows with `RESEED_CFG.CYCLES` below the supported minimum
+  of 64. `tb_realign_twice` runs with 12 anyway, as a stress case outside the
+  specification.
+- The protocol models check 4-bit sequence numbers and small windows. The
+  full-size window of 37 positions and the 40 slots are derived from them,
+  not checked, and a model with two errors and an outage was cut for time.
