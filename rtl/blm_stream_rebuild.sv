@@ -48,6 +48,7 @@ module blm_stream_rebuild
 
   typedef logic [SlotW-1:0] slot_id_t;
   typedef logic [TagW-1:0] tag_t;
+  typedef logic [LateW-1:0] late_index_t;
 
   typedef enum logic [3:0] {
     ACT_NONE,
@@ -136,7 +137,8 @@ module blm_stream_rebuild
   logic                          flit_late_hit;
   logic                          flit_ahead_ovf;
   logic          [    LateW-1:0] late_index;
-  logic                          late_gapped;
+  logic          [          1:0] late_gapped;
+  late_index_t   [          1:0] late_look_index;
   action_e                       decide;
   logic                          flit_stores;
   logic                          flit_frees;
@@ -213,6 +215,13 @@ module blm_stream_rebuild
   // Late replay history
   logic          [ LateSpan-1:0] late_gapped_q;
   logic          [ LateSpan-1:0] late_gapped_d;
+  logic                          late_fill_q;
+  logic                          late_mark_q;
+  logic          [    LateW-1:0] late_mark_index_q;
+  logic                          late_mark_gap_q;
+  logic                          late_clear_q;
+  logic          [    LateW-1:0] late_clear_index_q;
+  logic                          late_wipe_q;
 
   // Release
   logic                          release_active_q;
@@ -397,8 +406,29 @@ module blm_stream_rebuild
   assign flit_in_window = place_flags[0];
   assign flit_ahead_ovf = record_ahead_ovf_q;
   assign late_index = late_seq[LateW-1:0];
-  assign late_gapped = late_gapped_q[late_index];
-  assign flit_late_hit = flit_late_zone && late_gapped;
+  // Look up the flit and the park head apart, so neither index waits for the choice between
+  // them. Each lookup sees the update still pending from last cycle.
+  assign late_look_index[0] = flit_seq[LateW-1:0];
+  assign late_look_index[1] = park_seq_q[0][LateW-1:0];
+
+  always_comb begin
+    for (int i = 0; i < 2; i++) begin
+      late_gapped[i] = late_gapped_q[late_look_index[i]];
+      if (late_fill_q) begin
+        late_gapped[i] = 1'b1;
+      end else if (late_mark_q && late_mark_index_q == late_look_index[i]) begin
+        late_gapped[i] = late_mark_gap_q;
+      end
+      if (late_clear_q && late_clear_index_q == late_look_index[i]) begin
+        late_gapped[i] = 1'b0;
+      end
+      if (late_wipe_q) begin
+        late_gapped[i] = 1'b0;
+      end
+    end
+  end
+
+  assign flit_late_hit = flit_late_zone && late_gapped[0];
 
   // Look the flit or the first parked flit up among the bound slots. A parked flit takes the port
   // every other cycle, and the release learns nothing about E in a cycle it lends the port.
@@ -455,8 +485,10 @@ module blm_stream_rebuild
   assign flit_drops = (decide == ACT_DROP) ||
       (!head_has_slot && (decide inside {ACT_SEED, ACT_REALIGN, ACT_BIND, ACT_PARK}));
   assign flit_beyond = !flit_in_window;
-  assign seed_now = decide inside {ACT_SEED, ACT_REALIGN};
-  assign realign_now = decide == ACT_REALIGN;
+  // Take the seed straight from the record flops, because it gates the release start and the
+  // bank grant in the same cycle.
+  assign seed_now = flit_here && flit_payload && record_seed_q;
+  assign realign_now = seed_now && seeded_q;
 
   // Raise the overflow target
   assign ovf_distance = seq_diff(ovf_seq_q, expect_q);
@@ -467,7 +499,7 @@ module blm_stream_rebuild
   // Bind the head of the park queue once E has come within reach of the tags. A gap marker on the
   // stream holds the unpark for a cycle, so its event never meets a late replay.
   assign park_distance = seq_diff(park_seq_q[0], expect_q);
-  assign park_late_hit = (park_distance >= LateFirst) && late_gapped;
+  assign park_late_hit = (park_distance >= LateFirst) && late_gapped[1];
 
   always_comb begin
     unpark = ACT_NONE;
@@ -832,18 +864,46 @@ module blm_stream_rebuild
     end
   end
 
-  // Record gapped positions behind E
+  // Record gapped positions behind E. Each cycle's update is registered and written into the
+  // history a cycle later to keep the 64-way write off the decision path. The lookup above
+  // applies the pending update, so the history reads exactly as if written at once.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late_fill_q        <= 1'b0;
+      late_mark_q        <= 1'b0;
+      late_mark_index_q  <= '0;
+      late_mark_gap_q    <= 1'b0;
+      late_clear_q       <= 1'b0;
+      late_clear_index_q <= '0;
+      late_wipe_q        <= 1'b0;
+    end else if (flush) begin
+      late_fill_q  <= 1'b0;
+      late_mark_q  <= 1'b0;
+      late_clear_q <= 1'b0;
+      late_wipe_q  <= 1'b0;
+    end else begin
+      late_fill_q        <= scan_jump;
+      late_mark_q        <= !scan_jump && (scan_step || release_advance);
+      late_mark_index_q  <= expect_q[LateW-1:0];
+      late_mark_gap_q    <= scan_step;
+      late_clear_q       <= late_en;
+      late_clear_index_q <= late_index;
+      late_wipe_q        <= seed_now;
+    end
+  end
+
+  // Apply the pending update
   always_comb begin
     late_gapped_d = late_gapped_q;
-    if (scan_jump) begin
+    if (late_fill_q) begin
       late_gapped_d = '1;
-    end else if (scan_step || release_advance) begin
-      late_gapped_d[expect_q[LateW-1:0]] = scan_step;
+    end else if (late_mark_q) begin
+      late_gapped_d[late_mark_index_q] = late_mark_gap_q;
     end
-    if (late_en) begin
-      late_gapped_d[late_index] = 1'b0;
+    if (late_clear_q) begin
+      late_gapped_d[late_clear_index_q] = 1'b0;
     end
-    if (seed_now) begin
+    if (late_wipe_q) begin
       late_gapped_d = '0;
     end
   end

@@ -16,7 +16,8 @@ module blm_stream_rebuild_assert
     localparam int unsigned ParkDepth = 2,
     localparam int unsigned ParkW = $clog2(ParkDepth + 1),
     localparam int unsigned HeldW = $clog2(HoldSlots + 1),
-    localparam int unsigned LateSpan = (SeqSpace / 2 < 64) ? SeqSpace / 2 : 64
+    localparam int unsigned LateSpan = (SeqSpace / 2 < 64) ? SeqSpace / 2 : 64,
+    localparam int unsigned LateW = $clog2(LateSpan)
 ) (
     input logic                                   clk,
     input logic                                   rst_n,
@@ -48,6 +49,12 @@ module blm_stream_rebuild_assert
     input logic        [     TagW-1:0]            find_tag,
     input logic        [    SlotW-1:0]            bind_slot,
     input logic                                   late_en,
+    input logic        [          1:0][LateW-1:0] late_look_index,
+    input logic        [          1:0]            late_gapped,
+    input logic        [ LateSpan-1:0]            late_gapped_q,
+    input logic                                   late_fill_q,
+    input logic                                   late_mark_q,
+    input logic                                   park_candidate,
     input logic                                   gap_shown,
     input logic                                   gap_emit,
     input logic                                   scan_step,
@@ -310,6 +317,30 @@ module blm_stream_rebuild_assert
   assert property (nak_valid_q |-> ahead_or_equal(
       seq_diff(nak_end_q, nak_seq_q)
   ) && (nak_goback_q || nak_end_q == nak_seq_q));
+
+  // The history lookup sees the pending update, and that update fills or marks but never both
+  a_late_pending_one :
+  assert property (!(late_fill_q && late_mark_q));
+  a_late_bypass_flit :
+  assert property ($past(
+      rst_n
+  ) && $past(
+      !flush && flit_here
+  ) |-> late_gapped_q[$past(
+      late_look_index[0]
+  )] == $past(
+      late_gapped[0]
+  ));
+  a_late_bypass_park :
+  assert property ($past(
+      rst_n
+  ) && $past(
+      !flush && park_candidate
+  ) |-> late_gapped_q[$past(
+      late_look_index[1]
+  )] == $past(
+      late_gapped[1]
+  ));
 
   // One stream item and one event per cycle, and stream order within a flit
   a_gap_alone :
