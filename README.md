@@ -93,10 +93,10 @@ from the ASAP7 slow corner at 425 MHz (a 2,353 ps clock), before placement.
 | Correction: every single-symbol error of every interleave | `make test` (`fec_single`, `tb_correction`) | all corrected, in both directions |
 | Correction: 100,000 flits with two or three errors in one interleave | `make test` (`fec_multi`, `tb_correction`) | none delivered as good (67,227 uncorrectable, 32,773 miscorrected) |
 | Reporting latency of link-level events | `make test` (`tb_latency`) | 20 cycles at most, against 64 |
-| Cells, whole design as built | `make synth` | 65,339 cells |
+| Cells, whole design as built | `make synth` | 64,952 cells |
 | SRAM macros | `make synth` | 20 KiB (10 hold-buffer macros) |
-| Worst setup slack, ideal clocks and no buffering | `make synth` | −182.3 ps, in the stream rebuilder (see the known issues) |
-| Timing with the synthesis tool's layout estimate | `make synth` | met, with 128 ps to spare |
+| Worst setup slack, ideal clocks and no buffering | `make synth` | +39.2 ps |
+| Timing with the synthesis tool's layout estimate | `make synth` | met, with 92 ps to spare |
 | Rebuilder proofs at 8-flit buffers and 6-bit sequence numbers | `make formal` | 12 of 12 pass, every one bounded (depths 23 to 48) |
 | Protocol models | `make model` | 5 of 5 configurations pass, and each of 13 rejected rules fails with its expected check |
 | Planted faults | `make mutants` | 18 of 30 drawn so far: 14 killed, 3 proved equivalent, 1 waived with its reason |
@@ -106,14 +106,14 @@ design notes:
 
 | Unit | Cells | Budget |
 | --- | --- | --- |
-| Lane aligners (2) | 8,782 + 8,705 | 18,000 |
-| FEC decoder | 8,726 | 9,000 |
-| CRC checker | 7,946 | 9,000 |
-| Link tracker | 933 | 2,000 |
-| Stream rebuilders (2) | 5,008 + 5,013 | 8,000 |
-| Register file and event merger | 13,481 + 4,353 | 12,000 |
-| Top level, timestamp and reset synchronizer | 2,392 | 2,000 |
-| Total as built | 65,339 | 110,000 planned for the whole block, 120,000 required |
+| Lane aligners (2) | 8,729 + 8,704 | 18,000 |
+| FEC decoder | 8,661 | 9,000 |
+| CRC checker | 7,811 | 9,000 |
+| Link tracker | 923 | 2,000 |
+| Stream rebuilders (2) | 4,949 + 4,945 | 8,000 |
+| Register file and event merger | 13,154 + 4,345 | 12,000 |
+| Top level, timestamp and reset synchronizer | 2,731 | 2,000 |
+| Total as built | 64,952 | 110,000 planned for the whole block, 120,000 required |
 
 ## Known issues
 
@@ -124,17 +124,19 @@ Each line gives the issue and its reason.
   low, and their register blocks answer with `pslverr`. The scoreboard's check
   that every duplicate pairs with exactly one NAK or timeout is written but
   stays off (`+check_replay`) until the matcher exists.
-- The stream rebuilders take 10,021 cells against a budget of 8,000 after two
+- The stream rebuilders take 9,894 cells against a budget of 8,000 after two
   attempts at their area. A trial with clock-gated slot tags reached 8,278
   cells but made timing worse, so it was not kept.
-- The register file and event merger take 17,834 cells against 12,000 after
+- The register file and event merger take 17,499 cells against 12,000 after
   two attempts. The counters, their shadows, the event log and the merger
   queues alone need about 7,200 flops, which the specification's counter
   widths and depths fix.
-- The worst setup slack with ideal clocks is −182.3 ps, on the rebuilder's
-  path from its flit record to the late-replay history. The layout estimate
-  meets the clock, but place and route, equivalence of the routed netlist and
-  the gate-level test are not set up yet, so timing closure is not shown.
+- The top level counts 2,731 cells against 2,000. Synthesis moves part of the
+  units' output selects across their borders into it, so the figure is not
+  the top level's own logic alone.
+- Timing is shown by synthesis only. Place and route, equivalence of the
+  routed netlist and the gate-level test are not set up yet, so closure at
+  425 MHz after layout is not shown.
   `make pnr` is to run unit by unit with the reduced sizes of the
   specification (an 8-flit hold window, a 64-entry replay table and a 4 KiB
   capture ring, set by `BLM_REDUCED`).
