@@ -330,6 +330,7 @@ module blm_link_track
           dir: flit_dir_q,
           seq_class: flit_class_q,
           seed: flit_seed_q,
+          unsent: 1'b0,
           status: flit_status_q,
           signature: flit_signature_q,
           hdr: flit_hdr_q,

@@ -212,6 +212,7 @@ package blm_pkg;
     dir_t         dir;
     seq_class_e   seq_class;
     logic         seed;
+    logic         unsent;
     flit_status_e status;
     signature_t   signature;
     link_hdr_t    hdr;
@@ -256,7 +257,8 @@ package blm_pkg;
   typedef enum logic [1:0] {
     REPLAY_SELECTIVE = 2'd0,
     REPLAY_GOBACK = 2'd1,
-    REPLAY_TIMEOUT = 2'd2
+    REPLAY_TIMEOUT = 2'd2,
+    REPLAY_NONE = 2'd3
   } replay_class_e;
 
   typedef struct packed {
@@ -268,6 +270,66 @@ package blm_pkg;
     seq_t          nak_seq;
     ts_t           pair_ts;
   } replay_t;
+
+  // Observed flit record after the matcher, one per verdict, for the trigger and the capture ring
+  typedef enum logic [2:0] {
+    REC_NEW = 3'd0,
+    REC_DUPLICATE = 3'd1,
+    REC_REPLAY = 3'd2,
+    REC_BAD = 3'd3,
+    REC_IDLE = 3'd4,
+    REC_RESERVED = 3'd5
+  } rec_class_e;
+
+  typedef struct packed {
+    logic          valid;
+    dir_t          dir;
+    rec_class_e    rec_class;
+    replay_class_e replay_class;
+    flit_status_e  status;
+    signature_t    signature;
+    link_hdr_t     hdr;
+    ts_t           ts;
+  } flit_rec_t;
+
+  // Framed headers of one stream beat, in stream order
+  localparam int unsigned FrameSlots = 16;
+  localparam int unsigned CheckSlots = 8;
+  typedef logic [31:0] dword_t;
+
+  typedef struct packed {
+    logic                          valid;
+    logic                          flit_end;
+    logic                          gap;
+    seq_t                          seq;
+    ts_t                           ts;
+    logic [FrameSlots-1:0]         hdr_valid;
+    logic [FrameSlots-1:0][31:0]   hdr;
+  } frame_beat_t;
+
+  // Headers the checker takes in one cycle of one direction
+  typedef struct packed {
+    logic [CheckSlots-1:0]         valid;
+    logic [CheckSlots-1:0][31:0]   hdr;
+  } txn_slots_t;
+
+  // Lower bound kept by the rebuilder on the arrival time of any flit it has not released
+  localparam int unsigned RebuildMarkLag = 48;
+
+  // Internal register bus from the register file to the units that own a register block. The
+  // request of a read is the setup phase and the response is due in the access phase.
+  typedef struct packed {
+    logic        setup;
+    logic        write;
+    logic [11:2] addr;
+    logic [31:0] wdata;
+    logic [3:0]  wstrb;
+  } reg_req_t;
+
+  typedef struct packed {
+    logic [31:0] rdata;
+    logic        err;
+  } reg_rsp_t;
 
   // Events
   typedef enum logic [5:0] {
@@ -342,6 +404,51 @@ package blm_pkg;
     logic gap;
     logic late_replay;
   } rebuild_stat_t;
+
+  typedef struct packed {
+    logic selective;
+    logic goback;
+    logic timeout;
+    logic mismatch;
+    logic unsent;
+    logic nak_no_replay;
+    logic nak_unseen;
+  } match_stat_t;
+
+  typedef struct packed {
+    logic [4:0] headers;
+    logic       framing_error;
+    logic [4:0] skipped;
+  } frame_stat_t;
+
+  typedef struct packed {
+    logic [4:0] unchecked;
+    logic [3:0] credit_overflow;
+    logic [3:0] tag_reuse;
+    logic [3:0] unexpected;
+    logic [3:0] length_error;
+    logic       timeout;
+    logic [3:0] unverifiable;
+  } check_stat_t;
+
+  // Matcher and checker configuration
+  typedef struct packed {
+    logic [23:0] nak_timeout;
+    logic [23:0] cpl_tick;
+    logic        credit_en;
+    logic        tag_en;
+    logic        seq_en;
+  } cfg_check_t;
+
+  // Capture filter, kept with the trigger registers
+  typedef struct packed {
+    logic [NumDir-1:0] dir_en;
+    logic              good_new;
+    logic              duplicate;
+    logic              replay;
+    logic              bad;
+    logic              full;
+  } filter_cfg_t;
 
   // Link path configuration
   typedef struct packed {
