@@ -1,0 +1,2 @@
+// Capture ring unit test
+dv/unit/blm_capture/blm_capture_tb.sv

@@ -1,0 +1,2 @@
+// Trigger sequencer unit test
+dv/unit/blm_trigger/blm_trigger_tb.sv
