@@ -29,8 +29,18 @@ module blm_apb_regs
     input  crc_stat_t     [ NumDir-1:0] crc_regs_stat,
     input  track_stat_t   [ NumDir-1:0] track_regs_stat,
     input  rebuild_stat_t [ NumDir-1:0] rebuild_regs_stat,
+    input  match_stat_t   [ NumDir-1:0] match_regs_stat,
+    input  frame_stat_t   [ NumDir-1:0] frame_regs_stat,
+    input  check_stat_t   [ NumDir-1:0] check_regs_stat,
     input  event_t                      merge_regs_event,
-    input  logic          [Sources-1:0] merge_regs_lost
+    input  logic          [Sources-1:0] merge_regs_lost,
+    input  reg_rsp_t                    trig_regs_rsp,
+    input  reg_rsp_t                    cap_regs_rsp,
+    input  logic                        trig_regs_fired,
+    input  logic                        cap_regs_stopped,
+    output cfg_check_t                  regs_all_cfg_check,
+    output reg_req_t                    regs_trig_req,
+    output reg_req_t                    regs_cap_req
 );
 
   // Register words (byte offset / 4)
@@ -46,6 +56,14 @@ module blm_apb_regs
   localparam logic [9:0] WordEvlogTsLo = 10'h00A;
   localparam logic [9:0] WordEvlogTsHi = 10'h00B;
   localparam logic [9:0] WordEvlogPop = 10'h00C;
+  localparam logic [9:0] WordNakTimeout = 10'h010;
+  localparam logic [9:0] WordCplTick = 10'h011;
+  localparam logic [9:0] WordCheckCtrl = 10'h012;
+
+  // Blocks answered by the trigger and the capture ring, selected by paddr[11:8]
+  localparam logic [3:0] BlockTrigger = 4'h1;
+  localparam logic [3:0] BlockCapture = 4'h2;
+  localparam logic [3:0] BlockWindow = 4'h7;
 
   localparam logic [31:0] IdValue = 32'h424C_4D01;
 
@@ -58,15 +76,28 @@ module blm_apb_regs
   // Configuration reset values
   localparam logic [7:0] UncorrLimitReset = 8'd8;
   localparam logic [15:0] ReseedCyclesReset = 16'd2048;
+  localparam int unsigned TimerW = 24;
+  localparam logic [TimerW-1:0] NakTimeoutReset = 24'h004000;
+  localparam logic [TimerW-1:0] CplTickReset = 24'h001000;
+
+  // CHECK_CTRL bits
+  localparam int unsigned CheckCreditEn = 0;
+  localparam int unsigned CheckTagEn = 1;
+  localparam int unsigned CheckSeqEn = 2;
+  localparam int unsigned CheckBits = 3;
 
   // Interrupt bits
-  localparam int unsigned IrqBits = 8;
+  localparam int unsigned IrqBits = 12;
   localparam int unsigned IrqEventLogged = 0;
   localparam int unsigned IrqEventLost = 1;
   localparam int unsigned IrqAlignLost = 2;
   localparam int unsigned IrqGap = 4;
   localparam int unsigned IrqFlitError = 6;
   localparam int unsigned IrqAckUnsent = 7;
+  localparam int unsigned IrqTriggerFired = 8;
+  localparam int unsigned IrqCaptureStopped = 9;
+  localparam int unsigned IrqSequence = 10;
+  localparam int unsigned IrqProtocol = 11;
 
   // Event log
   localparam int unsigned LogDepth = 16;
@@ -93,6 +124,11 @@ module blm_apb_regs
   logic                                  read_hit;
   logic          [                 31:0] prdata_q;
   logic                                  error_q;
+  logic                                  trig_block;
+  logic                                  cap_block;
+  logic                                  unit_setup;
+  logic                                  trig_selected_q;
+  logic                                  cap_selected_q;
 
   // Control and configuration
   logic                                  ctrl_write;
@@ -102,6 +138,9 @@ module blm_apb_regs
   logic                                  clear_stats;
   logic          [                  7:0] uncorr_limit_q;
   logic          [                 15:0] reseed_cycles_q;
+  logic          [           TimerW-1:0] nak_timeout_q;
+  logic          [           TimerW-1:0] cpl_tick_q;
+  logic          [        CheckBits-1:0] check_ctrl_q;
 
   // Unit inputs, registered once
   align_status_t [           NumDir-1:0] align_status_s1;
@@ -109,6 +148,11 @@ module blm_apb_regs
   crc_stat_t     [           NumDir-1:0] crc_stat_s1;
   track_stat_t   [           NumDir-1:0] track_stat_s1;
   rebuild_stat_t [           NumDir-1:0] rebuild_stat_s1;
+  match_stat_t   [           NumDir-1:0] match_stat_s1;
+  frame_stat_t   [           NumDir-1:0] frame_stat_s1;
+  check_stat_t   [           NumDir-1:0] check_stat_s1;
+  logic                                  trig_fired_s1;
+  logic                                  cap_stopped_s1;
 
   // Interrupts
   logic          [          IrqBits-1:0] irq_status_q;
@@ -194,6 +238,74 @@ module blm_apb_regs
       };
   assign regs_all_flush = flush_q;
 
+  // Write the matcher and checker timers byte by byte
+  for (genvar lane = 0; lane < TimerW / 8; lane++) begin : g_timer_lane
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        nak_timeout_q[8*lane+:8] <= NakTimeoutReset[8*lane+:8];
+      end else if (write_access && (word == WordNakTimeout) && pstrb[lane]) begin
+        nak_timeout_q[8*lane+:8] <= pwdata[8*lane+:8];
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        cpl_tick_q[8*lane+:8] <= CplTickReset[8*lane+:8];
+      end else if (write_access && (word == WordCplTick) && pstrb[lane]) begin
+        cpl_tick_q[8*lane+:8] <= pwdata[8*lane+:8];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_ctrl_q <= '1;
+    end else if (write_access && (word == WordCheckCtrl) && pstrb[0]) begin
+      check_ctrl_q <= pwdata[CheckBits-1:0];
+    end
+  end
+
+  assign regs_all_cfg_check = '{
+          nak_timeout: nak_timeout_q,
+          cpl_tick: cpl_tick_q,
+          credit_en: check_ctrl_q[CheckCreditEn],
+          tag_en: check_ctrl_q[CheckTagEn],
+          seq_en: check_ctrl_q[CheckSeqEn]
+      };
+
+  // Pass transfers of the trigger and capture blocks to their units
+  assign trig_block = word[9:6] == BlockTrigger;
+  assign cap_block = (word[9:6] == BlockCapture) || (word[9:6] == BlockWindow);
+
+  // A transfer waiting in reset gets its setup in the one cycle between the release of the
+  // reset and the rise of pready, so every transfer out of reset sees exactly one setup
+  assign unit_setup = transfer_pending && rst_n;
+
+  assign regs_trig_req = '{
+          setup: unit_setup && trig_block,
+          write: write_access && trig_block,
+          addr: word,
+          wdata: pwdata,
+          wstrb: pstrb
+      };
+  assign regs_cap_req = '{
+          setup: unit_setup && cap_block,
+          write: write_access && cap_block,
+          addr: word,
+          wdata: pwdata,
+          wstrb: pstrb
+      };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trig_selected_q <= 1'b0;
+      cap_selected_q  <= 1'b0;
+    end else if (transfer_pending) begin
+      trig_selected_q <= trig_block;
+      cap_selected_q  <= cap_block;
+    end
+  end
+
   // Register the unit inputs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -202,12 +314,22 @@ module blm_apb_regs
       crc_stat_s1     <= '0;
       track_stat_s1   <= '0;
       rebuild_stat_s1 <= '0;
+      match_stat_s1   <= '0;
+      frame_stat_s1   <= '0;
+      check_stat_s1   <= '0;
+      trig_fired_s1   <= 1'b0;
+      cap_stopped_s1  <= 1'b0;
     end else begin
       align_status_s1 <= align_regs_status;
       align_stat_s1   <= align_regs_stat;
       crc_stat_s1     <= crc_regs_stat;
       track_stat_s1   <= track_regs_stat;
       rebuild_stat_s1 <= rebuild_regs_stat;
+      match_stat_s1   <= match_regs_stat;
+      frame_stat_s1   <= frame_regs_stat;
+      check_stat_s1   <= check_regs_stat;
+      trig_fired_s1   <= trig_regs_fired;
+      cap_stopped_s1  <= cap_regs_stopped;
     end
   end
 
@@ -216,18 +338,29 @@ module blm_apb_regs
     irq_set = '0;
     irq_set[IrqEventLogged] = log_push;
     irq_set[IrqEventLost] = (merge_regs_lost != '0) || log_lost;
+    irq_set[IrqTriggerFired] = trig_fired_s1;
+    irq_set[IrqCaptureStopped] = cap_stopped_s1;
     for (int unsigned d = 0; d < NumDir; d++) begin
       irq_set[IrqAlignLost+d] = align_stat_s1[d].lost;
       irq_set[IrqGap+d] = rebuild_stat_s1[d].gap;
       irq_set[IrqFlitError] = irq_set[IrqFlitError] || crc_stat_s1[d].uncorrectable
           || crc_stat_s1[d].miscorrected;
       irq_set[IrqAckUnsent] = irq_set[IrqAckUnsent] || track_stat_s1[d].ack_unsent;
+      irq_set[IrqSequence] = irq_set[IrqSequence] || (check_ctrl_q[CheckSeqEn]
+          && (match_stat_s1[d].mismatch || match_stat_s1[d].unsent
+          || match_stat_s1[d].nak_no_replay));
+      irq_set[IrqProtocol] = irq_set[IrqProtocol] || frame_stat_s1[d].framing_error
+          || (check_ctrl_q[CheckCreditEn] && (check_stat_s1[d].credit_overflow != '0))
+          || (check_ctrl_q[CheckTagEn] && ((check_stat_s1[d].tag_reuse != '0)
+          || (check_stat_s1[d].unexpected != '0) || (check_stat_s1[d].length_error != '0)
+          || check_stat_s1[d].timeout));
     end
   end
 
   // Let a new cause win over a write-1-to-clear in the same cycle
-  assign irq_clear = (write_access && (word == WordIrqStatus) && pstrb[0])
-      ? pwdata[IrqBits-1:0] : '0;
+  for (genvar b = 0; b < IrqBits; b++) begin : g_irq_bit
+    assign irq_clear[b] = write_access && (word == WordIrqStatus) && pstrb[b/8] && pwdata[b];
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -237,11 +370,13 @@ module blm_apb_regs
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      irq_enable_q <= '0;
-    end else if (write_access && (word == WordIrqEnable) && pstrb[0]) begin
-      irq_enable_q <= pwdata[IrqBits-1:0];
+  for (genvar b = 0; b < IrqBits; b++) begin : g_irq_enable
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        irq_enable_q[b] <= 1'b0;
+      end else if (write_access && (word == WordIrqEnable) && pstrb[b/8]) begin
+        irq_enable_q[b] <= pwdata[b];
+      end
     end
   end
 
@@ -276,9 +411,10 @@ module blm_apb_regs
     end
   end
 
+  // Keep the rows inverted so the read select takes the flops' inverted outputs directly
   for (genvar i = 0; i < LogDepth; i++) begin : g_log_row
     logic       row_clk;
-    log_entry_t entry_q;
+    log_entry_t entry_n_q;
 
     assign log_row_write[i] = log_push && (log_write_ptr_q == LogPtrW'(i));
 
@@ -290,16 +426,16 @@ module blm_apb_regs
     );
 
     always_ff @(posedge row_clk) begin
-      entry_q <= '{
-          code: merge_regs_event.code,
-          dir: merge_regs_event.dir,
-          seq: merge_regs_event.seq,
-          count: merge_regs_event.count,
-          ts: merge_regs_event.ts
+      entry_n_q <= ~{
+        merge_regs_event.code,
+        merge_regs_event.dir,
+        merge_regs_event.seq,
+        merge_regs_event.count,
+        merge_regs_event.ts
       };
     end
 
-    assign log_row_q[i] = entry_q;
+    assign log_row_q[i] = ~entry_n_q;
   end
 
   // Read an empty log as zero
@@ -323,9 +459,13 @@ module blm_apb_regs
       .crc_regs_stat     (crc_stat_s1),
       .track_regs_stat   (track_stat_s1),
       .rebuild_regs_stat (rebuild_stat_s1),
+      .match_regs_stat   (match_stat_s1),
+      .frame_regs_stat   (frame_stat_s1),
+      .check_regs_stat   (check_stat_s1),
       .regs_stat_lost    (lost_increment),
       .regs_stat_snapshot(snapshot),
       .regs_stat_clear   (clear_stats),
+      .regs_stat_sample  (transfer_pending),
       .regs_stat_word    (word),
       .stat_regs_rdata   (stat_regs_rdata),
       .stat_regs_hit     (stat_regs_hit)
@@ -365,10 +505,10 @@ module blm_apb_regs
       WordEvlogTsLo: read_data = log_head.ts[31:0];
       WordEvlogTsHi: read_data = log_head.ts[63:32];
       WordEvlogPop: read_data = '0;
-      default: begin
-        read_data = stat_regs_rdata;
-        read_hit  = stat_regs_hit;
-      end
+      WordNakTimeout: read_data[TimerW-1:0] = nak_timeout_q;
+      WordCplTick: read_data[TimerW-1:0] = cpl_tick_q;
+      WordCheckCtrl: read_data[CheckBits-1:0] = check_ctrl_q;
+      default: read_hit = stat_regs_hit;
     endcase
   end
 
@@ -379,13 +519,18 @@ module blm_apb_regs
       error_q  <= 1'b0;
     end else if (transfer_pending) begin
       prdata_q <= pwrite ? '0 : read_data;
-      error_q  <= !read_hit;
+      error_q  <= !read_hit && !trig_block && !cap_block;
     end
   end
 
-  assign prdata  = prdata_q;
+  // Put the response of the selected source on the bus in the access phase. At most one of
+  // the selects is set, and the others' data are held at 0, so an OR does.
+  assign prdata = ({32{trig_selected_q}} & trig_regs_rsp.rdata)
+      | ({32{cap_selected_q}} & cap_regs_rsp.rdata) | stat_regs_rdata | prdata_q;
+  assign pslverr = access && ((trig_selected_q && trig_regs_rsp.err)
+      || (cap_selected_q && cap_regs_rsp.err) || error_q);
+
   // Hold pready low for the whole reset, including before the first clock edge of a simulation
-  assign pready  = ready_q && rst_n;
-  assign pslverr = access && error_q;
+  assign pready = ready_q && rst_n;
 
 endmodule

@@ -3,22 +3,26 @@
 module blm_event_merge
   import blm_pkg::*;
 #(
-    parameter int unsigned               Sources       = 6,
-    parameter logic        [Sources-1:0] TimeoutSource = '0
+    parameter int unsigned               Sources                = 16,
+    parameter logic        [Sources-1:0] TimeoutSource          = '0,
+    parameter int unsigned               SourceDepth  [Sources] = '{default: 2}
 ) (
     input  logic                 clk,
     input  logic                 rst_n,
     input  logic                 flush,
+    input  ts_t                  now,
     input  event_t [Sources-1:0] unit_merge_event,
     output event_t               merge_host_event,
     output logic   [Sources-1:0] merge_regs_lost
 );
 
-  localparam int unsigned QueueDepth = 4;
-  localparam int unsigned PtrW = $clog2(QueueDepth);
-  localparam int unsigned FillW = PtrW + 1;
+  localparam int unsigned MaxDepth = 4;
+  localparam int unsigned FillW = $clog2(MaxDepth + 1);
   localparam int unsigned CountW = 8;
   localparam logic [CountW-1:0] CountMax = '1;
+
+  // Queues keep the low half of the timestamp and take the high half from now on the way out
+  localparam int unsigned StoredTsW = 32;
 
   // Merge a repeat into the newest entry only within one flit time of the shared engine
   localparam int unsigned FlitCycles = BeatsPerFlit;
@@ -31,28 +35,31 @@ module blm_event_merge
   } key_t;
 
   typedef struct packed {
-    key_t key;
-    ts_t  ts;
+    key_t                 key;
+    logic [StoredTsW-1:0] ts;
   } entry_t;
 
-  logic   [Sources-1:0]             queue_busy;
-  logic   [Sources-1:0]             push;
-  logic   [Sources-1:0]             coalesce;
-  logic   [Sources-1:0]             lost;
-  logic   [Sources-1:0][ FillW-1:0] fill;
-  entry_t [Sources-1:0]             head_entry;
-  logic   [Sources-1:0][CountW-1:0] head_count;
+  logic   [      Sources-1:0]             queue_busy;
+  logic   [      Sources-1:0]             push;
+  logic   [      Sources-1:0]             coalesce;
+  logic   [      Sources-1:0]             lost;
+  logic   [      Sources-1:0][ FillW-1:0] fill;
+  entry_t [      Sources-1:0]             head_entry;
+  logic   [      Sources-1:0][CountW-1:0] head_count;
 
-  logic   [Sources-1:0]             flit_request;
-  logic   [Sources-1:0]             request;
-  logic   [Sources-1:0]             upper_request;
-  logic   [Sources-1:0]             grant;
-  logic   [Sources-1:0]             priority_q;
-  entry_t                           selected_entry;
-  logic   [ CountW-1:0]             selected_count;
-  event_t                           selected;
-  event_t                           merge_host_event_q;
-  logic   [Sources-1:0]             merge_regs_lost_q;
+  logic   [      Sources-1:0]             flit_request;
+  logic   [      Sources-1:0]             request;
+  logic   [      Sources-1:0]             upper_request;
+  logic   [      Sources-1:0]             grant;
+  logic   [      Sources-1:0]             priority_q;
+  entry_t                                 selected_entry;
+  logic   [       CountW-1:0]             selected_count;
+  logic                                   wrapped;
+  logic   [TsW-StoredTsW-1:0]             now_high_before;
+  ts_t                                    selected_ts;
+  event_t                                 selected;
+  event_t                                 merge_host_event_q;
+  logic   [      Sources-1:0]             merge_regs_lost_q;
 
   // Isolate the lowest set bit
   function automatic logic [Sources-1:0] lowest_one(input logic [Sources-1:0] bits);
@@ -60,28 +67,38 @@ module blm_event_merge
   endfunction
 
   for (genvar s = 0; s < Sources; s++) begin : g_source
-    entry_t                  row_q        [QueueDepth];
-    logic   [    CountW-1:0] count_q      [QueueDepth];
-    logic   [      PtrW-1:0] write_ptr_q;
-    logic   [      PtrW-1:0] read_ptr_q;
-    logic   [      PtrW-1:0] tail_ptr;
-    logic   [     FillW-1:0] fill_q;
-    logic   [   WindowW-1:0] window_q;
-    event_t                  incoming;
-    key_t                    incoming_key;
-    key_t                    tail_key;
-    logic                    popped;
-    logic                    tail_open;
-    logic                    tail_match;
-    logic   [      CountW:0] count_sum;
-    logic   [    CountW-1:0] merged_count;
-    logic   [    CountW-1:0] row_count;
-    logic   [QueueDepth-1:0] row_write;
-    logic   [QueueDepth-1:0] count_write;
+    localparam int unsigned Depth = SourceDepth[s];
+    localparam int unsigned PtrW = (Depth > 1) ? $clog2(Depth) : 1;
+    localparam logic [PtrW-1:0] LastRow = PtrW'(Depth - 1);
+
+    entry_t               row_q        [Depth];
+    logic   [ CountW-1:0] count_q      [Depth];
+    logic   [   PtrW-1:0] write_ptr_q;
+    logic   [   PtrW-1:0] read_ptr_q;
+    logic   [   PtrW-1:0] tail_ptr;
+    logic   [  FillW-1:0] fill_q;
+    logic   [WindowW-1:0] window_q;
+    event_t               incoming;
+    key_t                 incoming_key;
+    key_t                 tail_key;
+    logic                 popped;
+    logic                 full;
+    logic                 tail_open;
+    logic                 tail_match;
+    logic   [   CountW:0] count_sum;
+    logic   [ CountW-1:0] merged_count;
+    logic   [ CountW-1:0] row_count;
+    logic   [  Depth-1:0] row_write;
+    logic   [  Depth-1:0] count_write;
+
+    if (Depth < 1 || Depth > MaxDepth) begin : g_depth_check
+      $error("blm_event_merge: source %0d has depth %0d, outside 1 to %0d", s, Depth, MaxDepth);
+    end
 
     assign incoming = unit_merge_event[s];
     assign popped = grant[s];
-    assign tail_ptr = write_ptr_q - PtrW'(1);
+    assign full = fill_q == FillW'(Depth);
+    assign tail_ptr = (write_ptr_q == '0) ? LastRow : write_ptr_q - PtrW'(1);
     assign incoming_key = '{code: incoming.code, dir: incoming.dir, seq: incoming.seq};
     assign tail_key = row_q[tail_ptr].key;
 
@@ -91,7 +108,7 @@ module blm_event_merge
     assign coalesce[s] = incoming.valid && tail_open && tail_match;
 
     // Take a new entry, using the room a pop makes in the same cycle
-    assign push[s] = incoming.valid && !coalesce[s] && ((fill_q != FillW'(QueueDepth)) || popped);
+    assign push[s] = incoming.valid && !coalesce[s] && (!full || popped);
     assign lost[s] = incoming.valid && !coalesce[s] && !push[s];
 
     assign count_sum = {1'b0, count_q[tail_ptr]} + {1'b0, incoming.count};
@@ -103,7 +120,7 @@ module blm_event_merge
       if (!rst_n) begin
         write_ptr_q <= '0;
       end else if (push[s]) begin
-        write_ptr_q <= write_ptr_q + PtrW'(1);
+        write_ptr_q <= (write_ptr_q == LastRow) ? '0 : write_ptr_q + PtrW'(1);
       end
     end
 
@@ -111,7 +128,7 @@ module blm_event_merge
       if (!rst_n) begin
         read_ptr_q <= '0;
       end else if (popped) begin
-        read_ptr_q <= read_ptr_q + PtrW'(1);
+        read_ptr_q <= (read_ptr_q == LastRow) ? '0 : read_ptr_q + PtrW'(1);
       end
     end
 
@@ -137,7 +154,7 @@ module blm_event_merge
     end
 
     // Store rows through gated clocks, with a separate gate for the count of the newest row
-    for (genvar i = 0; i < QueueDepth; i++) begin : g_row
+    for (genvar i = 0; i < Depth; i++) begin : g_row
       logic                row_clk;
       logic                count_clk;
       entry_t              entry_q;
@@ -161,7 +178,7 @@ module blm_event_merge
       );
 
       always_ff @(posedge row_clk) begin
-        entry_q <= '{key: incoming_key, ts: incoming.ts};
+        entry_q <= '{key: incoming_key, ts: incoming.ts[StoredTsW-1:0]};
       end
 
       always_ff @(posedge count_clk) begin
@@ -172,8 +189,8 @@ module blm_event_merge
       assign count_q[i] = entry_count_q;
     end
 
-    assign fill[s] = fill_q;
-    assign queue_busy[s] = fill[s] != '0;
+    assign fill[s] = FillW'(fill_q);
+    assign queue_busy[s] = fill_q != '0;
     assign head_entry[s] = row_q[read_ptr_q];
     assign head_count[s] = count_q[read_ptr_q];
   end
@@ -203,13 +220,19 @@ module blm_event_merge
     end
   end
 
+  // Rebuild the high half of the timestamp, one less when the low half has wrapped since
+  assign wrapped = selected_entry.ts > now[StoredTsW-1:0];
+  assign now_high_before = now[TsW-1:StoredTsW] - (TsW - StoredTsW)'(1);
+  assign selected_ts = (grant == '0) ? '0
+      : {wrapped ? now_high_before : now[TsW-1:StoredTsW], selected_entry.ts};
+
   assign selected = '{
           valid: grant != '0,
           code: selected_entry.key.code,
           dir: selected_entry.key.dir,
           seq: selected_entry.key.seq,
           count: selected_count,
-          ts: selected_entry.ts
+          ts: selected_ts
       };
 
   // Register the merged event and the losses

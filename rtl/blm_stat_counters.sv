@@ -12,9 +12,13 @@ module blm_stat_counters
     input  crc_stat_t     [NumDir-1:0] crc_regs_stat,
     input  track_stat_t   [NumDir-1:0] track_regs_stat,
     input  rebuild_stat_t [NumDir-1:0] rebuild_regs_stat,
+    input  match_stat_t   [NumDir-1:0] match_regs_stat,
+    input  frame_stat_t   [NumDir-1:0] frame_regs_stat,
+    input  check_stat_t   [NumDir-1:0] check_regs_stat,
     input  logic          [ LostW-1:0] regs_stat_lost,
     input  logic                       regs_stat_snapshot,
     input  logic                       regs_stat_clear,
+    input  logic                       regs_stat_sample,
     input  logic          [       9:0] regs_stat_word,
     output logic          [      31:0] stat_regs_rdata,
     output logic                       stat_regs_hit
@@ -22,10 +26,10 @@ module blm_stat_counters
 
   localparam int unsigned WideW = 48;
   localparam int unsigned NarrowW = 32;
-  localparam int unsigned SymbolsW = 2;
+  localparam int unsigned StepW = 6;
 
   // Counters of one direction
-  localparam int unsigned DirCounters = 24;
+  localparam int unsigned DirCounters = 40;
   localparam int unsigned CntAlignFlit = 0;
   localparam int unsigned CntAlignOsBeat = 1;
   localparam int unsigned CntAlignAcquired = 2;
@@ -50,32 +54,72 @@ module blm_stat_counters
   localparam int unsigned CntRebuildWindowDrop = 21;
   localparam int unsigned CntRebuildGap = 22;
   localparam int unsigned CntRebuildLateReplay = 23;
+  localparam int unsigned CntMatchSelective = 24;
+  localparam int unsigned CntMatchGoback = 25;
+  localparam int unsigned CntMatchTimeout = 26;
+  localparam int unsigned CntMatchMismatch = 27;
+  localparam int unsigned CntMatchUnsent = 28;
+  localparam int unsigned CntMatchNakNoReplay = 29;
+  localparam int unsigned CntMatchNakUnseen = 30;
+  localparam int unsigned CntFrameHeaders = 31;
+  localparam int unsigned CntFrameError = 32;
+  localparam int unsigned CntCheckUnchecked = 33;
+  localparam int unsigned CntCheckCreditOverflow = 34;
+  localparam int unsigned CntCheckTagReuse = 35;
+  localparam int unsigned CntCheckUnexpected = 36;
+  localparam int unsigned CntCheckLengthError = 37;
+  localparam int unsigned CntCheckTimeout = 38;
+  localparam int unsigned CntCheckUnverifiable = 39;
 
-  localparam int unsigned CounterWidth[DirCounters] = '{
-      WideW,
-      NarrowW,
-      NarrowW,
-      NarrowW,
-      NarrowW,
-      WideW,
-      NarrowW,
-      NarrowW,
-      NarrowW,
-      NarrowW,
-      NarrowW,
-      WideW,
-      WideW,
-      NarrowW,
-      NarrowW,
-      NarrowW,
-      NarrowW,
-      NarrowW,
-      NarrowW,
-      WideW,
-      NarrowW,
-      NarrowW,
-      NarrowW,
-      NarrowW
+  // Each counter lives in a ring of its kind: 48-bit counters, 32-bit counters that step by one
+  // (a ring per direction), and 32-bit counters that step by more
+  typedef enum logic [1:0] {
+    RING_WIDE   = 2'd0,
+    RING_SINGLE = 2'd1,
+    RING_MULTI  = 2'd2
+  } ring_e;
+
+  localparam ring_e CounterRing[DirCounters] = '{
+      RING_WIDE,
+      RING_SINGLE,
+      RING_SINGLE,
+      RING_SINGLE,
+      RING_SINGLE,
+      RING_WIDE,
+      RING_SINGLE,
+      RING_SINGLE,
+      RING_SINGLE,
+      RING_SINGLE,
+      RING_MULTI,
+      RING_WIDE,
+      RING_WIDE,
+      RING_SINGLE,
+      RING_SINGLE,
+      RING_SINGLE,
+      RING_SINGLE,
+      RING_SINGLE,
+      RING_SINGLE,
+      RING_WIDE,
+      RING_SINGLE,
+      RING_SINGLE,
+      RING_SINGLE,
+      RING_SINGLE,
+      RING_SINGLE,
+      RING_SINGLE,
+      RING_SINGLE,
+      RING_SINGLE,
+      RING_SINGLE,
+      RING_SINGLE,
+      RING_SINGLE,
+      RING_MULTI,
+      RING_SINGLE,
+      RING_MULTI,
+      RING_MULTI,
+      RING_MULTI,
+      RING_MULTI,
+      RING_MULTI,
+      RING_SINGLE,
+      RING_MULTI
   };
 
   // Word offset of each counter in its direction block. A wide counter also takes the next word.
@@ -103,8 +147,45 @@ module blm_stat_counters
       6'h1E,
       6'h1F,
       6'h20,
-      6'h21
+      6'h21,
+      6'h22,
+      6'h23,
+      6'h24,
+      6'h25,
+      6'h26,
+      6'h27,
+      6'h28,
+      6'h29,
+      6'h2A,
+      6'h2B,
+      6'h2C,
+      6'h2D,
+      6'h2E,
+      6'h2F,
+      6'h30,
+      6'h31
   };
+
+  // Count the counters of one ring before counter c of a direction
+  function automatic int unsigned ring_rank(input ring_e ring, input int unsigned c);
+    int unsigned rank = 0;
+    for (int unsigned i = 0; i < c; i++) begin
+      if (CounterRing[i] == ring) rank++;
+    end
+    return rank;
+  endfunction
+
+  localparam int unsigned WidePerDir = ring_rank(RING_WIDE, DirCounters);
+  localparam int unsigned SinglePerDir = ring_rank(RING_SINGLE, DirCounters);
+  localparam int unsigned MultiPerDir = ring_rank(RING_MULTI, DirCounters);
+  localparam int unsigned WideCounters = NumDir * WidePerDir;
+  localparam int unsigned MultiCounters = NumDir * MultiPerDir + 1;
+  localparam int unsigned LostIndex = MultiCounters - 1;
+  localparam int unsigned IndexW = $clog2(
+      SinglePerDir > MultiCounters ?
+      (SinglePerDir > WideCounters ? SinglePerDir : WideCounters)
+      : (MultiCounters > WideCounters ? MultiCounters : WideCounters)
+  );
 
   // Blocks of 0x100 bytes, selected by paddr[11:8]
   localparam logic [3:0] DirBlockFirst = 4'h4;
@@ -113,170 +194,178 @@ module blm_stat_counters
   localparam logic [5:0] WordSnapshotTimeHi = 6'h01;
   localparam logic [5:0] WordEventLost = 6'h02;
 
-  logic                                           shadow_clk;
-  logic                                           shadow_en;
-  logic [ NumDir-1:0][DirCounters-1:0]            step;
-  logic [ NumDir-1:0][DirCounters-1:0][WideW-1:0] shadow;
-  logic [NarrowW-1:0]                             event_lost_shadow;
-  ts_t                                            snapshot_time_q;
-  logic [        3:0]                             block;
-  logic [        5:0]                             offset;
+  logic  [       NumDir-1:0][ DirCounters-1:0][StepW-1:0] step;
+  logic  [ WideCounters-1:0]                              wide_step;
+  logic  [       NumDir-1:0][SinglePerDir-1:0]            single_step;
+  logic  [MultiCounters-1:0][       StepW-1:0]            multi_step;
+  logic  [       IndexW-1:0]                              read_index;
+  ring_e                                                  read_ring;
+  dir_t                                                   read_dir;
+  logic                                                   read_upper;
+  logic                                                   read_time;
+  logic                                                   read_wide_q;
+  logic  [       NumDir-1:0]                              read_single_q;
+  logic                                                   read_multi_q;
+  logic                                                   read_upper_q;
+  logic                                                   read_time_q;
+  logic                                                   read_hit_q;
+  logic  [      NarrowW-1:0]                              wide_word;
+  logic  [      NarrowW-1:0]                              time_word;
+  logic  [        WideW-1:0]                              wide_value;
+  logic  [       NumDir-1:0][     NarrowW-1:0]            single_value;
+  logic  [      NarrowW-1:0]                              multi_value;
+  logic                                                   shadow_clk;
+  ts_t                                                    snapshot_time_n_q;
+  logic  [              3:0]                              block;
+  logic  [              5:0]                              offset;
 
-  // Gated clocks run while reset is asserted. A simulation that starts with reset already low
-  // sees no falling edge, so the gated flops would otherwise keep their start values.
-  assign shadow_en = regs_stat_snapshot || !rst_n;
+  // Route each stat field to its counter
+  for (genvar d = 0; d < NumDir; d++) begin : g_dir
+    assign step[d][CntAlignFlit] = StepW'(align_regs_stat[d].flit);
+    assign step[d][CntAlignOsBeat] = StepW'(align_regs_stat[d].os_beat);
+    assign step[d][CntAlignAcquired] = StepW'(align_regs_stat[d].acquired);
+    assign step[d][CntAlignLost] = StepW'(align_regs_stat[d].lost);
+    assign step[d][CntAlignOverflow] = StepW'(align_regs_stat[d].overflow);
+    assign step[d][CntCrcClean] = StepW'(crc_regs_stat[d].clean);
+    assign step[d][CntCrcCorrected] = StepW'(crc_regs_stat[d].corrected);
+    assign step[d][CntCrcUncorrectable] = StepW'(crc_regs_stat[d].uncorrectable);
+    assign step[d][CntCrcMiscorrected] = StepW'(crc_regs_stat[d].miscorrected);
+    assign step[d][CntCrcError] = StepW'(crc_regs_stat[d].crc_error);
+    assign step[d][CntCrcSymbols] = StepW'(crc_regs_stat[d].symbols);
+    assign step[d][CntTrackNew] = StepW'(track_regs_stat[d].new_flit);
+    assign step[d][CntTrackIdle] = StepW'(track_regs_stat[d].idle_flit);
+    assign step[d][CntTrackRepeat] = StepW'(track_regs_stat[d].repeat_flit);
+    assign step[d][CntTrackReserved] = StepW'(track_regs_stat[d].reserved_flit);
+    assign step[d][CntTrackAck] = StepW'(track_regs_stat[d].ack);
+    assign step[d][CntTrackNakSelective] = StepW'(track_regs_stat[d].nak_selective);
+    assign step[d][CntTrackNakGoback] = StepW'(track_regs_stat[d].nak_goback);
+    assign step[d][CntTrackAckUnsent] = StepW'(track_regs_stat[d].ack_unsent);
+    assign step[d][CntRebuildDelivered] = StepW'(rebuild_regs_stat[d].delivered);
+    assign step[d][CntRebuildDuplicate] = StepW'(rebuild_regs_stat[d].duplicate);
+    assign step[d][CntRebuildWindowDrop] = StepW'(rebuild_regs_stat[d].window_drop);
+    assign step[d][CntRebuildGap] = StepW'(rebuild_regs_stat[d].gap);
+    assign step[d][CntRebuildLateReplay] = StepW'(rebuild_regs_stat[d].late_replay);
+    assign step[d][CntMatchSelective] = StepW'(match_regs_stat[d].selective);
+    assign step[d][CntMatchGoback] = StepW'(match_regs_stat[d].goback);
+    assign step[d][CntMatchTimeout] = StepW'(match_regs_stat[d].timeout);
+    assign step[d][CntMatchMismatch] = StepW'(match_regs_stat[d].mismatch);
+    assign step[d][CntMatchUnsent] = StepW'(match_regs_stat[d].unsent);
+    assign step[d][CntMatchNakNoReplay] = StepW'(match_regs_stat[d].nak_no_replay);
+    assign step[d][CntMatchNakUnseen] = StepW'(match_regs_stat[d].nak_unseen);
+    assign step[d][CntFrameHeaders] = StepW'(frame_regs_stat[d].headers);
+    assign step[d][CntFrameError] = StepW'(frame_regs_stat[d].framing_error);
+    assign step[d][CntCheckUnchecked] = StepW'(frame_regs_stat[d].skipped)
+        + StepW'(check_regs_stat[d].unchecked);
+    assign step[d][CntCheckCreditOverflow] = StepW'(check_regs_stat[d].credit_overflow);
+    assign step[d][CntCheckTagReuse] = StepW'(check_regs_stat[d].tag_reuse);
+    assign step[d][CntCheckUnexpected] = StepW'(check_regs_stat[d].unexpected);
+    assign step[d][CntCheckLengthError] = StepW'(check_regs_stat[d].length_error);
+    assign step[d][CntCheckTimeout] = StepW'(check_regs_stat[d].timeout);
+    assign step[d][CntCheckUnverifiable] = StepW'(check_regs_stat[d].unverifiable);
 
+    // Place the counter in its ring, direction 0 first
+    for (genvar c = 0; c < DirCounters; c++) begin : g_counter
+      if (CounterRing[c] == RING_WIDE) begin : g_wide
+        assign wide_step[d*WidePerDir+ring_rank(RING_WIDE, c)] = step[d][c][0];
+      end else if (CounterRing[c] == RING_SINGLE) begin : g_single
+        assign single_step[d][ring_rank(RING_SINGLE, c)] = step[d][c][0];
+      end else begin : g_multi
+        assign multi_step[d*MultiPerDir+ring_rank(RING_MULTI, c)] = step[d][c];
+      end
+    end
+  end
+
+  assign multi_step[LostIndex] = StepW'(regs_stat_lost);
+
+  blm_regs_ring #(
+      .Counters(WideCounters),
+      .Width   (WideW),
+      .StepW   (1)
+  ) u_wide_ring (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .stat_ring_step    (wide_step),
+      .stat_ring_clear   (regs_stat_clear),
+      .stat_ring_snapshot(regs_stat_snapshot),
+      .stat_ring_sample  (regs_stat_sample),
+      .stat_ring_index   (read_index[$clog2(WideCounters)-1:0]),
+      .ring_stat_value   (wide_value)
+  );
+
+  // Keep one ring of single-step counters per direction, so each turn is short
+  for (genvar d = 0; d < NumDir; d++) begin : g_single
+    blm_regs_ring #(
+        .Counters(SinglePerDir),
+        .Width   (NarrowW),
+        .StepW   (1)
+    ) u_single_ring (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .stat_ring_step    (single_step[d]),
+        .stat_ring_clear   (regs_stat_clear),
+        .stat_ring_snapshot(regs_stat_snapshot),
+        .stat_ring_sample  (regs_stat_sample),
+        .stat_ring_index   (read_index[$clog2(SinglePerDir)-1:0]),
+        .ring_stat_value   (single_value[d])
+    );
+  end
+
+  blm_regs_ring #(
+      .Counters(MultiCounters),
+      .Width   (NarrowW),
+      .StepW   (StepW)
+  ) u_multi_ring (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .stat_ring_step    (multi_step),
+      .stat_ring_clear   (regs_stat_clear),
+      .stat_ring_snapshot(regs_stat_snapshot),
+      .stat_ring_sample  (regs_stat_sample),
+      .stat_ring_index   (read_index[$clog2(MultiCounters)-1:0]),
+      .ring_stat_value   (multi_value)
+  );
+
+  // Record the time of the snapshot, held inverted like the ring shadows
   blm_clock_gate u_shadow_gate (
       .clk    (clk),
-      .en     (shadow_en),
+      .en     (regs_stat_snapshot || !rst_n),
       .test_en(1'b0),
       .gclk   (shadow_clk)
   );
 
-  for (genvar d = 0; d < NumDir; d++) begin : g_dir
-    // Route each stat field to its counter
-    assign step[d][CntAlignFlit] = align_regs_stat[d].flit;
-    assign step[d][CntAlignOsBeat] = align_regs_stat[d].os_beat;
-    assign step[d][CntAlignAcquired] = align_regs_stat[d].acquired;
-    assign step[d][CntAlignLost] = align_regs_stat[d].lost;
-    assign step[d][CntAlignOverflow] = align_regs_stat[d].overflow;
-    assign step[d][CntCrcClean] = crc_regs_stat[d].clean;
-    assign step[d][CntCrcCorrected] = crc_regs_stat[d].corrected;
-    assign step[d][CntCrcUncorrectable] = crc_regs_stat[d].uncorrectable;
-    assign step[d][CntCrcMiscorrected] = crc_regs_stat[d].miscorrected;
-    assign step[d][CntCrcError] = crc_regs_stat[d].crc_error;
-    assign step[d][CntCrcSymbols] = crc_regs_stat[d].symbols[0];
-    assign step[d][CntTrackNew] = track_regs_stat[d].new_flit;
-    assign step[d][CntTrackIdle] = track_regs_stat[d].idle_flit;
-    assign step[d][CntTrackRepeat] = track_regs_stat[d].repeat_flit;
-    assign step[d][CntTrackReserved] = track_regs_stat[d].reserved_flit;
-    assign step[d][CntTrackAck] = track_regs_stat[d].ack;
-    assign step[d][CntTrackNakSelective] = track_regs_stat[d].nak_selective;
-    assign step[d][CntTrackNakGoback] = track_regs_stat[d].nak_goback;
-    assign step[d][CntTrackAckUnsent] = track_regs_stat[d].ack_unsent;
-    assign step[d][CntRebuildDelivered] = rebuild_regs_stat[d].delivered;
-    assign step[d][CntRebuildDuplicate] = rebuild_regs_stat[d].duplicate;
-    assign step[d][CntRebuildWindowDrop] = rebuild_regs_stat[d].window_drop;
-    assign step[d][CntRebuildGap] = rebuild_regs_stat[d].gap;
-    assign step[d][CntRebuildLateReplay] = rebuild_regs_stat[d].late_replay;
-
-    for (genvar c = 0; c < DirCounters; c++) begin : g_counter
-      localparam int unsigned Width = CounterWidth[c];
-
-      logic             live_clk;
-      logic             live_en;
-      logic [Width-1:0] live_q;
-      logic [Width-1:0] live_next;
-      logic [Width-1:0] shadow_n_q;
-
-      // Clock the counter only for a clear or an increment below all ones
-      if (c == CntCrcSymbols) begin : g_symbols
-        logic [Width:0] live_sum;
-
-        logic [SymbolsW-1:0] symbols;
-
-        assign symbols   = {crc_regs_stat[d].symbols[1], step[d][c]};
-        assign live_en   = regs_stat_clear || !rst_n || ((symbols != '0) && !(&live_q));
-        assign live_sum  = {1'b0, live_q} + (Width + 1)'(symbols);
-        assign live_next = live_sum[Width] ? '1 : live_sum[Width-1:0];
-      end else begin : g_single
-        assign live_en   = regs_stat_clear || !rst_n || (step[d][c] && !(&live_q));
-        assign live_next = live_q + Width'(1);
-      end
-
-      blm_clock_gate u_live_gate (
-          .clk    (clk),
-          .en     (live_en),
-          .test_en(1'b0),
-          .gclk   (live_clk)
-      );
-
-      always_ff @(posedge live_clk or negedge rst_n) begin
-        if (!rst_n) begin
-          live_q <= '0;
-        end else begin
-          live_q <= regs_stat_clear ? '0 : live_next;
-        end
-      end
-
-      // The library flops have only an inverted output, so the shadow holds the complement and
-      // both the copy and the read take that output without an inverter
-      always_ff @(posedge shadow_clk or negedge rst_n) begin
-        if (!rst_n) begin
-          shadow_n_q <= '1;
-        end else begin
-          shadow_n_q <= ~live_q;
-        end
-      end
-
-      assign shadow[d][c] = WideW'(~shadow_n_q);
-    end
-  end
-
-  // Count lost events, several in one cycle
-  logic               lost_clk;
-  logic               lost_en;
-  logic [NarrowW-1:0] lost_q;
-  logic [  NarrowW:0] lost_sum;
-  logic [NarrowW-1:0] lost_shadow_n_q;
-
-  assign lost_en  = regs_stat_clear || !rst_n || ((regs_stat_lost != '0) && !(&lost_q));
-  assign lost_sum = {1'b0, lost_q} + (NarrowW + 1)'(regs_stat_lost);
-
-  blm_clock_gate u_lost_gate (
-      .clk    (clk),
-      .en     (lost_en),
-      .test_en(1'b0),
-      .gclk   (lost_clk)
-  );
-
-  always_ff @(posedge lost_clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lost_q <= '0;
-    end else if (regs_stat_clear) begin
-      lost_q <= '0;
-    end else begin
-      lost_q <= lost_sum[NarrowW] ? '1 : lost_sum[NarrowW-1:0];
-    end
-  end
-
   always_ff @(posedge shadow_clk or negedge rst_n) begin
     if (!rst_n) begin
-      lost_shadow_n_q <= '1;
+      snapshot_time_n_q <= '1;
     end else begin
-      lost_shadow_n_q <= ~lost_q;
+      snapshot_time_n_q <= ~now;
     end
   end
 
-  assign event_lost_shadow = ~lost_shadow_n_q;
-
-  // Record the time of the snapshot
-  always_ff @(posedge shadow_clk or negedge rst_n) begin
-    if (!rst_n) begin
-      snapshot_time_q <= '0;
-    end else begin
-      snapshot_time_q <= now;
-    end
-  end
-
-  // Read the shadows
+  // Decode the word into a ring, an index and a half
   assign block  = regs_stat_word[9:6];
   assign offset = regs_stat_word[5:0];
 
   always_comb begin
-    stat_regs_rdata = '0;
-    stat_regs_hit   = 1'b0;
+    stat_regs_hit = 1'b0;
+    read_ring = RING_WIDE;
+    read_dir = 1'b0;
+    read_index = '0;
+    read_upper = 1'b0;
+    read_time = 1'b0;
 
     for (int unsigned d = 0; d < NumDir; d++) begin
       for (int unsigned c = 0; c < DirCounters; c++) begin
-        if (block == DirBlockFirst + 4'(d) && offset == CounterWord[c]) begin
-          stat_regs_rdata = stat_regs_rdata | shadow[d][c][NarrowW-1:0];
-          stat_regs_hit   = 1'b1;
-        end
-        if (CounterWidth[c] == WideW && block == DirBlockFirst + 4'(d)
-            && offset == CounterWord[c] + 6'd1) begin
-          stat_regs_rdata = stat_regs_rdata | NarrowW'(shadow[d][c][WideW-1:NarrowW]);
-          stat_regs_hit   = 1'b1;
+        if (block == DirBlockFirst + 4'(d) && (offset == CounterWord[c]
+            || (CounterRing[c] == RING_WIDE && offset == CounterWord[c] + 6'd1))) begin
+          stat_regs_hit = 1'b1;
+          read_ring = CounterRing[c];
+          read_dir = dir_t'(d);
+          read_upper = offset != CounterWord[c];
+          case (CounterRing[c])
+            RING_WIDE: read_index = IndexW'(d * WidePerDir + ring_rank(RING_WIDE, c));
+            RING_SINGLE: read_index = IndexW'(ring_rank(RING_SINGLE, c));
+            default: read_index = IndexW'(d * MultiPerDir + ring_rank(RING_MULTI, c));
+          endcase
         end
       end
     end
@@ -284,19 +373,56 @@ module blm_stat_counters
     if (block == GlobalBlock) begin
       case (offset)
         WordSnapshotTimeLo: begin
-          stat_regs_rdata = snapshot_time_q[NarrowW-1:0];
-          stat_regs_hit   = 1'b1;
+          stat_regs_hit = 1'b1;
+          read_time = 1'b1;
         end
         WordSnapshotTimeHi: begin
-          stat_regs_rdata = snapshot_time_q[TsW-1:NarrowW];
-          stat_regs_hit   = 1'b1;
+          stat_regs_hit = 1'b1;
+          read_time = 1'b1;
+          read_upper = 1'b1;
         end
         WordEventLost: begin
-          stat_regs_rdata = event_lost_shadow;
-          stat_regs_hit   = 1'b1;
+          stat_regs_hit = 1'b1;
+          read_ring = RING_MULTI;
+          read_index = IndexW'(LostIndex);
         end
         default: ;
       endcase
+    end
+  end
+
+  // Keep the decoded read for the access phase, in which the rings give the value
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_wide_q   <= 1'b0;
+      read_single_q <= '0;
+      read_multi_q  <= 1'b0;
+      read_upper_q  <= 1'b0;
+      read_time_q   <= 1'b0;
+      read_hit_q    <= 1'b0;
+    end else if (regs_stat_sample) begin
+      read_wide_q <= stat_regs_hit && !read_time && (read_ring == RING_WIDE);
+      for (int unsigned d = 0; d < NumDir; d++) begin
+        read_single_q[d] <= stat_regs_hit && !read_time && (read_ring == RING_SINGLE)
+            && (read_dir == dir_t'(d));
+      end
+      read_multi_q <= stat_regs_hit && !read_time && (read_ring == RING_MULTI);
+      read_upper_q <= read_upper;
+      read_time_q  <= read_time;
+      read_hit_q   <= stat_regs_hit;
+    end
+  end
+
+  // Combine the one selected source, every other one reading 0
+  assign wide_word = read_upper_q ? NarrowW'(wide_value[WideW-1:NarrowW]) : wide_value[NarrowW-1:0];
+  assign time_word = read_upper_q ? ~snapshot_time_n_q[TsW-1:NarrowW]
+      : ~snapshot_time_n_q[NarrowW-1:0];
+
+  always_comb begin
+    stat_regs_rdata = ({NarrowW{read_wide_q}} & wide_word) | ({NarrowW{read_multi_q}} & multi_value)
+        | ({NarrowW{read_time_q}} & time_word);
+    for (int unsigned d = 0; d < NumDir; d++) begin
+      stat_regs_rdata = stat_regs_rdata | ({NarrowW{read_single_q[d]}} & single_value[d]);
     end
   end
 

@@ -28,7 +28,13 @@ module blm_apb_regs_assert
     input logic                log_push,
     input logic                log_pop,
     input logic                log_lost,
-    input logic                merge_event_valid
+    input logic                merge_event_valid,
+    input logic                trig_setup,
+    input logic                trig_write,
+    input logic                cap_setup,
+    input logic                cap_write,
+    input logic                trig_selected_q,
+    input logic                cap_selected_q
 );
 
   default clocking cb @(posedge clk);
@@ -108,6 +114,19 @@ module blm_apb_regs_assert
   )))
   else $error("blm_apb_regs: interrupt status changed without a cause or a clear");
 
+  // Check the register bus to the trigger and the capture ring
+  a_unit_setup_single :
+  assert property (trig_setup || cap_setup |=> !trig_setup && !cap_setup)
+  else $error("blm_apb_regs: unit setup longer than one cycle");
+
+  a_unit_write_after_setup :
+  assert property ($past(rst_n) && (trig_write || cap_write) |-> $past(trig_setup || cap_setup))
+  else $error("blm_apb_regs: unit write without its setup");
+
+  a_unit_one_block :
+  assert property (!(trig_setup && cap_setup) && !(trig_selected_q && cap_selected_q))
+  else $error("blm_apb_regs: a transfer selects two unit blocks");
+
   // Check the event log
   a_log_fill_range :
   assert property (log_fill_q <= LogFillW'(LogDepth))
@@ -164,5 +183,11 @@ bind blm_apb_regs blm_apb_regs_assert #(
     .log_push         (log_push),
     .log_pop          (log_pop),
     .log_lost         (log_lost),
-    .merge_event_valid(merge_regs_event.valid)
+    .merge_event_valid(merge_regs_event.valid),
+    .trig_setup       (regs_trig_req.setup),
+    .trig_write       (regs_trig_req.write),
+    .cap_setup        (regs_cap_req.setup),
+    .cap_write        (regs_cap_req.write),
+    .trig_selected_q  (trig_selected_q),
+    .cap_selected_q   (cap_selected_q)
 );

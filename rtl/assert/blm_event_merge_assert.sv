@@ -5,11 +5,13 @@ module blm_event_merge_assert
 #(
     parameter int unsigned Sources = 6,
     parameter logic [Sources-1:0] TimeoutSource = '0,
-    parameter int unsigned QueueDepth = 4,
-    localparam int unsigned FillW = $clog2(QueueDepth) + 1
+    parameter int unsigned SourceDepth[Sources] = '{default: 2},
+    parameter int unsigned FillW = 3,
+    parameter int unsigned StoredTsW = 32
 ) (
     input logic                            clk,
     input logic                            rst_n,
+    input ts_t                             now,
     input event_t [Sources-1:0]            unit_merge_event,
     input event_t                          merge_host_event,
     input logic   [Sources-1:0]            merge_regs_lost,
@@ -66,10 +68,25 @@ module blm_event_merge_assert
   else $error("blm_event_merge: lost pulses do not follow the queues");
 
   for (genvar s = 0; s < Sources; s++) begin : g_source
+    localparam int unsigned QueueDepth = SourceDepth[s];
+
     // Check the source contract
     a_source_count :
     assert property (unit_merge_event[s].valid |-> (unit_merge_event[s].count != '0))
     else $error("blm_event_merge: source %0d sent an event with count 0", s);
+
+    // Keep every timestamp in the past and far inside the range of the stored low half
+    a_source_ts :
+    assert property (unit_merge_event[s].valid |-> (unit_merge_event[s].ts <= now)
+        && ((now - unit_merge_event[s].ts) < (ts_t'(1) << (StoredTsW - 1))))
+    else
+      $error(
+          "blm_event_merge: source %0d timestamp %0d is not within 2^%0d cycles before %0d",
+          s,
+          unit_merge_event[s].ts,
+          StoredTsW - 1,
+          now
+      );
 
     a_source_known :
     assert property (!$isunknown(unit_merge_event[s].valid))
@@ -129,10 +146,13 @@ endmodule
 bind blm_event_merge blm_event_merge_assert #(
     .Sources      (Sources),
     .TimeoutSource(TimeoutSource),
-    .QueueDepth   (QueueDepth)
+    .SourceDepth  (SourceDepth),
+    .FillW        (FillW),
+    .StoredTsW    (StoredTsW)
 ) u_event_merge_assert (
     .clk             (clk),
     .rst_n           (rst_n),
+    .now             (now),
     .unit_merge_event(unit_merge_event),
     .merge_host_event(merge_host_event),
     .merge_regs_lost (merge_regs_lost),

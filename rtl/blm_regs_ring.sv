@@ -1,0 +1,257 @@
+// Statistics counter ring
+
+module blm_regs_ring #(
+    parameter  int unsigned Counters = 10,
+    parameter  int unsigned Width    = 48,
+    parameter  int unsigned StepW    = 1,
+    localparam int unsigned IndexW   = $clog2(Counters)
+) (
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic [Counters-1:0][StepW-1:0] stat_ring_step,
+    input  logic                           stat_ring_clear,
+    input  logic                           stat_ring_snapshot,
+    input  logic                           stat_ring_sample,
+    input  logic [  IndexW-1:0]            stat_ring_index,
+    output logic [   Width-1:0]            ring_stat_value
+);
+
+  // The low part of a counter must not wrap twice before its high part comes round, which takes
+  // at most one turn of the ring
+  localparam int unsigned StepMax = (1 << StepW) - 1;
+  localparam int unsigned LowW = $clog2((Counters + 1) * StepMax);
+  localparam int unsigned HighW = Width - LowW;
+  localparam logic [IndexW-1:0] LastIndex = IndexW'(Counters - 1);
+
+  logic                           ring_clk;
+  logic                           shadow_clk;
+  logic                           turn;
+  logic [  IndexW-1:0]            phase_q;
+  logic [  IndexW-1:0]            service_index;
+  logic [Counters-1:0]            service;
+
+  // Library flops have only an inverted output, so state that logic reads is stored inverted
+  // and read through that output
+  logic [Counters-1:0][ LowW-1:0] low_n_q;
+  logic [Counters-1:0]            carry_n_q;
+  logic [Counters-1:0]            cleared_n_q;
+  logic [Counters-1:0]            saturated_n_q;
+  logic [Counters-1:0][HighW-1:0] ring_q;
+
+  logic [   HighW-1:0]            service_high;
+  logic [     HighW:0]            service_sum;
+  logic                           service_carry;
+  logic                           service_cleared;
+
+  logic [  IndexW-1:0]            shadow_phase_q;
+  logic [Counters-1:0][ LowW-1:0] shadow_low_q;
+  logic [Counters-1:0]            shadow_carry_q;
+  logic [Counters-1:0]            shadow_cleared_q;
+  logic [Counters-1:0]            shadow_saturated_q;
+  logic [Counters-1:0][HighW-1:0] shadow_ring_n_q;
+
+  logic [    IndexW:0]            read_sum;
+  logic [  IndexW-1:0]            read_position;
+  logic [   HighW-1:0]            read_stored;
+  logic [   HighW-1:0]            read_high;
+  logic [    LowW-1:0]            read_low_n;
+  logic                           read_carry_n;
+  logic                           read_cleared_n;
+  logic                           read_saturated_n;
+  logic [  IndexW-1:0]            read_index_q;
+  logic [  IndexW-1:0]            read_position_q;
+  logic [     HighW:0]            read_sum_high;
+
+  // Turn the ring while a carry or a clear waits to reach the high parts
+  assign turn = (~carry_n_q != '0) || (~cleared_n_q != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_q <= '0;
+    end else if (turn) begin
+      phase_q <= (phase_q == LastIndex) ? '0 : phase_q + IndexW'(1);
+    end
+  end
+
+  // Find the counter leaving the last position, which is serviced on its way round
+  assign service_index = LastIndex - phase_q;
+
+  for (genvar k = 0; k < Counters; k++) begin : g_service
+    assign service[k] = turn && (service_index == IndexW'(k));
+  end
+
+  assign service_carry = (~carry_n_q & service) != '0;
+  assign service_cleared = (~cleared_n_q & service) != '0;
+  assign service_high = LastIndex[0] ? ~ring_q[Counters-1] : ring_q[Counters-1];
+  assign service_sum = {1'b0, service_cleared ? '0 : service_high} + (HighW + 1)'(service_carry);
+
+  // Count each low part locally and pass its wraps to the ring as carries
+  for (genvar k = 0; k < Counters; k++) begin : g_counter
+    logic            low_clk;
+    logic            low_en;
+    logic [  LowW:0] low_sum;
+    logic [LowW-1:0] count_n_q;
+
+    assign low_sum = {1'b0, ~low_n_q[k]} + (LowW + 1)'(stat_ring_step[k]);
+    assign low_en  = stat_ring_clear || !rst_n || ((stat_ring_step[k] != '0) && saturated_n_q[k]);
+
+    blm_clock_gate u_low_gate (
+        .clk    (clk),
+        .en     (low_en),
+        .test_en(1'b0),
+        .gclk   (low_clk)
+    );
+
+    always_ff @(posedge low_clk or negedge rst_n) begin
+      if (!rst_n) begin
+        count_n_q <= '1;
+      end else begin
+        count_n_q <= stat_ring_clear ? '1 : ~low_sum[LowW-1:0];
+      end
+    end
+
+    assign low_n_q[k] = count_n_q;
+
+    // A clear wins over a carry and a service in the same cycle
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        carry_n_q[k] <= 1'b1;
+      end else if (stat_ring_clear) begin
+        carry_n_q[k] <= 1'b1;
+      end else if (low_en && low_sum[LowW]) begin
+        carry_n_q[k] <= 1'b0;
+      end else if (service[k]) begin
+        carry_n_q[k] <= 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        cleared_n_q[k] <= 1'b1;
+      end else if (stat_ring_clear) begin
+        cleared_n_q[k] <= 1'b0;
+      end else if (service[k]) begin
+        cleared_n_q[k] <= 1'b1;
+      end
+    end
+
+    // Stop the counter once a carry leaves its high part
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        saturated_n_q[k] <= 1'b1;
+      end else if (stat_ring_clear) begin
+        saturated_n_q[k] <= 1'b1;
+      end else if (service[k] && service_sum[HighW]) begin
+        saturated_n_q[k] <= 1'b0;
+      end
+    end
+  end
+
+  // Move the high parts round, adding the carry of the counter that passes the end. Positions
+  // alternate in polarity, odd positions holding the complement, so each ring flop loads the
+  // inverted output of the one before it and the ring needs no inverters.
+  blm_clock_gate u_ring_gate (
+      .clk    (clk),
+      .en     (turn || !rst_n),
+      .test_en(1'b0),
+      .gclk   (ring_clk)
+  );
+
+  always_ff @(posedge ring_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_q[0] <= '0;
+    end else begin
+      ring_q[0] <= service_sum[HighW-1:0];
+    end
+  end
+
+  for (genvar j = 1; j < Counters; j++) begin : g_ring
+    always_ff @(posedge ring_clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ring_q[j] <= (j % 2 == 1) ? '1 : '0;
+      end else begin
+        ring_q[j] <= ~ring_q[j-1];
+      end
+    end
+  end
+
+  // Copy the whole ring, its phase and the low parts on a snapshot
+  blm_clock_gate u_shadow_gate (
+      .clk    (clk),
+      .en     (stat_ring_snapshot || !rst_n),
+      .test_en(1'b0),
+      .gclk   (shadow_clk)
+  );
+
+  always_ff @(posedge shadow_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_phase_q <= '0;
+      shadow_low_q <= '0;
+      shadow_carry_q <= '0;
+      shadow_cleared_q <= '0;
+      shadow_saturated_q <= '0;
+    end else begin
+      shadow_phase_q <= phase_q;
+      shadow_low_q <= ~low_n_q;
+      shadow_carry_q <= ~carry_n_q;
+      shadow_cleared_q <= ~cleared_n_q;
+      shadow_saturated_q <= ~saturated_n_q;
+    end
+  end
+
+  for (genvar j = 0; j < Counters; j++) begin : g_shadow_ring
+    always_ff @(posedge shadow_clk or negedge rst_n) begin
+      if (!rst_n) begin
+        shadow_ring_n_q[j] <= (j % 2 == 1) ? '0 : '1;
+      end else begin
+        shadow_ring_n_q[j] <= ~ring_q[j];
+      end
+    end
+  end
+
+  // Find where the requested counter stood at the snapshot, and hold that for the access phase,
+  // in which the shadows are selected and summed
+  assign read_sum = {1'b0, stat_ring_index} + {1'b0, shadow_phase_q};
+  assign read_position = (read_sum >= (IndexW + 1)'(Counters))
+      ? IndexW'(read_sum - (IndexW + 1)'(Counters)) : read_sum[IndexW-1:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_index_q <= '0;
+      read_position_q <= '0;
+    end else if (stat_ring_sample) begin
+      read_index_q <= stat_ring_index;
+      read_position_q <= read_position;
+    end
+  end
+
+  // Select the shadow fields through the inverted outputs, reading 0 past the last counter, and
+  // put the polarity right once after the selection
+  always_comb begin
+    read_stored = '0;
+    read_low_n = '1;
+    read_carry_n = 1'b1;
+    read_cleared_n = 1'b1;
+    read_saturated_n = 1'b1;
+    for (int unsigned k = 0; k < Counters; k++) begin
+      if (read_position_q == IndexW'(k)) begin
+        read_stored = ~shadow_ring_n_q[k];
+      end
+      if (read_index_q == IndexW'(k)) begin
+        read_low_n = ~shadow_low_q[k];
+        read_carry_n = !shadow_carry_q[k];
+        read_cleared_n = !shadow_cleared_q[k];
+        read_saturated_n = !shadow_saturated_q[k];
+      end
+    end
+  end
+
+  assign read_high = read_position_q[0] ? ~read_stored : read_stored;
+
+  // Add the carry still on its way to the high part, and saturate
+  assign read_sum_high = {1'b0, read_cleared_n ? read_high : '0} + (HighW + 1)'(!read_carry_n);
+
+  assign ring_stat_value = (!read_saturated_n || read_sum_high[HighW]) ? '1
+      : {read_sum_high[HighW-1:0], ~read_low_n};
+
+endmodule
