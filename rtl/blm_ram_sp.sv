@@ -3,6 +3,7 @@
 module blm_ram_sp #(
     parameter int unsigned DEPTH = 64,
     parameter int unsigned WIDTH = 32,
+    parameter bit MACRO = 1'b0,
     localparam int unsigned AddrWidth = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic                 clk,
@@ -13,13 +14,15 @@ module blm_ram_sp #(
     output logic [    WIDTH-1:0] rdata
 );
 
-  // Arrays up to this size stay in flops; the flow refuses larger inferred memories
+  // Arrays up to this size stay in flops unless MACRO asks for a macro; the flow refuses larger
+  // inferred memories
   localparam longint unsigned FlopLimitBits = 4096;
   localparam longint unsigned ArrayBits = longint'(DEPTH) * longint'(WIDTH);
-  localparam bit UseFlops = ArrayBits <= FlopLimitBits;
+  localparam bit UseFlops = !MACRO && ArrayBits <= FlopLimitBits;
 
   // Macro shape for the tiled case
-  localparam int unsigned MacroWidth = (WIDTH % 256 == 0) ? 256 : (WIDTH == 34) ? 34 : 0;
+  localparam int unsigned MacroWidth =
+      (WIDTH % 256 == 0) ? 256 : (WIDTH == 34) ? 34 : (WIDTH == 28) ? 28 : 0;
   localparam int unsigned MacroDepth =
       (MacroWidth == 34) ? 256 : (MacroWidth == 256 && DEPTH % 256 == 0) ? 256 : 64;
   localparam int unsigned MacroAddrWidth = $clog2(MacroDepth);
@@ -92,6 +95,15 @@ module blm_ram_sp #(
 
         if (MacroWidth == 34) begin : g_256x34
           fakeram7_256x34 u_macro (
+              .clk    (clk),
+              .ce_in  (tile_ce),
+              .we_in  (we),
+              .addr_in(macro_addr),
+              .wd_in  (wdata[LowBit+:MacroWidth]),
+              .rd_out (row_rdata[row][LowBit+:MacroWidth])
+          );
+        end else if (MacroWidth == 28) begin : g_64x28
+          fakeram7_64x28 u_macro (
               .clk    (clk),
               .ce_in  (tile_ce),
               .we_in  (we),

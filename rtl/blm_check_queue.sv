@@ -1,0 +1,360 @@
+// Protocol checker header queue of one direction
+
+module blm_check_queue
+  import blm_pkg::*;
+  import blm_check_pkg::*;
+(
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic                        flush,
+    input  frame_beat_t                 frame_check_beat,
+    input  ts_t                         rebuild_check_mark,
+    input  logic                        batch_take,
+    input  logic                        batch_stall,
+    input  logic                        flit_free,
+    output batch_t                      batch,
+    output flit_time_t  [FlitSlots-1:0] flit_time,
+    output seq_t        [FlitSlots-1:0] flit_seq,
+    output count_t      [FlitSlots-1:0] flit_overrun,
+    output flit_end_t                   flit_end,
+    output stamp_t                      watermark,
+    output logic                        pause,
+    output logic        [          4:0] unchecked
+);
+
+  localparam int unsigned Depth = 4;
+  localparam int unsigned PtrW = $clog2(Depth);
+  localparam int unsigned HalfSlots = FrameSlots / 2;
+  localparam int unsigned MarkDelay = 4;
+  localparam int unsigned WorkW = 4;
+  localparam int unsigned FlitCountW = $clog2(FlitSlots + 1);
+
+  // Release of a new flit may start once the last one has arrived and three presentations or
+  // fewer remain, because its first beat needs at least three cycles to reach the queue
+  localparam logic [WorkW-1:0] PauseWork = WorkW'(3);
+
+  typedef logic [PtrW-1:0] ptr_t;
+
+  typedef struct packed {
+    logic                  gap;
+    logic                  last;
+    flit_slot_t            slot;
+    logic [FrameSlots-1:0] mask;
+  } entry_ctrl_t;
+
+  // Flit table
+  logic        [ FlitSlots-1:0]                       flit_valid_q;
+  flit_time_t  [ FlitSlots-1:0]                       flit_time_q;
+  seq_t        [ FlitSlots-1:0]                       flit_seq_q;
+  count_t      [ FlitSlots-1:0]                       flit_overrun_q;
+  flit_slot_t                                         alloc_ptr_q;
+  flit_slot_t                                         free_ptr_q;
+  logic        [FlitCountW-1:0]                       flit_count_q;
+  logic                                               open_q;
+  logic                                               untracked_q;
+
+  // Entry queue
+  entry_ctrl_t [     Depth-1:0]                       entry_ctrl_q;
+  logic        [     Depth-1:0][FrameSlots-1:0][31:0] entry_hdr_q;
+  logic        [     Depth-1:0]                       entry_clk;
+  logic        [     Depth-1:0]                       entry_write;
+  ptr_t                                               write_ptr_q;
+  ptr_t                                               read_ptr_q;
+  logic        [        PtrW:0]                       count_q;
+  logic                                               phase_q;
+  logic        [     WorkW-1:0]                       work_q;
+
+  // Marker kept back while the queue is full
+  logic                                               pend_valid_q;
+  logic                                               lost_q;
+  logic                                               pend_gap_q;
+  logic                                               pend_last_q;
+  flit_slot_t                                         pend_slot_q;
+
+  stamp_t      [ MarkDelay-1:0]                       mark_q;
+
+  // Input beat
+  logic                                               has_headers;
+  logic                                               pure_marker;
+  logic                                               flit_beat;
+  logic                                               alloc;
+  logic                                               tracked;
+  flit_slot_t                                         beat_slot;
+  logic                                               beat_entry;
+  logic                                               beat_last;
+  logic                                               write_beat;
+  logic                                               write_pend;
+  logic                                               drop_headers;
+  logic                                               make_pend;
+  logic        [           4:0]                       header_count;
+  count_t                                             overrun_base;
+  count_t                                             orphan_q;
+  logic                                               space;
+
+  // Head of the queue
+  entry_ctrl_t                                        head;
+  logic                                               head_low;
+  logic                                               head_high;
+  logic                                               show_high;
+  logic                                               head_final;
+  logic                                               pop;
+  logic        [           1:0]                       write_work;
+
+  // Classify the input beat
+  assign has_headers = |frame_check_beat.hdr_valid;
+  assign pure_marker = frame_check_beat.gap && !has_headers && !frame_check_beat.flit_end;
+  assign flit_beat = frame_check_beat.valid && !pure_marker;
+  assign alloc = flit_beat && !open_q && !untracked_q && (flit_count_q < FlitCountW'(FlitSlots));
+  assign tracked = flit_beat && (open_q || alloc);
+  assign beat_slot = open_q ? alloc_ptr_q - 1'b1 : alloc_ptr_q;
+  assign beat_last = tracked && frame_check_beat.flit_end;
+  assign beat_entry = frame_check_beat.valid &&
+      ((tracked && has_headers) || beat_last || frame_check_beat.gap);
+
+  always_comb begin
+    header_count = '0;
+    for (int slot = 0; slot < FrameSlots; slot++) begin
+      header_count += 5'(frame_check_beat.hdr_valid[slot]);
+    end
+  end
+
+  // Headers lost while the flit table was full are reported with the next flit it takes
+  assign overrun_base = alloc ? orphan_q : flit_overrun_q[beat_slot];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      orphan_q <= '0;
+    end else if (flush) begin
+      orphan_q <= '0;
+    end else if (alloc) begin
+      orphan_q <= '0;
+    end else if (drop_headers && !tracked) begin
+      orphan_q <= (orphan_q > ~count_t'(header_count)) ? '1 : orphan_q + count_t'(header_count);
+    end
+  end
+
+  // Choose what enters the queue this cycle. A kept-back marker goes first, and a beat that finds
+  // no room loses its headers but keeps its flags in the marker.
+  assign space = count_q < (PtrW + 1)'(Depth);
+  assign write_pend = pend_valid_q && space;
+  assign write_beat = beat_entry && space && !pend_valid_q;
+  assign make_pend = beat_entry && !write_beat && (frame_check_beat.gap || beat_last);
+  assign drop_headers = frame_check_beat.valid && has_headers && !write_beat;
+  assign unchecked = drop_headers ? header_count : '0;
+
+  // Headers lost to an overrun act as a gap before the next entry
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lost_q <= 1'b0;
+    end else if (flush) begin
+      lost_q <= 1'b0;
+    end else if (drop_headers) begin
+      lost_q <= 1'b1;
+    end else if (write_pend || write_beat) begin
+      lost_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_valid_q <= 1'b0;
+      pend_gap_q   <= 1'b0;
+      pend_last_q  <= 1'b0;
+      pend_slot_q  <= '0;
+    end else if (flush) begin
+      pend_valid_q <= 1'b0;
+    end else if (make_pend) begin
+      pend_valid_q <= 1'b1;
+      pend_gap_q   <= frame_check_beat.gap || (pend_valid_q && !write_pend && pend_gap_q);
+      pend_last_q  <= beat_last || (pend_valid_q && !write_pend && pend_last_q);
+      if (beat_last) begin
+        pend_slot_q <= beat_slot;
+      end
+    end else if (write_pend) begin
+      pend_valid_q <= 1'b0;
+    end
+  end
+
+  // Keep the flit table
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flit_valid_q <= '0;
+      flit_time_q <= '0;
+      flit_seq_q <= '0;
+      flit_overrun_q <= '0;
+      alloc_ptr_q <= '0;
+      free_ptr_q <= '0;
+      flit_count_q <= '0;
+      open_q <= 1'b0;
+      untracked_q <= 1'b0;
+    end else if (flush) begin
+      flit_valid_q <= '0;
+      alloc_ptr_q <= '0;
+      free_ptr_q <= '0;
+      flit_count_q <= '0;
+      open_q <= 1'b0;
+      untracked_q <= 1'b0;
+    end else begin
+      if (alloc) begin
+        flit_valid_q[alloc_ptr_q] <= 1'b1;
+        flit_time_q[alloc_ptr_q] <= '{known: 1'b0, stamp: mark_q[MarkDelay-1]};
+        flit_seq_q[alloc_ptr_q] <= frame_check_beat.seq;
+        flit_overrun_q[alloc_ptr_q] <= orphan_q;
+        alloc_ptr_q <= alloc_ptr_q + 1'b1;
+      end
+      if (tracked && drop_headers) begin
+        flit_overrun_q[beat_slot] <= (overrun_base > ~count_t'(header_count)) ?
+            '1 : overrun_base + count_t'(header_count);
+      end
+      if (beat_last) begin
+        flit_time_q[beat_slot] <= '{known: 1'b1, stamp: frame_check_beat.ts[StampW-1:0]};
+      end
+      if (flit_free) begin
+        flit_valid_q[free_ptr_q] <= 1'b0;
+        free_ptr_q <= free_ptr_q + 1'b1;
+      end
+      flit_count_q <= flit_count_q + FlitCountW'(alloc) - FlitCountW'(flit_free);
+
+      // A flit the table cannot take is only counted, up to its last beat
+      if (frame_check_beat.valid && frame_check_beat.flit_end) begin
+        open_q <= 1'b0;
+        untracked_q <= 1'b0;
+      end else if (alloc) begin
+        open_q <= 1'b1;
+      end else if (flit_beat && !open_q) begin
+        untracked_q <= 1'b1;
+      end
+    end
+  end
+
+  assign flit_time = flit_time_q;
+  assign flit_seq = flit_seq_q;
+  assign flit_overrun = flit_overrun_q;
+  assign flit_end = '{valid: beat_last, slot: beat_slot, stamp: frame_check_beat.ts[StampW-1:0]};
+
+  // Write the entry queue
+  assign write_work = (|frame_check_beat.hdr_valid[HalfSlots-1:0] &&
+                       |frame_check_beat.hdr_valid[FrameSlots-1:HalfSlots]) ? 2'd2 : 2'd1;
+
+  for (genvar index = 0; index < Depth; index++) begin : g_entry
+    assign entry_write[index] = write_beat && (write_ptr_q == ptr_t'(index));
+
+    blm_clock_gate u_gate (
+        .clk    (clk),
+        .en     (entry_write[index]),
+        .test_en(1'b0),
+        .gclk   (entry_clk[index])
+    );
+
+    logic [FrameSlots-1:0][31:0] hdr_q;
+
+    always_ff @(posedge entry_clk[index]) begin
+      hdr_q <= frame_check_beat.hdr;
+    end
+
+    assign entry_hdr_q[index] = hdr_q;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_ctrl_q <= '0;
+      write_ptr_q <= '0;
+      read_ptr_q <= '0;
+      count_q <= '0;
+      phase_q <= 1'b0;
+      work_q <= '0;
+    end else if (flush) begin
+      write_ptr_q <= '0;
+      read_ptr_q <= '0;
+      count_q <= '0;
+      phase_q <= 1'b0;
+      work_q <= '0;
+    end else begin
+      if (write_pend) begin
+        entry_ctrl_q[write_ptr_q] <= '{
+            gap: pend_gap_q || lost_q,
+            last: pend_last_q,
+            slot: pend_slot_q,
+            mask: '0
+        };
+      end else if (write_beat) begin
+        entry_ctrl_q[write_ptr_q] <= '{
+            gap: frame_check_beat.gap || lost_q,
+            last: beat_last,
+            slot: beat_slot,
+            mask: tracked ? frame_check_beat.hdr_valid : '0
+        };
+      end
+      if (write_pend || write_beat) begin
+        write_ptr_q <= write_ptr_q + 1'b1;
+      end
+      count_q <= count_q + (PtrW + 1)'(write_pend || write_beat) - (PtrW + 1)'(pop);
+      work_q <= work_q + (write_beat ? WorkW'(write_work) : WorkW'(write_pend)) -
+          WorkW'(batch_take);
+      if (pop) begin
+        read_ptr_q <= read_ptr_q + 1'b1;
+        phase_q <= 1'b0;
+      end else if (batch_take) begin
+        phase_q <= 1'b1;
+      end
+    end
+  end
+
+  // Present the head, low half first and empty halves skipped
+  assign head = entry_ctrl_q[read_ptr_q];
+  assign head_low = |head.mask[HalfSlots-1:0];
+  assign head_high = |head.mask[FrameSlots-1:HalfSlots];
+  assign show_high = phase_q || !head_low;
+  assign head_final = show_high || !head_high;
+  assign pop = batch_take && head_final;
+
+  always_comb begin
+    batch = '0;
+    batch.valid = count_q != '0;
+    batch.gap = head.gap && !phase_q;
+    batch.last = head.last && head_final;
+    batch.slot = head.slot;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      if (show_high) begin
+        batch.hdr_valid[lane] = head.mask[HalfSlots+lane];
+        batch.hdr[lane] = entry_hdr_q[read_ptr_q][HalfSlots+lane];
+      end else begin
+        batch.hdr_valid[lane] = head.mask[lane];
+        batch.hdr[lane] = entry_hdr_q[read_ptr_q][lane];
+      end
+    end
+  end
+
+  // Delay the rebuilder's mark by four cycles. The mark may pass a flit as soon as its release
+  // starts, and the flit's first beat reaches this queue three cycles later, so the delayed mark
+  // still covers it when it enters the flit table.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_q <= '0;
+    end else begin
+      mark_q <= {mark_q[MarkDelay-2:0], rebuild_check_mark[StampW-1:0]};
+    end
+  end
+
+  // Publish the oldest arrival time not yet checked. Flits still on their way from the rebuilder
+  // left it at least three cycles ago, and a flit that may be entering the table now counts with
+  // its bound.
+  always_comb begin
+    watermark = mark_q[MarkDelay-2];
+    if (frame_check_beat.valid && !open_q && stamp_lt(mark_q[MarkDelay-1], watermark)) begin
+      watermark = mark_q[MarkDelay-1];
+    end
+    for (int slot = 0; slot < FlitSlots; slot++) begin
+      if (flit_valid_q[slot] && stamp_lt(flit_time_q[slot].stamp, watermark)) begin
+        watermark = flit_time_q[slot].stamp;
+      end
+    end
+  end
+
+  assign pause = (work_q > PauseWork) || open_q || batch_stall ||
+      (flit_count_q >= FlitCountW'(FlitSlots - 1));
+
+  logic unused_mark;
+  assign unused_mark = ^rebuild_check_mark[TsW-1:StampW];
+
+endmodule
