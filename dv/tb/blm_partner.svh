@@ -28,6 +28,7 @@ class blm_partner;
   int new_payload_count;
   int unsigned sent_dwords[int][PayloadDwords];
   logic [5:0] sent_start[int];
+  blm_txn_plan plans[int];
   int copies[int];
   blm_replay_entry replay_queue[$];
   longint last_ack_move;
@@ -71,6 +72,12 @@ class blm_partner;
     return tx_next_abs - tx_acked_abs - 1;
   endfunction
 
+  // Give a later new flit special content
+  function blm_txn_plan plan_flit(int abs_seq);
+    if (!plans.exists(abs_seq)) plans[abs_seq] = new();
+    return plans[abs_seq];
+  endfunction
+
   function bit idle_link();
     return unacked() == 0 && replay_queue.size() == 0 && !txn.work_pending();
   endfunction
@@ -103,6 +110,8 @@ class blm_partner;
     blm_replay_entry entry;
     int unsigned dwords[PayloadDwords];
     logic [5:0] start;
+    blm_txn_plan plan;
+    bit planned_break;
 
     rec.dir = side;
     rec.tx_index = tx_count++;
@@ -126,7 +135,17 @@ class blm_partner;
     end else if (unacked() < 256 && txn.want_payload()) begin
       rec.payload = 1;
       rec.abs_seq = tx_next_abs;
-      txn.fill(dwords, start);
+      plan = plans.exists(tx_next_abs) ? plans[tx_next_abs] : null;
+      planned_break = plan != null && plan.wrong_start;
+      txn.fill(dwords, start, plan);
+
+      // Claim that the whole payload continues an earlier transaction
+      if (start != StartNone && (planned_break || txn.pending_break[BREAK_START] > 0)) begin
+        if (!planned_break) txn.pending_break[BREAK_START]--;
+        txn.breaks_made[BREAK_START]++;
+        txn.start_broken[tx_next_abs] = 1;
+        start = StartNone;
+      end
       sent_dwords[tx_next_abs] = dwords;
       sent_start[tx_next_abs] = start;
       copies[tx_next_abs] = 0;
@@ -236,7 +255,8 @@ class blm_partner;
     accepted[rec.abs_seq] = rec;
     accept_ts[rec.abs_seq] = now;
     accepted_count++;
-    txn.accept(dwords, rec.hdr.start, $sformatf("partner %0d rx abs %0d", side, rec.abs_seq));
+    txn.accept(dwords, rec.hdr.start, $sformatf("partner %0d rx abs %0d", side, rec.abs_seq),
+               txn.peer != null && txn.peer.start_broken.exists(rec.abs_seq));
     rx_expected_abs++;
   endfunction
 

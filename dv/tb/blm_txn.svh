@@ -1,30 +1,79 @@
 // Partner transactions
 
+// Link rules a partner can be told to break
+typedef enum int {
+  BREAK_CREDIT = 0,
+  BREAK_TAG_REUSE,
+  BREAK_UNEXPECTED,
+  BREAK_SHORT,
+  BREAK_LONG,
+  BREAK_REQUESTER,
+  BREAK_NO_ANSWER,
+  BREAK_START
+} txn_break_e;
+
+localparam int NumBreaks = 8;
+
+// Special content of one new flit
+class blm_txn_plan;
+  int reads;
+  bit reuse;
+  bit abandon;
+  bit wrong_start;
+  bit short_completion;
+endclass
+
 class blm_txn_engine;
 
   int side;
   blm_tb_cfg cfg;
+  blm_txn_engine peer;
 
   // Credits this side consumes
   int unsigned consumed[3];
   int unsigned limit[3];
   bit limit_known[3];
+  int unsigned overdraw_left[3];
 
   // Credits this side grants the far side
   int unsigned granted[3];
   int unsigned advertised[3];
   bit advertise_due[3];
 
-  // Reads this side issued
-  bit tag_busy[256];
+  // Reads this side issued, as completions still due per tag
+  int unsigned tag_due[256];
+  int unsigned tag_unanswered[256];
+  bit tag_abandoned[256];
   int unsigned tag_len[256];
   int unsigned tag_requester[256];
   int unsigned outstanding;
+  int unsigned read_len;
 
   // Completions owed to the far side
   int unsigned owed_tag[$];
   int unsigned owed_len[$];
   int unsigned owed_requester[$];
+  bit drop_tag[256];
+
+  // Faults of the far side that this side accepts without complaint
+  int unsigned idle_completion_ok[256];
+  int unsigned mismatch_ok[256];
+
+  // Rule breaks still to make, and the ones made
+  int unsigned pending_break[NumBreaks];
+  int unsigned breaks_made[NumBreaks];
+
+  // Reads placed by a flit plan
+  int unsigned plan_reads_left;
+  bit plan_reuse;
+  bit plan_abandon;
+  int unsigned abandoned_count;
+
+  // New flits whose start field was broken on purpose, by absolute sequence
+  bit start_broken[int];
+
+  // Posted writes, header and data, that a test places at the start of the next flit with no carry
+  int unsigned placed[$];
 
   // Rest of the transaction in progress
   int unsigned carry[$];
@@ -46,20 +95,60 @@ class blm_txn_engine;
       consumed[c] = 0;
       limit[c] = 0;
       limit_known[c] = 0;
+      overdraw_left[c] = 0;
       granted[c] = cfg.initial_credit[c];
       advertised[c] = 0;
       advertise_due[c] = 1;
     end
-    foreach (tag_busy[t]) tag_busy[t] = 0;
+    foreach (tag_due[t]) begin
+      tag_due[t] = 0;
+      tag_unanswered[t] = 0;
+      tag_abandoned[t] = 0;
+      drop_tag[t] = 0;
+      idle_completion_ok[t] = 0;
+      mismatch_ok[t] = 0;
+    end
+    foreach (pending_break[k]) begin
+      pending_break[k] = 0;
+      breaks_made[k] = 0;
+    end
     outstanding = 0;
+    read_len = 0;
     inbound_data_left = 0;
   endfunction
 
+  // Ask for rule breaks
+
+  function void break_rule(txn_break_e rule, int unsigned times = 1);
+    pending_break[rule] += times;
+  endfunction
+
+  // Let the next transactions of a class take up to `amount` credits beyond the limit
+  function void overdraw(int cls, int unsigned amount);
+    overdraw_left[cls] += amount;
+    pending_break[BREAK_CREDIT]++;
+  endfunction
+
+  // Credits left under the known limit, negative once overdrawn
+  function int room(int cls);
+    return int'(shortint'(limit[cls] - consumed[cls]));
+  endfunction
+
   function bit credit_ok(int cls, int unsigned cost);
-    int unsigned room;
     if (!limit_known[cls]) return 0;
-    room = (limit[cls] - consumed[cls]) & 16'hFFFF;
-    return room < 32768 && room >= cost;
+    return room(cls) + int'(overdraw_left[cls]) >= int'(cost);
+  endfunction
+
+  function void take(int cls, int unsigned cost);
+    int room_before = room(cls);
+    int beyond;
+    if (room_before < int'(cost)) begin
+      beyond = int'(cost) - (room_before > 0 ? room_before : 0);
+      overdraw_left[cls] -= beyond > int'(overdraw_left[cls]) ? overdraw_left[cls] : beyond;
+      breaks_made[BREAK_CREDIT]++;
+      if (overdraw_left[cls] == 0 && pending_break[BREAK_CREDIT] > 0) pending_break[BREAK_CREDIT]--;
+    end
+    consumed[cls] += cost;
   endfunction
 
   function bit grant_pending();
@@ -99,24 +188,153 @@ class blm_txn_engine;
     return $urandom_range(cfg.max_len, 1);
   endfunction
 
+  // Keep a tag free while a completion that no read asked for is on its way to it
+  function bit tag_usable(int unsigned tag);
+    return tag_due[tag] == 0 && !tag_abandoned[tag] && idle_completion_ok[tag] == 0;
+  endfunction
+
   function int unsigned pick_free_tag();
     int unsigned tag = $urandom_range(255);
     for (int step = 0; step < 256; step++) begin
-      if (!tag_busy[(tag+step)%256]) return (tag + step) % 256;
+      if (tag_usable((tag + step) % 256)) return (tag + step) % 256;
     end
     return 256;
+  endfunction
+
+  // Pick a tag whose read the far side has not answered yet, so that the monitor has not seen
+  // its completion either
+  function int unsigned pick_busy_tag();
+    int unsigned tag = $urandom_range(255);
+    for (int step = 0; step < 256; step++) begin
+      if (tag_unanswered[(tag+step)%256] > 0 && !tag_abandoned[(tag+step)%256]) return (tag + step) % 256;
+    end
+    return 256;
+  endfunction
+
+  // Issue a read, on a free tag or on a busy one when a reuse is asked for
+  function bit make_read(bit reuse, bit abandon, ref int unsigned dwords[$]);
+    int unsigned tag;
+    int unsigned len;
+    int unsigned requester;
+
+    if (!credit_ok(CLASS_NONPOSTED, 1)) return 0;
+    tag = reuse ? pick_busy_tag() : pick_free_tag();
+    if (tag > 255) return 0;
+    if (reuse) begin
+      len = tag_len[tag];
+      requester = tag_requester[tag];
+      breaks_made[BREAK_TAG_REUSE]++;
+    end else begin
+      len = read_len != 0 ? read_len : random_len();
+      requester = $urandom_range(16'hFFFF);
+      tag_len[tag] = len;
+      tag_requester[tag] = requester;
+    end
+    tag_due[tag]++;
+    tag_unanswered[tag]++;
+    outstanding++;
+    if (abandon && peer != null) peer.drop_tag[tag] = 1;
+    take(CLASS_NONPOSTED, 1);
+    dwords.push_back({2'(TXN_READ), 6'(len - 1), 8'(tag), 16'(requester)});
+    sent_count[TXN_READ]++;
+    return 1;
+  endfunction
+
+  // Forget a read that the far side will never answer
+  function void abandon(int unsigned tag);
+    if (tag_due[tag] == 0) return;
+    tag_due[tag]--;
+    if (tag_unanswered[tag] > 0) tag_unanswered[tag]--;
+    tag_abandoned[tag] = 1;
+    outstanding--;
+    abandoned_count++;
+  endfunction
+
+  // Answer the oldest read of the far side, breaking a rule when asked
+  function bit make_completion(ref int unsigned dwords[$]);
+    int unsigned len;
+    int unsigned tag;
+    int unsigned requester;
+
+    // Drop reads that are never to be answered
+    while (owed_tag.size() > 0 && (drop_tag[owed_tag[0]] || pending_break[BREAK_NO_ANSWER] > 0)) begin
+      tag = owed_tag.pop_front();
+      void'(owed_len.pop_front());
+      void'(owed_requester.pop_front());
+      if (drop_tag[tag]) begin
+        drop_tag[tag] = 0;
+      end else begin
+        pending_break[BREAK_NO_ANSWER]--;
+      end
+      breaks_made[BREAK_NO_ANSWER]++;
+      if (peer != null) peer.abandon(tag);
+    end
+    if (owed_tag.size() == 0 || !credit_ok(CLASS_COMPLETION, 1 + owed_len[0])) return 0;
+
+    len = owed_len.pop_front();
+    tag = owed_tag.pop_front();
+    requester = owed_requester.pop_front();
+    if (peer != null && peer.tag_unanswered[tag] > 0) peer.tag_unanswered[tag]--;
+    if (pending_break[BREAK_SHORT] > 0 && len > 1) begin
+      pending_break[BREAK_SHORT]--;
+      breaks_made[BREAK_SHORT]++;
+      len = len / 2;
+      if (peer != null) peer.mismatch_ok[tag]++;
+    end else if (pending_break[BREAK_LONG] > 0 && len < 64) begin
+      pending_break[BREAK_LONG]--;
+      breaks_made[BREAK_LONG]++;
+      len = len + 1;
+      if (peer != null) peer.mismatch_ok[tag]++;
+    end else if (pending_break[BREAK_REQUESTER] > 0) begin
+      pending_break[BREAK_REQUESTER]--;
+      breaks_made[BREAK_REQUESTER]++;
+      requester = requester ^ 16'h0001;
+      if (peer != null) peer.mismatch_ok[tag]++;
+    end
+    take(CLASS_COMPLETION, 1 + len);
+    dwords.push_back({2'(TXN_COMPLETION), 6'(len - 1), 8'(tag), 16'(requester)});
+    for (int k = 0; k < len; k++) dwords.push_back($urandom());
+    sent_count[TXN_COMPLETION]++;
+    return 1;
+  endfunction
+
+  // Send a completion that no read of the far side asked for
+  function bit make_unexpected(ref int unsigned dwords[$]);
+    int unsigned tag = $urandom_range(255);
+    int unsigned len = $urandom_range(4, 1);
+    int step;
+
+    if (peer == null || !credit_ok(CLASS_COMPLETION, 1 + len)) return 0;
+    for (step = 0; step < 256; step++) begin
+      if (peer.tag_usable((tag + step) % 256)) break;
+    end
+    if (step == 256) return 0;
+    tag = (tag + step) % 256;
+    pending_break[BREAK_UNEXPECTED]--;
+    breaks_made[BREAK_UNEXPECTED]++;
+    peer.idle_completion_ok[tag]++;
+    take(CLASS_COMPLETION, 1 + len);
+    dwords.push_back({2'(TXN_COMPLETION), 6'(len - 1), 8'(tag), 16'($urandom())});
+    for (int k = 0; k < len; k++) dwords.push_back($urandom());
+    sent_count[TXN_COMPLETION]++;
+    return 1;
   endfunction
 
   // Produce the next transaction, or none
   function void next_txn(bit first, ref int unsigned dwords[$]);
     int unsigned len;
-    int unsigned tag;
-    int unsigned requester;
     int unsigned header;
 
     dwords.delete();
 
-    // Send credit updates first
+    // Place the reads a flit plan asks for, ahead of credit updates
+    if (plan_reads_left > 0) begin
+      if (make_read(plan_reuse, plan_abandon, dwords)) plan_reads_left--;
+      else plan_reads_left = 0;
+      return;
+    end
+
+    // Send credit updates next
     for (int c = 0; c < 3; c++) begin
       if (advertise_due[c]) begin
         advertise_due[c] = 0;
@@ -127,17 +345,8 @@ class blm_txn_engine;
       end
     end
 
-    // Answer the far side's reads
-    if (owed_tag.size() > 0 && credit_ok(CLASS_COMPLETION, 1 + owed_len[0])) begin
-      len = owed_len.pop_front();
-      tag = owed_tag.pop_front();
-      requester = owed_requester.pop_front();
-      consumed[CLASS_COMPLETION] += 1 + len;
-      dwords.push_back({2'(TXN_COMPLETION), 6'(len - 1), 8'(tag), 16'(requester)});
-      for (int k = 0; k < len; k++) dwords.push_back($urandom());
-      sent_count[TXN_COMPLETION]++;
-      return;
-    end
+    if (make_completion(dwords)) return;
+    if (pending_break[BREAK_UNEXPECTED] > 0 && make_unexpected(dwords)) return;
 
     if (!generate_new) return;
     if (!first && $urandom_range(99) >= cfg.fill) return;
@@ -147,35 +356,43 @@ class blm_txn_engine;
       len = random_len();
       if (!credit_ok(CLASS_POSTED, 1 + len)) len = 1;
       if (!credit_ok(CLASS_POSTED, 1 + len)) return;
-      consumed[CLASS_POSTED] += 1 + len;
+      take(CLASS_POSTED, 1 + len);
       header = {2'(TXN_WRITE), 6'(len - 1), 8'($urandom()), 16'($urandom())};
       dwords.push_back(header);
       for (int k = 0; k < len; k++) dwords.push_back($urandom());
       sent_count[TXN_WRITE]++;
     end else begin
-      if (!credit_ok(CLASS_NONPOSTED, 1)) return;
-      tag = pick_free_tag();
-      if (tag > 255) return;
-      len = random_len();
-      requester = $urandom_range(16'hFFFF);
-      tag_busy[tag] = 1;
-      tag_len[tag] = len;
-      tag_requester[tag] = requester;
-      outstanding++;
-      consumed[CLASS_NONPOSTED] += 1;
-      dwords.push_back({2'(TXN_READ), 6'(len - 1), 8'(tag), 16'(requester)});
-      sent_count[TXN_READ]++;
+      if (pending_break[BREAK_TAG_REUSE] > 0 && make_read(1, 0, dwords)) begin
+        pending_break[BREAK_TAG_REUSE]--;
+        return;
+      end
+      void'(make_read(0, 0, dwords));
     end
   endfunction
 
   // Fill the 59 payload dwords
-  function void fill(ref int unsigned dwords[PayloadDwords], output logic [5:0] start);
+  function void fill(ref int unsigned dwords[PayloadDwords], output logic [5:0] start, input blm_txn_plan plan = null);
     int unsigned pos = 0;
     int unsigned txn[$];
     bit first = 1;
 
     while (pos < PayloadDwords && carry.size() > 0) dwords[pos++] = carry.pop_front();
     start = pos < PayloadDwords ? 6'(pos) : StartNone;
+
+    if (pos == 0 && placed.size() > 0 && credit_ok(CLASS_POSTED, placed.size())) begin
+      take(CLASS_POSTED, placed.size());
+      while (placed.size() > 0) begin
+        if (placed[0][31:30] == TXN_WRITE) sent_count[TXN_WRITE]++;
+        dwords[pos++] = placed.pop_front();
+      end
+    end
+
+    if (plan != null && plan.short_completion) pending_break[BREAK_SHORT]++;
+    if (plan != null && plan.reads > 0) begin
+      plan_reads_left = plan.reads;
+      plan_reuse = plan.reuse;
+      plan_abandon = plan.abandon;
+    end
 
     while (pos < PayloadDwords) begin
       next_txn(first, txn);
@@ -186,6 +403,7 @@ class blm_txn_engine;
         else carry.push_back(txn[k]);
       end
     end
+    plan_reads_left = 0;
 
     while (pos < PayloadDwords) dwords[pos++] = NopDwordInt;
   endfunction
@@ -195,22 +413,22 @@ class blm_txn_engine;
     if (granted[cls] - advertised[cls] >= cfg.credit_step) advertise_due[cls] = 1;
   endfunction
 
-  // Parse an accepted payload
+  // Parse an accepted payload. A start field broken on purpose is not checked.
   function void accept(const ref int unsigned dwords[PayloadDwords], input logic [5:0] start,
-                       input string where);
+                       input string where, input bit start_broken = 0);
     int unsigned pos = 0;
     int unsigned header;
     int unsigned len;
     int unsigned tag;
-    int unsigned take;
+    int unsigned take_dwords;
 
     // Check the start offset
     if (inbound_data_left >= PayloadDwords) begin
-      if (start != StartNone) $error("%s: start %0d, expected %0d", where, start, StartNone);
+      if (start != StartNone && !start_broken) $error("%s: start %0d, expected %0d", where, start, StartNone);
       inbound_data_left -= PayloadDwords;
       return;
     end
-    if (start != inbound_data_left) begin
+    if (start != inbound_data_left && !start_broken) begin
       $error("%s: start %0d, expected %0d", where, start, inbound_data_left);
     end
     pos = inbound_data_left;
@@ -236,13 +454,15 @@ class blm_txn_engine;
           grant(CLASS_COMPLETION, 1 + len);
           inbound_data_left = len;
           tag = header[23:16];
-          if (!tag_busy[tag]) begin
-            $error("%s: completion for idle tag %0d", where, tag);
+          if (tag_due[tag] == 0) begin
+            if (idle_completion_ok[tag] > 0) idle_completion_ok[tag]--;
+            else $error("%s: completion for idle tag %0d", where, tag);
           end else begin
             if (tag_len[tag] != len || tag_requester[tag] != header[15:0]) begin
-              $error("%s: completion for tag %0d does not match its read", where, tag);
+              if (mismatch_ok[tag] > 0) mismatch_ok[tag]--;
+              else $error("%s: completion for tag %0d does not match its read", where, tag);
             end
-            tag_busy[tag] = 0;
+            tag_due[tag]--;
             outstanding--;
           end
         end
@@ -253,9 +473,9 @@ class blm_txn_engine;
           end
         end
       endcase
-      take = inbound_data_left < PayloadDwords - pos ? inbound_data_left : PayloadDwords - pos;
-      pos += take;
-      inbound_data_left -= take;
+      take_dwords = inbound_data_left < PayloadDwords - pos ? inbound_data_left : PayloadDwords - pos;
+      pos += take_dwords;
+      inbound_data_left -= take_dwords;
     end
   endfunction
 

@@ -1,0 +1,682 @@
+// Transaction and protocol checker tests
+
+localparam logic [11:0] RegCplTick = 12'h044;
+
+class blm_test_txn_base extends blm_test_directed_base;
+
+  int new_flits = 1500;
+
+  function new(string name, virtual blm_tb_if vif);
+    super.new(name, vif);
+  endfunction
+
+  virtual function void configure();
+    cfg.new_flits = new_flits;
+    cfg.density = 100;
+    max_cycles = 200_000;
+  endfunction
+
+  function blm_txn_engine engine(int d);
+    return env.partners[d].txn;
+  endfunction
+
+  // Wait until a direction has sent `count` new flits
+  task wait_sent(int d, int count);
+    while (env.partners[d].new_payload_count < count) @(stepped);
+  endtask
+
+  task finish_traffic();
+    longint waited = 0;
+    while (!env.link_quiet()) begin
+      @(stepped);
+      if (++waited > max_cycles) begin
+        fail($sformatf("traffic did not finish within %0d cycles", max_cycles));
+        break;
+      end
+    end
+  endtask
+
+  // Set the aging tick of the outstanding-read tables
+  task set_cpl_tick(int unsigned cycles);
+    expect_write(RegCplTick, cycles);
+    env.txn_sb.model.cpl_tick = cycles;
+    $display("[%0d] %s: CPL_TICK set to %0d cycles", env.now, name, cycles);
+  endtask
+
+  virtual task traffic();
+  endtask
+
+  virtual task body();
+    env.txn_sb.required = 1;
+    start_steps();
+    env.traffic_on = 1;
+    traffic();
+    finish_traffic();
+    stop_steps();
+  endtask
+
+  function int predicted(event_code_e code);
+    return env.txn_sb.model.predicted.exists(code) ? env.txn_sb.model.predicted[code] : 0;
+  endfunction
+
+  // Check that the partners broke a rule and the model expects the check to report it
+  function void expect_broken(int d, txn_break_e rule, event_code_e code, int at_least = 1);
+    int made = engine(d).breaks_made[rule];
+    $display("%s: dir %0d broke %s %0d times, the model predicts %0d %s", name, d, rule.name(), made, predicted(code),
+             code.name());
+    if (made == 0) fail($sformatf("dir %0d never broke %s", d, rule.name()));
+    if (predicted(code) < at_least) fail($sformatf("the model predicts %0d %s, at least %0d needed", predicted(code),
+                                                   code.name(), at_least));
+  endfunction
+
+  function void expect_clean();
+    event_code_e codes[] = '{EV_FRAMING_ERROR, EV_CHECK_OVERRUN, EV_CREDIT_OVERFLOW, EV_TAG_REUSE,
+                             EV_UNEXPECTED_COMPLETION, EV_LENGTH_ERROR, EV_COMPLETION_TIMEOUT};
+    foreach (codes[k]) begin
+      if (predicted(codes[k]) != 0) fail($sformatf("the model predicts %0d %s on legal traffic", predicted(codes[k]), codes[k].name()));
+    end
+  endfunction
+
+  // Show what the traffic carried
+  function void show_traffic();
+    for (int d = 0; d < NumDir; d++) begin
+      $display("%s: dir %0d sent %0d writes, %0d reads, %0d completions, %0d credit updates; %0d reads abandoned", name, d,
+               engine(d).sent_count[TXN_WRITE], engine(d).sent_count[TXN_READ], engine(d).sent_count[TXN_COMPLETION],
+               engine(d).sent_count[TXN_CREDIT], engine(d).abandoned_count);
+    end
+  endfunction
+
+  virtual task check();
+    show_traffic();
+    for (int d = 0; d < NumDir; d++) begin
+      if (env.txn_sb.flits_seen[d] == 0) fail($sformatf("dir %0d showed no flit on the stream", d));
+    end
+  endtask
+
+endclass
+
+// Legal random traffic of every kind
+class blm_test_txn_traffic extends blm_test_txn_base;
+
+  function new(virtual blm_tb_if vif);
+    super.new("txn_traffic", vif);
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    cfg.long_percent = 20;
+  endfunction
+
+  virtual task check();
+    super.check();
+    expect_clean();
+    for (int d = 0; d < NumDir; d++) begin
+      for (int t = TXN_WRITE; t <= TXN_CREDIT; t++) begin
+        if (engine(d).sent_count[t] == 0) fail($sformatf("dir %0d sent no transaction of type %0d", d, t));
+      end
+    end
+  endtask
+
+endclass
+
+// Legal traffic over a link with symbol errors on every segment, so that replays, holds and gaps
+// meet the framer and the checker
+class blm_test_txn_link_errors extends blm_test_txn_base;
+
+  function new(virtual blm_tb_if vif);
+    super.new("txn_link_errors", vif);
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    cfg.new_flits = 3000;
+    for (int d = 0; d < NumDir; d++) begin
+      cfg.error_ppm[d][SEG_TX_RETIMER] = 3000;
+      cfg.error_ppm[d][SEG_TAP] = 2000;
+      cfg.error_ppm[d][SEG_RETIMER_RX] = 2000;
+    end
+    max_cycles = 300_000;
+  endfunction
+
+  virtual task check();
+    super.check();
+    for (int d = 0; d < NumDir; d++) begin
+      $display("%s: dir %0d gaps lost %0d, overflow %0d; far end sent %0d selective and %0d go-back NAKs", name, d,
+               env.sb.gap_seqs[d][GAP_LOST], env.sb.gap_seqs[d][GAP_OVERFLOW], env.partners[1-d].naks_sent[NAK_SELECTIVE],
+               env.partners[1-d].naks_sent[NAK_GOBACK]);
+    end
+    if (predicted(EV_FRAMING_ERROR) != 0) fail("the model predicts framing errors on legal traffic");
+  endtask
+
+endclass
+
+// Credit overdraft in one class by both partners
+class blm_test_txn_credit extends blm_test_txn_base;
+
+  int cls;
+
+  function new(string name, virtual blm_tb_if vif, int cls);
+    super.new(name, vif);
+    this.cls = cls;
+  endfunction
+
+  // Starve the class, so that the partners wait for credit before they overdraw it
+  virtual function void configure();
+    super.configure();
+    case (cls)
+      CLASS_POSTED: cfg.initial_credit[CLASS_POSTED] = 80;
+      CLASS_NONPOSTED: begin
+        cfg.initial_credit[CLASS_NONPOSTED] = 6;
+        cfg.weight_read = 70;
+        cfg.weight_write = 10;
+      end
+      default: begin
+        cfg.initial_credit[CLASS_COMPLETION] = 100;
+        cfg.weight_read = 60;
+        cfg.weight_write = 10;
+        cfg.initial_credit[CLASS_NONPOSTED] = 128;
+      end
+    endcase
+    cfg.credit_step = 8;
+  endfunction
+
+  virtual task traffic();
+    for (int round = 1; round <= 3; round++) begin
+      wait_sent(0, 300 * round);
+      for (int d = 0; d < NumDir; d++) engine(d).overdraw(cls, cls == CLASS_NONPOSTED ? 20 : 200);
+      $display("[%0d] %s: both partners may overdraw class %0d", env.now, name, cls);
+    end
+  endtask
+
+  virtual task check();
+    super.check();
+    for (int d = 0; d < NumDir; d++) expect_broken(d, BREAK_CREDIT, EV_CREDIT_OVERFLOW, 2);
+  endtask
+
+endclass
+
+// Design review R11: a posted write that overdraws its credits, held behind a lost flit while the
+// other direction raises the limit
+class blm_test_txn_review_r11 extends blm_test_txn_base;
+
+  function new(virtual blm_tb_if vif);
+    super.new("txn_review_r11", vif);
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    cfg.new_flits = 1200;
+    cfg.initial_credit[CLASS_POSTED] = 80;
+    cfg.credit_step = 8;
+  endfunction
+
+  virtual task traffic();
+    int lost;
+    for (int round = 1; round <= 3; round++) begin
+      wait_sent(0, 300 * round);
+      lost = env.partners[0].tx_next_abs + 1;
+      env.channels[0].force_error(SEG_TX_RETIMER, ERR_TWO, lost);
+      engine(0).overdraw(CLASS_POSTED, 200);
+      $display("[%0d] %s: flit %0d lost before the far end, dir 0 overdraws its posted credits behind it", env.now,
+               name, lost % SeqMod);
+    end
+  endtask
+
+  virtual task check();
+    int held = 0;
+    super.check();
+    foreach (env.txn_sb.model.expects[key]) begin
+      if (env.txn_sb.model.expects[key].code == EV_CREDIT_OVERFLOW && env.txn_sb.model.expects[key].held) held++;
+    end
+    $display("%s: %0d held flits carry a credit overflow", name, held);
+    if (held == 0) fail("no credit overflow fell in a held flit");
+    expect_no_gaps(0);
+    expect_complete(0);
+  endtask
+
+endclass
+
+// One rule broken a few times by each partner
+class blm_test_txn_break extends blm_test_txn_base;
+
+  txn_break_e rule;
+  event_code_e code;
+  int times = 3;
+
+  function new(string name, virtual blm_tb_if vif, txn_break_e rule, event_code_e code);
+    super.new(name, vif);
+    this.rule = rule;
+    this.code = code;
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    cfg.weight_read = 40;
+    cfg.weight_write = 30;
+    cfg.initial_credit[CLASS_NONPOSTED] = 128;
+  endfunction
+
+  virtual task traffic();
+    if (rule == BREAK_NO_ANSWER) set_cpl_tick(2000);
+    for (int round = 1; round <= times; round++) begin
+      wait_sent(0, 350 * round);
+      for (int d = 0; d < NumDir; d++) engine(d).break_rule(rule);
+      $display("[%0d] %s: both partners break %s", env.now, name, rule.name());
+    end
+  endtask
+
+  // Let the abandoned reads time out before the drain
+  virtual task body();
+    super.body();
+    if (rule == BREAK_NO_ANSWER) begin
+      $display("[%0d] %s: waiting four aging ticks for the abandoned reads", env.now, name);
+      env.run_cycles(4 * env.txn_sb.model.cpl_tick + 1000);
+    end
+  endtask
+
+  virtual task check();
+    super.check();
+    // A reuse or a spurious completion can cross the far side's answer on the link and pass
+    for (int d = 0; d < NumDir; d++) expect_broken(d, rule, code, rule inside {BREAK_TAG_REUSE, BREAK_UNEXPECTED} ? 1 : times);
+  endtask
+
+endclass
+
+// Framing errors in new flits, and resynchronization after gaps the monitor alone sees
+class blm_test_txn_framing extends blm_test_txn_base;
+
+  bit with_gaps;
+
+  function new(string name, virtual blm_tb_if vif, bit with_gaps);
+    super.new(name, vif);
+    this.with_gaps = with_gaps;
+  endfunction
+
+  virtual task traffic();
+    for (int round = 1; round <= 4; round++) begin
+      wait_sent(0, 300 * round);
+      if (with_gaps) begin
+        // Lose a flit on the tap only, so the far end accepts it and the monitor declares a gap
+        for (int d = 0; d < NumDir; d++) env.channels[d].force_error(SEG_TAP, ERR_TWO, env.partners[d].tx_next_abs + 2);
+        $display("[%0d] %s: a flit of each direction is lost at the tap only", env.now, name);
+      end else begin
+        for (int d = 0; d < NumDir; d++) engine(d).break_rule(BREAK_START);
+        $display("[%0d] %s: both partners send a wrong start", env.now, name);
+      end
+    end
+  endtask
+
+  virtual task check();
+    super.check();
+    if (with_gaps) begin
+      for (int d = 0; d < NumDir; d++) begin
+        if (env.sb.gap_seqs[d][GAP_LOST] == 0) fail($sformatf("dir %0d shows no lost gap", d));
+      end
+      if (predicted(EV_FRAMING_ERROR) != 0) fail("the model predicts framing errors after a gap");
+    end else begin
+      for (int d = 0; d < NumDir; d++) expect_broken(d, BREAK_START, EV_FRAMING_ERROR, 8);
+    end
+  endtask
+
+endclass
+
+// Second review S6: a read of 16 dwords answered with 8, and a read never answered
+class blm_test_txn_review_s6 extends blm_test_txn_base;
+
+  function new(virtual blm_tb_if vif);
+    super.new("txn_review_s6", vif);
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    cfg.weight_read = 40;
+    cfg.weight_write = 40;
+    cfg.initial_credit[CLASS_NONPOSTED] = 128;
+  endfunction
+
+  virtual task traffic();
+    set_cpl_tick(2000);
+    wait_sent(0, 300);
+
+    // Ask for 16 dwords on every read for a while, and let the far side answer one with 8
+    engine(0).read_len = 16;
+    wait_sent(0, 330);
+    engine(1).break_rule(BREAK_SHORT);
+    wait_sent(0, 360);
+    engine(1).break_rule(BREAK_NO_ANSWER);
+    wait_sent(0, 400);
+    engine(0).read_len = 0;
+    $display("[%0d] %s: reads of 16 dwords sent, one answered with 8 and one never answered", env.now, name);
+  endtask
+
+  virtual task body();
+    super.body();
+    env.run_cycles(4 * env.txn_sb.model.cpl_tick + 1000);
+  endtask
+
+  virtual task check();
+    super.check();
+    expect_broken(1, BREAK_SHORT, EV_LENGTH_ERROR);
+    expect_broken(1, BREAK_NO_ANSWER, EV_COMPLETION_TIMEOUT);
+  endtask
+
+endclass
+
+// Dense traffic at full rate: one-dword reads or one-dword posted writes, back to back
+class blm_test_txn_dense extends blm_test_txn_base;
+
+  bit reads;
+
+  function new(string name, virtual blm_tb_if vif, bit reads);
+    super.new(name, vif);
+    this.reads = reads;
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    cfg.new_flits = 1200;
+    cfg.fill = 100;
+    cfg.max_len = 1;
+    cfg.long_percent = 0;
+    cfg.credit_step = 64;
+    if (reads) begin
+      cfg.weight_read = 100;
+      cfg.weight_write = 0;
+      cfg.initial_credit[CLASS_NONPOSTED] = 512;
+      cfg.initial_credit[CLASS_COMPLETION] = 4096;
+    end else begin
+      cfg.weight_read = 0;
+      cfg.weight_write = 100;
+      cfg.initial_credit[CLASS_POSTED] = 8192;
+    end
+  endfunction
+
+  // Send bursts of flits holding nothing but reads
+  virtual task traffic();
+    if (!reads) return;
+    for (int round = 1; round <= 4; round++) begin
+      wait_sent(0, 250 * round);
+      for (int d = 0; d < NumDir; d++) begin
+        for (int k = 0; k < 3; k++) env.partners[d].plan_flit(env.partners[d].tx_next_abs + 2 + k).reads = PayloadDwords;
+      end
+    end
+  endtask
+
+  virtual task check();
+    int unsigned most[NumDir] = '{0, 0};
+    int unsigned run[NumDir] = '{0, 0};
+    super.check();
+    expect_clean();
+    $display("%s: %0d + %0d headers framed by the model", name, env.txn_sb.model.counters[0][TXC_HEADERS].lo,
+             env.txn_sb.model.counters[1][TXC_HEADERS].lo);
+    for (int d = 0; d < NumDir; d++) begin
+      if (env.txn_sb.model.counters[d][TXC_HEADERS].lo < (reads ? 10_000 : 25_000)) begin
+        fail($sformatf("dir %0d carried only %0d headers", d, env.txn_sb.model.counters[d][TXC_HEADERS].lo));
+      end
+      if (env.txn_sb.model.counters[d][TXC_UNCHECKED].hi != 0) fail($sformatf("dir %0d: the model allows unchecked headers", d));
+    end
+  endtask
+
+endclass
+
+// Second review S3: both directions hold flits behind a lost one at the same time
+class blm_test_txn_review_s3 extends blm_test_txn_base;
+
+  function new(virtual blm_tb_if vif);
+    super.new("txn_review_s3", vif);
+  endfunction
+
+  // Keep the round trip below a 32-flit hold, so that the far ends stay with selective NAKs
+  virtual function void configure();
+    super.configure();
+    cfg.far_delay[0] = 100;
+    cfg.far_delay[1] = 100;
+    cfg.initial_credit[CLASS_NONPOSTED] = 128;
+  endfunction
+
+  // Lose a flit of each direction before the far ends, and start each held run with a posted write
+  virtual task traffic();
+    int lost[NumDir];
+    for (int round = 1; round <= 3; round++) begin
+      wait_sent(0, 400 * round);
+      for (int d = 0; d < NumDir; d++) begin
+        lost[d] = env.partners[d].tx_next_abs + 3;
+        env.channels[d].force_error(SEG_TX_RETIMER, ERR_TWO, lost[d]);
+        env.partners[d].plan_flit(lost[d] + 6).reuse = 1;
+        env.partners[d].plan_flit(lost[d] + 6).reads = 1;
+      end
+      $display("[%0d] %s: flits %0d and %0d lost before both far ends, tag reuses planned in held flits", env.now, name,
+               lost[0] % SeqMod, lost[1] % SeqMod);
+    end
+  endtask
+
+  virtual task check();
+    super.check();
+    for (int d = 0; d < NumDir; d++) begin
+      expect_no_gaps(d);
+      expect_complete(d);
+      if (env.partners[1-d].naks_sent[NAK_SELECTIVE] == 0) fail($sformatf("the far end of dir %0d sent no selective NAK", d));
+      expect_broken(d, BREAK_TAG_REUSE, EV_TAG_REUSE, 1);
+    end
+    if (env.txn_sb.held_latency.size() == 0) fail("no violation was reported from a held flit");
+  endtask
+
+endclass
+
+// Design review R5: a violation in each held flit E+k, k from 1 to 32
+class blm_test_txn_review_r5 extends blm_test_txn_base;
+
+  function new(virtual blm_tb_if vif);
+    super.new("txn_review_r5", vif);
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    cfg.new_flits = 700;
+    cfg.far_delay[0] = 200;
+    cfg.far_delay[1] = 200;
+    cfg.initial_credit[CLASS_NONPOSTED] = 160;
+    cfg.long_percent = 0;
+    max_cycles = 150_000;
+  endfunction
+
+  // Odd flits carry a wrong start and even flits a short completion, because the framer takes the
+  // start of the flit after a mismatch without comparing it
+  virtual task traffic();
+    int lost;
+    wait_sent(0, 200);
+    lost = env.partners[0].tx_next_abs + 4;
+    for (int k = 1; k <= 32; k++) begin
+      blm_txn_plan plan = env.partners[0].plan_flit(lost + k);
+      if (k % 2 == 1) begin
+        plan.wrong_start = 1;
+      end else begin
+        plan.short_completion = 1;
+      end
+    end
+    hold32(0, lost);
+    $display("[%0d] %s: replay of %0d shown, 32 held flits follow", env.now, name, lost % SeqMod);
+  endtask
+
+  virtual task check();
+    longint worst = 0;
+    int late = 0;
+    super.check();
+    if (hold_max[0] != 32) fail($sformatf("the far receiver held %0d flits, the case needs 32", hold_max[0]));
+    for (int k = 1; k <= 32; k++) begin
+      if (!env.txn_sb.held_latency.exists(k)) begin
+        fail($sformatf("no violation of held flit E+%0d was reported", k));
+        continue;
+      end
+      if (env.txn_sb.held_latency[k] > worst) worst = env.txn_sb.held_latency[k];
+      if (env.txn_sb.held_latency[k] > cfg.latency_limit) late++;
+      $display("review R5: held flit E+%0d reported %0d cycles after the replay's last beat (37 + 4k = %0d)", k,
+               env.txn_sb.held_latency[k], 37 + 4 * k);
+      if (env.txn_sb.held_latency[k] > cfg.latency_limit + 4 * k) begin
+        fail($sformatf("held flit E+%0d reported %0d cycles after the replay, beyond 64 + 4k", k, env.txn_sb.held_latency[k]));
+      end
+    end
+    $display("review R5: worst %0d cycles from the replay's last beat, %0d of 32 held flits beyond %0d cycles", worst, late,
+             cfg.latency_limit);
+  endtask
+
+endclass
+
+// Design review R6: one flit with 59 tag reuses, and many reads timing out at one tick beside
+// flit-shown violations
+class blm_test_txn_review_r6 extends blm_test_txn_base;
+
+  longint expiry_at;
+
+  function new(virtual blm_tb_if vif);
+    super.new("txn_review_r6", vif);
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    cfg.new_flits = 2500;
+    cfg.weight_read = 0;
+    cfg.weight_write = 100;
+    cfg.initial_credit[CLASS_NONPOSTED] = 512;
+    cfg.initial_credit[CLASS_COMPLETION] = 4096;
+    max_cycles = 200_000;
+  endfunction
+
+  virtual task traffic();
+    int first;
+    longint seen_at;
+
+    set_cpl_tick(1500);
+
+    // A flit of 59 fresh reads, then a flit of 59 reads on busy tags
+    wait_sent(0, 200);
+    first = env.partners[0].tx_next_abs + 2;
+    env.partners[0].plan_flit(first).reads = PayloadDwords;
+    env.partners[0].plan_flit(first + 1).reads = PayloadDwords;
+    env.partners[0].plan_flit(first + 1).reuse = 1;
+    $display("[%0d] %s: flits %0d and %0d carry 59 reads, the second on busy tags", env.now, name, first % SeqMod,
+             (first + 1) % SeqMod);
+
+    // Four flits of reads from direction 0 that are never answered
+    wait_sent(0, 600);
+    first = env.partners[0].tx_next_abs + 2;
+    for (int k = 0; k < 4; k++) begin
+      env.partners[0].plan_flit(first + k).reads = PayloadDwords;
+      env.partners[0].plan_flit(first + k).abandon = 1;
+    end
+    seen_at = env.now;
+    $display("[%0d] %s: 236 reads of dir 0 will never be answered", env.now, name);
+
+    // Break the framing of every fourth flit of the same direction while the reads expire, 3 to
+    // 4 ticks later. Losses in direction 1 would hide completions and leave the timeouts open.
+    while (env.now < seen_at + 3 * 1500 - 200) @(stepped);
+    for (int k = 0; k < 1600 / 18; k++) begin
+      engine(0).break_rule(BREAK_START);
+      wait_cycles(36);
+    end
+    expiry_at = seen_at;
+  endtask
+
+  virtual task body();
+    super.body();
+    env.run_cycles(4 * env.txn_sb.model.cpl_tick + 1000);
+  endtask
+
+  virtual task check();
+    super.check();
+    expect_broken(0, BREAK_TAG_REUSE, EV_TAG_REUSE, 1);
+    expect_broken(0, BREAK_START, EV_FRAMING_ERROR, 10);
+    if (engine(0).abandoned_count < 200) fail($sformatf("dir 0 abandoned only %0d reads", engine(0).abandoned_count));
+    if (engine(0).breaks_made[BREAK_TAG_REUSE] < PayloadDwords) begin
+      fail($sformatf("only %0d reads reused a tag, the flit needs %0d", engine(0).breaks_made[BREAK_TAG_REUSE], PayloadDwords));
+    end
+    if (predicted(EV_COMPLETION_TIMEOUT) < 200) fail($sformatf("the model predicts only %0d timeouts", predicted(EV_COMPLETION_TIMEOUT)));
+  endtask
+
+endclass
+
+function automatic blm_test_base make_txn_test(string name, virtual blm_tb_if vif);
+  case (name)
+    "txn_traffic": begin
+      blm_test_txn_traffic test = new(vif);
+      return test;
+    end
+    "txn_link_errors": begin
+      blm_test_txn_link_errors test = new(vif);
+      return test;
+    end
+    "txn_review_r11": begin
+      blm_test_txn_review_r11 test = new(vif);
+      return test;
+    end
+    "txn_credit_posted": begin
+      blm_test_txn_credit test = new(name, vif, CLASS_POSTED);
+      return test;
+    end
+    "txn_credit_nonposted": begin
+      blm_test_txn_credit test = new(name, vif, CLASS_NONPOSTED);
+      return test;
+    end
+    "txn_credit_completion": begin
+      blm_test_txn_credit test = new(name, vif, CLASS_COMPLETION);
+      return test;
+    end
+    "txn_tag_reuse": begin
+      blm_test_txn_break test = new(name, vif, BREAK_TAG_REUSE, EV_TAG_REUSE);
+      return test;
+    end
+    "txn_unexpected_completion": begin
+      blm_test_txn_break test = new(name, vif, BREAK_UNEXPECTED, EV_UNEXPECTED_COMPLETION);
+      return test;
+    end
+    "txn_short_completion": begin
+      blm_test_txn_break test = new(name, vif, BREAK_SHORT, EV_LENGTH_ERROR);
+      return test;
+    end
+    "txn_long_completion": begin
+      blm_test_txn_break test = new(name, vif, BREAK_LONG, EV_LENGTH_ERROR);
+      return test;
+    end
+    "txn_requester_mismatch": begin
+      blm_test_txn_break test = new(name, vif, BREAK_REQUESTER, EV_LENGTH_ERROR);
+      return test;
+    end
+    "txn_completion_timeout": begin
+      blm_test_txn_break test = new(name, vif, BREAK_NO_ANSWER, EV_COMPLETION_TIMEOUT);
+      return test;
+    end
+    "txn_framing_error": begin
+      blm_test_txn_framing test = new(name, vif, 0);
+      return test;
+    end
+    "txn_gap_resync": begin
+      blm_test_txn_framing test = new(name, vif, 1);
+      return test;
+    end
+    "txn_review_s3": begin
+      blm_test_txn_review_s3 test = new(vif);
+      return test;
+    end
+    "txn_dense_reads": begin
+      blm_test_txn_dense test = new(name, vif, 1);
+      return test;
+    end
+    "txn_dense_writes": begin
+      blm_test_txn_dense test = new(name, vif, 0);
+      return test;
+    end
+    "txn_review_s6": begin
+      blm_test_txn_review_s6 test = new(vif);
+      return test;
+    end
+    "txn_review_r5": begin
+      blm_test_txn_review_r5 test = new(vif);
+      return test;
+    end
+    "txn_review_r6": begin
+      blm_test_txn_review_r6 test = new(vif);
+      return test;
+    end
+    default: return null;
+  endcase
+endfunction
