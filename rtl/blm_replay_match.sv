@@ -16,6 +16,7 @@ module blm_replay_match
     input  beat_t       crc_down_beat,
     input  track_flit_t track_flit,
     input  ack_t        track_ack,
+    input  logic        track_match_known,
     output replay_t     match_host_replay,
     output flit_rec_t   match_rec,
     output match_stat_t match_regs_stat,
@@ -26,10 +27,6 @@ module blm_replay_match
   localparam int unsigned TimerW = $bits(cfg_check.nak_timeout);
   localparam int unsigned UnseenW = SeqW - 1;
   localparam logic [UnseenW-1:0] UnseenLimit = UnseenW'(SeqSpace / 4);
-
-  // The tracker loses a direction's state after a run of more bad flits than this
-  localparam int unsigned RunW = SeqW - 1;
-  localparam logic [RunW-1:0] RunLimit = RunW'(SeqSpace / 4);
 
   // The timer is loaded a cycle after its NAK and counts down to the cycle before the report, so
   // the load takes two more cycles off the time left.
@@ -80,6 +77,8 @@ module blm_replay_match
 
   // Entry state
   logic          [ReplayEntries-1:0] entry_valid_q;
+  logic                              known_q;
+  logic                              state_lost;
 
   // Verdict of this direction
   logic                              flit_here;
@@ -107,6 +106,10 @@ module blm_replay_match
   ts_t                               goback_start_ts_q;
   seq_t                              goback_latest_q;
   logic                              goback_answered_q;
+  logic                              goback_train_q;
+  logic                              goback_seen_q;
+  seq_t                              goback_end_q;
+  logic                              goback_acked_q;
   logic                              goback_running_q;
   logic          [       TimerW-1:0] goback_remaining_q;
 
@@ -116,9 +119,10 @@ module blm_replay_match
   seq_t                              group_last_q;
   ts_t                               group_ts_q;
 
-  // Run of bad flits of this direction
-  logic          [         RunW-1:0] bad_run_q;
-  logic                              run_lost;
+  // Last flit of this direction sent for the first time, and the last good payload flit
+  seq_t                              last_new_q;
+  seq_t                              last_payload_q;
+  logic                              flit_restart;
 
   // Flits of this direction since the other direction was last seen
   logic          [      UnseenW-1:0] unseen_flits_q;
@@ -146,6 +150,8 @@ module blm_replay_match
   // Timer expiry
   logic                              sel_passed;
   logic                              goback_passed;
+  logic                              goback_end_passed;
+  logic                              goback_closes;
   logic                              sel_stop;
   logic                              goback_stop;
   logic                              sel_expires;
@@ -162,6 +168,10 @@ module blm_replay_match
   ts_t                               goback_start_ts_d;
   seq_t                              goback_latest_d;
   logic                              goback_answered_d;
+  logic                              goback_train_d;
+  logic                              goback_seen_d;
+  seq_t                              goback_end_d;
+  logic                              goback_acked_d;
   logic                              goback_running_d;
   logic          [       TimerW-1:0] goback_remaining_d;
   logic                              group_open_d;
@@ -251,8 +261,10 @@ module blm_replay_match
   assign flit_entry = (write_known_q && write_index_q == flit_index) ? write_entry_q :
       capture_oldest;
 
-  // A new flit may find an entry from a full sequence space earlier, so only repeats look it up
-  assign flit_recorded = entry_valid_q[flit_index] &&
+  // A new flit may find an entry from a full sequence space earlier, so only repeats look it up.
+  // The entries clear when the tracker loses the state, and a flit in that same cycle already
+  // finds them empty.
+  assign flit_recorded = entry_valid_q[flit_index] && !state_lost &&
       (flit_entry.upper == flit_seq[SeqW-1:IndexW]) && (track_flit.seq_class == SEQ_REPEAT);
   assign flit_replay = flit_payload && (track_flit.hdr.replay || flit_recorded);
   assign flit_content_ok = !flit_recorded || (flit_entry.signature == track_flit.signature);
@@ -335,6 +347,16 @@ module blm_replay_match
   // Find what the acknowledgement passes
   assign sel_passed = ack_here && sel_pending_q && not_behind(ack_seq, sel_seq_q);
   assign goback_passed = ack_here && goback_open_q && not_behind(ack_seq, goback_latest_q);
+  assign goback_end_passed = ack_here && goback_open_q && not_behind(ack_seq, goback_end_q);
+
+  // A replay that is not ahead of the flit before it starts a replay train
+  assign flit_restart = flit_replay && !ahead(flit_seq, last_payload_q);
+
+  // An answer alone does not close a go-back record. A selective copy of the NAKed flit can draw
+  // the far end's ack before the go-back train has left the transmitter, and the tail of an older
+  // train can pass the latest NAKed sequence before the train for that NAK begins.
+  assign goback_closes = flit_here && flit_payload && !track_flit.hdr.replay && goback_open_q &&
+      ((goback_answered_q && goback_seen_q) || goback_acked_q);
 
   // A replay or acknowledgement that stops a timer wins over its expiry in the same cycle
   assign sel_stop = (flit_here && flit_replay && sel_hit) || flit_outage || sel_passed;
@@ -358,6 +380,10 @@ module blm_replay_match
     goback_start_ts_d = goback_start_ts_q;
     goback_latest_d = goback_latest_q;
     goback_answered_d = goback_answered_q;
+    goback_train_d = goback_train_q;
+    goback_seen_d = goback_seen_q;
+    goback_end_d = goback_end_q;
+    goback_acked_d = goback_acked_q;
     goback_running_d = goback_running_q;
     goback_remaining_d = goback_remaining_q;
     group_open_d = group_open_q;
@@ -399,6 +425,12 @@ module blm_replay_match
         goback_answered_d = 1'b1;
         goback_running_d  = 1'b0;
       end
+      if (flit_restart) begin
+        goback_train_d = 1'b1;
+      end
+      if (flit_replay && !sel_hit && goback_hit && (goback_train_q || flit_restart)) begin
+        goback_seen_d = 1'b1;
+      end
 
       if (flit_replay && !sel_hit && !goback_hit) begin
         group_open_d = 1'b1;
@@ -409,8 +441,8 @@ module blm_replay_match
         group_open_d = 1'b0;
       end
 
-      // The first new flit after the answer closes the go-back record
-      if (!track_flit.hdr.replay && goback_open_q && goback_answered_q) begin
+      // Close the go-back record
+      if (goback_closes) begin
         goback_open_d = 1'b0;
       end
     end
@@ -426,6 +458,9 @@ module blm_replay_match
         unseen_retired[1] = goback_running_q;
         goback_answered_d = 1'b1;
         goback_running_d  = 1'b0;
+      end
+      if (goback_end_passed) begin
+        goback_acked_d = 1'b1;
       end
 
       // Record a new NAK
@@ -449,7 +484,11 @@ module blm_replay_match
           end
           goback_open_d = 1'b1;
           goback_latest_d = nak_seq;
+          goback_end_d = ahead(last_new_q, nak_seq) ? last_new_q : nak_seq;
           goback_answered_d = 1'b0;
+          goback_train_d = 1'b0;
+          goback_seen_d = 1'b0;
+          goback_acked_d = 1'b0;
           goback_running_d = 1'b1;
           goback_remaining_d = '1;
         end
@@ -474,6 +513,9 @@ module blm_replay_match
       sel_running_q <= 1'b0;
       goback_open_q <= 1'b0;
       goback_answered_q <= 1'b0;
+      goback_train_q <= 1'b0;
+      goback_seen_q <= 1'b0;
+      goback_acked_q <= 1'b0;
       goback_running_q <= 1'b0;
       group_open_q <= 1'b0;
     end else if (flush) begin
@@ -481,6 +523,9 @@ module blm_replay_match
       sel_running_q <= 1'b0;
       goback_open_q <= 1'b0;
       goback_answered_q <= 1'b0;
+      goback_train_q <= 1'b0;
+      goback_seen_q <= 1'b0;
+      goback_acked_q <= 1'b0;
       goback_running_q <= 1'b0;
       group_open_q <= 1'b0;
     end else begin
@@ -488,6 +533,9 @@ module blm_replay_match
       sel_running_q <= sel_running_d;
       goback_open_q <= goback_open_d;
       goback_answered_q <= goback_answered_d;
+      goback_train_q <= goback_train_d;
+      goback_seen_q <= goback_seen_d;
+      goback_acked_q <= goback_acked_d;
       goback_running_q <= goback_running_d;
       group_open_q <= group_open_d;
     end
@@ -501,6 +549,7 @@ module blm_replay_match
       goback_start_q <= '0;
       goback_start_ts_q <= '0;
       goback_latest_q <= '0;
+      goback_end_q <= '0;
       goback_remaining_q <= '0;
       group_first_q <= '0;
       group_last_q <= '0;
@@ -512,6 +561,7 @@ module blm_replay_match
       goback_start_q <= goback_start_d;
       goback_start_ts_q <= goback_start_ts_d;
       goback_latest_q <= goback_latest_d;
+      goback_end_q <= goback_end_d;
       goback_remaining_q <= goback_remaining_d;
       group_first_q <= group_first_d;
       group_last_q <= group_last_d;
@@ -519,18 +569,32 @@ module blm_replay_match
     end
   end
 
-  // Count bad flits since the last good flit of this direction
-  assign run_lost = flit_here && (track_flit.seq_class == SEQ_BAD) && (bad_run_q == RunLimit);
+  // Follow the last flit sent for the first time, the end of a go-back train
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_new_q <= '0;
+      last_payload_q <= '0;
+    end else if (flush) begin
+      last_new_q <= '0;
+      last_payload_q <= '0;
+    end else if (flit_here && flit_payload) begin
+      last_payload_q <= flit_seq;
+      if (!flit_replay) begin
+        last_new_q <= flit_seq;
+      end
+    end
+  end
+
+  // Watch the tracker's state of this direction
+  assign state_lost = known_q && !track_match_known;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bad_run_q <= '0;
+      known_q <= 1'b0;
     end else if (flush) begin
-      bad_run_q <= '0;
-    end else if (flit_here && track_flit.seq_class != SEQ_BAD) begin
-      bad_run_q <= '0;
-    end else if (flit_here && bad_run_q != RunLimit) begin
-      bad_run_q <= bad_run_q + 1'b1;
+      known_q <= 1'b0;
+    end else begin
+      known_q <= track_match_known;
     end
   end
 
@@ -549,8 +613,8 @@ module blm_replay_match
     end
   end
 
-  // Write every good payload flit back. A bad run that loses the tracker's state also clears the
-  // entries, because a full sequence space may pass before the next good flit.
+  // Write every good payload flit back. Losing the tracker's state clears the entries, because a
+  // full sequence space may pass unseen before the state is placed again.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       entry_valid_q   <= '0;
@@ -564,7 +628,7 @@ module blm_replay_match
       if (ram_write) begin
         write_pending_q <= 1'b0;
       end
-      if (run_lost) begin
+      if (state_lost) begin
         entry_valid_q <= '0;
       end
       if (flit_here && flit_payload) begin

@@ -14,9 +14,6 @@ module blm_replay_match_fv
   localparam int unsigned UpperW = SeqW - IndexW;
   localparam int unsigned VerdictLag = 6;
 
-  // The tracker loses the state after a run of more bad flits than this
-  localparam logic [SeqW-1:0] BadRunLimit = SeqW'(SeqSpace / 4);
-
   logic                                        flush;
   cfg_check_t                                  cfg_check;
   logic        [              3:0]             timeout_q;
@@ -56,7 +53,8 @@ module blm_replay_match_fv
   logic                                        expect_replay_q;
   logic                                        expect_content_ok_q;
   rec_class_e                                  expect_class_q;
-  logic        [         SeqW-1:0]             bad_run_q;
+  logic                                        ref_known_q;
+  logic                                        ref_lost;
 
   // NAKs and timeout groups seen from outside
   logic                                        ack_here;
@@ -203,6 +201,7 @@ module blm_replay_match_fv
       .crc_down_beat    (crc_down_beat),
       .track_flit       (track_flit),
       .track_ack        (track_ack),
+      .track_match_known(choose.known),
       .match_host_replay(match_host_replay),
       .match_rec        (match_rec),
       .match_regs_stat  (match_regs_stat),
@@ -210,12 +209,14 @@ module blm_replay_match_fv
       .match_timer_event(match_timer_event)
   );
 
-  // Classify against a table that every good payload flit updates in arrival order
+  // Classify against a table that every good payload flit updates in arrival order, and that
+  // empties when the tracker's state is lost
+  assign ref_lost = ref_known_q && !choose.known;
   assign verdict_here = track_flit.valid && (track_flit.dir == Dir) && !flush;
   assign verdict_payload = track_flit.seq_class inside {SEQ_NEW, SEQ_REPEAT};
   assign verdict_seq = track_flit.hdr.seq[SeqW-1:0];
   assign verdict_index = verdict_seq[IndexW-1:0];
-  assign ref_recorded = ref_valid_q[verdict_index] &&
+  assign ref_recorded = ref_valid_q[verdict_index] && !ref_lost &&
       (ref_upper_q[verdict_index] == verdict_seq[SeqW-1:IndexW]) &&
       (track_flit.seq_class == SEQ_REPEAT);
   assign ref_replay = verdict_payload && (track_flit.hdr.replay || ref_recorded);
@@ -236,14 +237,14 @@ module blm_replay_match_fv
       ref_valid_q <= '0;
       ref_upper_q <= '0;
       ref_signature_q <= '0;
-      bad_run_q <= '0;
+      ref_known_q <= 1'b0;
       expect_valid_q <= 1'b0;
       expect_replay_q <= 1'b0;
       expect_content_ok_q <= 1'b0;
       expect_class_q <= REC_NEW;
     end else if (flush) begin
       ref_valid_q <= '0;
-      bad_run_q <= '0;
+      ref_known_q <= 1'b0;
       expect_valid_q <= 1'b0;
       expect_replay_q <= 1'b0;
     end else begin
@@ -251,14 +252,9 @@ module blm_replay_match_fv
       expect_replay_q <= verdict_here && ref_replay;
       expect_content_ok_q <= ref_content_ok;
       expect_class_q <= ref_class;
-      if (verdict_here && track_flit.seq_class == SEQ_BAD) begin
-        if (bad_run_q == BadRunLimit) begin
-          ref_valid_q <= '0;
-        end else begin
-          bad_run_q <= bad_run_q + 1'b1;
-        end
-      end else if (verdict_here) begin
-        bad_run_q <= '0;
+      ref_known_q <= choose.known;
+      if (ref_lost) begin
+        ref_valid_q <= '0;
       end
       if (verdict_here && verdict_payload) begin
         ref_valid_q[verdict_index] <= 1'b1;

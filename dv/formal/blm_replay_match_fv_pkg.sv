@@ -24,6 +24,7 @@ package blm_replay_match_fv_pkg;
     seq_t       ack;
     logic [1:0] nak;
     logic       seq_en;
+    logic       known;
     logic [3:0] timeout;
   } match_choice_t;
 

@@ -20,6 +20,8 @@ module blm_replay_match_fv_tb;
   int unsigned                replays      [4];
   int unsigned                duplicates;
   int unsigned                flushes;
+  int unsigned                losses;
+  logic                       known;
 
   always #(HalfPeriodPs) clk = ~clk;
 
@@ -45,6 +47,10 @@ module blm_replay_match_fv_tb;
     next.start = beats_left == 0 && chance(10) < 8;
     next.flush = chance(5000) == 0;
     next.seq_en = chance(10) != 0;
+
+    // Lose the tracker's state now and then, and place it again a little later
+    if (known ? chance(3000) == 0 : chance(40) == 0) known = !known;
+    next.known = known;
     pick = chance(100);
     if (pick < 8) begin
       next.kind = KindBad;
@@ -94,6 +100,7 @@ module blm_replay_match_fv_tb;
       duplicates <= duplicates + 1;
     end
     if (rst_n && choose.flush) flushes <= flushes + 1;
+    if (rst_n && u_harness.ref_lost) losses <= losses + 1;
   end
 
   initial begin
@@ -105,6 +112,8 @@ module blm_replay_match_fv_tb;
     replays = '{default: 0};
     duplicates = 0;
     flushes = 0;
+    losses = 0;
+    known = 1'b1;
     $display("fv_tb: no-replay timeout %0d cycles", choose.timeout);
 
     // Reset
@@ -127,7 +136,8 @@ module blm_replay_match_fv_tb;
     if (replays[REPLAY_GOBACK] == 0) $error("fv_tb: no go-back replay");
     if (replays[REPLAY_TIMEOUT] == 0) $error("fv_tb: no timeout replay");
     if (duplicates == 0) $error("fv_tb: no duplicate");
-    $display("fv_tb: %0d flushes", flushes);
+    if (losses == 0) $error("fv_tb: no lost state");
+    $display("fv_tb: %0d flushes, %0d lost states", flushes, losses);
     $display("TEST PASSED");
     $finish;
   end

@@ -84,8 +84,17 @@ module blm_apb_regs_assert
   assert property (pslverr |-> psel && penable && pready)
   else $error("blm_apb_regs: pslverr outside an access phase");
 
+  // Capture window rows not written since reset come straight from the SRAM, whose contents are
+  // undefined, so only their error bit must be known
+  logic window_read;
+  assign window_read = (paddr[11:8] == 4'h7) && !pslverr;
+
   a_read_known :
-  assert property (psel && penable && pready && !pwrite |-> !$isunknown({prdata, pslverr}))
+  assert property (psel && penable && pready && !pwrite |-> !$isunknown(
+      pslverr
+  ) && (window_read || !$isunknown(
+      prdata
+  )))
   else $error("blm_apb_regs: read of 0x%03h returns unknown bits", paddr);
 
   a_error_reads_zero :

@@ -10,43 +10,50 @@ module blm_replay_match_assert
     parameter dir_t Dir = 1'b0,
     localparam int unsigned IndexW = $clog2(ReplayEntries)
 ) (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     flush,
-    input cfg_check_t               cfg_check,
-    input track_flit_t              track_flit,
-    input replay_t                  match_host_replay,
-    input flit_rec_t                match_rec,
-    input match_stat_t              match_regs_stat,
-    input event_t                   match_event,
-    input event_t                   match_timer_event,
-    input logic                     beat_first,
-    input logic                     read_valid_q,
-    input logic        [       1:0] capture_count_q,
-    input logic                     write_pending_q,
-    input logic                     ram_write,
-    input logic                     flit_here,
-    input logic                     flit_payload,
-    input logic                     flit_replay,
-    input logic                     flit_recorded,
-    input logic                     flit_mismatch,
-    input logic                     flit_unsent,
-    input logic                     sel_hit,
-    input logic                     write_known_q,
-    input logic        [IndexW-1:0] write_index_q,
-    input logic        [IndexW-1:0] flit_index,
-    input logic                     sel_pending_q,
-    input seq_t                     sel_seq_q,
-    input logic                     sel_running_q,
-    input logic                     goback_open_q,
-    input logic                     goback_running_q,
-    input logic                     goback_answered_q,
-    input logic                     ack_here,
-    input ack_t                     track_ack,
-    input logic        [       1:0] unseen_retired,
-    input logic                     unseen_carry_q,
-    input logic                     sel_expires,
-    input logic                     goback_expires
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            flush,
+    input cfg_check_t                      cfg_check,
+    input track_flit_t                     track_flit,
+    input replay_t                         match_host_replay,
+    input flit_rec_t                       match_rec,
+    input match_stat_t                     match_regs_stat,
+    input event_t                          match_event,
+    input event_t                          match_timer_event,
+    input logic                            beat_first,
+    input logic                            read_valid_q,
+    input logic        [              1:0] capture_count_q,
+    input logic                            write_pending_q,
+    input logic                            ram_write,
+    input logic                            flit_here,
+    input logic                            flit_payload,
+    input logic                            flit_replay,
+    input logic                            flit_recorded,
+    input logic                            flit_mismatch,
+    input logic                            flit_unsent,
+    input logic                            sel_hit,
+    input logic                            write_known_q,
+    input logic        [       IndexW-1:0] write_index_q,
+    input logic        [       IndexW-1:0] flit_index,
+    input logic                            sel_pending_q,
+    input seq_t                            sel_seq_q,
+    input logic                            sel_running_q,
+    input logic                            goback_open_q,
+    input logic                            goback_running_q,
+    input logic                            goback_answered_q,
+    input logic                            goback_train_q,
+    input logic                            goback_seen_q,
+    input logic                            goback_acked_q,
+    input logic                            goback_closes,
+    input logic                            state_lost,
+    input logic                            flit_outage,
+    input logic        [ReplayEntries-1:0] entry_valid_q,
+    input logic                            ack_here,
+    input ack_t                            track_ack,
+    input logic        [              1:0] unseen_retired,
+    input logic                            unseen_carry_q,
+    input logic                            sel_expires,
+    input logic                            goback_expires
 );
 
   default clocking cb @(posedge clk);
@@ -152,6 +159,25 @@ module blm_replay_match_assert
   a_goback_running_open :
   assert property (goback_running_q |-> goback_open_q && !goback_answered_q);
 
+  // A lost state empties the table, and no flit meets an entry from before it
+  a_lost_no_lookup :
+  assert property (state_lost |-> !flit_recorded);
+  a_lost_clears :
+  assert property (state_lost && !(flit_here && flit_payload) |=> entry_valid_q == '0);
+
+  // Go-back record marks agree
+  a_goback_acked_answered :
+  assert property (goback_acked_q |-> goback_answered_q);
+  a_goback_seen_train :
+  assert property (goback_seen_q |-> goback_train_q);
+
+  // Only a new flit closes a go-back record, after one of its replays or an ack past its end
+  a_goback_close_reason :
+  assert property (goback_closes |-> !track_flit.hdr.replay &&
+                   ((goback_answered_q && goback_seen_q) || goback_acked_q));
+  a_goback_stays_open :
+  assert property (goback_open_q && !goback_closes && !flit_outage |=> goback_open_q);
+
   // A second retirement is carried one cycle, and never meets another
   a_carry_alone :
   assert property (unseen_carry_q |-> unseen_retired != 2'b11);
@@ -175,6 +201,10 @@ module blm_replay_match_assert
   cover property (flit_here && write_known_q && write_index_q == flit_index && flit_recorded);
   c_two_retired :
   cover property (unseen_retired == 2'b11);
+  c_lost_clears :
+  cover property (state_lost && entry_valid_q != '0);
+  c_goback_closed_by_ack :
+  cover property (goback_closes && !goback_seen_q);
 
 endmodule
 

@@ -12,6 +12,8 @@ module blm_replay_match_tb;
   localparam int unsigned VerdictLag = 6;
   localparam int unsigned OutageFlits = 256;
   localparam int unsigned TxWindow = 200;
+  localparam int unsigned RunLimit = SeqSpace / 4;
+  localparam int unsigned PlaceMissed = SeqSpace / 4;
 
   // Stimulus state, one set per direction
   typedef struct {
@@ -24,8 +26,12 @@ module blm_replay_match_tb;
     int unsigned last_seq;
     signature_t  last_sig;
     bit          known;
+    bit          lost;
+    bit          seen_since_loss;
+    bit          silent;
     int unsigned highest;
     int unsigned bad_count;
+    int unsigned bad_run;
   } link_dir_t;
 
   // Reference state of one matcher
@@ -43,6 +49,10 @@ module blm_replay_match_tb;
     ts_t         gb_start_ts;
     int unsigned gb_latest;
     bit          gb_answered;
+    bit          gb_train;
+    bit          gb_seen;
+    int unsigned gb_end;
+    bit          gb_acked;
     bit          gb_running;
     longint      gb_present;
     bit          group_open;
@@ -51,7 +61,11 @@ module blm_replay_match_tb;
     ts_t         group_ts;
     int unsigned unseen_flits;
     bit          unseen_carry;
-    int unsigned bad_run;
+    bit          known;
+    int unsigned last_new;
+    int unsigned last_payload;
+    bit          stale_valid[ReplayEntries];
+    int unsigned stale_upper[ReplayEntries];
   } model_t;
 
   // A flit on its way from beat 0 to its verdict
@@ -59,7 +73,15 @@ module blm_replay_match_tb;
     longint      start;
     track_flit_t flit;
     ack_t        ack;
+    bit          known_at[NumDir];
   } flight_t;
+
+  // A flit that a directed test asks for
+  typedef struct {
+    dir_t         dir;
+    link_hdr_t    hdr;
+    flit_status_e status;
+  } script_t;
 
   typedef struct {
     flit_rec_t   rec;
@@ -77,6 +99,7 @@ module blm_replay_match_tb;
   beat_t                    crc_down_beat;
   track_flit_t              track_flit;
   ack_t                     track_ack;
+  logic        [NumDir-1:0] track_match_known;
   replay_t     [NumDir-1:0] match_host_replay;
   flit_rec_t   [NumDir-1:0] match_rec;
   match_stat_t [NumDir-1:0] match_regs_stat;
@@ -87,6 +110,7 @@ module blm_replay_match_tb;
   model_t                   model              [NumDir];
   expect_t                  expected           [NumDir];
   flight_t                  flights            [     $];
+  script_t                  script             [     $];
   link_hdr_t                beat_hdr;
   beat_data_t               beat_data;
   dir_t                     beat_dir;
@@ -115,6 +139,7 @@ module blm_replay_match_tb;
   int unsigned              count_outage       [NumDir];
   int unsigned              count_corner       [     4];
   int unsigned              count_runs         [NumDir];
+  int unsigned              count_stale        [NumDir];
   longint                   last_payload_cycle [NumDir];
   int unsigned              last_payload_index [NumDir];
   int unsigned              count_mismatch     [NumDir];
@@ -137,6 +162,7 @@ module blm_replay_match_tb;
         .crc_down_beat    (crc_down_beat),
         .track_flit       (track_flit),
         .track_ack        (track_ack),
+        .track_match_known(track_match_known[dir]),
         .match_host_replay(match_host_replay[dir]),
         .match_rec        (match_rec[dir]),
         .match_regs_stat  (match_regs_stat[dir]),
@@ -171,23 +197,36 @@ module blm_replay_match_tb;
       link[dir].sent_any = 0;
       link[dir].last_payload = 0;
       link[dir].known = 0;
+      link[dir].lost = 0;
+      link[dir].seen_since_loss = 0;
+      link[dir].silent = 0;
       link[dir].highest = 0;
       link[dir].bad_count = 0;
+      link[dir].bad_run = 0;
     end
   endfunction
 
   function automatic void clear_model();
     for (int dir = 0; dir < NumDir; dir++) begin
-      for (int entry = 0; entry < ReplayEntries; entry++) model[dir].valid[entry] = 0;
+      for (int entry = 0; entry < ReplayEntries; entry++) begin
+        model[dir].valid[entry] = 0;
+        model[dir].stale_valid[entry] = 0;
+      end
       model[dir].sel_pending = 0;
       model[dir].sel_running = 0;
       model[dir].gb_open = 0;
       model[dir].gb_answered = 0;
+      model[dir].gb_train = 0;
+      model[dir].gb_seen = 0;
+      model[dir].gb_end = 0;
+      model[dir].gb_acked = 0;
       model[dir].gb_running = 0;
       model[dir].group_open = 0;
       model[dir].unseen_flits = 0;
       model[dir].unseen_carry = 0;
-      model[dir].bad_run = 0;
+      model[dir].known = 0;
+      model[dir].last_new = 0;
+      model[dir].last_payload = 0;
       expected[dir] = '{default: '0};
     end
   endfunction
@@ -202,10 +241,22 @@ module blm_replay_match_tb;
     if (!is_good(status)) begin
       seq_class = SEQ_BAD;
       if (link[dir].bad_count < SeqSpace - 1) link[dir].bad_count++;
-    end else if (hdr.ftype > FTYPE_PAYLOAD || hdr.nak == NAK_RSVD) begin
+      link[dir].bad_run++;
+      if (link[dir].known && link[dir].bad_run > RunLimit) begin
+        link[dir].known = 0;
+        link[dir].lost = 1;
+        link[dir].seen_since_loss = 0;
+      end
+      return;
+    end
+    link[dir].bad_run = 0;
+    if (link[dir].lost) link[dir].seen_since_loss = 1;
+    if (hdr.ftype > FTYPE_PAYLOAD || hdr.nak == NAK_RSVD) begin
       seq_class = SEQ_RSVD;
     end else if (hdr.ftype == FTYPE_IDLE) begin
       seq_class = SEQ_IDLE;
+    end else if (link[dir].lost) begin
+      seq_class = hdr.replay ? SEQ_REPEAT : SEQ_NEW;
     end else if (!link[dir].known) begin
       seq_class = hdr.replay ? SEQ_REPEAT : SEQ_NEW;
       seed = !hdr.replay;
@@ -228,15 +279,75 @@ module blm_replay_match_tb;
     end
   endfunction
 
-  // Pick the next flit of a direction
-  function automatic flight_t make_flit(input dir_t dir, input longint start);
+  // Place a lost direction from the far end's acknowledgement, after its first good flit
+  function automatic void place(input dir_t dir, input int unsigned ack);
+    if (link[dir].lost && link[dir].seen_since_loss) begin
+      link[dir].lost = 0;
+      link[dir].known = 1;
+      link[dir].highest = ack;
+      link[dir].bad_count = PlaceMissed;
+    end
+  endfunction
+
+  // Classify a flit at its beat 0 and build its verdict
+  function automatic flight_t finish_flit(input dir_t dir, input link_hdr_t hdr,
+                                          input flit_status_e status, input signature_t signature,
+                                          input longint start);
     flight_t flight;
-    link_hdr_t hdr;
-    flit_status_e status;
-    signature_t signature;
     seq_class_e seq_class;
     bit seed;
     bit unsent;
+    dir_t other;
+    other = ~dir;
+    for (int d = 0; d < NumDir; d++) flight.known_at[d] = link[d].known;
+    track(dir, hdr, status, seq_class, seed, unsent);
+    if (seq_class inside {SEQ_NEW, SEQ_REPEAT, SEQ_IDLE}) place(other, hdr.ack[SeqW-1:0]);
+    flight.start = start;
+    flight.flit = '{
+        valid: 1'b1,
+        dir: dir,
+        seq_class: seq_class,
+        seed: seed,
+        unsent: unsent,
+        status: status,
+        signature: signature,
+        hdr: hdr,
+        ts: ts_t'(start - 5 - $urandom_range(10))
+    };
+    flight.ack = '0;
+    if (seq_class inside {SEQ_NEW, SEQ_REPEAT, SEQ_IDLE}) begin
+      flight.ack = '{
+          valid: 1'b1,
+          dir: other,
+          ack: hdr.ack[SeqW-1:0],
+          nak: nak_kind_e'(hdr.nak),
+          ts: flight.flit.ts
+      };
+    end
+    return flight;
+  endfunction
+
+  // Build a flit that a directed test asked for
+  function automatic flight_t make_script(input longint start);
+    script_t item;
+    signature_t signature;
+    item = script.pop_front();
+    signature = $urandom;
+    if (item.hdr.ftype == FTYPE_PAYLOAD) begin
+      if (item.hdr.replay) begin
+        signature = link[item.dir].sent_sig[item.hdr.seq[SeqW-1:0]];
+      end else begin
+        link[item.dir].sent_sig[item.hdr.seq[SeqW-1:0]] = signature;
+      end
+    end
+    return finish_flit(item.dir, item.hdr, item.status, signature, start);
+  endfunction
+
+  // Pick the next flit of a direction
+  function automatic flight_t make_flit(input dir_t dir, input longint start);
+    link_hdr_t hdr;
+    flit_status_e status;
+    signature_t signature;
     dir_t other;
     int unsigned roll;
     int unsigned unacked;
@@ -319,34 +430,12 @@ module blm_replay_match_tb;
       force_nak[dir] = 0;
     end
 
-    track(dir, hdr, status, seq_class, seed, unsent);
-    flight.start = start;
-    flight.flit = '{
-        valid: 1'b1,
-        dir: dir,
-        seq_class: seq_class,
-        seed: seed,
-        unsent: unsent,
-        status: status,
-        signature: signature,
-        hdr: hdr,
-        ts: ts_t'(start - 5 - $urandom_range(10))
-    };
-    flight.ack = '0;
-    if (seq_class inside {SEQ_NEW, SEQ_REPEAT, SEQ_IDLE}) begin
-      flight.ack = '{
-          valid: 1'b1,
-          dir: other,
-          ack: hdr.ack[SeqW-1:0],
-          nak: nak_kind_e'(hdr.nak),
-          ts: flight.flit.ts
-      };
-    end
-    return flight;
+    return finish_flit(dir, hdr, status, signature, start);
   endfunction
 
   // Advance the reference of one direction by one cycle
-  function automatic void model_step(input dir_t dir, input track_flit_t flit, input ack_t ack);
+  function automatic void model_step(input dir_t dir, input track_flit_t flit, input ack_t ack,
+                                     input bit known);
     model_t m;
     expect_t e;
     bit flit_here;
@@ -364,6 +453,9 @@ module blm_replay_match_tb;
     bit gb_latest_hit;
     bit sel_passed;
     bit gb_passed;
+    bit gb_end_passed;
+    bit gb_closes;
+    bit restart;
     bit sel_fires;
     bit gb_fires;
     int unsigned unseen;
@@ -383,6 +475,24 @@ module blm_replay_match_tb;
     upper = seq / ReplayEntries;
     unseen = 0;
 
+    // Empty the table when the tracker loses the state, keeping a copy to see what it prevents
+    if (m.known && !known) begin
+      for (int entry = 0; entry < ReplayEntries; entry++) begin
+        if (m.valid[entry]) begin
+          count_runs[dir]++;
+          break;
+        end
+      end
+      for (int entry = 0; entry < ReplayEntries; entry++) begin
+        if (m.valid[entry]) begin
+          m.stale_valid[entry] = 1;
+          m.stale_upper[entry] = m.upper[entry];
+        end
+        m.valid[entry] = 0;
+      end
+    end
+    m.known = known;
+
     // Classify
     outage = flit_here && m.unseen_flits == OutageFlits;
     recorded = m.valid[index] && m.upper[index] == upper && flit.seq_class == SEQ_REPEAT;
@@ -393,6 +503,11 @@ module blm_replay_match_tb;
     gb_latest_hit = gb_hit && not_behind(seq, m.gb_latest);
     sel_passed = ack_here && m.sel_pending && not_behind(ack.ack, m.sel_seq);
     gb_passed = ack_here && m.gb_open && not_behind(ack.ack, m.gb_latest);
+    gb_end_passed = ack_here && m.gb_open && not_behind(ack.ack, m.gb_end);
+    gb_closes = flit_here && payload && !flit.hdr.replay && m.gb_open &&
+        ((m.gb_answered && m.gb_seen) || m.gb_acked);
+    count_stale[dir] += flit_here && flit.seq_class == SEQ_REPEAT && !recorded &&
+        m.stale_valid[index] && m.stale_upper[index] == upper;
 
     // Timers run out unless a replay or acknowledgement stops them in the same cycle
     sel_fires = m.sel_running && cycle >= m.sel_present - 1 &&
@@ -512,18 +627,6 @@ module blm_replay_match_tb;
       end
       count_class[dir][rec_class]++;
 
-      // A run of bad flits long enough to lose the tracker's state clears the entries
-      if (flit.seq_class == SEQ_BAD) begin
-        if (m.bad_run == SeqSpace / 4) begin
-          for (int entry = 0; entry < ReplayEntries; entry++) m.valid[entry] = 0;
-          count_runs[dir]++;
-        end else begin
-          m.bad_run++;
-        end
-      end else begin
-        m.bad_run = 0;
-      end
-
       // Pair and update the records
       if (payload) begin
         if (replay && sel_hit) begin
@@ -533,6 +636,11 @@ module blm_replay_match_tb;
           m.gb_answered = 1;
           m.gb_running  = 0;
         end
+        restart = replay && !ahead(seq, m.last_payload);
+        if (replay && pair_class == REPLAY_GOBACK && (m.gb_train || restart)) m.gb_seen = 1;
+        if (restart) m.gb_train = 1;
+        if (!replay) m.last_new = seq;
+        m.last_payload = seq;
         if (replay && pair_class == REPLAY_TIMEOUT) begin
           m.group_open = 1;
           m.group_first = pair_seq;
@@ -541,8 +649,9 @@ module blm_replay_match_tb;
         end else begin
           m.group_open = 0;
         end
-        if (!flit.hdr.replay && model[dir].gb_open && model[dir].gb_answered) m.gb_open = 0;
+        if (gb_closes) m.gb_open = 0;
         m.valid[index] = 1;
+        m.stale_valid[index] = 0;
         m.upper[index] = upper;
         m.signature[index] = flit.signature;
       end
@@ -560,6 +669,7 @@ module blm_replay_match_tb;
         m.gb_answered = 1;
         m.gb_running  = 0;
       end
+      if (gb_end_passed) m.gb_acked = 1;
       nak = wrap(ack.ack + 1);
       if (ack.nak == NAK_SELECTIVE) begin
         m.sel_pending = 1;
@@ -579,7 +689,11 @@ module blm_replay_match_tb;
         end
         m.gb_open = 1;
         m.gb_latest = nak;
+        m.gb_end = ahead(m.last_new, nak) ? m.last_new : nak;
         m.gb_answered = 0;
+        m.gb_train = 0;
+        m.gb_seen = 0;
+        m.gb_acked = 0;
         m.gb_running = 1;
         m.gb_present = longint'(ack.ts) + cfg_check.nak_timeout;
         if (m.gb_present < cycle + 3) m.gb_present = cycle + 3;
@@ -636,12 +750,14 @@ module blm_replay_match_tb;
     crc_down_beat = '0;
     track_flit = '0;
     track_ack = '0;
+    for (int d = 0; d < NumDir; d++) track_match_known[d] = link[d].known;
 
-    // Present the verdict that is due
+    // Present the verdict that is due, with the state as it stood at the flit's arrival
     if (flights.size() != 0 && flights[0].start + VerdictLag == cycle) begin
       flight = flights.pop_front();
       track_flit = flight.flit;
       track_ack = flight.ack;
+      for (int d = 0; d < NumDir; d++) track_match_known[d] = flight.known_at[d];
     end
 
     // Continue the current flit or start the next
@@ -657,7 +773,13 @@ module blm_replay_match_tb;
     end else if (start_allowed && cycle >= engine_free) begin
       dir = (flights.size() != 0 && $urandom_range(99) < same_dir_percent) ? flights[$].flit.dir :
           dir_t'($urandom_range(1));
-      flight = make_flit(dir, cycle);
+      if (link[dir].silent) dir = ~dir;
+      if (script.size() != 0) begin
+        dir = script[0].dir;
+        flight = make_script(cycle);
+      end else begin
+        flight = make_flit(dir, cycle);
+      end
       flights.push_back(flight);
       beat_data = {16{$urandom}};
       for (int b = 0; b < HdrBytes; b++) begin
@@ -689,11 +811,12 @@ module blm_replay_match_tb;
       crc_down_beat = '0;
       track_flit = '0;
       track_ack = '0;
+      track_match_known = '0;
       clear_link();
       clear_model();
     end else begin
-      model_step(1'b0, track_flit, track_ack);
-      model_step(1'b1, track_flit, track_ack);
+      model_step(1'b0, track_flit, track_ack, track_match_known[0]);
+      model_step(1'b1, track_flit, track_ack, track_match_known[1]);
     end
   endtask
 
@@ -705,6 +828,7 @@ module blm_replay_match_tb;
     crc_down_beat = '0;
     track_flit = '0;
     track_ack = '0;
+    track_match_known = '0;
     clear_link();
     clear_model();
     repeat (cycles) begin
@@ -723,6 +847,58 @@ module blm_replay_match_tb;
   task automatic drain();
     while (flights.size() != 0 || beat_busy) run_cycle(1'b0, 1'b0);
     repeat (2) run_cycle(1'b0, 1'b0);
+  endtask
+
+  // Queue one flit for a directed test
+  function automatic void queue_flit(input dir_t dir, input bit payload, input int unsigned seq,
+                                     input bit replay, input int unsigned ack, input nak_kind_e nak,
+                                     input bit bad);
+    script_t item;
+    item.dir = dir;
+    item.hdr = '0;
+    item.hdr.ftype = payload ? FTYPE_PAYLOAD : FTYPE_IDLE;
+    item.hdr.seq = 10'(wrap(seq));
+    item.hdr.replay = replay;
+    item.hdr.ack = 10'(wrap(ack));
+    item.hdr.nak = nak;
+    item.status = bad ? FLIT_CRC_ERROR : FLIT_CLEAN;
+    script.push_back(item);
+  endfunction
+
+  // Send new flits of direction 0 from first to last, each followed by an idle flit of direction 1
+  function automatic void queue_new(input int unsigned first, input int unsigned last,
+                                    input int unsigned ack);
+    for (int unsigned seq = first; seq <= last; seq++) begin
+      queue_flit(1'b0, 1'b1, seq, 1'b0, 0, NAK_NONE, 1'b0);
+      queue_flit(1'b1, 1'b0, 0, 1'b0, ack, NAK_NONE, 1'b0);
+    end
+  endfunction
+
+  function automatic void queue_train(input int unsigned first, input int unsigned last,
+                                      input bit bad);
+    for (int unsigned seq = first; seq <= last; seq++) begin
+      queue_flit(1'b0, 1'b1, seq, 1'b1, 0, NAK_NONE, bad);
+    end
+  endfunction
+
+  // Run the queued flits and compare the replay classes of direction 0 with the expected counts
+  task automatic run_script(input string what, input int unsigned selective,
+                            input int unsigned goback, input int unsigned timeout);
+    int unsigned start_counts[4];
+    start_counts = count_replay[0];
+    while (script.size() != 0) run_cycle(1'b1, 1'b0);
+    drain();
+    if (count_replay[0][REPLAY_SELECTIVE] - start_counts[REPLAY_SELECTIVE] != selective ||
+        count_replay[0][REPLAY_GOBACK] - start_counts[REPLAY_GOBACK] != goback ||
+        count_replay[0][REPLAY_TIMEOUT] - start_counts[REPLAY_TIMEOUT] != timeout) begin
+      errors++;
+      $error("%s: selective %0d go-back %0d timeout %0d, expected %0d %0d %0d", what,
+             count_replay[0][REPLAY_SELECTIVE] - start_counts[REPLAY_SELECTIVE],
+             count_replay[0][REPLAY_GOBACK] - start_counts[REPLAY_GOBACK],
+             count_replay[0][REPLAY_TIMEOUT] - start_counts[REPLAY_TIMEOUT], selective, goback,
+             timeout);
+    end
+    $display("cycle %0d: %s done, %0d errors", cycle, what, errors);
   endtask
 
   task automatic report_counts();
@@ -783,6 +959,7 @@ module blm_replay_match_tb;
       count_unseen[dir] = 0;
       count_outage[dir] = 0;
       count_runs[dir] = 0;
+      count_stale[dir] = 0;
       last_payload_cycle[dir] = -100;
       last_payload_index[dir] = 0;
       count_mismatch[dir] = 0;
@@ -842,6 +1019,86 @@ module blm_replay_match_tb;
           cfg_check.nak_timeout = 24'($urandom_range(60));
         end
         require(count_corner[0] != 0, "both timers running out in one cycle");
+      end
+      "lost": begin
+        // A direction goes unseen while its transmitter moves on by most of the sequence space,
+        // and its first flits after the outage are replays of flits it sent meanwhile
+        for (int unsigned part = 0; part < 8; part++) begin
+          outage_dir = part % 2;
+          run_traffic(cycles_total / 16);
+          nak_percent = 0;
+          link[outage_dir].silent = 1;
+          repeat (3 * VerdictLag) run_cycle(1'b1, 1'b0);
+          link[outage_dir].known = 0;
+          link[outage_dir].lost = 1;
+          link[outage_dir].seen_since_loss = 0;
+          for (int unsigned step = 0; step < SeqSpace - 100 - $urandom_range(60); step++) begin
+            link[outage_dir].sent_sig[link[outage_dir].tx_next] = $urandom;
+            link[outage_dir].tx_next = wrap(link[outage_dir].tx_next + 1);
+          end
+          link[outage_dir].rx_ack = wrap(link[outage_dir].tx_next - 31);
+          link[outage_dir].plan.delete();
+          for (int unsigned step = 0; step < 30; step++) begin
+            link[outage_dir].plan.push_back(wrap(link[outage_dir].rx_ack + 1 + step));
+          end
+          run_traffic(500);
+          link[outage_dir].silent = 0;
+          same_dir_percent = 90;
+          run_traffic(cycles_total / 64);
+          same_dir_percent = 50;
+          nak_percent = 6;
+          $display("cycle %0d: outage of dir %0d done, %0d stale entries met, %0d errors", cycle,
+                   outage_dir, count_stale[outage_dir], errors);
+        end
+        require(count_runs[0] != 0 && count_runs[1] != 0, "entries cleared by a lost state");
+        require(count_stale[0] != 0 && count_stale[1] != 0,
+                "replay that would have met an entry from before the outage");
+      end
+      "goback": begin
+        // The far end NAKs flit B+10 selectively and then falls back to go-back for it. The
+        // selective copy draws the ack of B+10 before the go-back train arrives.
+        int unsigned base;
+        cfg_check.nak_timeout = 24'(20000);
+        base = link[0].tx_next;
+        link[0].sent_sig[wrap(base+10)] = $urandom;
+        queue_new(base, base + 9, base - 1);
+        queue_new(base + 11, base + 30, base + 9);
+        queue_flit(1'b1, 1'b0, 0, 1'b0, base + 9, NAK_SELECTIVE, 1'b0);
+        queue_new(base + 31, base + 40, base + 9);
+        queue_flit(1'b1, 1'b0, 0, 1'b0, base + 9, NAK_GOBACK, 1'b0);
+        queue_flit(1'b0, 1'b1, base + 10, 1'b1, 0, NAK_NONE, 1'b0);
+        queue_new(base + 41, base + 45, base + 9);
+        queue_flit(1'b1, 1'b0, 0, 1'b0, base + 10, NAK_NONE, 1'b0);
+        queue_new(base + 46, base + 50, base + 10);
+        queue_train(base + 10, base + 50, 1'b0);
+        queue_new(base + 51, base + 51, base + 10);
+        queue_flit(1'b0, 1'b1, base + 51, 1'b1, 0, NAK_NONE, 1'b0);
+        run_script("go-back after a selective copy was acknowledged", 1, 41, 1);
+
+        // A go-back train that is bad at the tap leaves the record open until the far end's ack
+        // passes the last flit sent before the NAK
+        queue_new(base + 52, base + 60, base + 51);
+        queue_flit(1'b1, 1'b0, 0, 1'b0, base + 51, NAK_GOBACK, 1'b0);
+        queue_train(base + 52, base + 60, 1'b1);
+        queue_flit(1'b1, 1'b0, 0, 1'b0, base + 59, NAK_NONE, 1'b0);
+        queue_new(base + 61, base + 61, base + 59);
+        queue_flit(1'b1, 1'b0, 0, 1'b0, base + 61, NAK_NONE, 1'b0);
+        queue_new(base + 62, base + 62, base + 61);
+        queue_flit(1'b0, 1'b1, base + 56, 1'b1, 0, NAK_NONE, 1'b0);
+        run_script("go-back record closed after the ack passed its end", 0, 0, 1);
+
+        // A second go-back NAK while the first train is passing. The rest of the first train and
+        // the new flits after it leave the record open for the second train.
+        queue_new(base + 63, base + 80, base + 62);
+        queue_flit(1'b1, 1'b0, 0, 1'b0, base + 64, NAK_GOBACK, 1'b0);
+        queue_train(base + 65, base + 70, 1'b0);
+        queue_flit(1'b1, 1'b0, 0, 1'b0, base + 66, NAK_GOBACK, 1'b0);
+        queue_train(base + 71, base + 80, 1'b0);
+        queue_new(base + 81, base + 85, base + 66);
+        queue_train(base + 67, base + 85, 1'b0);
+        queue_new(base + 86, base + 86, base + 66);
+        queue_flit(1'b0, 1'b1, base + 86, 1'b1, 0, NAK_NONE, 1'b0);
+        run_script("second go-back NAK while the first train passes", 0, 35, 1);
       end
       "reset": begin
         // Flush and reset in mid-traffic, with an access in the first cycle after each
