@@ -9,6 +9,16 @@ class blm_forced_error;
   error_kind_e kind;
 endclass
 
+// A mask that a test lays on one transmission, which may leave a good flit with other content
+class blm_forced_mask;
+  int abs_seq;
+  int copy;
+  bit payload;
+  int tx_index;
+  segment_e segment;
+  blm_ref_code_pkg::flit_t mask;
+endclass
+
 class blm_channel;
 
   int dir;
@@ -16,6 +26,8 @@ class blm_channel;
   blm_ref_code_pkg::blm_ref_code code;
 
   blm_forced_error forced[$];
+  blm_forced_mask forced_masks[$];
+  int forged_count;
 
   // Masks for the next payload transmissions
   blm_ref_code_pkg::flit_t queued_masks[$];
@@ -46,6 +58,20 @@ class blm_channel;
     entry.payload = tx_index < 0;
     entry.tx_index = tx_index;
     forced.push_back(entry);
+  endfunction
+
+  // Lay a mask on one copy of a sequence, or on one transmission index. A sealed mask keeps the
+  // flit good, so the monitor sees other content than was sent.
+  function void force_mask(segment_e segment, blm_ref_code_pkg::flit_t mask, int abs_seq, int copy = 0,
+                           int tx_index = -1);
+    blm_forced_mask entry = new();
+    entry.segment = segment;
+    entry.mask = mask;
+    entry.abs_seq = abs_seq;
+    entry.copy = copy;
+    entry.payload = tx_index < 0;
+    entry.tx_index = tx_index;
+    forced_masks.push_back(entry);
   endfunction
 
   function void queue_mask(segment_e segment, blm_ref_code_pkg::flit_t mask);
@@ -119,6 +145,7 @@ class blm_channel;
     blm_ref_code_pkg::flit_t mask[NumSegments];
     blm_ref_code_pkg::fec_decode_t decoded;
     bit forced_any = 0;
+    bit forged = 0;
 
     foreach (rec.errors[s]) rec.errors[s] = ERR_NONE;
 
@@ -151,6 +178,17 @@ class blm_channel;
       mask[queued_segments.pop_front()] ^= queued_masks.pop_front();
       explicit_count++;
     end
+
+    // Lay the forged masks
+    for (int k = forced_masks.size() - 1; k >= 0; k--) begin
+      if ((forced_masks[k].payload && rec.payload && forced_masks[k].abs_seq == rec.abs_seq && forced_masks[k].copy == copy)
+          || (!forced_masks[k].payload && forced_masks[k].tx_index == rec.tx_index)) begin
+        mask[forced_masks[k].segment] ^= forced_masks[k].mask;
+        forced_masks.delete(k);
+        forged = 1;
+        forged_count++;
+      end
+    end
     rec.tap_view = rec.sent ^ mask[SEG_TX_RETIMER] ^ mask[SEG_TAP];
     rec.far_view = rec.sent ^ mask[SEG_TX_RETIMER] ^ mask[SEG_RETIMER_RX];
 
@@ -158,10 +196,10 @@ class blm_channel;
     decoded = code.fec_decode(rec.tap_view);
     rec.tap_status = code.flit_status(decoded.result, decoded.flit);
     rec.tap_good = is_good(rec.tap_status);
-    if (rec.tap_good && decoded.flit != rec.sent) $fatal(1, "channel: tap view decodes good to other bytes");
+    if (rec.tap_good && decoded.flit != rec.sent && !forged) $fatal(1, "channel: tap view decodes good to other bytes");
     decoded = code.fec_decode(rec.far_view);
     rec.far_good = is_good(code.flit_status(decoded.result, decoded.flit));
-    if (rec.far_good && decoded.flit != rec.sent) $fatal(1, "channel: far view decodes good to other bytes");
+    if (rec.far_good && decoded.flit != rec.sent && !forged) $fatal(1, "channel: far view decodes good to other bytes");
 
     last_tap_bad = !rec.tap_good;
     if (!rec.tap_good) tap_bad_count++;

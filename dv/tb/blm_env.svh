@@ -2,6 +2,17 @@
 
 class blm_env;
 
+  // Matcher configuration and counters, at 0x88 onwards in each statistics block
+  localparam logic [11:0] RegNakTimeout = 12'h040;
+  localparam logic [11:0] RegCheckCtrl = 12'h048;
+  localparam int CheckSeqEn = 2;
+  localparam logic [11:0] MatchStatsOffset = 12'h088;
+  localparam int MatchCounters = 7;
+  string match_names[MatchCounters] = '{"MATCH_SELECTIVE", "MATCH_GOBACK", "MATCH_TIMEOUT", "MATCH_MISMATCH",
+                                        "MATCH_UNSENT", "MATCH_NAK_NO_REPLAY", "MATCH_NAK_UNSEEN"};
+  string match_model_names[MatchCounters] = '{"match_selective", "match_goback", "match_timeout", "match_mismatch",
+                                              "match_unsent", "match_nak_no_replay", "match_nak_unseen"};
+
   blm_tb_cfg cfg;
   virtual blm_tb_if vif;
   blm_ref_code_pkg::blm_ref_code code;
@@ -10,6 +21,7 @@ class blm_env;
   blm_pcs_driver drivers[NumDir];
   blm_ref_model model;
   blm_scoreboard sb;
+  blm_txn_scoreboard txn_sb;
   blm_apb_driver apb;
 
   // Flits on their way to the far receivers
@@ -41,6 +53,10 @@ class blm_env;
       sb.shadow.partners[d] = partners[d];
       last_flit_end[d] = 0;
     end
+    for (int d = 0; d < NumDir; d++) partners[d].txn.peer = partners[1-d].txn;
+    txn_sb = new(cfg, partners);
+    txn_sb.sb = sb;
+    sb.txn = txn_sb;
   endfunction
 
   // Serve the PCS drivers
@@ -109,10 +125,17 @@ class blm_env;
 
   // Watch the APB pins for writes that the model must follow
   function void watch_apb();
-    if (!(vif.psel && vif.penable && vif.pready === 1'b1 && vif.pwrite && vif.paddr[11:2] == RegCtrl[11:2])) return;
-    if (!vif.pstrb[0]) return;
+    if (!(vif.psel && vif.penable && vif.pready === 1'b1 && vif.pwrite)) return;
+    if (vif.paddr[11:2] == RegNakTimeout[11:2] && vif.pslverr === 1'b0) begin
+      for (int b = 0; b < 3; b++) begin
+        if (vif.pstrb[b]) cfg.nak_timeout[8*b+:8] = vif.pwdata[8*b+:8];
+      end
+    end
+    if (vif.paddr[11:2] == RegCheckCtrl[11:2] && vif.pslverr === 1'b0 && vif.pstrb[0]) cfg.seq_en = vif.pwdata[CheckSeqEn];
+    if (vif.paddr[11:2] != RegCtrl[11:2] || !vif.pstrb[0]) return;
     if (vif.pwdata[CtrlFlush]) flush_at = now + 1;
     if (vif.pwdata[CtrlClearStats]) model.clear_stats();
+    if (vif.pwdata[CtrlClearStats]) txn_sb.clear_stats(now);
   endfunction
 
   // Step the link by one cycle at the falling edge
@@ -130,6 +153,7 @@ class blm_env;
         model.reset_all();
         sb.on_reset("reset");
         sb.shadow.on_reset("reset");
+        txn_sb.on_reset("reset", now);
         flush_at = -1;
       end
     end
@@ -138,6 +162,7 @@ class blm_env;
     // Sample the outputs
     if (was_released) begin
       for (int d = 0; d < NumDir; d++) sb.observe_stream(d, vif.lmon_host_stream[d], now);
+      for (int d = 0; d < NumDir; d++) txn_sb.observe_stream(d, vif.lmon_host_stream[d], now);
       sb.observe_event(vif.lmon_host_event, now);
       sb.observe_replay(vif.lmon_host_replay, now);
     end
@@ -156,6 +181,7 @@ class blm_env;
       model.flush();
       sb.on_reset("flush");
       sb.shadow.on_reset("flush");
+      txn_sb.on_reset("flush", now);
     end
 
     // Drive the PCS beats and show them to the model
@@ -222,8 +248,11 @@ class blm_env;
   task drain();
     run_cycles(cfg.drain_cycles);
     pause_link();
+    $display("[%0d] drain: link paused, end checks", now);
     sb.shadow.final_checks();
     sb.final_checks();
+    $display("[%0d] drain: stream and replay checks done, transaction checks next", now);
+    txn_sb.final_checks(now);
   endtask
 
   function string pad(string text, int width);
@@ -329,6 +358,8 @@ class blm_env;
       $display("%s", line);
     end
 
+    check_match_counters();
+
     // Nothing pops the event log, so it holds the first 16 events and the rest count as lost
     for (int d = 0; d < NumDir; d++) begin
       expected = model.stat(d, "rebuild_window_drop") + model.stat(d, "rebuild_duplicate")
@@ -343,11 +374,43 @@ class blm_env;
     expected = sb.presented > 16 ? sb.presented - 16 : 0;
     $display("EVENT_LOST               %10d %10d", data, expected);
     if (data !== expected) sb.fail($sformatf("EVENT_LOST reads %0d, expected %0d", data, expected));
+    txn_sb.check_counters(apb);
     check_event_log();
     check_interrupts();
 
     background_done = 1;
     @(negedge vif.clk);
+  endtask
+
+  // Compare the matcher's counters with the model, within the slack of the rules the
+  // specification leaves open. The snapshot was taken by check_registers.
+  task check_match_counters();
+    logic [31:0] data;
+    bit slverr;
+    longint expected;
+    longint up;
+    longint down;
+
+    for (int k = 0; k < MatchCounters; k++) begin
+      string line = pad(match_names[k], 24);
+      for (int d = 0; d < NumDir; d++) begin
+        apb.transfer(0, RegStatsDir + RegStatsStride * d + MatchStatsOffset + 12'(4 * k), '0, '0, data, slverr);
+        expected = model.stat(d, match_model_names[k]);
+        up = model.slack(d, match_model_names[k], 1);
+        down = model.slack(d, match_model_names[k], 0);
+        if (slverr !== 1'b0) begin
+          sb.fail($sformatf("counter %s dir %0d is not in the register map (pslverr)", match_names[k], d));
+          line = {line, $sformatf("  %10s %10d", "pslverr", expected)};
+          continue;
+        end
+        line = {line, $sformatf("  %10d %10d", data, expected)};
+        if (longint'(data) > expected + up || longint'(data) + down < expected) begin
+          sb.fail($sformatf("counter %s dir %0d reads %0d, expected %0d%s", match_names[k], d, data, expected,
+                            up + down > 0 ? $sformatf(" (-%0d/+%0d)", down, up) : ""));
+        end
+      end
+      $display("%s", line);
+    end
   endtask
 
   // Read the event log and compare it with the first events presented
@@ -377,11 +440,15 @@ class blm_env;
     sb.logged.delete();
   endtask
 
-  // Compare the interrupt causes with what the monitor saw; every enable is off since reset
+  // Compare the interrupt causes with what the monitor saw; every enable is off since reset.
+  // The trigger, capture and protocol bits (8, 9 and 11) are left to the tests of those units.
   task check_interrupts();
     logic [31:0] status;
-    logic [7:0] expected = '0;
-    logic [7:0] either = '0;
+    logic [11:0] expected = '0;
+    logic [11:0] either = '0;
+    logic [11:0] checked = 12'h4FF;
+    longint violations;
+    longint violation_slack;
 
     expected[0] = sb.presented > 0;
     expected[1] = sb.presented > 16;
@@ -394,10 +461,27 @@ class blm_env;
     end
     either[7] &= !expected[7];
 
+    // Set the sequence bit from the matcher's violation counts
+    violations = 0;
+    violation_slack = 0;
+    for (int d = 0; d < NumDir; d++) begin
+      foreach (match_model_names[k]) begin
+        if (!(match_model_names[k] inside {"match_mismatch", "match_unsent", "match_nak_no_replay"})) continue;
+        violations += model.stat(d, match_model_names[k]);
+        violation_slack += model.slack(d, match_model_names[k], 1) + model.slack(d, match_model_names[k], 0);
+      end
+    end
+    expected[10] = violations > 0;
+    either[10] = violation_slack > 0;
+
     // Take a bit whose cause the model leaves open as the DUT shows it
     apb.read(RegIrqStatus, status);
-    $display("IRQ_STATUS reads %02h, expected %02h%s", status, expected, pick(either != 0, $sformatf(" (%02h either)", either), ""));
-    if ((status & ~32'(either)) !== 32'(expected)) sb.fail($sformatf("IRQ_STATUS reads %08h, expected %02h", status, expected));
+    $display("IRQ_STATUS reads %03h, expected %03h in bits %03h%s", status, expected, checked,
+             pick(either != 0, $sformatf(" (%03h either)", either), ""));
+    if ((status & 32'(checked) & ~32'(either)) !== (32'(expected) & ~32'(either))) begin
+      sb.fail($sformatf("IRQ_STATUS reads %08h, expected %03h in bits %03h", status, expected, checked));
+    end
+    if (status[31:12] !== '0) sb.fail($sformatf("IRQ_STATUS reads %08h, bits 31:12 are reserved", status));
     if (vif.lmon_host_irq !== 1'b0) sb.fail("lmon_host_irq is set with every enable off");
   endtask
 
@@ -425,13 +509,12 @@ class blm_env;
       $display("event %s: %0d seen, maximum latency %0d cycles", code.name(), sb.events_seen[code],
                sb.latency_max[code]);
     end
-    if (cfg.check_replay) begin
-      for (int d = 0; d < NumDir; d++) begin
-        $display("dir %0d: %0d replay records, %0d selective, %0d go-back, %0d timeout", d, sb.replays_seen[d],
-                 sb.replays_by_class[d][REPLAY_SELECTIVE], sb.replays_by_class[d][REPLAY_GOBACK],
-                 sb.replays_by_class[d][REPLAY_TIMEOUT]);
-      end
+    for (int d = 0; d < NumDir; d++) begin
+      $display("dir %0d: %0d replay records, %0d selective, %0d go-back, %0d timeout", d, sb.replays_seen[d],
+               sb.replays_by_class[d][REPLAY_SELECTIVE], sb.replays_by_class[d][REPLAY_GOBACK],
+               sb.replays_by_class[d][REPLAY_TIMEOUT]);
     end
+    txn_sb.report();
     $display("model truth: %0d errors; scoreboard: %0d checks, %0d errors", sb.shadow.errors, sb.checks, sb.errors);
   endfunction
 

@@ -18,6 +18,13 @@ class blm_stream_item;
   blm_stream_item alternatives[$];
 endclass
 
+// Sequence numbering of a direction, as the tracker keeps it
+typedef enum int {
+  SEQ_UNSEEDED = 0,
+  SEQ_KNOWN,
+  SEQ_LOST
+} seq_state_e;
+
 // Whether acknowledgements naming a direction are checked for ACK_UNSENT
 typedef enum int {
   EXEMPT_NONE = 0,
@@ -35,15 +42,42 @@ class blm_replay_item;
   blm_flit_rec rec;
 endclass
 
+// No-replay timer of a NAK, with the arrival time of the flit that stopped it
 class blm_nak_timer;
   int dir;
   int seq;
+  nak_kind_e kind;
   longint start_ts;
   bit stopped;
-  bit reported;
+  bit by_ack;
+  longint stop_ts;
+  bit expected;
+  int unsigned timeout;
+endclass
+
+// Far end's ACK, held until the rebuilder may release and gap up to it
+class blm_deferred_ack;
+  int dir;
+  link_hdr_t hdr;
+  longint ts;
 endclass
 
 class blm_ref_model;
+
+  // Cycles after a timer runs out at which the model settles it, beyond any flit still in decode
+  localparam int TimerSettle = 32;
+
+  // Cycles before the run-out in which a stopping flit may or may not be in time
+  localparam int TimerRace = 24;
+
+  // Slowest release the model allows, in cycles to start and cycles a flit
+  localparam int ReleaseStart = 16;
+  localparam int ReleaseSlow = 10;
+
+  // Outages and runs of bad flits that count as long
+  localparam int LongOutageBeats = 4096;
+  localparam int LongBadRun = 512;
+  localparam int LostBadRun = 256;
 
   blm_tb_cfg cfg;
   blm_ref_code_pkg::blm_ref_code code;
@@ -59,7 +93,9 @@ class blm_ref_model;
   bit confirmed[NumDir];
   int good_run[NumDir];
   int uncorrectable_run[NumDir];
-  longint unaligned_cycles[NumDir];
+  longint outage_beats[NumDir];
+  bit status_next[NumDir];
+  bit status_late[NumDir];
 
   // Flits waiting for the shared decoder
   blm_ref_code_pkg::flit_t waiting_flit[NumDir][$];
@@ -74,9 +110,13 @@ class blm_ref_model;
   longint decoded_at[NumDir];
 
   // Tracker
-  bit known[NumDir];
+  seq_state_e seq_state[NumDir];
   int highest[NumDir];
-  int bad_count[NumDir];
+  int missed[NumDir];
+  int bad_run[NumDir];
+  bit long_loss[NumDir];
+  longint lost_since[NumDir];
+  bit loss_ended[NumDir];
 
   // Acquisitions since reset, and the ACK_UNSENT exemption of a direction that lost alignment
   int epoch[NumDir];
@@ -91,18 +131,35 @@ class blm_ref_model;
   bit selective_pending[NumDir];
   int selective_seq[NumDir];
   longint selective_ts[NumDir];
-  bit goback_valid[NumDir];
-  int goback_first[NumDir];
-  int goback_last[NumDir];
+  bit goback_open[NumDir];
+  int goback_start[NumDir];
+  int goback_latest[NumDir];
   longint goback_ts[NumDir];
+  bit goback_answered[NumDir];
+  int goback_end[NumDir];
+  bit goback_begun[NumDir];
+  bit goback_own[NumDir];
+  bit goback_end_acked[NumDir];
+  bit last_payload_valid[NumDir];
+  int last_payload_seq[NumDir];
+  bit last_new_valid[NumDir];
+  int last_new_seq[NumDir];
   bit timeout_active[NumDir];
-  int timeout_next[NumDir];
+  int timeout_last[NumDir];
+  int timeout_first[NumDir];
   longint timeout_ts[NumDir];
   blm_nak_timer nak_timers[$];
 
-  // Rebuilder
+  // Verdicts of each direction since the last good flit of the other, which carries its NAKs
+  int since_carrier[NumDir];
+
+  // Counts the specification leaves open, as a slack around the model's own count
+  longint stat_slack[NumDir][string];
+
+  // Rebuilder, which acts on each far-end ACK one decoded flit late
   bit e_known[NumDir];
   bit outage[NumDir];
+  blm_deferred_ack deferred[$];
   int e_seq[NumDir];
   blm_stream_item held[NumDir][int];
   bit gap_declared[NumDir][SeqMod];
@@ -123,13 +180,16 @@ class blm_ref_model;
   // Statistics by counter name
   longint stats[NumDir][string];
 
+  // Every flit record in verdict order, kept only when a test asks for it
+  bit keep_flit_log;
+  blm_cap_flit flit_log[$];
+
   function new(blm_tb_cfg cfg, blm_ref_code_pkg::blm_ref_code code, blm_scoreboard sb);
     this.cfg = cfg;
     this.code = code;
     this.sb = sb;
     for (int d = 0; d < NumDir; d++) begin
       clear_direction(d);
-      unaligned_cycles[d] = 0;
     end
   endfunction
 
@@ -148,31 +208,41 @@ class blm_ref_model;
     beat_count[d] = 0;
     last_os[d] = 0;
     confirmed[d] = 0;
-    known[d] = 0;
-    bad_count[d] = 0;
+    seq_state[d] = SEQ_UNSEEDED;
+    missed[d] = 0;
+    bad_run[d] = 0;
+    outage_beats[d] = 0;
+    status_next[d] = 0;
+    status_late[d] = 0;
+    since_carrier[d] = 0;
     ack_exempt[d] = EXEMPT_NONE;
     held[d].delete();
     forget_sequence(d);
   endfunction
 
-  // Keep the held flits after an outage, because the realign gap discards and counts them
-  function void forget_sequence(int d, bit after_outage = 0);
-    known[d] = 0;
+  function void forget_sequence(int d);
     e_known[d] = 0;
-    outage[d] = after_outage;
+    outage[d] = 0;
     for (int i = 0; i < 256; i++) table_valid[d][i] = 0;
     for (int i = 0; i < SeqMod; i++) begin
       gap_declared[d][i] = 0;
       late_either[d][i] = 0;
     end
-    selective_pending[d] = 0;
-    goback_valid[d] = 0;
-    timeout_active[d] = 0;
+    clear_naks(d);
     far_nak_pending[d] = 0;
     release_fast[d].delete();
     release_slow[d].delete();
     maybe_items[d].delete();
-    foreach (nak_timers[k]) if (nak_timers[k].dir == d) nak_timers[k].stopped = 1;
+  endfunction
+
+  // Drop the NAK records of a direction and their timers
+  function void clear_naks(int d);
+    last_payload_valid[d] = 0;
+    last_new_valid[d] = 0;
+    selective_pending[d] = 0;
+    goback_open[d] = 0;
+    timeout_active[d] = 0;
+    for (int k = nak_timers.size() - 1; k >= 0; k--) if (nak_timers[k].dir == d) nak_timers.delete(k);
   endfunction
 
   function void clear_decoder();
@@ -190,29 +260,67 @@ class blm_ref_model;
     clear_decoder();
     for (int d = 0; d < NumDir; d++) begin
       clear_direction(d);
-      unaligned_cycles[d] = 0;
       stats[d].delete();
+      stat_slack[d].delete();
     end
     nak_timers.delete();
+    deferred.delete();
   endfunction
 
   function void clear_stats();
-    for (int d = 0; d < NumDir; d++) stats[d].delete();
+    for (int d = 0; d < NumDir; d++) begin
+      stats[d].delete();
+      stat_slack[d].delete();
+    end
+  endfunction
+
+  // Let the DUT's count be above the model's by one more (up) or below it by one more (down)
+  function void allow(int dir, string name, bit up = 1);
+    string key = {name, up ? "/up" : "/down"};
+    if (!stat_slack[dir].exists(key)) stat_slack[dir][key] = 0;
+    stat_slack[dir][key]++;
+  endfunction
+
+  function longint slack(int dir, string name, bit up);
+    string key = {name, up ? "/up" : "/down"};
+    return stat_slack[dir].exists(key) ? stat_slack[dir][key] : 0;
   endfunction
 
   function void flush();
     clear_decoder();
     for (int d = 0; d < NumDir; d++) begin
       clear_direction(d);
-      unaligned_cycles[d] = 0;
     end
     nak_timers.delete();
+    deferred.delete();
   endfunction
 
-  // Expect the matcher's events only where the replay checks are on, since the matcher comes later
+  // The sequence rules report only while CHECK_CTRL.SEQ_EN is set
   function void emit(event_code_e code_value, int dir, int seq, longint ts);
-    if (code_value inside {EV_REPLAY_MISMATCH, EV_REPLAY_UNSENT, EV_NAK_NO_REPLAY} && !cfg.check_replay) return;
+    if (code_value inside {EV_REPLAY_MISMATCH, EV_REPLAY_UNSENT, EV_NAK_NO_REPLAY, EV_ACK_UNSENT} && !cfg.seq_en) return;
     sb.expect_event(code_value, dir, seq, ts);
+  endfunction
+
+  function void emit_optional(event_code_e code_value, int dir, int seq);
+    if (code_value inside {EV_REPLAY_MISMATCH, EV_REPLAY_UNSENT, EV_NAK_NO_REPLAY, EV_ACK_UNSENT} && !cfg.seq_en) return;
+    sb.expect_optional_event(code_value, dir, seq);
+  endfunction
+
+  function void miss(int d);
+    if (missed[d] < 1023) missed[d]++;
+  endfunction
+
+  // Lose a known sequence state after a long outage or run of bad flits
+  function void lose_state(int d, longint now);
+    lost_since[d] = now;
+    seq_state[d] = SEQ_LOST;
+    for (int i = 0; i < 256; i++) table_valid[d][i] = 0;
+    outage[d] = 1;
+    loss_ended[d] = 0;
+    long_loss[d] = 0;
+    sb.allow_realign(d);
+    sb.shadow.allow_realign(d);
+    if (cfg.verbose) $display("[%0d] model: dir %0d sequence state lost", now, d);
   endfunction
 
   // Lose and acquire alignment
@@ -220,7 +328,6 @@ class blm_ref_model;
   function void lose(int d, longint now);
     aligned[d] = 0;
     beat_count[d] = 0;
-    unaligned_cycles[d] = 0;
     loss_epoch[d] = epoch[d];
     ack_exempt[d] = EXEMPT_FULL;
     count(d, "align_lost");
@@ -256,11 +363,16 @@ class blm_ref_model;
                             mode_t mode, blm_flit_rec rec);
     if (aligned[d] && mode != sampled[d]) lose(d, now);
 
-    if (!aligned[d]) begin
-      unaligned_cycles[d]++;
-      if (unaligned_cycles[d] == longint'(cfg.reseed_cycles) + 1 && (known[d] || e_known[d])) begin
-        forget_sequence(d, 1);
-      end
+    // Count the data beats of an outage, one missed flit per eight, from the alignment status,
+    // which is two cycles behind the lane beats
+    status_late[d] = status_next[d];
+    status_next[d] = aligned[d];
+    if (status_late[d]) outage_beats[d] = 0;
+    if (!status_late[d] && valid && !os) begin
+      if (outage_beats[d] % 8 == 0) miss(d);
+      outage_beats[d]++;
+      if (seq_state[d] == SEQ_KNOWN && outage_beats[d] > longint'(cfg.reseed_cycles)) lose_state(d, now);
+      if (seq_state[d] == SEQ_LOST && !loss_ended[d] && outage_beats[d] >= LongOutageBeats) long_loss[d] = 1;
     end
 
     if (!valid) return;
@@ -289,20 +401,58 @@ class blm_ref_model;
     end
   endfunction
 
-  // Give the decoder one waiting flit when it is free, four cycles a flit
+  // Give the decoder one waiting flit when it is free, four cycles a flit. The rebuilder acts on
+  // an ACK only after the next flit the decoder takes, so that a copy of E in that flit is kept.
   function void serve_decoder(longint now);
+    blm_ref_code_pkg::fec_decode_t decoded;
     int d;
+    int ready = deferred.size();
     if (now < decoder_free) return;
     if (waiting_ts[0].size() > 0 && waiting_ts[1].size() > 0) d = tie_winner;
     else if (waiting_ts[0].size() > 0) d = 0;
     else if (waiting_ts[1].size() > 0) d = 1;
-    else return;
+    else begin
+      apply_deferred(deferred.size());
+      return;
+    end
     tie_winner = 1 - d;
     decoder_free = now + BeatsPerFlit;
     decoded_rec[d] = waiting_rec[d][0];
     decoded_at[d] = now;
-    flit_arrival(d, waiting_flit[d].pop_front(), waiting_rec[d].pop_front(), waiting_ts[d].pop_front(),
+
+    // Only a flit whose header names E of its direction holds back the ACK's gaps
+    decoded = code.fec_decode(waiting_flit[d][0]);
+    if (!names_waited_position(d, decoded)) begin
+      apply_deferred(ready);
+      ready = 0;
+    end
+    flit_arrival(d, waiting_flit[d].pop_front(), decoded, waiting_rec[d].pop_front(), waiting_ts[d].pop_front(),
                  waiting_epoch[d].pop_front());
+    apply_deferred(ready);
+  endfunction
+
+  function bit names_waited_position(int d, blm_ref_code_pkg::fec_decode_t decoded);
+    link_hdr_t hdr = code.get_header(decoded.flit);
+    foreach (deferred[k]) begin
+      if (deferred[k].dir == d && e_known[d] && hdr.seq == e_seq[d]) return 1;
+    end
+    return 0;
+  endfunction
+
+  function void apply_deferred(int count_ready);
+    blm_deferred_ack item;
+    repeat (count_ready) begin
+      item = deferred.pop_front();
+      rebuild_release(item.dir, item.hdr, item.ts);
+    end
+  endfunction
+
+  function void defer_ack(int o, link_hdr_t hdr, longint now);
+    blm_deferred_ack item = new();
+    item.dir = o;
+    item.hdr = hdr;
+    item.ts = now;
+    deferred.push_back(item);
   endfunction
 
   // Feed the verdict back to the aligner
@@ -330,17 +480,23 @@ class blm_ref_model;
 
   // Decode, check and track one flit
 
-  function void flit_arrival(int d, blm_ref_code_pkg::flit_t flit, blm_flit_rec rec, longint now, int flit_epoch);
-    blm_ref_code_pkg::fec_decode_t decoded;
+  function void flit_arrival(int d, blm_ref_code_pkg::flit_t flit, blm_ref_code_pkg::fec_decode_t decoded,
+                            blm_flit_rec rec, longint now, int flit_epoch);
     flit_status_e status;
     link_hdr_t hdr;
     link_hdr_t raw_hdr;
     bit is_new;
+    bit unsent;
+    bit unsent_either;
+    int ahead;
 
-    decoded = code.fec_decode(flit);
     status = code.flit_status(decoded.result, decoded.flit);
     hdr = code.get_header(decoded.flit);
     align_verdict(d, status, now);
+
+    // Retire the NAKs of this direction once its carrier has been unseen for 256 verdicts
+    if (since_carrier[d] >= 256) retire_naks(d, now);
+    since_carrier[d]++;
 
     count(d, "align_flit");
     if (decoded.result == FEC_CORRECTED) count(d, "fec_symbols", decoded.symbols);
@@ -353,7 +509,10 @@ class blm_ref_model;
     endcase
 
     if (!is_good(status)) begin
-      bad_count[d]++;
+      miss(d);
+      bad_run[d]++;
+      if (seq_state[d] == SEQ_KNOWN && bad_run[d] > LostBadRun) lose_state(d, now);
+      if (seq_state[d] == SEQ_LOST && !loss_ended[d] && bad_run[d] >= LongBadRun) long_loss[d] = 1;
       case (status)
         FLIT_UNCORRECTABLE: emit(EV_FLIT_UNCORRECTABLE, d, hdr.seq, now);
         FLIT_MISCORRECTED: begin
@@ -366,39 +525,61 @@ class blm_ref_model;
         end
         default: emit(EV_FLIT_CRC_ERROR, d, hdr.seq, now);
       endcase
+      log_flit(d, REC_BAD, REPLAY_NONE, status, decoded.flit, now, flit);
       return;
     end
+
+    // A good flit ends an outage or a run of bad flits, and one that is not reserved shows the NAKs
+    // of the other direction
+    bad_run[d] = 0;
+    if (seq_state[d] == SEQ_LOST) loss_ended[d] = 1;
 
     if (!(hdr.ftype inside {FTYPE_IDLE, FTYPE_PAYLOAD}) || hdr.nak == NAK_RSVD) begin
       count(d, "track_reserved");
       emit(EV_FLIT_RESERVED, d, hdr.seq, now);
+      log_flit(d, REC_RESERVED, REPLAY_NONE, status, decoded.flit, now);
       return;
     end
 
+    since_carrier[1-d] = 0;
     if (hdr.ftype == FTYPE_IDLE) begin
       count(d, "track_idle");
+      log_flit(d, REC_IDLE, REPLAY_NONE, status, decoded.flit, now);
       route_ack(d, hdr, now);
       return;
     end
 
-    // Seed an unknown state only from a flit sent for the first time
-    is_new = known[d] ? seq_ahead(hdr.seq, highest[d]) : !hdr.replay;
-    match_flit(d, hdr, is_new, decoded.flit, rec, now);
-    if (is_new) begin
-      count(d, "track_new");
+    // Seed an unseeded state only from a flit sent for the first time. A lost state is placed
+    // from the far end's ACK instead.
+    ahead = seq_dist(hdr.seq, highest[d]);
+    case (seq_state[d])
+      SEQ_KNOWN: is_new = seq_ahead(hdr.seq, highest[d]);
+      default: is_new = !hdr.replay;
+    endcase
 
-      // Lower the bad count only by the distance a replay moves the highest sequence. Clearing
+    // Flag a flit that cannot have been sent yet, except while a loss of alignment exempts the
+    // direction. The flit that ends the exemption may or may not be flagged.
+    unsent = seq_state[d] == SEQ_KNOWN && seq_ahead(hdr.seq, highest[d]) && ahead > missed[d];
+    unsent_either = 0;
+    if (unsent && ack_exempt[d] != EXEMPT_NONE) begin
+      unsent_either = ack_exempt[d] == EXEMPT_MAYBE || flit_epoch > loss_epoch[d];
+      unsent = 0;
+    end
+
+    match_flit(d, hdr, is_new, unsent, unsent_either, decoded.flit, rec, now, status);
+    if (is_new) count(d, "track_new");
+    else count(d, "track_repeat");
+    if (is_new && seq_state[d] != SEQ_LOST) begin
+      // Lower the missed count only by the distance a replay moves the highest sequence. Clearing
       // it would make the far end's ACK of a later bad flit look like an ACK of an unsent flit.
-      if (known[d] && hdr.replay) begin
-        bad_count[d] -= seq_dist(hdr.seq, highest[d]);
-        if (bad_count[d] < 0) bad_count[d] = 0;
+      if (seq_state[d] == SEQ_KNOWN && hdr.replay) begin
+        missed[d] -= ahead;
+        if (missed[d] < 0) missed[d] = 0;
       end else begin
-        bad_count[d] = 0;
+        missed[d] = 0;
       end
-      known[d] = 1;
+      seq_state[d] = SEQ_KNOWN;
       highest[d] = hdr.seq;
-    end else begin
-      count(d, "track_repeat");
     end
 
     // End the exemption at the first good payload flit after the loss. A flit that was whole
@@ -417,74 +598,145 @@ class blm_ref_model;
     if (hdr.nak == NAK_SELECTIVE) count(d, "track_nak_selective");
     if (hdr.nak == NAK_GOBACK) count(d, "track_nak_goback");
 
-    if (known[o] && seq_ahead(hdr.ack, highest[o]) && seq_dist(hdr.ack, highest[o]) > bad_count[o]
+    if (seq_state[o] == SEQ_KNOWN && seq_ahead(hdr.ack, highest[o]) && seq_dist(hdr.ack, highest[o]) > missed[o]
         && ack_exempt[o] != EXEMPT_FULL) begin
       if (ack_exempt[o] == EXEMPT_MAYBE) begin
         ack_unsent_optional[d]++;
-        sb.expect_optional_event(EV_ACK_UNSENT, d, hdr.ack);
+        emit_optional(EV_ACK_UNSENT, d, hdr.ack);
       end else begin
         count(d, "track_ack_unsent");
         emit(EV_ACK_UNSENT, d, hdr.ack, now);
       end
       if (cfg.verbose) begin
-        $display("[%0d] model: dir %0d ACK %0d of unsent flit%s, highest of dir %0d is %0d with %0d bad", now, d, hdr.ack,
-                 pick(ack_exempt[o] == EXEMPT_MAYBE, " (optional)", ""), o, highest[o], bad_count[o]);
+        $display("[%0d] model: dir %0d ACK %0d of unsent flit%s, highest of dir %0d is %0d with %0d missed", now, d, hdr.ack,
+                 pick(ack_exempt[o] == EXEMPT_MAYBE, " (optional)", ""), o, highest[o], missed[o]);
       end
     end
 
     match_ack(o, hdr, now);
+
+    // Place a lost direction from the first ACK after its outage or run has ended. An ACK whose
+    // flit arrived before the loss still releases and gaps.
+    if (seq_state[o] == SEQ_LOST) begin
+      if (now < lost_since[o]) begin
+        defer_ack(o, hdr, now);
+        return;
+      end
+      if (!loss_ended[o]) return;
+      if (seq_ahead(hdr.ack, highest[o]) || long_loss[o]) highest[o] = hdr.ack;
+      missed[o] = 256;
+      seq_state[o] = SEQ_KNOWN;
+      outage[o] = 0;
+      sb.note_lost_window(o, lost_since[o], now);
+      if (cfg.verbose) $display("[%0d] model: dir %0d placed from ACK %0d%s", now, o, hdr.ack, pick(long_loss[o], " after a long loss", ""));
+      rebuild_place(o, hdr.ack, now);
+      return;
+    end
     rebuild_ack(o, hdr, now);
+    defer_ack(o, hdr, now);
   endfunction
 
   // Match replays
 
+  function blm_nak_timer find_timer(int d, nak_kind_e kind);
+    foreach (nak_timers[k]) if (nak_timers[k].dir == d && nak_timers[k].kind == kind) return nak_timers[k];
+    return null;
+  endfunction
+
+  // Start the one timer of a direction and kind, dropping the one it replaces
+  function void start_timer(int d, nak_kind_e kind, int seq, longint now);
+    blm_nak_timer timer = new();
+    for (int k = nak_timers.size() - 1; k >= 0; k--) begin
+      if (nak_timers[k].dir == d && nak_timers[k].kind == kind) nak_timers.delete(k);
+    end
+    timer.dir = d;
+    timer.kind = kind;
+    timer.seq = seq;
+    timer.start_ts = now;
+    timer.timeout = cfg.nak_timeout;
+    nak_timers.push_back(timer);
+  endfunction
+
+  // Stop a running timer with the arrival time of the flit that stops it
+  function void stop_timer(int d, nak_kind_e kind, longint at, bit by_ack);
+    blm_nak_timer timer = find_timer(d, kind);
+    if (timer == null || timer.stopped) return;
+    timer.stopped = 1;
+    timer.stop_ts = at;
+    timer.by_ack = by_ack;
+  endfunction
+
+  // Follow the far end's ACK and NAK of direction o's flits
   function void match_ack(int o, link_hdr_t hdr, longint now);
     int nak_seq = seq_dist(hdr.ack, -1);
-    blm_nak_timer timer;
 
-    // Stop the timers that the ACK answers
-    foreach (nak_timers[k]) begin
-      if (nak_timers[k].dir == o && !nak_timers[k].stopped && !seq_behind(hdr.ack, nak_timers[k].seq)) begin
-        nak_timers[k].stopped = 1;
-      end
-    end
+    // Retire a selective NAK whose replay was bad at the monitor
     if (selective_pending[o] && !seq_behind(hdr.ack, selective_seq[o])) begin
       selective_pending[o] = 0;
-      count(o, "nak_answered_unseen");
+      stop_timer(o, NAK_SELECTIVE, now, 1);
+      if (cfg.verbose) $display("[%0d] model: dir %0d selective NAK %0d answered by the ACK", now, o, selective_seq[o]);
     end
 
+    // Mark a go-back record answered, which leaves it open, and note an ACK past its train
+    if (goback_open[o] && !goback_answered[o] && !seq_behind(hdr.ack, goback_latest[o])) begin
+      goback_answered[o] = 1;
+      stop_timer(o, NAK_GOBACK, now, 1);
+    end
+    if (goback_open[o] && !seq_behind(hdr.ack, goback_end[o])) goback_end_acked[o] = 1;
+
     if (hdr.nak == NAK_NONE) return;
-    timer = new();
-    timer.dir = o;
-    timer.seq = nak_seq;
-    timer.start_ts = now;
-    nak_timers.push_back(timer);
+    sb.note_nak(o, now, nak_kind_e'(hdr.nak), nak_seq);
+    start_timer(o, nak_kind_e'(hdr.nak), nak_seq, now);
+
+    // A selective NAK replaces a pending one, since the ACK has retired any other
     if (hdr.nak == NAK_SELECTIVE) begin
       selective_pending[o] = 1;
       selective_seq[o] = nak_seq;
       selective_ts[o] = now;
-    end else begin
-      selective_pending[o] = 0;
-      goback_valid[o] = 1;
-      goback_first[o] = nak_seq;
-      goback_last[o] = highest[o];
+      return;
+    end
+
+    // A go-back NAK leaves a pending selective NAK alone. A second one keeps the open record's
+    // start and opening NAK, and moves only the latest NAKed sequence.
+    if (!goback_open[o]) begin
+      goback_open[o] = 1;
+      goback_start[o] = nak_seq;
       goback_ts[o] = now;
     end
+    goback_latest[o] = nak_seq;
+    goback_answered[o] = 0;
+    goback_begun[o] = 0;
+    goback_own[o] = 0;
+    goback_end_acked[o] = 0;
+    goback_end[o] = last_new_valid[o] && !seq_behind(last_new_seq[o], nak_seq) ? last_new_seq[o] : nak_seq;
+    if (cfg.verbose) $display("[%0d] model: dir %0d go-back NAK %0d, record from %0d", now, o, nak_seq, goback_start[o]);
   endfunction
 
-  function void stop_timer(int d, int seq);
-    foreach (nak_timers[k]) begin
-      if (nak_timers[k].dir == d && nak_timers[k].seq == seq) nak_timers[k].stopped = 1;
+  // Retire the pending NAKs of a direction whose carrier has gone unseen
+  function void retire_naks(int d, longint now);
+    if (selective_pending[d]) stop_timer(d, NAK_SELECTIVE, now, 1);
+    if (goback_open[d] && !goback_answered[d]) stop_timer(d, NAK_GOBACK, now, 1);
+    if ((selective_pending[d] || goback_open[d]) && cfg.verbose) begin
+      $display("[%0d] model: dir %0d NAKs retired, the other direction unseen for 256 flits", now, d);
     end
+    selective_pending[d] = 0;
+    goback_open[d] = 0;
   endfunction
 
-  function void match_flit(int d, link_hdr_t hdr, bit is_new, blm_ref_code_pkg::flit_t flit, blm_flit_rec rec,
-                           longint now);
+  function void match_flit(int d, link_hdr_t hdr, bit is_new, bit unsent, bit unsent_either,
+                           blm_ref_code_pkg::flit_t flit, blm_flit_rec rec, longint now,
+                           flit_status_e status = FLIT_CLEAN);
     int s = hdr.seq;
     int index = s % 256;
     bit recorded = table_valid[d][index] && table_high[d][index] == s / 256;
     signature_t signature = code.signature(flit);
     blm_replay_item item;
+
+    // A replay not ahead of the flit before it shows that a train has begun since the latest NAK
+    if ((hdr.replay || (recorded && !is_new)) && goback_open[d] && last_payload_valid[d]
+        && !seq_ahead(s, last_payload_seq[d])) begin
+      goback_begun[d] = 1;
+    end
 
     if (hdr.replay || (recorded && !is_new)) begin
       item = new();
@@ -493,11 +745,16 @@ class blm_ref_model;
       item.rec = rec;
       item.content_ok = 1;
 
-      if (known[d] && seq_ahead(s, highest[d]) && seq_dist(s, highest[d]) > bad_count[d]) begin
+      if (unsent) begin
+        count(d, "match_unsent");
         emit(EV_REPLAY_UNSENT, d, s, now);
+      end else if (unsent_either) begin
+        allow(d, "match_unsent");
+        emit_optional(EV_REPLAY_UNSENT, d, s);
       end
       if (recorded && table_signature[d][index] != signature) begin
         item.content_ok = 0;
+        count(d, "match_mismatch");
         emit(EV_REPLAY_MISMATCH, d, s, now);
       end
 
@@ -506,44 +763,92 @@ class blm_ref_model;
         item.nak_seq = s;
         item.pair_ts = selective_ts[d];
         selective_pending[d] = 0;
-        stop_timer(d, s);
+        stop_timer(d, NAK_SELECTIVE, now, 0);
         timeout_active[d] = 0;
-      end else if (goback_valid[d] && !seq_behind(s, goback_first[d]) && !seq_ahead(s, goback_last[d])) begin
+      end else if (goback_open[d] && !seq_behind(s, goback_start[d])) begin
+        if (goback_begun[d]) goback_own[d] = 1;
         item.replay_class = REPLAY_GOBACK;
-        item.nak_seq = goback_first[d];
+        item.nak_seq = goback_start[d];
         item.pair_ts = goback_ts[d];
-        stop_timer(d, goback_first[d]);
-        if (s == goback_last[d]) goback_valid[d] = 0;
+        if (!seq_behind(s, goback_latest[d])) begin
+          goback_answered[d] = 1;
+          stop_timer(d, NAK_GOBACK, now, 0);
+        end
         timeout_active[d] = 0;
       end else begin
+        // Join the group of the previous good payload flit when it was a timeout replay behind this one
         item.replay_class = REPLAY_TIMEOUT;
-        if (!(timeout_active[d] && timeout_next[d] == s)) begin
-          timeout_active[d] = 1;
+        if (!(timeout_active[d] && seq_ahead(s, timeout_last[d]))) begin
+          timeout_first[d] = s;
           timeout_ts[d] = now;
         end
-        timeout_next[d] = seq_dist(s, -1);
-        item.nak_seq = s;
+        timeout_active[d] = 1;
+        timeout_last[d] = s;
+        item.nak_seq = timeout_first[d];
         item.pair_ts = timeout_ts[d];
+      end
+      case (item.replay_class)
+        REPLAY_SELECTIVE: count(d, "match_selective");
+        REPLAY_GOBACK: count(d, "match_goback");
+        default: count(d, "match_timeout");
+      endcase
+      if (cfg.verbose) begin
+        $display("[%0d] model: dir %0d replay %0d class %0d nak %0d pair ts %0d%s%s", now, d, s, item.replay_class,
+                 item.nak_seq, item.pair_ts, pick(item.content_ok, "", " mismatch"), pick(unsent, " unsent", ""));
       end
       sb.expect_replay(item);
     end else begin
       timeout_active[d] = 0;
-      if (goback_valid[d] && seq_ahead(s, goback_last[d])) goback_valid[d] = 0;
     end
+
+    // Close the record at a new flit once its own train has been seen or the far end has the train
+    if (goback_open[d] && !hdr.replay && ((goback_answered[d] && goback_own[d]) || goback_end_acked[d])) goback_open[d] = 0;
+    last_payload_valid[d] = 1;
+    last_payload_seq[d] = s;
+    if (item == null) begin
+      last_new_valid[d] = 1;
+      last_new_seq[d] = s;
+    end
+
+    if (item == null) log_flit(d, REC_NEW, REPLAY_NONE, status, flit, now);
+    else log_flit(d, recorded ? REC_DUPLICATE : REC_REPLAY, item.replay_class, status, flit, now);
 
     table_valid[d][index] = 1;
     table_high[d][index] = s / 256;
     table_signature[d][index] = signature;
   endfunction
 
+  // Keep the flit record of a verdict for the trigger and capture tests
+  function void log_flit(int d, rec_class_e rec_class, replay_class_e replay_class, flit_status_e status,
+                         blm_ref_code_pkg::flit_t flit, longint now, blm_ref_code_pkg::flit_t received = flit);
+    blm_cap_flit record;
+    if (!keep_flit_log) return;
+    record = new();
+    record.dir = d;
+    record.rec_class = rec_class;
+    record.replay_class = replay_class;
+    record.status = status;
+    record.signature = code.signature(flit);
+    record.received_signature = code.signature(received);
+    record.stored_signature = record.signature ^ signature_t'((code.flit_crc(flit) ^ code.stored_crc(flit)) >> 32);
+    record.hdr = code.get_header(flit);
+    record.ts = now;
+    record.decoded_at = decoded_at[d];
+    record.order = flit_log.size();
+    record.data = flit;
+    flit_log.push_back(record);
+  endfunction
+
   // Rebuild the stream
 
-  // Note when a released position leaves the DUT: four cycles a flit at best, six with stalls
+  // Note when a released position leaves the DUT: four cycles a flit at best. Writes of arriving
+  // flits win the hold banks and may space the beats of a release, so the slow bound allows ten
+  // cycles a flit after a start of up to 16 cycles.
   function void note_release(int d, longint now, int cycles_fast, int cycles_slow);
     longint fast = release_fast[d].size() > 0 ? release_fast[d][$] : now;
-    longint slow = release_slow[d].size() > 0 ? release_slow[d][$] : now + 8;
+    longint slow = release_slow[d].size() > 0 ? release_slow[d][$] : now + ReleaseStart;
     if (fast < now) fast = now;
-    if (slow < now + 8) slow = now + 8;
+    if (slow < now + ReleaseStart) slow = now + ReleaseStart;
     release_fast[d].push_back(fast + cycles_fast);
     release_slow[d].push_back(slow + cycles_slow);
   endfunction
@@ -564,7 +869,7 @@ class blm_ref_model;
     while (held[d].exists(e_seq[d])) begin
       sb.expect_item(held[d][e_seq[d]]);
       count(d, "rebuild_delivered");
-      note_release(d, now, 4, 6);
+      note_release(d, now, 4, ReleaseSlow);
       gap_declared[d][e_seq[d]] = 0;
       late_either[d][e_seq[d]] = 0;
       held[d].delete(e_seq[d]);
@@ -620,11 +925,43 @@ class blm_ref_model;
     return !seq_behind(e, far_nak_seq[d]);
   endfunction
 
-  // Follow the far end's ACK and NAK, ignored while the sequence state is unknown
+  // Place E again from the ACK that places a lost direction, behind one realign gap after a long
+  // loss or when the far end is not within 256 positions behind E
+  function void rebuild_place(int o, int ack, longint now);
+    blm_stream_item marker;
+    int next = seq_dist(ack, -1);
+
+    if (!e_known[o] || !(long_loss[o] || seq_dist(e_seq[o], next) > 256)) return;
+    marker = new();
+    marker.dir = o;
+    marker.gap = 1;
+    marker.reason = GAP_REALIGN;
+    marker.seq = e_seq[o];
+    marker.ts = now;
+    sb.expect_item(marker);
+    count(o, "rebuild_gap");
+    count(o, "rebuild_window_drop", held[o].num());
+    if (cfg.verbose) $display("[%0d] model: dir %0d realigns from E %0d to %0d, %0d held flits discarded", now, o, e_seq[o], next, held[o].num());
+    held[o].delete();
+    maybe_items[o].delete();
+    release_fast[o].delete();
+    release_slow[o].delete();
+    far_nak_pending[o] = 0;
+    e_seq[o] = next;
+  endfunction
+
+  // Release and gap up to the far end's ACK, one decoded flit after the ACK. An ACK whose flit
+  // arrived before the state was lost still counts.
+  function void rebuild_release(int o, link_hdr_t hdr, longint now);
+    if (!e_known[o]) return;
+    if (!seq_behind(hdr.ack, e_seq[o])) advance_to(o, seq_dist(hdr.ack, -1), GAP_LOST, now);
+  endfunction
+
+  // Follow the far end's NAKs, ignored while the sequence state is unseeded or lost
   function void rebuild_ack(int o, link_hdr_t hdr, longint now);
     int retire_at;
 
-    if (!e_known[o]) return;
+    if (!e_known[o] || seq_state[o] == SEQ_LOST) return;
 
     // Retire a go-back NAK only once the far end has everything up to H, because the flits
     // dropped beyond the window are still on their way as go-back copies
@@ -632,8 +969,6 @@ class blm_ref_model;
       retire_at = far_nak_kind[o] == NAK_GOBACK ? far_nak_high[o] : far_nak_seq[o];
       if (!seq_behind(hdr.ack, retire_at)) far_nak_pending[o] = 0;
     end
-
-    if (!seq_behind(hdr.ack, e_seq[o])) advance_to(o, seq_dist(hdr.ack, -1), GAP_LOST, now);
 
     if (hdr.nak != NAK_NONE) begin
       far_nak_pending[o] = 1;
@@ -695,30 +1030,17 @@ class blm_ref_model;
     item.data[8*FecFirst+:8] = 8'(status);
     for (int k = FecFirst + 1; k < FlitBytes; k++) item.data[8*k+:8] = 8'h00;
 
-    // Seed E from the first good flit sent for the first time, behind a realign gap only after
-    // an outage. An old copy is only a repeat.
+    // Drop every flit while the state is lost, and seed E from the first good flit sent for the
+    // first time. An old copy is only a repeat.
+    if (seq_state[d] == SEQ_LOST || (!e_known[d] && hdr.replay)) begin
+      count(d, "rebuild_duplicate");
+      if (cfg.verbose) $display("[%0d] model: dir %0d drops %0d while the state is %s", now, d, s, pick(e_known[d], "lost", "unseeded"));
+      return;
+    end
     if (!e_known[d]) begin
-      if (hdr.replay) begin
-        count(d, "rebuild_duplicate");
-        if (cfg.verbose) $display("[%0d] model: dir %0d drops replay %0d while the state is unknown", now, d, s);
-        return;
-      end
-      if (outage[d]) begin
-        blm_stream_item marker = new();
-        marker.dir = d;
-        marker.gap = 1;
-        marker.reason = GAP_REALIGN;
-        marker.seq = s;
-        marker.ts = now;
-        sb.expect_item(marker);
-        count(d, "rebuild_gap");
-        count(d, "rebuild_window_drop", held[d].num());
-        if (cfg.verbose) $display("[%0d] model: dir %0d realigns at %0d, %0d held flits discarded", now, d, s, held[d].num());
-      end
       held[d].delete();
       e_known[d] = 1;
       e_seq[d] = s;
-      outage[d] = 0;
     end
 
     // Offer a later copy of a flit whose first copy the DUT may have dropped
@@ -766,17 +1088,46 @@ class blm_ref_model;
     deliver_held(d, now);
   endfunction
 
-  // Expire no-replay timers
+  // Settle the no-replay timers. A timer runs out when the timestamp reads T + NAK_TIMEOUT, T
+  // being the arrival of the NAK's flit. A replay or ACK whose flit arrives within TimerRace
+  // cycles before that may or may not stop it in time, so both outcomes are accepted there. The
+  // event is expected from the run-out on, and its counts are settled once every flit that
+  // arrived before the run-out has been decoded.
   function void expire_timers(longint now);
-    foreach (nak_timers[k]) begin
-      if (!nak_timers[k].stopped && !nak_timers[k].reported
-          && now - nak_timers[k].start_ts > longint'(cfg.nak_timeout)) begin
-        nak_timers[k].reported = 1;
-        emit(EV_NAK_NO_REPLAY, nak_timers[k].dir, nak_timers[k].seq, nak_timers[k].start_ts + cfg.nak_timeout);
+    for (int k = nak_timers.size() - 1; k >= 0; k--) begin
+      blm_nak_timer timer = nak_timers[k];
+      longint run_out = timer.start_ts + longint'(timer.timeout);
+      bit in_time = timer.stopped && timer.stop_ts < run_out - TimerRace;
+      bit racing = timer.stopped && !in_time && timer.stop_ts < run_out;
+
+      if (in_time) begin
+        if (timer.by_ack) count(timer.dir, "match_nak_unseen");
+        if (timer.by_ack && cfg.verbose) begin
+          $display("[%0d] model: dir %0d NAK %0d at %0d answered but unseen, stopped by a flit at %0d", now, timer.dir,
+                   timer.seq, timer.start_ts, timer.stop_ts);
+        end
+        nak_timers.delete(k);
+        continue;
       end
-    end
-    while (nak_timers.size() > 0 && (nak_timers[0].stopped || nak_timers[0].reported)) begin
-      void'(nak_timers.pop_front());
+      if (now >= run_out && !timer.expected) begin
+        timer.expected = 1;
+        if (cfg.seq_en) begin
+          sb.expect_event_window(EV_NAK_NO_REPLAY, timer.dir, timer.seq, run_out, run_out + (timer.kind == NAK_GOBACK));
+        end
+      end
+      if (now < run_out + TimerSettle) continue;
+      if (racing) begin
+        allow(timer.dir, "match_nak_no_replay");
+        if (timer.by_ack) begin
+          count(timer.dir, "match_nak_unseen");
+          allow(timer.dir, "match_nak_unseen", 0);
+        end
+        if (cfg.seq_en) sb.relax_event(EV_NAK_NO_REPLAY, timer.dir, timer.seq);
+      end else begin
+        count(timer.dir, "match_nak_no_replay");
+        if (cfg.verbose) $display("[%0d] model: dir %0d NAK %0d has no replay, timer ran out at %0d", now, timer.dir, timer.seq, run_out);
+      end
+      nak_timers.delete(k);
     end
   endfunction
 

@@ -1,6 +1,7 @@
 // Link monitor scoreboard
 
 typedef class blm_partner;
+typedef class blm_txn_scoreboard;
 
 class blm_scoreboard;
 
@@ -14,7 +15,13 @@ class blm_scoreboard;
   // Transmissions by direction and absolute sequence
   blm_flit_rec transmissions[NumDir][int][$];
   blm_flit_rec good_arrivals[NumDir][$];
-  int nak_flits[NumDir][longint];
+
+  // NAKs good at the tap, by carrying direction and arrival time, and the ones the model took
+  nak_kind_e nak_kind_at[NumDir][longint];
+  int nak_seq_at[NumDir][longint];
+  int nak_segment_at[NumDir][longint];
+  int selective_pairs[NumDir][longint];
+  blm_flit_rec timeout_doubts[NumDir][$];
 
   // Model predictions
   blm_stream_item expected_items[NumDir][$];
@@ -22,6 +29,15 @@ class blm_scoreboard;
   longint expected_events[string];
   longint optional_events[string];
   longint expected_event_ts[string][$];
+  longint window_low[string][$];
+  longint window_high[string][$];
+
+  // Transmissions whose header a test forged at the tap, by direction and transmission index
+  bit forged_tx[NumDir][int];
+
+  // Replay records in the order shown, for the directed tests
+  replay_t replay_log[$];
+  longint replay_log_at[$];
 
   // Stream assembly
   bit in_flit[NumDir];
@@ -52,6 +68,9 @@ class blm_scoreboard;
   longint presented;
   event_t logged[$];
 
+  // Scoreboard of the framer's and checker's events
+  blm_txn_scoreboard txn;
+
   // Cleared in the instance that checks the model's own stream
   bit compare_model = 1;
 
@@ -63,6 +82,7 @@ class blm_scoreboard;
   longint latency_max[event_code_e];
   longint replays_seen[NumDir];
   longint replays_by_class[NumDir][4];
+  longint predicted_replays[NumDir][4];
 
   string label;
 
@@ -73,6 +93,7 @@ class blm_scoreboard;
       for (int k = 0; k < 4; k++) begin
         gap_seqs[d][k] = 0;
         replays_by_class[d][k] = 0;
+        predicted_replays[d][k] = 0;
       end
       realign_allowed[d] = 1;
       truth_enabled[d] = 1;
@@ -100,7 +121,16 @@ class blm_scoreboard;
 
   function void record_arrival(blm_flit_rec rec);
     if (rec.payload && rec.tap_good) good_arrivals[rec.dir].push_back(rec);
-    if (rec.tap_good && rec.hdr.nak != NAK_NONE) nak_flits[rec.dir][rec.arrival_ts] = rec.hdr.nak;
+    if (rec.tap_good && rec.hdr.nak != NAK_NONE) begin
+      nak_kind_at[rec.dir][rec.arrival_ts] = nak_kind_e'(rec.hdr.nak);
+      nak_seq_at[rec.dir][rec.arrival_ts] = seq_dist(rec.hdr.ack, -1);
+    end
+  endfunction
+
+  // Note a NAK for direction d's flits that the model took, with d's stream segment at the time
+  function void note_nak(int d, longint ts, nak_kind_e kind, int seq);
+    nak_segment_at[1-d][ts] = segment[d];
+    if (shadow != null) shadow.note_nak(d, ts, kind, seq);
   endfunction
 
   function void allow_realign(int d);
@@ -124,7 +154,21 @@ class blm_scoreboard;
   endfunction
 
   function void expect_replay(blm_replay_item item);
+    replay_t record;
     expected_replays[item.dir].push_back(item);
+    predicted_replays[item.dir][item.replay_class]++;
+
+    // Hold the model's own pairing to the link's ground truth as well
+    if (shadow == null || item.rec == null || !shadow.truth_enabled[item.dir] || forged_tx[item.dir].exists(item.rec.tx_index)) return;
+    record = '0;
+    record.valid = 1'b1;
+    record.dir = dir_t'(item.dir);
+    record.seq = seq_t'(item.seq);
+    record.replay_class = item.replay_class;
+    record.content_ok = item.content_ok;
+    record.nak_seq = seq_t'(item.nak_seq);
+    record.pair_ts = ts_t'(item.pair_ts);
+    shadow.truth_replay(record, item);
   endfunction
 
   function string event_key(event_code_e code, int dir, int seq);
@@ -152,6 +196,24 @@ class blm_scoreboard;
     expected_event_ts[key].push_back(ts);
   endfunction
 
+  // Make one expected event optional again, when a later finding shows it may not come
+  function void relax_event(event_code_e code, int dir, int seq);
+    string key = event_key(code, dir, seq);
+    if (!expected_events.exists(key) || expected_events[key] == 0) return;
+    expected_events[key]--;
+    if (!optional_events.exists(key)) optional_events[key] = 0;
+    optional_events[key]++;
+  endfunction
+
+  // Expect an event whose timestamp lies from low to high
+  function void expect_event_window(event_code_e code, int dir, int seq, longint low, longint high);
+    string key = event_key(code, dir, seq);
+    if (!expected_events.exists(key)) expected_events[key] = 0;
+    expected_events[key]++;
+    window_low[key].push_back(low);
+    window_high[key].push_back(high);
+  endfunction
+
   // Void the predictions not yet seen, because a reset or flush drops what the DUT held
 
   function void on_reset(string why);
@@ -176,6 +238,8 @@ class blm_scoreboard;
     end
     expected_events.delete();
     expected_event_ts.delete();
+    window_low.delete();
+    window_high.delete();
     gap_markers.delete();
     gap_events.delete();
     if (compare_model) $display("scoreboard: %s, predictions not yet seen are dropped", why);
@@ -193,18 +257,7 @@ class blm_scoreboard;
 
     if (!position_known[d]) begin
       if (!after_realign[d] && !realign_allowed[d]) fail($sformatf("dir %0d: flit %0d with no stream position", d, seq));
-      after_realign[d] = 0;
-      realign_allowed[d] = 0;
-      abs_seq = nearest_abs(d, seq);
-      if (first_abs[d] < 0) first_abs[d] = abs_seq;
-
-      // Exempt the flits that went by during the outage
-      if (exempt_from[d] >= 0 && abs_seq > exempt_from[d]) begin
-        exempt_low[d].push_back(exempt_from[d]);
-        exempt_high[d].push_back(abs_seq - 1);
-      end
-      exempt_from[d] = -1;
-      position_known[d] = 1;
+      abs_seq = place_stream(d, seq);
     end else begin
       abs_seq = next_abs[d];
       if (seq != abs_seq % SeqMod) begin
@@ -258,6 +311,39 @@ class blm_scoreboard;
     end
   endfunction
 
+  // Take up the stream position again at the first item after a realign marker, a reset or a flush
+  function int place_stream(int d, int seq);
+    int abs_seq = nearest_abs(d, seq);
+    after_realign[d] = 0;
+    realign_allowed[d] = 0;
+    if (first_abs[d] < 0) first_abs[d] = abs_seq;
+
+    // Exempt the flits that went by during the outage
+    if (exempt_from[d] >= 0 && abs_seq > exempt_from[d]) begin
+      exempt_low[d].push_back(exempt_from[d]);
+      exempt_high[d].push_back(abs_seq - 1);
+    end
+    exempt_from[d] = -1;
+    position_known[d] = 1;
+    return abs_seq;
+  endfunction
+
+  // Note a time during which the direction's sequence state was lost, so that the monitor dropped
+  // its flits, good or not
+  longint lost_from[NumDir][$];
+  longint lost_to[NumDir][$];
+
+  function void note_lost_window(int d, longint from_ts, longint to_ts);
+    lost_from[d].push_back(from_ts);
+    lost_to[d].push_back(to_ts);
+    if (shadow != null) shadow.note_lost_window(d, from_ts, to_ts);
+  endfunction
+
+  function bit arrived_while_lost(int d, longint ts);
+    foreach (lost_from[d][k]) if (ts >= lost_from[d][k] && ts <= lost_to[d][k]) return 1;
+    return 0;
+  endfunction
+
   // Find the latest absolute sequence with these low bits
   function int nearest_abs(int d, int seq);
     int last = partners[d].tx_next_abs - 1;
@@ -271,14 +357,19 @@ class blm_scoreboard;
     bit beyond = 0;
     blm_flit_rec copies[$];
 
+    // A placing ACK can lag the far end, so lost gaps may follow a realign marker
     if (!position_known[d]) begin
-      fail($sformatf("dir %0d: %s gap at %0d with no stream position", d, reason_name(reason), seq));
-      return;
-    end
-    abs_seq = next_abs[d];
-    if (seq != abs_seq % SeqMod) begin
-      fail($sformatf("dir %0d at %0d: gap at %0d where %0d is next", d, now, seq, abs_seq % SeqMod));
-      abs_seq = nearest_abs(d, seq);
+      if (!after_realign[d]) begin
+        fail($sformatf("dir %0d: %s gap at %0d with no stream position", d, reason_name(reason), seq));
+        return;
+      end
+      abs_seq = place_stream(d, seq);
+    end else begin
+      abs_seq = next_abs[d];
+      if (seq != abs_seq % SeqMod) begin
+        fail($sformatf("dir %0d at %0d: gap at %0d where %0d is next", d, now, seq, abs_seq % SeqMod));
+        abs_seq = nearest_abs(d, seq);
+      end
     end
     next_abs[d] = abs_seq + 1;
     if (covered[d].exists(abs_seq)) begin
@@ -293,13 +384,13 @@ class blm_scoreboard;
     if (transmissions[d].exists(abs_seq)) begin
       copies = transmissions[d][abs_seq];
       foreach (copies[t]) begin
-        if (!copies[t].arrived || !copies[t].tap_good) bad_copy = 1;
+        if (!copies[t].arrived || !copies[t].tap_good || arrived_while_lost(d, copies[t].arrival_ts)) bad_copy = 1;
       end
     end
 
     case (reason)
       GAP_LOST: begin
-        if (!bad_copy) fail($sformatf("dir %0d at %0d: lost gap at %0d but no copy was bad at the monitor", d, now, seq));
+        if (!bad_copy) fail($sformatf("dir %0d at %0d: lost gap at %0d but no copy was bad at the monitor or dropped while its state was lost", d, now, seq));
       end
       GAP_OVERFLOW: begin
         for (int k = good_arrivals[d].size() - 1; k >= 0 && !beyond; k--) begin
@@ -435,6 +526,7 @@ class blm_scoreboard;
     next_beat[d] = (beat.idx + 1) % 4;
     if (beat.idx != 3) return;
 
+    if (cfg.verbose && compare_model) $display("[%0d] stream dir %0d flit %0d ts %0d", now, d, flit_seq[d], beat.ts);
     item = new();
     item.dir = d;
     item.gap = 0;
@@ -480,7 +572,7 @@ class blm_scoreboard;
 
   function bit link_event(event_code_e code);
     return code inside {EV_FLIT_UNCORRECTABLE, EV_FLIT_MISCORRECTED, EV_FLIT_CRC_ERROR, EV_FLIT_RESERVED,
-                        EV_REPLAY_MISMATCH, EV_REPLAY_UNSENT, EV_ACK_UNSENT, EV_GAP_LOST,
+                        EV_REPLAY_MISMATCH, EV_REPLAY_UNSENT, EV_NAK_NO_REPLAY, EV_ACK_UNSENT, EV_GAP_LOST,
                         EV_GAP_OVERFLOW, EV_GAP_REALIGN, EV_LATE_REPLAY};
   endfunction
 
@@ -510,6 +602,11 @@ class blm_scoreboard;
                      ev.seq, latency, ev.ts));
     end
 
+    if (txn != null && txn.owns(code)) begin
+      txn.observe_event(ev, now);
+      return;
+    end
+
     // Pair gap events with gap markers
     if (code inside {EV_GAP_LOST, EV_GAP_OVERFLOW, EV_GAP_REALIGN}) begin
       if (!gap_events.exists(key)) gap_events[key] = 0;
@@ -533,6 +630,15 @@ class blm_scoreboard;
     expected_events[key] -= ev.count;
     if (!(code inside {EV_ALIGN_LOST, EV_ALIGN_ACQUIRED})) begin
       index = expected_event_ts[key].find_first_index(x) with (x == longint'(ev.ts));
+      if (index.size() == 0 && window_low.exists(key)) begin
+        for (int k = 0; k < window_low[key].size(); k++) begin
+          if (longint'(ev.ts) >= window_low[key][k] && longint'(ev.ts) <= window_high[key][k]) begin
+            window_low[key].delete(k);
+            window_high[key].delete(k);
+            return;
+          end
+        end
+      end
       if (index.size() == 0) begin
         fail($sformatf("event %s dir %0d seq %0d has ts %0d, which the model does not expect", code.name(),
                        ev.dir, ev.seq, ev.ts));
@@ -542,41 +648,114 @@ class blm_scoreboard;
     end
   endfunction
 
+  function bit same_pairing(replay_t record, blm_replay_item model);
+    return record.seq == model.seq && record.replay_class == model.replay_class && record.content_ok == model.content_ok
+        && record.nak_seq == model.nak_seq && record.pair_ts == model.pair_ts;
+  endfunction
+
+  function string replay_text(int seq, replay_class_e replay_class, bit content_ok, int nak_seq, longint pair_ts);
+    string name = replay_class == REPLAY_SELECTIVE ? "selective" : replay_class == REPLAY_GOBACK ? "go-back" :
+        replay_class == REPLAY_TIMEOUT ? "timeout" : "none";
+    return $sformatf("seq %0d %s%s nak %0d pair ts %0d", seq, name, pick(content_ok, "", " mismatch"), nak_seq, pair_ts);
+  endfunction
+
   function void observe_replay(replay_t record, longint now);
     blm_replay_item model;
     int d = record.dir;
 
-    if (!cfg.check_replay) return;
     if ($isunknown(record.valid)) fail($sformatf("replay valid is %b at %0d", record.valid, now));
     if (record.valid !== 1'b1) return;
+    if ($isunknown(record)) fail($sformatf("replay record at %0d has unknown fields", now));
     checks++;
     replays_seen[d]++;
     replays_by_class[d][record.replay_class]++;
+    replay_log.push_back(record);
+    replay_log_at.push_back(now);
+    if (cfg.verbose) begin
+      $display("[%0d] replay dir %0d %s", now, d, replay_text(record.seq, replay_class_e'(record.replay_class),
+                                                              record.content_ok, record.nak_seq, record.pair_ts));
+    end
+
     if (expected_replays[d].size() == 0) begin
-      fail($sformatf("dir %0d at %0d: replay record for %0d, the model expects none", d, now, record.seq));
+      fail($sformatf("dir %0d at %0d: replay record %s, the model expects none", d, now,
+                     replay_text(record.seq, replay_class_e'(record.replay_class), record.content_ok, record.nak_seq, record.pair_ts)));
       return;
     end
     model = expected_replays[d].pop_front();
-    if (record.seq != model.seq || record.replay_class != model.replay_class || record.content_ok != model.content_ok
-        || record.pair_ts != model.pair_ts || (model.replay_class != REPLAY_TIMEOUT && record.nak_seq != model.nak_seq)) begin
-      fail($sformatf("dir %0d at %0d: replay record seq %0d class %0d ok %0d nak %0d pair ts %0d, model expects seq %0d class %0d ok %0d nak %0d pair ts %0d",
-                     d, now, record.seq, record.replay_class, record.content_ok, record.nak_seq, record.pair_ts,
-                     model.seq, model.replay_class, model.content_ok, model.nak_seq, model.pair_ts));
+    if (!same_pairing(record, model)) begin
+      fail($sformatf("dir %0d at %0d: replay record %s, model expects %s", d, now,
+                     replay_text(record.seq, replay_class_e'(record.replay_class), record.content_ok, record.nak_seq, record.pair_ts),
+                     replay_text(model.seq, model.replay_class, model.content_ok, model.nak_seq, model.pair_ts)));
+    end
+    if (model.rec != null && truth_enabled[d] && !(forged_tx[d].exists(model.rec.tx_index))) truth_replay(record, model);
+  endfunction
+
+  // Check a pairing against the NAKs that were really on the link and the cause of the copy
+  function void truth_replay(replay_t record, blm_replay_item model);
+    int d = record.dir;
+    int o = 1 - d;
+    blm_flit_rec rec = model.rec;
+    longint ts = record.pair_ts;
+    bit cause_seen;
+
+    case (record.replay_class)
+      REPLAY_SELECTIVE: begin
+        if (!nak_kind_at[o].exists(ts) || nak_kind_at[o][ts] != NAK_SELECTIVE || nak_seq_at[o][ts] != record.seq
+            || record.nak_seq != record.seq) begin
+          fail($sformatf("dir %0d: replay %0d paired with a selective NAK for %0d at %0d, which no good flit carried", d,
+                         record.seq, record.nak_seq, ts));
+        end else if (++selective_pairs[o][ts] > 1) begin
+          fail($sformatf("dir %0d: replay %0d is a second replay paired with the selective NAK at %0d", d, record.seq, ts));
+        end
+      end
+      REPLAY_GOBACK: begin
+        if (!nak_kind_at[o].exists(ts) || nak_kind_at[o][ts] != NAK_GOBACK || nak_seq_at[o][ts] != record.nak_seq) begin
+          fail($sformatf("dir %0d: replay %0d paired with a go-back NAK for %0d at %0d, which no good flit carried", d,
+                         record.seq, record.nak_seq, ts));
+        end
+      end
+      REPLAY_TIMEOUT: begin
+        // A copy sent for a NAK that the monitor took in the same stream segment must pair with a
+        // NAK, which is decided at the end, once the far end has taken its copies
+        cause_seen = rec.cause inside {CAUSE_SELECTIVE, CAUSE_GOBACK} && nak_kind_at[o].exists(rec.cause_ts)
+            && nak_segment_at[o].exists(rec.cause_ts) && nak_segment_at[o][rec.cause_ts] == segment[d];
+        if (rec.cause == CAUSE_NEW) begin
+          fail($sformatf("dir %0d: replay record for %0d, which was not resent", d, record.seq));
+        end else if (cause_seen) begin
+          timeout_doubts[d].push_back(rec);
+        end
+      end
+      default: fail($sformatf("dir %0d: replay %0d with the reserved class %0d", d, record.seq, record.replay_class));
+    endcase
+  endfunction
+
+  // A copy sent for a NAK but paired with a timeout is right only when the NAK was already
+  // paired with another copy, or when the far end took this sequence from a copy sent for
+  // another reason, so that the monitor could not tell which copy answered the NAK
+  function void check_timeout_doubts(int d);
+    int o = 1 - d;
+    int wrong[longint];
+    int first_wrong[longint];
+    foreach (timeout_doubts[d][k]) begin
+      blm_flit_rec rec = timeout_doubts[d][k];
+      blm_flit_rec filled = partners[o].accepted.exists(rec.abs_seq) ? partners[o].accepted[rec.abs_seq] : null;
+      bit answered_elsewhere = selective_pairs[o].exists(rec.cause_ts) && selective_pairs[o][rec.cause_ts] > 0;
+      bit shadowed = filled != null && !(filled.cause == rec.cause && filled.cause_ts == rec.cause_ts);
+      if (answered_elsewhere || shadowed) continue;
+      if (!wrong.exists(rec.cause_ts)) begin
+        wrong[rec.cause_ts] = 0;
+        first_wrong[rec.cause_ts] = rec.abs_seq % SeqMod;
+      end
+      wrong[rec.cause_ts]++;
     end
 
-    // Check that each pairing names a NAK that was on the link, or a timeout
-    if (model.rec != null && truth_enabled[d]) begin
-      if (record.replay_class != REPLAY_TIMEOUT) begin
-        if (!nak_flits[1-d].exists(record.pair_ts)) begin
-          fail($sformatf("dir %0d: replay %0d paired with a NAK at %0d that no good flit carried", d, record.seq, record.pair_ts));
-        end
-      end else if (model.rec.cause == CAUSE_NEW) begin
-        fail($sformatf("dir %0d: replay record for %0d, which was not resent", d, record.seq));
-      end
-      if (record.replay_class == REPLAY_SELECTIVE && !(model.rec.cause == CAUSE_SELECTIVE && model.rec.cause_ts == record.pair_ts)) begin
-        fail($sformatf("dir %0d: replay %0d classified selective, but a selective NAK did not cause it", d, record.seq));
-      end
+    // Report each NAK once, with the number of its copies paired with a timeout
+    foreach (wrong[ts]) begin
+      fail($sformatf("dir %0d: %0d copies sent for the %s NAK for %0d at %0d, which the monitor saw, are paired with a timeout (first %0d)",
+                     d, wrong[ts], nak_kind_at[o][ts] == NAK_SELECTIVE ? "selective" : "go-back", nak_seq_at[o][ts], ts,
+                     first_wrong[ts]));
     end
+    timeout_doubts[d].delete();
   endfunction
 
   // Run the end checks
@@ -600,10 +779,12 @@ class blm_scoreboard;
         fail($sformatf("dir %0d: %0d items the model expects never appeared, first %s %0d", d,
                        expected_items[d].size(), pick(expected_items[d][0].gap, "gap", "flit"), expected_items[d][0].seq));
       end
-      if (cfg.check_replay && expected_replays[d].size() != 0) begin
-        fail($sformatf("dir %0d: %0d replay records the model expects never appeared", d, expected_replays[d].size()));
+      if (compare_model && expected_replays[d].size() != 0) begin
+        fail($sformatf("dir %0d: %0d replay records the model expects never appeared, first %0d", d,
+                       expected_replays[d].size(), expected_replays[d][0].seq));
       end
       if (truth_enabled[d]) check_coverage(d);
+      if (truth_enabled[d]) check_timeout_doubts(d);
     end
   endfunction
 

@@ -57,17 +57,16 @@ class blm_tb_cfg;
   // Monitor settings at their reset values
   int unsigned reseed_cycles = 2048;
   int unsigned uncorrectable_limit = 8;
-  int unsigned nak_timeout = 4096;
+  int unsigned nak_timeout = 16384;
+  bit seq_en = 1;
 
   // Checks
-  bit check_replay = 0;
   int unsigned drain_cycles = 3000;
   int unsigned latency_limit = 64;
   bit verbose = 0;
 
   function new();
     foreach (error_ppm[d, s]) error_ppm[d][s] = 0;
-    if ($test$plusargs("check_replay")) check_replay = 1;
     if ($test$plusargs("verbose")) verbose = 1;
   endfunction
 

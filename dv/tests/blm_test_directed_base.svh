@@ -217,51 +217,30 @@ class blm_test_directed_base extends blm_test_base;
     return env.code.fec_encode(mask);
   endfunction
 
-  // Hide a direction from the monitor for `flits` flit times while the link keeps running.
-  // The PCS driver cuts its current flit and sends ordered sets, and the flits the transmitter
-  // sends meanwhile go to the far end only, built here at the driver's beat rate.
+  // Hide `flits` transmissions of a direction from the monitor while the link keeps running. Each
+  // one, idle flits included, fails its CRC at the tap only, with an error pattern that the FEC
+  // cannot see, so the aligner stays confirmed and every hidden flit counts as a bad flit.
   longint outage_begin;
   longint outage_end;
   int outage_flits;
 
   task monitor_outage(int d, int flits);
-    blm_pcs_driver driver = env.drivers[d];
-    blm_flit_rec rec;
-    longint last_os;
-    int beats;
+    blm_partner tx = env.partners[d];
+    int first = tx.tx_count + 1;
 
-    while (driver.current == null) @(stepped);
-    driver.schedule_retrain(driver.width, driver.reverse, driver.rate, flits * driver.beats_per_flit(), 1, 2);
-    env.sb.allow_realign(d);
-    env.sb.shadow.allow_realign(d);
-    while (driver.active == null) @(stepped);
+    for (int k = 0; k < flits; k++) env.channels[d].force_error(SEG_TAP, ERR_CODEWORD, 0, 0, first + k);
+    if (flits > 256) begin
+      env.sb.allow_realign(d);
+      env.sb.shadow.allow_realign(d);
+    end
+    while (tx.tx_count <= first) @(stepped);
     outage_begin = env.now;
-    last_os = driver.os_beats;
-    beats = 0;
-    outage_flits = 0;
     $display("[%0d] %s: dir %0d monitor outage of %0d flits starts", env.now, name, d, flits);
-
-    while (driver.active != null) begin
+    while (tx.tx_count < first + flits || (env.drivers[d].current != null && env.drivers[d].current.tx_index < first + flits)) begin
       @(stepped);
-      beats += int'(driver.os_beats - last_os);
-      last_os = driver.os_beats;
-      if (rec == null && beats > 0) begin
-        rec = env.next_flit(d, env.now);
-        rec.first_beat_ts = env.now;
-        beats = 1;
-      end
-      if (rec != null && beats >= driver.beats_per_flit()) begin
-        rec.arrival_ts = env.now;
-        rec.arrival_cycle = env.cycle;
-        rec.arrived = 1;
-        rec.tap_good = 0;
-        env.flit_done(rec, env.now);
-        outage_flits++;
-        beats = 0;
-        rec = null;
-      end
     end
     outage_end = env.now;
+    outage_flits = flits - env.channels[d].forced.size();
     $display("[%0d] %s: dir %0d monitor outage ends after %0d cycles, %0d flits went to the far end only", env.now,
              name, d, outage_end - outage_begin, outage_flits);
   endtask

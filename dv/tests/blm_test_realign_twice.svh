@@ -1,11 +1,9 @@
-// Two realigns of one direction back to back
+// Two realigns of one direction, one good flit apart
 
 class blm_test_realign_twice extends blm_test_review_base;
 
-  // Lose the state a few cycles before the first realign marker is shown. Below about 10 cycles a
-  // flit still in the decoder at the state loss seeds the rebuilder, which the model does not follow.
-  int unsigned reseed_cycles = 12;
-  int outage_length = 40;
+  // A run of bad flits long enough to lose the sequence state, but not long
+  int outage_length = 300;
 
   int first_abs = -1;
   longint first_done_at;
@@ -20,9 +18,7 @@ class blm_test_realign_twice extends blm_test_review_base;
 
   virtual function void configure();
     super.configure();
-    void'($value$plusargs("reseed_cycles=%d", reseed_cycles));
-    cfg.new_flits = 1200;
-    cfg.reseed_cycles = reseed_cycles;
+    cfg.new_flits = 1500;
     max_cycles = 150_000;
   endfunction
 
@@ -31,13 +27,6 @@ class blm_test_realign_twice extends blm_test_review_base;
     stream_t beat;
     super.on_cycle();
     if (env.model.outage[0] && !outage_seen) lost_at.push_back(env.now);
-
-    // Allow the second marker when the model seeds again, because the scoreboard keeps one
-    // allowance per direction and the first delivered flit behind the first marker takes it
-    if (!env.model.outage[0] && outage_seen && lost_at.size() == 2) begin
-      env.sb.allow_realign(0);
-      if (env.sb.shadow != null) env.sb.shadow.allow_realign(0);
-    end
     outage_seen = env.model.outage[0];
 
     beat = vif.lmon_host_stream[0];
@@ -53,14 +42,13 @@ class blm_test_realign_twice extends blm_test_review_base;
     int next;
 
     start_steps();
-    expect_write(RegReseedCfg, reseed_cycles);
     env.traffic_on = 1;
     run_until_sent(200, next);
 
     // Lose the state once
     monitor_outage(0, outage_length);
 
-    // Wait for the first flit after the outage to leave the driver, then cut the one behind it
+    // Let one good flit end the run, then lose the state again before the first realign settles
     while (driver.current == null) @(stepped);
     first = driver.current;
     first_abs = first.abs_seq;
@@ -73,28 +61,21 @@ class blm_test_realign_twice extends blm_test_review_base;
   endtask
 
   virtual task check();
-    $display("realign_twice: RESEED_CFG.CYCLES %0d, flit %0d sent by %0d, state lost at %p, realign markers at %p for %p",
-             reseed_cycles, first_abs, first_done_at, lost_at, marker_at, marker_seq);
+    $display("realign_twice: runs of %0d bad flits, flit %0d sent by %0d, state lost at %p, realign markers at %p for %p",
+             outage_length, first_abs, first_done_at, lost_at, marker_at, marker_seq);
     $display("realign_twice: dir 0 realign gaps %0d, lost %0d, overflow %0d, delivered %0d of %0d accepted",
              env.sb.gap_seqs[0][GAP_REALIGN], env.sb.gap_seqs[0][GAP_LOST], env.sb.gap_seqs[0][GAP_OVERFLOW],
              env.sb.delivered[0], env.partners[1].accepted_count);
 
     // Check that the case was reached
-    if (lost_at.size() != 2) begin
-      fail($sformatf("dir 0 lost its sequence state %0d times, expected 2", lost_at.size()));
-    end else if (marker_at.size() == 0) begin
-      fail("no realign marker was shown");
-    end else if (lost_at[1] >= marker_at[0]) begin
-      fail($sformatf("the second state loss at %0d came after the first realign marker at %0d", lost_at[1],
-                     marker_at[0]));
-    end
+    if (lost_at.size() != 2) fail($sformatf("dir 0 lost its sequence state %0d times, expected 2", lost_at.size()));
 
     // Check the markers
     if (marker_at.size() != 2) fail($sformatf("dir 0 shows %0d realign markers, expected 2", marker_at.size()));
     if (env.sb.gap_seqs[0][GAP_REALIGN] != 2) begin
       fail($sformatf("the scoreboard counts %0d realign gaps on dir 0, expected 2", env.sb.gap_seqs[0][GAP_REALIGN]));
     end
-    if (env.sb.gap_seqs[0][GAP_LOST] + env.sb.gap_seqs[0][GAP_OVERFLOW] != 0) fail("dir 0 shows lost or overflow gaps");
+    if (env.sb.gap_seqs[0][GAP_OVERFLOW] != 0) fail("dir 0 shows overflow gaps");
     expect_no_gaps(1);
     expect_complete(1);
   endtask

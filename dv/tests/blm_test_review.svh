@@ -372,7 +372,7 @@ class blm_test_review_short_outage_acks extends blm_test_review_base;
              outage_end - outage_begin, outage_flits, env.sb.gap_seqs[0][GAP_LOST], env.sb.gap_seqs[0][GAP_REALIGN],
              event_count(EV_ACK_UNSENT));
     if (outage_flits < 150) fail($sformatf("only %0d flits went by during the outage", outage_flits));
-    if (outage_end - outage_begin >= cfg.reseed_cycles) fail("the outage is long enough to make the state unknown");
+    if (outage_flits > 256) fail("the outage is long enough to lose the sequence state");
     if (env.sb.gap_seqs[0][GAP_REALIGN] != 0) fail("a short outage gave a realign gap");
     if (env.sb.gap_seqs[0][GAP_LOST] == 0) fail("no flit of the outage was declared lost");
     if (event_count(EV_ACK_UNSENT) != 0) fail("an acknowledgement of a flit sent during the outage was reported as unsent");
@@ -438,15 +438,17 @@ class blm_test_review_realign_replay extends blm_test_review_base;
       if (env.sb.covered[0].exists(abs_seq)) shown++;
       if (env.sb.transmissions[0][abs_seq].size() > 1) resent++;
     end
-    $display("review_realign_replay: outage of %0d cycles; dir 0 realign gaps %0d, %0d flits of the replayed range on the stream, %0d resent, new flit %0d delivered %s; duplicates %0d (model)",
+    // The far end's ACK places E, so the replays beyond it are delivered once and those behind it dropped
+    $display("review_realign_replay: outage of %0d cycles; dir 0 realign gaps %0d, %0d flits of the replayed range on the stream, %0d resent, new flit %0d delivered %s; duplicates %0d (model); %0d positions shown twice",
              outage_end - outage_begin, env.sb.gap_seqs[0][GAP_REALIGN], shown, resent, first_new % SeqMod,
-             pick(env.sb.covered[0].exists(first_new), "yes", "no"), env.model.stat(0, "rebuild_duplicate"));
+             pick(env.sb.covered[0].exists(first_new), "yes", "no"), env.model.stat(0, "rebuild_duplicate"), env.sb.repeated[0]);
     if (resent == 0) fail("no flit was resent after the outage");
     if (env.sb.gap_seqs[0][GAP_REALIGN] != 1) fail($sformatf("dir 0 shows %0d realign gaps, expected 1", env.sb.gap_seqs[0][GAP_REALIGN]));
-    if (shown != 0) fail($sformatf("%0d flits of the replayed range are on the stream, so a replay seeded the sequence state", shown));
+    if (env.sb.repeated[0] != 0) fail($sformatf("%0d stream positions shown twice", env.sb.repeated[0]));
     if (!env.sb.covered[0].exists(first_new)) fail($sformatf("new flit %0d, which seeds the state, is not on the stream", first_new % SeqMod));
-    if (env.model.stat(0, "rebuild_duplicate") < resent) begin
-      fail($sformatf("%0d flits resent but %0d duplicates (model)", resent, env.model.stat(0, "rebuild_duplicate")));
+    if (env.model.stat(0, "rebuild_duplicate") < resent - shown) begin
+      fail($sformatf("%0d flits resent and %0d delivered, but %0d duplicates (model)", resent, shown,
+                     env.model.stat(0, "rebuild_duplicate")));
     end
     expect_no_gaps(1);
     expect_complete(1);
@@ -496,7 +498,8 @@ class blm_test_review_realign_held extends blm_test_review_base;
     if (env.channels[0].forced.size() != 0) fail("the forced tap error was not used");
     for (int d = 0; d < NumDir; d++) begin
       if (env.sb.gap_seqs[d][GAP_REALIGN] != 1) fail($sformatf("dir %0d shows %0d realign gaps, expected 1", d, env.sb.gap_seqs[d][GAP_REALIGN]));
-      if (env.sb.gap_seqs[d][GAP_LOST] + env.sb.gap_seqs[d][GAP_OVERFLOW] != 0) fail($sformatf("dir %0d shows lost or overflow gaps", d));
+      // The placing ACK may lag the far end, so lost gaps may follow the marker
+      if (env.sb.gap_seqs[d][GAP_OVERFLOW] != 0) fail($sformatf("dir %0d shows overflow gaps", d));
     end
     if (env.model.stat(0, "rebuild_window_drop") == 0) fail("no held flit was discarded at the realign gap");
     if (env.model.ambiguous[0] != 0) fail("the model left the rebuilder's counts of dir 0 open, so the check is not exact");
