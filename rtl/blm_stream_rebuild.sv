@@ -15,10 +15,13 @@ module blm_stream_rebuild
     input  ack_t                       track_ack,
     input  logic          [NumDir-1:0] track_rebuild_known,
     input  seq_t          [NumDir-1:0] track_rebuild_highest,
+    input  logic          [NumDir-1:0] track_rebuild_place,
+    input  logic          [NumDir-1:0] track_rebuild_far,
     input  logic                       check_rebuild_pause,
     output stream_t                    rebuild_host_stream,
     output rebuild_stat_t              rebuild_regs_stat,
-    output event_t                     rebuild_event
+    output event_t                     rebuild_event,
+    output ts_t                        rebuild_check_mark
 );
 
   // Sizes
@@ -36,12 +39,6 @@ module blm_stream_rebuild
   localparam int unsigned RunW = SeqW + 1;
   localparam int unsigned CountW = 8;
 
-  localparam seq_t WindowSize = seq_t'(HoldWindow);
-  localparam seq_t WindowLast = seq_t'(HoldWindow - 1);
-  localparam seq_t MapSize = seq_t'(MapEntries);
-  localparam seq_t LateFirst = seq_t'(SeqSpace - LateSpan);
-  localparam seq_t LateSize = seq_t'(LateSpan);
-
   if (MapEntries > SeqSpace / 2) begin : g_bad_map
     $error("blm_stream_rebuild: %0d tags do not fit half the sequence space", MapEntries);
   end
@@ -50,366 +47,318 @@ module blm_stream_rebuild
   typedef logic [TagW-1:0] tag_t;
   typedef logic [LateW-1:0] late_index_t;
 
-  typedef enum logic [3:0] {
-    ACT_NONE,
-    ACT_FREE,
-    ACT_SEED,
-    ACT_REALIGN,
-    ACT_BIND,
-    ACT_PARK,
-    ACT_DUPLICATE,
-    ACT_LATE,
-    ACT_DROP
-  } action_e;
+  logic beat_here;
+  logic beat_first;
+  logic beat_write;
+  slot_id_t beat_slot;
+  logic alloc;
+  logic [1:0] queue_count_q;
+  slot_id_t next_slot;
+  logic [1:0] queue_has_slot_q;
+  logic head_has_slot;
+  slot_id_t head_slot;
+  logic record_here;
+  logic record_s1_q;
+  logic record_s2_q;
+  logic record_hit_q;
+  logic flit_here;
+  seq_t flit_seq;
+  logic flit_corrected;
+  logic flit_behind;
+  logic flit_late_zone;
+  logic flit_in_map;
+  logic flit_in_window;
+  logic flit_stores;
+  logic flit_frees;
+  logic flit_drops;
+  logic seed_now;
+  logic realign_now;
+  seq_t place_target;
+  logic expect_queued;
+  logic ovf_update;
+  logic port_busy;
+  tag_t find_tag;
+  logic park_candidate;
+  logic [ParkW-1:0] park_count_q;
+  slot_id_t [ParkDepth-1:0] park_slot_q;
+  logic park_push;
+  logic park_frees;
+  logic bind_en;
+  slot_id_t bind_slot;
+  logic late_en;
+  seq_t late_seq;
+  ts_t late_ts;
+  logic nak_covers;
+  seq_t ovf_seq_q;
+  logic ovf_active;
+  logic ack_valid_q;
+  logic nak_valid_q;
+  logic nak_goback_q;
+  seq_t nak_seq_q;
+  seq_t nak_end_q;
+  logic scan_step;
+  logic scan_jump;
+  seq_t jump_target;
+  logic scan_active_q;
+  seq_t scan_start_q;
+  gap_reason_e scan_reason_q;
+  seq_t run_length;
+  logic emit_run;
+  logic gap_emit;
+  logic realign_pending_q;
+  seq_t realign_seq_q;
+  tag_t look_tag;
+  logic look_hit;
+  slot_id_t look_slot_q;
+  logic release_active_q;
+  slot_id_t release_slot_q;
+  logic release_orphan_q;
+  logic release_start;
+  logic release_done;
+  logic release_advance;
+  logic release_grant;
+  ts_t record_ts;
+  logic gap_shown;
+  seq_t out_seq_q;
+  logic [RunW-1:0] out_count_q;
+  gap_reason_e out_reason_q;
+  logic spare_valid;
+  slot_id_t spare_slot;
+  logic [HoldSlots-1:0] port_match;
+  slot_id_t port_slot;
+  logic look_corrected;
+  logic [HoldSlots-1:0] slot_bound;
+  tag_t [HoldSlots-1:0] slot_tag;
+  logic seeded_q;
+  seq_t expect_q;
+  seq_t expect_d;
+  logic expect_en;
+  logic find_hit;
+  tag_t port_tag;
+  logic [HeldW-1:0] held_count_q;
+  logic [HeldW-1:0] held_count;
+  logic held_add_q;
+  logic [1:0] held_sub_q;
+  late_index_t late_index;
+  logic [1:0] late_gapped;
+  late_index_t [1:0] late_look_index;
+  logic [LateSpan-1:0] late_gapped_q;
+  logic [LateSpan-1:0] late_gapped_d;
+  logic late_fill_q;
+  logic late_mark_q;
+  logic [LateW-1:0] late_mark_index_q;
+  logic late_mark_gap_q;
+  logic late_clear_q;
+  logic [LateW-1:0] late_clear_index_q;
+  logic late_wipe_q;
+  logic [DropW-1:0] drop_owed_q;
+  logic [DropW-1:0] drop_add_q;
+  logic [DropW-1:0] drop_total;
+  logic [CountW-1:0] gap_count;
+  rebuild_stat_t stat_d;
+  rebuild_stat_t stat_q;
+  logic epoch_entry;
+  logic epoch_switch;
+  logic [HoldSlots-1:0] old_slots_q;
+  logic [HoldSlots-1:0] old_slots_left;
+  logic old_valid_q;
+  ts_t old_ts_q;
+  logic new_valid_q;
+  ts_t new_ts_q;
+  ts_t mark_bound;
+  ts_t mark_q;
+  logic lag_passed_q;
+  ts_t now_lagged_q;
+  logic park_in_reach;
+  logic duplicate;
 
-  function automatic logic ahead_or_equal(input seq_t distance);
-    return !distance[SeqW-1];
-  endfunction
+  // Arrival and slot queue
+  blm_rebuild_arrival #(
+      .Dir(Dir)
+  ) u_arrival (
+      .clk                           (clk),
+      .rst_n                         (rst_n),
+      .flush                         (flush),
+      .crc_down_beat                 (crc_down_beat),
+      .rebuild_arrival_spare_valid   (spare_valid),
+      .rebuild_arrival_spare_slot    (spare_slot),
+      .rebuild_arrival_decided       (flit_here),
+      .rebuild_arrival_expect        (expect_q),
+      .arrival_rebuild_beat_here     (beat_here),
+      .arrival_rebuild_beat_first    (beat_first),
+      .arrival_rebuild_write         (beat_write),
+      .arrival_rebuild_write_slot    (beat_slot),
+      .arrival_rebuild_take          (alloc),
+      .arrival_rebuild_queue_count   (queue_count_q),
+      .arrival_rebuild_next_slot     (next_slot),
+      .arrival_rebuild_queue_has_slot(queue_has_slot_q),
+      .arrival_rebuild_head_has_slot (head_has_slot),
+      .arrival_rebuild_head_slot     (head_slot),
+      .arrival_rebuild_expect_queued (expect_queued)
+  );
 
-  // Delivery pointer
-  logic                          seeded_q;
-  seq_t                          expect_q;
-  seq_t                          expect_d;
-  logic                          expect_en;
-  tag_t                          expect_tag;
+  // Decision and park queue
+  blm_rebuild_decide #(
+      .Dir(Dir)
+  ) u_decide (
+      .clk                           (clk),
+      .rst_n                         (rst_n),
+      .flush                         (flush),
+      .now                           (now),
+      .track_flit                    (track_flit),
+      .track_rebuild_known           (track_rebuild_known),
+      .rebuild_decide_expect         (expect_q),
+      .rebuild_decide_seeded         (seeded_q),
+      .rebuild_decide_realign        (realign_now),
+      .rebuild_decide_release_advance(release_advance),
+      .rebuild_decide_find_hit       (find_hit),
+      .rebuild_decide_ovf_seq        (ovf_seq_q),
+      .rebuild_decide_ovf_active     (ovf_active),
+      .rebuild_decide_late_gapped    (late_gapped),
+      .rebuild_decide_nak_covers     (nak_covers),
+      .rebuild_decide_held_count     (held_count),
+      .rebuild_decide_releasing      (release_active_q),
+      .rebuild_decide_head_has_slot  (head_has_slot),
+      .rebuild_decide_head_slot      (head_slot),
+      .rebuild_decide_gap_shown      (gap_shown),
+      .rebuild_decide_record_ts      (record_ts),
+      .decide_rebuild_record_here    (record_here),
+      .decide_rebuild_record_s1      (record_s1_q),
+      .decide_rebuild_record_s2      (record_s2_q),
+      .decide_rebuild_record_hit     (record_hit_q),
+      .decide_rebuild_flit_here      (flit_here),
+      .decide_rebuild_flit_seq       (flit_seq),
+      .decide_rebuild_flit_corrected (flit_corrected),
+      .decide_rebuild_flit_behind    (flit_behind),
+      .decide_rebuild_flit_late_zone (flit_late_zone),
+      .decide_rebuild_flit_in_map    (flit_in_map),
+      .decide_rebuild_flit_in_window (flit_in_window),
+      .decide_rebuild_stores         (flit_stores),
+      .decide_rebuild_frees          (flit_frees),
+      .decide_rebuild_drops          (flit_drops),
+      .decide_rebuild_duplicate      (duplicate),
+      .decide_rebuild_seed           (seed_now),
+      .decide_rebuild_ovf_update     (ovf_update),
+      .decide_rebuild_port_busy      (port_busy),
+      .decide_rebuild_find_tag       (find_tag),
+      .decide_rebuild_park_candidate (park_candidate),
+      .decide_rebuild_park_in_reach  (park_in_reach),
+      .decide_rebuild_park_count     (park_count_q),
+      .decide_rebuild_late_look      (late_look_index),
+      .decide_rebuild_park_slot      (park_slot_q),
+      .decide_rebuild_park_push      (park_push),
+      .decide_rebuild_park_frees     (park_frees),
+      .decide_rebuild_bind           (bind_en),
+      .decide_rebuild_bind_slot      (bind_slot),
+      .decide_rebuild_late           (late_en),
+      .decide_rebuild_late_seq       (late_seq),
+      .decide_rebuild_late_ts        (late_ts)
+  );
 
-  // Slot table
-  logic                          spare_valid;
-  slot_id_t                      spare_slot;
-  logic          [HoldSlots-1:0] port_match;
-  slot_id_t                      port_slot;
-  tag_t                          port_tag;
-  logic                          port_busy;
-  logic                          park_candidate;
-  logic                          park_turn;
-  logic                          park_turn_q;
-  logic          [HoldSlots-1:0] slot_bound;
-  tag_t          [HoldSlots-1:0] slot_tag;
-  logic          [    HeldW-1:0] held_count_q;
-  logic          [    HeldW-1:0] held_count;
-  logic                          held_add_q;
-  logic          [          1:0] held_sub_q;
+  // Far end acknowledgements and gap scanner
+  blm_rebuild_scan #(
+      .Dir(Dir)
+  ) u_scan (
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .flush                       (flush),
+      .track_ack                   (track_ack),
+      .track_rebuild_known         (track_rebuild_known),
+      .track_rebuild_highest       (track_rebuild_highest),
+      .rebuild_scan_expect         (expect_q),
+      .rebuild_scan_seeded         (seeded_q),
+      .rebuild_scan_seed           (seed_now),
+      .track_rebuild_place         (track_rebuild_place),
+      .track_rebuild_far           (track_rebuild_far),
+      .rebuild_scan_expect_queued  (expect_queued),
+      .rebuild_scan_ovf_update     (ovf_update),
+      .rebuild_scan_flit_seq       (flit_seq),
+      .rebuild_scan_releasing      (release_active_q),
+      .rebuild_scan_look_hit       (look_hit),
+      .rebuild_scan_park_count     (park_count_q),
+      .rebuild_scan_park_in_reach  (park_in_reach),
+      .rebuild_scan_port_busy      (port_busy),
+      .rebuild_scan_record_s1      (record_s1_q),
+      .rebuild_scan_bound          (slot_bound),
+      .scan_rebuild_nak_covers     (nak_covers),
+      .scan_rebuild_ovf_seq        (ovf_seq_q),
+      .scan_rebuild_ovf_active     (ovf_active),
+      .scan_rebuild_ack_valid      (ack_valid_q),
+      .scan_rebuild_nak_valid      (nak_valid_q),
+      .scan_rebuild_nak_goback     (nak_goback_q),
+      .scan_rebuild_nak_seq        (nak_seq_q),
+      .scan_rebuild_nak_end        (nak_end_q),
+      .scan_rebuild_step           (scan_step),
+      .scan_rebuild_jump           (scan_jump),
+      .scan_rebuild_jump_target    (jump_target),
+      .scan_rebuild_active         (scan_active_q),
+      .scan_rebuild_start          (scan_start_q),
+      .scan_rebuild_reason         (scan_reason_q),
+      .scan_rebuild_run_length     (run_length),
+      .scan_rebuild_emit_run       (emit_run),
+      .scan_rebuild_emit           (gap_emit),
+      .scan_rebuild_realign_pending(realign_pending_q),
+      .scan_rebuild_realign_seq    (realign_seq_q),
+      .scan_rebuild_realign        (realign_now),
+      .scan_rebuild_place_target   (place_target)
+  );
 
-  // Flit record pipeline: s0 registers it, s1 looks it up, s2 decides
-  logic                          record_here;
-  logic                          record_s1_q;
-  logic                          record_s2_q;
-  seq_t                          record_seq_q;
-  seq_class_e                    record_class_q;
-  logic                          record_seed_q;
-  logic                          record_known_q;
-  logic                          record_corrected_q;
-  logic                          record_hit;
-  logic                          record_hit_q;
-  logic                          record_ahead_ovf_q;
-  logic                          advance_s1_q;
-  seq_t                          record_distance;
-  logic          [          3:0] stay_flags;
-  logic          [          3:0] step_flags;
-  logic          [          3:0] stay_flags_q;
-  logic          [          3:0] step_flags_q;
-  logic          [          3:0] place_flags;
-  ts_t                           record_ts;
+  // Release and stream output
+  blm_rebuild_release u_release (
+      .clk                            (clk),
+      .rst_n                          (rst_n),
+      .flush                          (flush),
+      .now                            (now),
+      .crc_down_beat                  (crc_down_beat),
+      .track_flit                     (track_flit),
+      .check_rebuild_pause            (check_rebuild_pause),
+      .rebuild_release_port_busy      (port_busy),
+      .rebuild_release_find_hit       (find_hit),
+      .rebuild_release_port_slot      (port_slot),
+      .rebuild_release_expect         (expect_q),
+      .rebuild_release_seeded         (seeded_q),
+      .rebuild_release_scan_active    (scan_active_q),
+      .rebuild_release_realign_pending(realign_pending_q),
+      .rebuild_release_seed           (seed_now),
+      .rebuild_release_realign        (realign_now),
+      .rebuild_release_scan_step      (scan_step),
+      .rebuild_release_ovf_active     (ovf_active),
+      .rebuild_release_park_count     (park_count_q),
+      .rebuild_release_look_corrected (look_corrected),
+      .rebuild_release_write          (beat_write),
+      .rebuild_release_write_slot     (beat_slot),
+      .rebuild_release_record_here    (record_here),
+      .rebuild_release_gap_emit       (gap_emit),
+      .rebuild_release_emit_run       (emit_run),
+      .rebuild_release_run_start      (scan_start_q),
+      .rebuild_release_run_length     (run_length),
+      .rebuild_release_run_reason     (scan_reason_q),
+      .rebuild_release_realign_seq    (realign_seq_q),
+      .release_rebuild_look_tag       (look_tag),
+      .release_rebuild_look_hit       (look_hit),
+      .release_rebuild_look_slot      (look_slot_q),
+      .release_rebuild_active         (release_active_q),
+      .release_rebuild_slot           (release_slot_q),
+      .release_rebuild_orphan         (release_orphan_q),
+      .release_rebuild_start          (release_start),
+      .release_rebuild_done           (release_done),
+      .release_rebuild_advance        (release_advance),
+      .release_rebuild_grant          (release_grant),
+      .release_rebuild_record_ts      (record_ts),
+      .rebuild_host_stream            (rebuild_host_stream),
+      .release_rebuild_gap_shown      (gap_shown),
+      .release_rebuild_out_seq        (out_seq_q),
+      .release_rebuild_out_count      (out_count_q),
+      .release_rebuild_out_reason     (out_reason_q)
+  );
 
-  // Arrival
-  logic                          beat_here;
-  logic                          beat_first;
-  logic                          beat_write;
-  slot_id_t                      beat_slot;
-  logic                          alloc;
-  logic                          write_ok_q;
-  slot_id_t                      write_slot_q;
-  logic          [          1:0] queue_count_q;
-  slot_id_t      [          1:0] queue_slot_q;
-  logic          [          1:0] queue_has_slot_q;
-  logic                          head_has_slot;
-  slot_id_t                      head_slot;
+  // Share the slot lookup port between the decision and the release
+  assign find_hit   = |port_match;
+  assign port_tag   = port_busy ? find_tag : look_tag;
 
-  // Decision
-  logic                          flit_here;
-  seq_t                          flit_seq;
-  logic                          flit_payload;
-  logic                          flit_corrected;
-  logic                          flit_behind;
-  logic                          flit_late_zone;
-  logic                          flit_in_map;
-  logic                          flit_in_window;
-  logic                          flit_late_hit;
-  logic                          flit_ahead_ovf;
-  logic          [    LateW-1:0] late_index;
-  logic          [          1:0] late_gapped;
-  late_index_t   [          1:0] late_look_index;
-  action_e                       decide;
-  logic                          flit_stores;
-  logic                          flit_frees;
-  logic                          flit_drops;
-  logic                          flit_beyond;
-  logic                          slots_spare;
-  logic                          seed_now;
-  logic                          realign_now;
-  tag_t                          find_tag;
-  logic                          find_hit;
-
-  // Park queue
-  logic          [    ParkW-1:0] park_count_q;
-  seq_t          [ParkDepth-1:0] park_seq_q;
-  slot_id_t      [ParkDepth-1:0] park_slot_q;
-  seq_t                          park_distance;
-  logic                          park_late_hit;
-  action_e                       unpark;
-  logic                          park_push;
-  logic                          park_pop;
-  logic                          park_frees;
-
-  // Bind and late replay
-  logic                          bind_en;
-  slot_id_t                      bind_slot;
-  logic                          late_en;
-  logic                          flit_late;
-  seq_t                          late_seq;
-  ts_t                           late_ts;
-
-  // Acknowledgement, NAK and overflow
-  logic                          ack_here;
-  seq_t                          ack_seq;
-  seq_t                          nak_first;
-  seq_t                          nak_end_q;
-  logic          [    DropW-1:0] drop_add_q;
-  logic                          ack_valid_q;
-  seq_t                          ack_seq_q;
-  seq_t                          ack_distance;
-  logic                          ack_active;
-  logic                          nak_valid_q;
-  logic                          nak_goback_q;
-  seq_t                          nak_seq_q;
-  seq_t                          nak_distance;
-  logic                          nak_covers;
-  logic                          ovf_valid_q;
-  seq_t                          ovf_seq_q;
-  seq_t                          ovf_distance;
-  logic                          ovf_active;
-  logic                          ovf_update;
-
-  // Gap scanner
-  logic                          look_hit;
-  logic                          park_blocks;
-  gap_reason_e                   step_reason;
-  logic                          scan_ready;
-  logic                          scan_step;
-  logic                          scan_jump;
-  seq_t                          jump_target;
-  logic                          jump_far;
-  logic                          scan_active_q;
-  seq_t                          scan_start_q;
-  gap_reason_e                   scan_reason_q;
-  seq_t                          run_length;
-  logic                          run_full;
-  logic                          run_end;
-  logic                          emit_ok;
-  logic                          emit_run;
-  logic                          emit_realign;
-  logic                          gap_emit;
-  logic                          realign_pending_q;
-  seq_t                          realign_seq_q;
-
-  // Late replay history
-  logic          [ LateSpan-1:0] late_gapped_q;
-  logic          [ LateSpan-1:0] late_gapped_d;
-  logic                          late_fill_q;
-  logic                          late_mark_q;
-  logic          [    LateW-1:0] late_mark_index_q;
-  logic                          late_mark_gap_q;
-  logic                          late_clear_q;
-  logic          [    LateW-1:0] late_clear_index_q;
-  logic                          late_wipe_q;
-
-  // Release
-  logic                          release_active_q;
-  slot_id_t                      release_slot_q;
-  beat_idx_t                     release_idx_q;
-  seq_t                          release_seq_q;
-  logic                          release_corrected_q;
-  logic                          release_orphan_q;
-  tag_t                          look_tag;
-  logic                          look_valid_q;
-  slot_id_t                      look_slot_q;
-  logic                          look_stale_q;
-  tag_t                          look_next_tag_q;
-  logic                          look_corrected;
-  logic                          release_paused;
-  logic                          release_start_ok;
-  logic                          release_read;
-  slot_id_t                      release_read_slot;
-  beat_idx_t                     release_read_idx;
-  logic                          release_grant;
-  logic                          release_start;
-  logic                          release_done;
-  logic                          release_advance;
-  beat_data_t                    banks_data;
-
-  // Outputs
-  logic                          out_valid_q;
-  stream_kind_e                  out_kind_q;
-  beat_idx_t                     out_idx_q;
-  seq_t                          out_seq_q;
-  logic          [     RunW-1:0] out_count_q;
-  gap_reason_e                   out_reason_q;
-  logic                          out_corrected_q;
-  logic                          gap_shown;
-  logic          [   CountW-1:0] gap_count;
-  ts_t                           stream_ts;
-  logic          [    DropW-1:0] drop_owed_q;
-  logic          [    DropW-1:0] drop_total;
-  rebuild_stat_t                 stat_d;
-  rebuild_stat_t                 stat_q;
-
-  assign expect_tag = expect_q[TagW-1:0];
-
-  //--------------------------------------------------------------------------------------------
-  // Arrival
-  //--------------------------------------------------------------------------------------------
-
-  // Write beats into the slot taken at beat 0
-  assign beat_here = crc_down_beat.valid && (crc_down_beat.dir == Dir);
-  assign beat_first = beat_here && (crc_down_beat.idx == 2'd0);
-  assign beat_slot = beat_first ? spare_slot : write_slot_q;
-  assign beat_write = beat_here && (beat_first ? spare_valid : write_ok_q);
-  assign alloc = beat_first && spare_valid;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      write_ok_q <= 1'b0;
-    end else if (flush) begin
-      write_ok_q <= 1'b0;
-    end else if (beat_here) begin
-      write_ok_q <= beat_first ? spare_valid : (write_ok_q && crc_down_beat.idx != 2'd3);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (alloc) begin
-      write_slot_q <= spare_slot;
-    end
-  end
-
-  // Queue slots until their record arrives
-  assign head_has_slot = (queue_count_q != '0) && queue_has_slot_q[0];
-  assign head_slot = queue_slot_q[0];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      queue_count_q <= '0;
-      queue_slot_q <= '0;
-      queue_has_slot_q <= '0;
-    end else if (flush) begin
-      queue_count_q <= '0;
-      queue_has_slot_q <= '0;
-    end else begin
-      unique case ({
-        beat_first, flit_here
-      })
-        2'b10: begin
-          queue_count_q <= queue_count_q + 1'b1;
-          queue_slot_q[queue_count_q[0]] <= spare_slot;
-          queue_has_slot_q[queue_count_q[0]] <= spare_valid;
-        end
-        2'b01: begin
-          queue_count_q <= (queue_count_q != '0) ? queue_count_q - 1'b1 : '0;
-          queue_slot_q[0] <= queue_slot_q[1];
-          queue_has_slot_q[0] <= queue_has_slot_q[1];
-        end
-        2'b11: begin
-          queue_slot_q[0] <= (queue_count_q == 2'd1) ? spare_slot : queue_slot_q[1];
-          queue_has_slot_q[0] <= (queue_count_q == 2'd1) ? spare_valid : queue_has_slot_q[1];
-          queue_slot_q[1] <= spare_slot;
-          queue_has_slot_q[1] <= spare_valid;
-        end
-        default: begin
-        end
-      endcase
-    end
-  end
-
-  //--------------------------------------------------------------------------------------------
-  // Flit record pipeline
-  //--------------------------------------------------------------------------------------------
-
-  // Register the record. Records of one direction come at least four cycles apart, so the fields
-  // hold still until the decision two cycles later.
-  assign record_here = track_flit.valid && (track_flit.dir == Dir);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      record_s1_q <= 1'b0;
-      record_s2_q <= 1'b0;
-    end else if (flush) begin
-      record_s1_q <= 1'b0;
-      record_s2_q <= 1'b0;
-    end else begin
-      record_s1_q <= record_here;
-      record_s2_q <= record_s1_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (record_here) begin
-      record_seq_q <= track_flit.hdr.seq[SeqW-1:0];
-      record_class_q <= track_flit.seq_class;
-      record_seed_q <= track_flit.seed;
-      record_known_q <= track_rebuild_known[Dir];
-      record_corrected_q <= track_flit.status == FLIT_CORRECTED;
-    end
-  end
-
-  // Place the record against E and against E+1, because a release may advance E before the
-  // decision. Nothing else moves E while a record holds the port.
-  function automatic logic [3:0] place_of(input seq_t distance);
-    return {
-      !ahead_or_equal(distance), distance >= LateFirst, distance < MapSize, distance < WindowSize
-    };
-  endfunction
-
-  assign record_distance = seq_diff(record_seq_q, expect_q);
-  assign stay_flags = place_of(record_distance);
-  assign step_flags = place_of(record_distance - 1'b1);
-
-  // Drop a hit on the slot that a release frees in this cycle. A record one map span ahead of E
-  // shares its tag, and E+1 would place it inside the map at the decision.
-  assign record_hit = find_hit && !(release_advance && record_distance[TagW-1:0] == '0);
-
-  always_ff @(posedge clk) begin
-    if (record_s1_q) begin
-      stay_flags_q <= stay_flags;
-      step_flags_q <= step_flags;
-      advance_s1_q <= release_advance;
-      record_hit_q <= record_hit;
-      record_ahead_ovf_q <= seq_diff(
-          record_seq_q, ovf_seq_q
-      ) != '0 && ahead_or_equal(
-          seq_diff(record_seq_q, ovf_seq_q)
-      );
-    end
-  end
-
-  //--------------------------------------------------------------------------------------------
-  // Decision at the flit record
-  //--------------------------------------------------------------------------------------------
-
-  assign flit_here = record_s2_q;
-  assign flit_seq = record_seq_q;
-  assign flit_payload = (record_class_q == SEQ_NEW) || (record_class_q == SEQ_REPEAT);
-  assign flit_corrected = record_corrected_q;
-  assign place_flags = advance_s1_q ? step_flags_q : stay_flags_q;
-  assign flit_behind = place_flags[3];
-  assign flit_late_zone = place_flags[2];
-  assign flit_in_map = place_flags[1];
-  assign flit_in_window = place_flags[0];
-  assign flit_ahead_ovf = record_ahead_ovf_q;
+  // Look up the late history for the flit and for the first parked flit. Each lookup sees the
+  // update still pending from last cycle.
   assign late_index = late_seq[LateW-1:0];
-  // Look up the flit and the park head apart, so neither index waits for the choice between
-  // them. Each lookup sees the update still pending from last cycle.
-  assign late_look_index[0] = flit_seq[LateW-1:0];
-  assign late_look_index[1] = park_seq_q[0][LateW-1:0];
 
   always_comb begin
     for (int i = 0; i < 2; i++) begin
@@ -428,368 +377,14 @@ module blm_stream_rebuild
     end
   end
 
-  assign flit_late_hit = flit_late_zone && late_gapped[0];
-
-  // Look the flit or the first parked flit up among the bound slots. A parked flit takes the port
-  // every other cycle, and the release learns nothing about E in a cycle it lends the port.
-  assign park_turn = !record_s1_q && !flit_here && (park_count_q != '0) && park_turn_q;
-  assign park_candidate = park_turn && !gap_shown && (!ahead_or_equal(
-      park_distance
-  ) || park_distance < MapSize);
-  assign port_busy = record_s1_q || flit_here || park_turn;
-  assign find_tag = (record_s1_q || flit_here) ? flit_seq[TagW-1:0] : park_seq_q[0][TagW-1:0];
-  assign port_tag = port_busy ? find_tag : look_tag;
-
-  assign find_hit = |port_match;
-
-  // Check for a NAK covering E
-  assign nak_distance = seq_diff(expect_q, nak_seq_q);
-  assign nak_covers = nak_valid_q && (nak_goback_q ? ahead_or_equal(
-      nak_distance
-  ) : (nak_distance == '0));
-
-  // A flit beyond the window may only take a slot while the next beat 0 still finds one free
-  assign slots_spare = (held_count + HeldW'(release_active_q)) <= HeldW'(HoldSlots - 3);
-
-  // Sort the flit. While the state is unknown only a fresh copy may seed, so older copies are
-  // dropped as duplicates.
-  always_comb begin
-    decide = ACT_NONE;
-    if (flit_here) begin
-      if (!flit_payload) begin
-        decide = ACT_FREE;
-      end else if (record_seed_q) begin
-        decide = seeded_q ? ACT_REALIGN : ACT_SEED;
-      end else if (!seeded_q || !record_known_q) begin
-        decide = ACT_DUPLICATE;
-      end else if (flit_behind) begin
-        decide = flit_late_hit ? ACT_LATE : ACT_DUPLICATE;
-      end else if (flit_in_map && record_hit_q) begin
-        decide = ACT_DUPLICATE;
-      end else if (flit_in_window) begin
-        decide = ACT_BIND;
-      end else if (nak_covers || !slots_spare) begin
-        decide = ACT_DROP;
-      end else if (flit_in_map) begin
-        decide = ACT_BIND;
-      end else if (park_count_q != ParkW'(ParkDepth)) begin
-        decide = ACT_PARK;
-      end else begin
-        decide = ACT_DROP;
-      end
-    end
-  end
-
-  assign flit_stores = head_has_slot && (decide inside {ACT_SEED, ACT_REALIGN, ACT_BIND, ACT_PARK});
-  assign flit_frees = head_has_slot && (decide inside {ACT_FREE, ACT_DUPLICATE, ACT_LATE, ACT_DROP});
-  assign flit_drops = (decide == ACT_DROP) ||
-      (!head_has_slot && (decide inside {ACT_SEED, ACT_REALIGN, ACT_BIND, ACT_PARK}));
-  assign flit_beyond = !flit_in_window;
-  // Take the seed straight from the record flops, because it gates the release start and the
-  // bank grant in the same cycle.
-  assign seed_now = flit_here && flit_payload && record_seed_q;
-  assign realign_now = seed_now && seeded_q;
-
-  // Raise the overflow target
-  assign ovf_distance = seq_diff(ovf_seq_q, expect_q);
-  assign ovf_active = ovf_valid_q && ahead_or_equal(ovf_distance) && (ovf_distance >= WindowSize);
-  assign ovf_update = head_has_slot && (decide inside {ACT_BIND, ACT_PARK}) && flit_beyond &&
-      (!ovf_active || flit_ahead_ovf);
-
-  // Bind the head of the park queue once E has come within reach of the tags. A gap marker on the
-  // stream holds the unpark for a cycle, so its event never meets a late replay.
-  assign park_distance = seq_diff(park_seq_q[0], expect_q);
-  assign park_late_hit = (park_distance >= LateFirst) && late_gapped[1];
-
-  always_comb begin
-    unpark = ACT_NONE;
-    if (park_candidate) begin
-      if (!ahead_or_equal(park_distance)) begin
-        unpark = park_late_hit ? ACT_LATE : ACT_DUPLICATE;
-      end else begin
-        unpark = find_hit ? ACT_DUPLICATE : ACT_BIND;
-      end
-    end
-  end
-
-  assign park_push = head_has_slot && (decide == ACT_PARK);
-  assign park_pop = unpark != ACT_NONE;
-  assign park_frees = unpark inside {ACT_DUPLICATE, ACT_LATE};
-
-  // Merge binds and late replays
-  assign bind_en = (flit_stores && decide != ACT_PARK) || (unpark == ACT_BIND);
-  assign bind_slot = flit_here ? head_slot : park_slot_q[0];
-  assign flit_late = decide == ACT_LATE;
-  assign late_en = flit_late || (unpark == ACT_LATE);
-  assign late_seq = flit_here ? flit_seq : park_seq_q[0];
-  assign late_ts = flit_here ? record_ts : now;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      park_turn_q <= 1'b0;
-    end else begin
-      park_turn_q <= !park_turn_q;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      park_count_q <= '0;
-    end else if (flush || realign_now) begin
-      park_count_q <= '0;
-    end else if (park_push) begin
-      park_count_q <= park_count_q + 1'b1;
-    end else if (park_pop) begin
-      park_count_q <= park_count_q - 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (park_push) begin
-      park_seq_q[park_count_q]  <= flit_seq;
-      park_slot_q[park_count_q] <= head_slot;
-    end else if (park_pop) begin
-      for (int i = 0; i + 1 < ParkDepth; i++) begin
-        park_seq_q[i]  <= park_seq_q[i+1];
-        park_slot_q[i] <= park_slot_q[i+1];
-      end
-    end
-  end
-
-  //--------------------------------------------------------------------------------------------
-  // Acknowledgements and NAKs of the far end
-  //--------------------------------------------------------------------------------------------
-
-  // Ignore an acknowledgement whose flit arrived while the sequence state was unknown, so a long
-  // outage declares no lost gaps
-  assign ack_here = track_ack.valid && (track_ack.dir == Dir) && track_rebuild_known[Dir];
-  assign ack_seq = track_ack.ack;
-  assign ack_distance = seq_diff(ack_seq_q, expect_q);
-  assign ack_active = ack_valid_q && ahead_or_equal(ack_distance);
-
-  // Track the far end's ack
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ack_valid_q <= 1'b0;
-      ack_seq_q   <= '0;
-    end else if (flush || seed_now) begin
-      ack_valid_q <= 1'b0;
-    end else if (ack_here && seeded_q && ahead_or_equal(
-            seq_diff(ack_seq, expect_q)
-        ) && (!ack_active || ahead_or_equal(
-            seq_diff(ack_seq, ack_seq_q)
-        ))) begin
-      ack_valid_q <= 1'b1;
-      ack_seq_q   <= ack_seq;
-    end else if (!ack_active) begin
-      ack_valid_q <= 1'b0;
-    end
-  end
-
-  // Track the pending NAK. A selective NAK for N retires once the ack reaches N. A go-back NAK
-  // retires once the ack reaches the highest sequence seen when it arrived, because everything the
-  // far receiver dropped beyond N comes again. A go-back NAK that finds nothing seen beyond N
-  // retires at N like a selective one.
-  assign nak_first = ack_seq + 1'b1;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      nak_valid_q  <= 1'b0;
-      nak_goback_q <= 1'b0;
-      nak_seq_q    <= '0;
-      nak_end_q    <= '0;
-    end else if (flush || realign_now) begin
-      nak_valid_q <= 1'b0;
-    end else if (ack_here && track_ack.nak inside {NAK_SELECTIVE, NAK_GOBACK}) begin
-      nak_valid_q <= 1'b1;
-      nak_goback_q <= track_ack.nak == NAK_GOBACK;
-      nak_seq_q <= nak_first;
-      nak_end_q <= (track_ack.nak == NAK_GOBACK && ahead_or_equal(
-          seq_diff(track_rebuild_highest[Dir], nak_first)
-      )) ? track_rebuild_highest[Dir] : nak_first;
-    end else if (ack_here && ahead_or_equal(seq_diff(ack_seq, nak_end_q))) begin
-      nak_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ovf_valid_q <= 1'b0;
-      ovf_seq_q   <= '0;
-    end else if (flush || seed_now) begin
-      ovf_valid_q <= 1'b0;
-    end else if (ovf_update) begin
-      ovf_valid_q <= 1'b1;
-      ovf_seq_q   <= flit_seq;
-    end else if (!ovf_active) begin
-      ovf_valid_q <= 1'b0;
-    end
-  end
-
-  //--------------------------------------------------------------------------------------------
-  // Gap scanner
-  //--------------------------------------------------------------------------------------------
-
-  // Step E over missing positions. A parked flit within reach of the tags holds the scan until it
-  // is bound, so no run passes it.
-  assign park_blocks = (park_count_q != '0) && (!ahead_or_equal(
-      park_distance
-  ) || park_distance < MapSize);
-  assign step_reason = ack_active ? GAP_LOST : GAP_OVERFLOW;
-  assign scan_ready = seeded_q && !release_active_q && !realign_pending_q && !look_hit &&
-      (ack_active || ovf_active) && !park_blocks;
-  assign run_length = seq_diff(realign_pending_q ? realign_seq_q : expect_q, scan_start_q);
-  assign run_full = scan_active_q && run_length[SeqW-1];
-  assign scan_step = scan_ready && !port_busy &&
-      (!scan_active_q || (scan_reason_q == step_reason && !run_full));
-
-  // Jump over an empty window
-  assign jump_target = ack_active ? ack_seq_q + 1'b1 : ovf_seq_q - WindowLast;
-  assign jump_far = ack_active ? (ack_distance >= LateSize - 1'b1) :
-      (ovf_distance >= LateSize + WindowLast);
-  assign scan_jump = scan_step && (slot_bound == '0) && (park_count_q == '0) && jump_far;
-
-  // End the run and show its marker. The marker waits while a decision is due next cycle, because
-  // its event would meet a late replay.
-  assign run_end = scan_active_q && !scan_step && !port_busy &&
-      (!scan_ready || scan_reason_q != step_reason || run_full);
-  assign emit_ok = !record_s1_q;
-  assign emit_run = run_end && emit_ok;
-  assign emit_realign = realign_pending_q && !scan_active_q && !release_active_q && emit_ok;
-  assign gap_emit = emit_run || emit_realign;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      scan_active_q <= 1'b0;
-      scan_start_q  <= '0;
-      scan_reason_q <= GAP_NONE;
-    end else if (flush) begin
-      scan_active_q <= 1'b0;
-    end else if (scan_step) begin
-      scan_active_q <= 1'b1;
-      scan_reason_q <= step_reason;
-      if (!scan_active_q) begin
-        scan_start_q <= expect_q;
-      end
-    end else if (emit_run) begin
-      scan_active_q <= 1'b0;
-    end
-  end
-
-  // Remember a realign until its marker is out. A flit being released is still delivered, so the
-  // marker then names the position after it.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      realign_pending_q <= 1'b0;
-      realign_seq_q <= '0;
-    end else if (flush) begin
-      realign_pending_q <= 1'b0;
-    end else if (realign_now) begin
-      realign_pending_q <= 1'b1;
-      if (!realign_pending_q) begin
-        realign_seq_q <= release_active_q ? expect_q + 1'b1 : expect_q;
-      end
-    end else if (emit_realign) begin
-      realign_pending_q <= 1'b0;
-    end
-  end
-
-  //--------------------------------------------------------------------------------------------
-  // Release
-  //--------------------------------------------------------------------------------------------
-
-  // Look up the next position to release
-  assign look_tag = (release_active_q && !release_orphan_q) ? look_next_tag_q : expect_tag;
-  assign look_hit = !port_busy && find_hit;
-
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      look_valid_q <= 1'b0;
-      look_slot_q  <= '0;
-      look_stale_q <= 1'b0;
-    end else if (flush) begin
-      look_valid_q <= 1'b0;
-      look_stale_q <= 1'b0;
-    end else begin
-      look_valid_q <= look_hit;
-      look_slot_q  <= port_slot;
-      look_stale_q <= port_busy || scan_step || seed_now;
-    end
-  end
-
-  // Pause for the checker unless a flit waits
-  assign release_paused = check_rebuild_pause && !ovf_active && (park_count_q == '0);
-  assign release_start_ok = !release_active_q && look_valid_q && !look_stale_q && seeded_q &&
-      !scan_active_q && !realign_pending_q && !seed_now && !release_paused;
-
-  assign release_read = release_active_q || release_start_ok;
-  assign release_read_slot = release_active_q ? release_slot_q : look_slot_q;
-  assign release_read_idx = release_active_q ? release_idx_q : 2'd0;
-  assign release_start = release_start_ok && release_grant;
-  assign release_done = release_active_q && release_grant && (release_idx_q == 2'd3);
-  assign release_advance = release_done && !release_orphan_q && !realign_now;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      release_active_q <= 1'b0;
-      look_next_tag_q <= '0;
-      release_slot_q <= '0;
-      release_idx_q <= '0;
-      release_seq_q <= '0;
-      release_corrected_q <= 1'b0;
-      release_orphan_q <= 1'b0;
-    end else if (flush) begin
-      release_active_q <= 1'b0;
-      release_orphan_q <= 1'b0;
-    end else if (release_start) begin
-      release_active_q <= 1'b1;
-      look_next_tag_q <= expect_tag + 1'b1;
-      release_slot_q <= look_slot_q;
-      release_idx_q <= 2'd1;
-      release_seq_q <= expect_q;
-      release_corrected_q <= look_corrected;
-      release_orphan_q <= 1'b0;
-    end else if (release_active_q) begin
-      if (release_grant) begin
-        release_idx_q <= release_idx_q + 1'b1;
-        release_active_q <= release_idx_q != 2'd3;
-      end
-      if (realign_now) begin
-        release_orphan_q <= 1'b1;
-      end
-    end
-  end
-
-  blm_hold_banks u_banks (
-      .clk                      (clk),
-      .rst_n                    (rst_n),
-      .flush                    (flush),
-      .rebuild_banks_write      (beat_write),
-      .rebuild_banks_write_slot (beat_slot),
-      .rebuild_banks_write_idx  (crc_down_beat.idx),
-      .rebuild_banks_write_data (crc_down_beat.data),
-      .rebuild_banks_meta       (record_here),
-      .rebuild_banks_meta_ts    (track_flit.ts),
-      .rebuild_banks_meta_status(track_flit.status),
-      .rebuild_banks_read       (release_read),
-      .rebuild_banks_read_slot  (release_read_slot),
-      .rebuild_banks_read_idx   (release_read_idx),
-      .banks_rebuild_grant      (release_grant),
-      .banks_rebuild_data       (banks_data),
-      .banks_rebuild_meta_ts    (record_ts)
-  );
-
-  //--------------------------------------------------------------------------------------------
-  // State updates
-  //--------------------------------------------------------------------------------------------
-
   // Move E
   always_comb begin
     expect_en = 1'b1;
     expect_d  = expect_q;
     if (seed_now) begin
       expect_d = flit_seq;
+    end else if (realign_now) begin
+      expect_d = place_target;
     end else if (scan_jump) begin
       expect_d = jump_target;
     end else if (scan_step || release_advance) begin
@@ -833,7 +428,7 @@ module blm_stream_rebuild
       .rebuild_slots_released      (release_done),
       .rebuild_slots_realign       (realign_now),
       .rebuild_slots_head_busy     (head_has_slot),
-      .rebuild_slots_next_slot     (queue_slot_q[1]),
+      .rebuild_slots_next_slot     (next_slot),
       .rebuild_slots_next_busy     (queue_count_q == 2'd2 && queue_has_slot_q[1]),
       .rebuild_slots_look_slot     (look_slot_q),
       .slots_rebuild_spare_valid   (spare_valid),
@@ -888,7 +483,7 @@ module blm_stream_rebuild
       late_mark_gap_q    <= scan_step;
       late_clear_q       <= late_en;
       late_clear_index_q <= late_index;
-      late_wipe_q        <= seed_now;
+      late_wipe_q        <= seed_now || realign_now;
     end
   end
 
@@ -918,68 +513,6 @@ module blm_stream_rebuild
     end
   end
 
-  //--------------------------------------------------------------------------------------------
-  // Outputs
-  //--------------------------------------------------------------------------------------------
-
-  // Register stream control
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_valid_q <= 1'b0;
-      out_kind_q <= STREAM_FLIT;
-      out_idx_q <= '0;
-      out_seq_q <= '0;
-      out_count_q <= '0;
-      out_reason_q <= GAP_NONE;
-      out_corrected_q <= 1'b0;
-    end else if (flush) begin
-      out_valid_q <= 1'b0;
-    end else begin
-      out_valid_q <= release_grant || gap_emit;
-      if (release_grant) begin
-        out_kind_q <= STREAM_FLIT;
-        out_idx_q <= release_read_idx;
-        out_seq_q <= release_active_q ? release_seq_q : expect_q;
-        out_count_q <= '0;
-        out_reason_q <= GAP_NONE;
-        out_corrected_q <= release_active_q ? release_corrected_q : look_corrected;
-      end else if (gap_emit) begin
-        out_kind_q <= STREAM_GAP;
-        out_idx_q <= '0;
-        out_seq_q <= emit_run ? scan_start_q : realign_seq_q;
-        out_count_q <= emit_run ? RunW'(run_length) : '0;
-        out_reason_q <= emit_run ? scan_reason_q : GAP_REALIGN;
-        out_corrected_q <= 1'b0;
-      end
-    end
-  end
-
-  assign gap_shown = out_valid_q && (out_kind_q == STREAM_GAP);
-
-  // Pick the stream timestamp
-  always_comb begin
-    stream_ts = '0;
-    if (gap_shown) begin
-      stream_ts = now;
-    end else if (out_valid_q && out_idx_q == 2'd3) begin
-      for (int b = 0; b < TsW / 8; b++) begin
-        stream_ts[TsW-1-8*b-:8] = banks_data[8*(CrcFirst-3*BeatBytes+b)+:8];
-      end
-    end
-  end
-
-  assign rebuild_host_stream = '{
-          valid: out_valid_q,
-          kind: out_kind_q,
-          idx: out_idx_q,
-          seq: out_seq_q,
-          count: out_count_q,
-          reason: out_reason_q,
-          status: out_corrected_q ? FLIT_CORRECTED : FLIT_CLEAN,
-          ts: stream_ts,
-          data: banks_data
-      };
-
   // Report markers and late replays
   if (RunW > CountW) begin : g_count_saturate
     assign gap_count = (out_count_q > RunW'({CountW{1'b1}})) ? '1 : CountW'(out_count_q);
@@ -988,12 +521,11 @@ module blm_stream_rebuild
   end
 
   always_comb begin
-    rebuild_event = '0;
-    if (flush) begin
-      rebuild_event = '0;
-    end else if (gap_shown) begin
-      rebuild_event.valid = 1'b1;
-      rebuild_event.dir = Dir;
+    // Fill the fields whether or not an event is due, so that only the valid bit waits for the
+    // decision
+    rebuild_event.valid = !flush && (gap_shown || late_en);
+    rebuild_event.dir   = Dir;
+    if (gap_shown) begin
       rebuild_event.seq = out_seq_q;
       rebuild_event.count = (gap_count == '0) ? CountW'(1) : gap_count;
       rebuild_event.ts = now;
@@ -1002,13 +534,11 @@ module blm_stream_rebuild
         GAP_OVERFLOW: rebuild_event.code = EV_GAP_OVERFLOW;
         default: rebuild_event.code = EV_GAP_REALIGN;
       endcase
-    end else if (late_en) begin
-      rebuild_event.valid = 1'b1;
-      rebuild_event.code = EV_LATE_REPLAY;
-      rebuild_event.dir = Dir;
+    end else begin
       rebuild_event.seq = late_seq;
       rebuild_event.count = CountW'(1);
       rebuild_event.ts = late_ts;
+      rebuild_event.code = EV_LATE_REPLAY;
     end
   end
 
@@ -1033,7 +563,7 @@ module blm_stream_rebuild
   always_comb begin
     stat_d = '0;
     stat_d.delivered = release_done;
-    stat_d.duplicate = (decide == ACT_DUPLICATE) || (unpark == ACT_DUPLICATE);
+    stat_d.duplicate = duplicate;
     stat_d.window_drop = drop_total != '0;
     stat_d.gap = gap_emit;
     stat_d.late_replay = late_en;
@@ -1051,9 +581,78 @@ module blm_stream_rebuild
 
   assign rebuild_regs_stat = stat_q;
 
-  // The configuration port keeps every unit on one interface, and the rebuilder uses none of it.
-  // Only this direction's known flag and highest sequence are read.
+  // Split the flits not yet released into an older and a newer epoch. Flits are stored in arrival
+  // order, so the first flit that enters an epoch bounds the arrival time of all of it. The older
+  // epoch ends once its last slot is freed and nothing is parked or being released, and the newer
+  // one then takes its place, so the mark moves on under steady traffic and stays put behind a
+  // held flit.
+  assign epoch_entry = flit_stores || park_push;
+  assign old_slots_left = old_slots_q & slot_bound;
+  assign epoch_switch = (old_slots_left == '0) && (park_count_q == '0) && !release_active_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      old_slots_q <= '0;
+      old_valid_q <= 1'b0;
+      old_ts_q    <= '0;
+      new_valid_q <= 1'b0;
+      new_ts_q    <= '0;
+    end else if (flush) begin
+      old_slots_q <= '0;
+      old_valid_q <= 1'b0;
+      new_valid_q <= 1'b0;
+    end else if (epoch_switch) begin
+      old_slots_q <= slot_bound;
+      old_valid_q <= new_valid_q;
+      old_ts_q    <= new_ts_q;
+      new_valid_q <= epoch_entry;
+      new_ts_q    <= record_ts;
+    end else begin
+      old_slots_q <= old_slots_left;
+      if (epoch_entry && !new_valid_q) begin
+        new_valid_q <= 1'b1;
+        new_ts_q    <= record_ts;
+      end
+    end
+  end
+
+  // Take the lowest of the epoch bounds and now minus the lag. Every input is a register, and a
+  // value a cycle old is never above the current one, so the registered mark stays a lower bound.
+  // The mark stays 0 until now passes the lag.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lag_passed_q  <= 1'b0;
+      now_lagged_q  <= '0;
+    end else begin
+      now_lagged_q <= now - TsW'(RebuildMarkLag - 1);
+      if (now >= TsW'(RebuildMarkLag - 1)) begin
+        lag_passed_q <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    mark_bound = now_lagged_q;
+    if (new_valid_q && (new_ts_q < mark_bound)) begin
+      mark_bound = new_ts_q;
+    end
+    if (old_valid_q && (old_ts_q < mark_bound)) begin
+      mark_bound = old_ts_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_q <= '0;
+    end else if (lag_passed_q) begin
+      mark_q <= mark_bound;
+    end
+  end
+
+  assign rebuild_check_mark = mark_q;
+
+  // The configuration port keeps every unit on one interface, and the rebuilder uses none of it
   logic unused_inputs;
-  assign unused_inputs = ^{cfg, track_flit.signature, track_flit.hdr, track_ack.ts, track_rebuild_known, track_rebuild_highest};
+  assign unused_inputs = ^cfg;
 
 endmodule

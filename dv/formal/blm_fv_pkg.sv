@@ -14,6 +14,8 @@ package blm_fv_pkg;
     logic [2:0]        kind;
     logic [1:0]        status;
     logic              seed;
+    logic              place;
+    logic              far;
     seq_t              seq;
     seq_t              ack;
     logic [1:0]        nak;

@@ -22,12 +22,17 @@ module blm_stream_rebuild_bench
   seq_t                       beat_seq;
   beat_t                      crc_down_beat;
   track_flit_t                track_flit;
+  track_flit_t                track_flit_timed;
+  ts_t                        track_age;
   ack_t                       track_ack;
   logic          [NumDir-1:0] track_rebuild_known;
   seq_t          [NumDir-1:0] track_rebuild_highest;
+  logic          [NumDir-1:0] track_rebuild_place;
+  logic          [NumDir-1:0] track_rebuild_far;
   ts_t                        now_q;
   rebuild_stat_t              rebuild_regs_stat;
   event_t                     rebuild_event;
+  ts_t                        rebuild_check_mark;
 
   assign flush = choose.flush;
 
@@ -46,7 +51,9 @@ module blm_stream_rebuild_bench
       .track_flit           (track_flit),
       .track_ack            (track_ack),
       .track_rebuild_known  (track_rebuild_known),
-      .track_rebuild_highest(track_rebuild_highest)
+      .track_rebuild_highest(track_rebuild_highest),
+      .track_rebuild_place  (track_rebuild_place),
+      .track_rebuild_far    (track_rebuild_far)
   );
 
   // Give every good copy of the watched sequence the watched byte
@@ -71,6 +78,14 @@ module blm_stream_rebuild_bench
     end
   end
 
+  // Date each record 24 cycles back. Arrival times must rise in flit order, as they do at the top.
+  assign track_age = TsW'(24);
+
+  always_comb begin
+    track_flit_timed = track_flit;
+    track_flit_timed.ts = (now_q > track_age) ? now_q - track_age : '0;
+  end
+
   blm_stream_rebuild #(
       .Dir(Dir)
   ) u_dut (
@@ -80,14 +95,17 @@ module blm_stream_rebuild_bench
       .cfg                  ('0),
       .now                  (now_q),
       .crc_down_beat        (crc_down_beat),
-      .track_flit           (track_flit),
+      .track_flit           (track_flit_timed),
       .track_ack            (track_ack),
       .track_rebuild_known  (track_rebuild_known),
       .track_rebuild_highest(track_rebuild_highest),
+      .track_rebuild_place  (track_rebuild_place),
+      .track_rebuild_far    (track_rebuild_far),
       .check_rebuild_pause  (choose.pause),
       .rebuild_host_stream  (rebuild_host_stream),
       .rebuild_regs_stat    (rebuild_regs_stat),
-      .rebuild_event        (rebuild_event)
+      .rebuild_event        (rebuild_event),
+      .rebuild_check_mark   (rebuild_check_mark)
   );
 
 endmodule

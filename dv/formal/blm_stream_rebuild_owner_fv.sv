@@ -57,7 +57,7 @@ module blm_stream_rebuild_owner_fv
       queued[index] = '0;
       for (int unsigned entry = 0; entry < 2; entry++) begin
         if (entry < u_bench.u_dut.queue_count_q && u_bench.u_dut.queue_has_slot_q[entry] &&
-            u_bench.u_dut.queue_slot_q[entry] == slot_id(
+            u_bench.u_dut.u_arrival.queue_slot_q[entry] == slot_id(
                 index
             )) begin
           queued[index] = queued[index] + 1'b1;

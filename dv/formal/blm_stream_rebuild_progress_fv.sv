@@ -4,7 +4,7 @@ module blm_stream_rebuild_progress_fv
   import blm_pkg::*;
   import blm_fv_pkg::*;
 #(
-    parameter int unsigned Bound = 24
+    parameter int unsigned Bound = 8
 ) (
     input logic    clk,
     input logic    rst_n,

@@ -17,7 +17,9 @@ module blm_stream_rebuild_stim
     output track_flit_t                      track_flit,
     output ack_t                             track_ack,
     output logic                [NumDir-1:0] track_rebuild_known,
-    output seq_t                [NumDir-1:0] track_rebuild_highest
+    output seq_t                [NumDir-1:0] track_rebuild_highest,
+    output logic                [NumDir-1:0] track_rebuild_place,
+    output logic                [NumDir-1:0] track_rebuild_far
 );
 
   // Flit record chosen at beat 0
@@ -45,6 +47,8 @@ module blm_stream_rebuild_stim
   logic                       may_start;
   logic                       emit_new;
   logic      [    NumDir-1:0] known_q;
+  logic      [    NumDir-1:0] lost_q;
+  logic                       emit_place;
   seq_t      [    NumDir-1:0] highest_q;
 
   function automatic logic good_payload(input record_t record);
@@ -158,12 +162,13 @@ module blm_stream_rebuild_stim
   end
 
   // Classify payload records as the tracker does. A record chosen as a repeat carries the replay
-  // flag, so it neither seeds an unknown direction nor counts as new.
+  // flag, so it neither seeds an unseeded direction nor counts as new, and a lost direction never
+  // seeds.
   always_comb begin
     emit = delay_q[TrackDelay-1];
     if (emit.seq_class inside {SEQ_NEW, SEQ_REPEAT}) begin
       if (!known_q[emit.dir]) begin
-        emit.seed = emit.seq_class == SEQ_NEW;
+        emit.seed = (emit.seq_class == SEQ_NEW) && !lost_q[emit.dir];
       end else if (seq_diff(
               emit.seq, highest_q[emit.dir]
           ) != '0 && !seq_diff(
@@ -176,24 +181,36 @@ module blm_stream_rebuild_stim
     end
   end
 
-  assign emit_good = emit.valid && (emit.seq_class inside {SEQ_IDLE, SEQ_NEW, SEQ_REPEAT});
-  assign emit_new  = emit.valid && emit.seq_class == SEQ_NEW;
+  assign emit_good  = emit.valid && (emit.seq_class inside {SEQ_IDLE, SEQ_NEW, SEQ_REPEAT});
+  assign emit_new   = emit.valid && emit.seq_class == SEQ_NEW && (known_q[emit.dir] || emit.seed);
 
-  // Keep the tracker's sequence state. An outage can make a direction unknown in any cycle.
+  // Place a lost direction from any acknowledgement of it, which covers every order the tracker's
+  // own rule can give
+  assign emit_place = emit_good && lost_q[~emit.dir] && choose.place;
+
+  // Keep the tracker's sequence state. An outage can lose a known direction in any cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       known_q   <= '0;
+      lost_q    <= '0;
       highest_q <= '0;
     end else if (flush) begin
       known_q   <= '0;
+      lost_q    <= '0;
       highest_q <= '0;
     end else begin
       if (emit_new) begin
         known_q[emit.dir]   <= 1'b1;
         highest_q[emit.dir] <= emit.seq;
       end
-      if (choose.seed) begin
+      if (emit_place) begin
+        known_q[~emit.dir]   <= 1'b1;
+        lost_q[~emit.dir]    <= 1'b0;
+        highest_q[~emit.dir] <= emit.ack;
+      end
+      if (choose.seed && known_q[choose.dir]) begin
         known_q[choose.dir] <= 1'b0;
+        lost_q[choose.dir]  <= 1'b1;
       end
     end
   end
@@ -226,6 +243,10 @@ module blm_stream_rebuild_stim
     track_ack.ack = emit.ack;
     track_ack.nak = emit.nak;
     track_ack.ts = choose.ts;
+
+    track_rebuild_place = '0;
+    track_rebuild_place[~emit.dir] = emit_place;
+    track_rebuild_far = {NumDir{choose.far}};
   end
 
 endmodule

@@ -81,7 +81,8 @@ class blm_test_reset extends blm_test_base;
     reset_once();
     env.run_cycles($urandom_range(20_000, 30_000));
 
-    // Retrain for longer than RESEED_CFG.CYCLES, so both directions lose their sequence state
+    // Retrain for more cycles than RESEED_CFG.CYCLES. The ordered sets carry no data beat, so both
+    // directions keep their sequence state.
     for (int d = 0; d < NumDir; d++) begin
       env.drivers[d].schedule_retrain(WIDTH_X4, 0, RATE_16G, 1300, 1300);
     end
@@ -91,8 +92,8 @@ class blm_test_reset extends blm_test_base;
 
   virtual task check();
     for (int d = 0; d < NumDir; d++) begin
-      if (env.sb.gap_seqs[d][GAP_REALIGN] != 1) begin
-        fail($sformatf("dir %0d shows %0d realign gaps, expected 1 after the long retrain", d,
+      if (env.sb.gap_seqs[d][GAP_REALIGN] != 0) begin
+        fail($sformatf("dir %0d shows %0d realign gaps after a retrain that hides no flit", d,
                        env.sb.gap_seqs[d][GAP_REALIGN]));
       end
       if (env.drivers[d].retrains != 1) fail($sformatf("dir %0d retrained %0d times", d, env.drivers[d].retrains));

@@ -18,7 +18,10 @@ module blm_link_track_assert
     input logic        [NumDir-1:0] known_q,
     input seq_t        [NumDir-1:0] highest_q,
     input logic        [NumDir-1:0] check_off_q,
-    input logic        [NumDir-1:0] track_rebuild_known
+    input logic        [NumDir-1:0] track_rebuild_known,
+    input logic        [NumDir-1:0] track_rebuild_place,
+    input logic        [NumDir-1:0] lost_q,
+    input seq_t        [NumDir-1:0] bad_count_q
 );
 
   default clocking cb @(posedge clk);
@@ -67,7 +70,7 @@ module blm_link_track_assert
         known_q[dir]
     ));
 
-    // Highest moves only with a new flit
+    // Highest moves only with a new flit, or with the ack that places a lost direction
     a_highest_new :
     assert property ($past(
         rst_n
@@ -75,8 +78,26 @@ module blm_link_track_assert
         flush
     ) && highest_q[dir] != $past(
         highest_q[dir]
-    ) |-> track_flit.valid && track_flit.dir == dir && track_flit.seq_class == SEQ_NEW &&
-        highest_q[dir] == track_flit.hdr.seq[SeqW-1:0]);
+    ) |-> (track_flit.valid && track_flit.dir == dir && track_flit.seq_class == SEQ_NEW &&
+           highest_q[dir] == track_flit.hdr.seq[SeqW-1:0]) ||
+        (track_rebuild_place[dir] && track_ack.valid && track_ack.dir == dir &&
+         highest_q[dir] == track_ack.ack));
+
+    // A lost direction never seeds, and its placement leaves a transmitter window of slack
+    a_lost_no_seed :
+    assert property (track_flit.valid && track_flit.dir == dir && $past(
+        lost_q[dir]
+    ) && !$past(
+        flush
+    ) |-> !track_flit.seed);
+    a_place_slack :
+    assert property (track_rebuild_place[dir] |-> bad_count_q[dir] >= seq_t'(SeqSpace / 4) &&
+                     !lost_q[dir]);
+    a_place_lost :
+    assert property ($past(rst_n) && track_rebuild_place[dir] |-> $past(lost_q[dir]));
+
+    c_place :
+    cover property (track_rebuild_place[dir]);
 
     c_old_copy_unknown :
     cover property (track_flit.valid && track_flit.dir == dir && track_flit.hdr.replay &&

@@ -91,7 +91,12 @@ module blm_stream_rebuild_assert
     input logic                                   nak_valid_q,
     input logic                                   nak_goback_q,
     input seq_t                                   nak_seq_q,
-    input seq_t                                   nak_end_q
+    input seq_t                                   nak_end_q,
+    input ts_t                                    now,
+    input ts_t                                    rebuild_check_mark,
+    input seq_t                                   place_target,
+    input logic                                   expect_queued,
+    input gap_reason_e                            scan_reason_q
 );
 
   typedef enum logic [1:0] {
@@ -109,6 +114,8 @@ module blm_stream_rebuild_assert
   logic      tags_unique;
   logic      bound_owned;
   beat_idx_t stream_last_idx_q;
+  ts_t       shadow_ts_q       [SlotGroups*8];
+  logic      mark_below_held;
 
   function automatic int slot_number(input logic [SlotW-1:0] slot);
     return int'(slot);
@@ -169,6 +176,25 @@ module blm_stream_rebuild_assert
         for (int j = i + 1; j < HoldSlots; j++) begin
           if (slot_bound[j] && slot_tag[j] == slot_tag[i]) tags_unique = 1'b0;
         end
+      end
+    end
+  end
+
+  // Keep the arrival time of every stored flit and compare the mark with all that are not released
+  always_ff @(posedge clk) begin
+    if (flit_stores) shadow_ts_q[slot_number(head_slot)] <= record_ts;
+  end
+
+  always_comb begin
+    mark_below_held = 1'b1;
+    for (int index = 0; index < HoldSlots; index++) begin
+      if ((shadow_q[slot_of_index(
+              index
+          )] inside {SHADOW_HELD, SHADOW_RELEASING}) &&
+              rebuild_check_mark > shadow_ts_q[slot_of_index(
+              index
+          )]) begin
+        mark_below_held = 1'b0;
       end
     end
   end
@@ -241,7 +267,7 @@ module blm_stream_rebuild_assert
       crc_down_beat.idx
   ) == crc_down_beat.idx - 2'd1);
 
-  // E moves only by a seed, a scan step or a finished release, and a step never passes a bound slot
+  // E moves only by a seed, a placement, a scan step or a finished release, and a step never passes a bound slot
   a_expect_moves :
   assert property ($past(
       rst_n
@@ -255,6 +281,10 @@ module blm_stream_rebuild_assert
       seed_now
   ) && expect_q == $past(
       flit_seq
+  )) || ($past(
+      realign_now
+  ) && expect_q == $past(
+      place_target
   )) || ($past(
       scan_jump
   ) && expect_q == $past(
@@ -357,7 +387,24 @@ module blm_stream_rebuild_assert
   assert property (rebuild_event.valid |-> rebuild_event.code inside
                    {EV_GAP_LOST, EV_GAP_OVERFLOW, EV_GAP_REALIGN, EV_LATE_REPLAY});
 
+  // The check mark stays below the lag and below every flit not yet released. A flit still ahead
+  // of its decision is younger than the lag.
+  a_mark_lag :
+  assert property (now >= TsW'(RebuildMarkLag) |-> rebuild_check_mark <= now - TsW'(RebuildMarkLag));
+  a_mark_held :
+  assert property (!flush |-> mark_below_held);
+  a_mark_pipeline :
+  assert property (record_s2_q |-> now - record_ts < TsW'(RebuildMarkLag));
+
   // Interesting cases
+  // A lost gap never steps over a copy of E on its way to the decision
+  a_copy_waits :
+  assert property (scan_step && expect_queued && !flush |=> scan_reason_q != GAP_LOST);
+  c_copy_waits :
+  cover property (ack_valid_q && expect_queued && !release_active_q && !look_hit);
+
+  c_mark_hold :
+  cover property (rebuild_check_mark < now - TsW'(RebuildMarkLag));
   c_park :
   cover property (park_push);
   c_realign_releasing :

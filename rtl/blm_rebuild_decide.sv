@@ -1,0 +1,393 @@
+// Hold buffer decision and park queue
+
+module blm_rebuild_decide
+  import blm_pkg::*;
+#(
+    parameter blm_pkg::dir_t Dir = 1'b0,
+    localparam int unsigned SlotGroups = HoldSlots / HoldBanks,
+    localparam int unsigned GroupW = (SlotGroups > 1) ? $clog2(SlotGroups) : 1,
+    localparam int unsigned SlotW = GroupW + 3,
+    localparam int unsigned MapEntries = 2 ** $clog2(HoldWindow + 1),
+    localparam int unsigned TagW = $clog2(MapEntries),
+    localparam int unsigned ParkDepth = 2,
+    localparam int unsigned ParkW = $clog2(ParkDepth + 1),
+    localparam int unsigned HeldW = $clog2(HoldSlots + 1),
+    localparam int unsigned LateSpan = (SeqSpace / 2 < 64) ? SeqSpace / 2 : 64,
+    localparam int unsigned LateW = $clog2(LateSpan)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+    input ts_t now,
+    input track_flit_t track_flit,
+    input logic [NumDir-1:0] track_rebuild_known,
+    input seq_t rebuild_decide_expect,
+    input logic rebuild_decide_seeded,
+    input logic rebuild_decide_realign,
+    input logic rebuild_decide_release_advance,
+    input logic rebuild_decide_find_hit,
+    input seq_t rebuild_decide_ovf_seq,
+    input logic rebuild_decide_ovf_active,
+    input logic [1:0] rebuild_decide_late_gapped,
+    input logic rebuild_decide_nak_covers,
+    input logic [HeldW-1:0] rebuild_decide_held_count,
+    input logic rebuild_decide_releasing,
+    input logic rebuild_decide_head_has_slot,
+    input logic [SlotW-1:0] rebuild_decide_head_slot,
+    input logic rebuild_decide_gap_shown,
+    input ts_t rebuild_decide_record_ts,
+    output logic decide_rebuild_record_here,
+    output logic decide_rebuild_record_s1,
+    output logic decide_rebuild_record_s2,
+    output logic decide_rebuild_record_hit,
+    output logic decide_rebuild_flit_here,
+    output seq_t decide_rebuild_flit_seq,
+    output logic decide_rebuild_flit_corrected,
+    output logic decide_rebuild_flit_behind,
+    output logic decide_rebuild_flit_late_zone,
+    output logic decide_rebuild_flit_in_map,
+    output logic decide_rebuild_flit_in_window,
+    output logic decide_rebuild_stores,
+    output logic decide_rebuild_frees,
+    output logic decide_rebuild_drops,
+    output logic decide_rebuild_duplicate,
+    output logic decide_rebuild_seed,
+    output logic decide_rebuild_ovf_update,
+    output logic decide_rebuild_port_busy,
+    output logic [TagW-1:0] decide_rebuild_find_tag,
+    output logic decide_rebuild_park_candidate,
+    output logic decide_rebuild_park_in_reach,
+    output logic [ParkW-1:0] decide_rebuild_park_count,
+    output logic [1:0][LateW-1:0] decide_rebuild_late_look,
+    output logic [ParkDepth-1:0][SlotW-1:0] decide_rebuild_park_slot,
+    output logic decide_rebuild_park_push,
+    output logic decide_rebuild_park_frees,
+    output logic decide_rebuild_bind,
+    output logic [SlotW-1:0] decide_rebuild_bind_slot,
+    output logic decide_rebuild_late,
+    output seq_t decide_rebuild_late_seq,
+    output ts_t decide_rebuild_late_ts
+);
+
+  localparam seq_t WindowSize = seq_t'(HoldWindow);
+  localparam seq_t MapSize = seq_t'(MapEntries);
+  localparam seq_t LateFirst = seq_t'(SeqSpace - LateSpan);
+
+  typedef logic [SlotW-1:0] slot_id_t;
+  typedef logic [TagW-1:0] tag_t;
+
+  typedef enum logic [3:0] {
+    ACT_NONE,
+    ACT_FREE,
+    ACT_SEED,
+    ACT_BIND,
+    ACT_PARK,
+    ACT_DUPLICATE,
+    ACT_LATE,
+    ACT_DROP
+  } action_e;
+
+  function automatic logic ahead_or_equal(input seq_t distance);
+    return !distance[SeqW-1];
+  endfunction
+
+  logic park_candidate;
+  logic park_turn;
+  logic park_turn_q;
+  logic record_here;
+  logic record_s1_q;
+  logic record_s2_q;
+  seq_t record_seq_q;
+  seq_class_e record_class_q;
+  logic record_seed_q;
+  logic record_known_q;
+  logic record_corrected_q;
+  logic record_hit;
+  logic record_hit_q;
+  logic record_ahead_ovf_q;
+  logic advance_s1_q;
+  seq_t record_distance;
+  logic [3:0] stay_flags;
+  logic [3:0] step_flags;
+  logic [3:0] stay_flags_q;
+  logic [3:0] step_flags_q;
+  logic [3:0] place_flags;
+  logic flit_here;
+  seq_t flit_seq;
+  logic flit_payload;
+  logic flit_corrected;
+  logic flit_behind;
+  logic flit_late_zone;
+  logic flit_in_map;
+  logic flit_in_window;
+  logic flit_late_hit;
+  logic flit_ahead_ovf;
+  action_e decide;
+  logic flit_stores;
+  logic flit_frees;
+  logic flit_drops;
+  logic flit_beyond;
+  logic slots_spare;
+  logic seed_now;
+  logic park_reach_q;
+  tag_t find_tag;
+  logic port_busy;
+  logic [ParkW-1:0] park_count_q;
+  seq_t [ParkDepth-1:0] park_seq_q;
+  slot_id_t [ParkDepth-1:0] park_slot_q;
+  seq_t park_distance;
+  logic park_late_hit;
+  action_e unpark;
+  logic park_push;
+  logic park_pop;
+  logic park_frees;
+  logic bind_en;
+  slot_id_t bind_slot;
+  logic late_en;
+  logic flit_late;
+  seq_t late_seq;
+  ts_t late_ts;
+  logic ovf_update;
+  logic park_in_reach;
+  logic [1:0][LateW-1:0] late_look_index;
+  logic duplicate;
+
+  // Register the record. Records of one direction come at least four cycles apart, so the fields
+  // hold still until the decision two cycles later.
+  assign record_here = track_flit.valid && (track_flit.dir == Dir);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_s1_q <= 1'b0;
+      record_s2_q <= 1'b0;
+    end else if (flush) begin
+      record_s1_q <= 1'b0;
+      record_s2_q <= 1'b0;
+    end else begin
+      record_s1_q <= record_here;
+      record_s2_q <= record_s1_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (record_here) begin
+      record_seq_q <= track_flit.hdr.seq[SeqW-1:0];
+      record_class_q <= track_flit.seq_class;
+      record_seed_q <= track_flit.seed;
+      record_known_q <= track_rebuild_known[Dir];
+      record_corrected_q <= track_flit.status == FLIT_CORRECTED;
+    end
+  end
+
+  // Place the record against E and against E+1, because a release may advance E before the
+  // decision. Nothing else moves E while a record holds the port.
+  function automatic logic [3:0] place_of(input seq_t distance);
+    return {
+      !ahead_or_equal(distance), distance >= LateFirst, distance < MapSize, distance < WindowSize
+    };
+  endfunction
+
+  assign record_distance = seq_diff(record_seq_q, rebuild_decide_expect);
+  assign stay_flags = place_of(record_distance);
+  assign step_flags = place_of(record_distance - 1'b1);
+
+  // Drop a hit on the slot that a release frees in this cycle. A record one map span ahead of E
+  // shares its tag, and E+1 would place it inside the map at the decision.
+  assign record_hit = rebuild_decide_find_hit && !(rebuild_decide_release_advance && record_distance[TagW-1:0] == '0);
+
+  always_ff @(posedge clk) begin
+    if (record_s1_q) begin
+      stay_flags_q <= stay_flags;
+      step_flags_q <= step_flags;
+      advance_s1_q <= rebuild_decide_release_advance;
+      record_hit_q <= record_hit;
+      record_ahead_ovf_q <= seq_diff(
+          record_seq_q, rebuild_decide_ovf_seq
+      ) != '0 && ahead_or_equal(
+          seq_diff(record_seq_q, rebuild_decide_ovf_seq)
+      );
+    end
+  end
+
+  //--------------------------------------------------------------------------------------------
+  // Decision at the flit record
+  //--------------------------------------------------------------------------------------------
+
+  assign flit_here = record_s2_q;
+  assign flit_seq = record_seq_q;
+  assign flit_payload = (record_class_q == SEQ_NEW) || (record_class_q == SEQ_REPEAT);
+  assign flit_corrected = record_corrected_q;
+  assign place_flags = advance_s1_q ? step_flags_q : stay_flags_q;
+  assign flit_behind = place_flags[3];
+  assign flit_late_zone = place_flags[2];
+  assign flit_in_map = place_flags[1];
+  assign flit_in_window = place_flags[0];
+  assign flit_ahead_ovf = record_ahead_ovf_q;
+
+  // Look up the flit and the park head apart, so neither index waits for the choice between them
+  assign late_look_index[0] = flit_seq[LateW-1:0];
+  assign late_look_index[1] = park_seq_q[0][LateW-1:0];
+  assign flit_late_hit = flit_late_zone && rebuild_decide_late_gapped[0];
+
+  // Look the flit or the first parked flit up among the bound slots. A parked flit takes the port
+  // every other cycle once it was within reach of the tags a cycle ago, and the release learns
+  // nothing about E in a cycle it lends the port. A parked flit out of reach lends nothing, so it
+  // never holds back the release of a bound flit at E. The reach flag is cleared while the queue
+  // head changes, because it would describe the old head.
+  assign park_turn = !record_s1_q && !flit_here && (park_count_q != '0) && park_turn_q &&
+      park_reach_q;
+  assign park_in_reach = !ahead_or_equal(park_distance) || park_distance < MapSize;
+  assign park_candidate = park_turn && !rebuild_decide_gap_shown && park_in_reach &&
+      !rebuild_decide_realign;
+  assign port_busy = record_s1_q || flit_here || park_turn;
+  assign find_tag = (record_s1_q || flit_here) ? flit_seq[TagW-1:0] : park_seq_q[0][TagW-1:0];
+
+  // A flit beyond the window may only take a slot while the next beat 0 still finds one free
+  assign slots_spare = (rebuild_decide_held_count + HeldW'(rebuild_decide_releasing)) <= HeldW'(HoldSlots - 3);
+
+  // Sort the flit. While the state is unknown only a fresh copy may seed, so older copies are
+  // dropped as duplicates.
+  always_comb begin
+    decide = ACT_NONE;
+    if (flit_here) begin
+      if (!flit_payload) begin
+        decide = ACT_FREE;
+      end else if (!rebuild_decide_seeded) begin
+        decide = record_seed_q ? ACT_SEED : ACT_DUPLICATE;
+      end else if (!record_known_q) begin
+        decide = ACT_DUPLICATE;
+      end else if (flit_behind) begin
+        decide = flit_late_hit ? ACT_LATE : ACT_DUPLICATE;
+      end else if (flit_in_map && record_hit_q) begin
+        decide = ACT_DUPLICATE;
+      end else if (flit_in_window) begin
+        decide = ACT_BIND;
+      end else if (rebuild_decide_nak_covers || !slots_spare) begin
+        decide = ACT_DROP;
+      end else if (flit_in_map) begin
+        decide = ACT_BIND;
+      end else if (park_count_q != ParkW'(ParkDepth)) begin
+        decide = ACT_PARK;
+      end else begin
+        decide = ACT_DROP;
+      end
+    end
+  end
+
+  assign flit_stores = rebuild_decide_head_has_slot && (decide inside {ACT_SEED, ACT_BIND, ACT_PARK});
+  assign flit_frees = rebuild_decide_head_has_slot && (decide inside {ACT_FREE, ACT_DUPLICATE, ACT_LATE, ACT_DROP});
+  assign flit_drops = (decide == ACT_DROP) ||
+      (!rebuild_decide_head_has_slot && (decide inside {ACT_SEED, ACT_BIND, ACT_PARK}));
+  assign flit_beyond = !flit_in_window;
+  // Take the seed straight from the record flops, because it gates the release start and the
+  // bank grant in the same cycle.
+  assign seed_now = flit_here && flit_payload && record_seed_q && !rebuild_decide_seeded;
+
+  // Raise the overflow target
+  assign ovf_update = rebuild_decide_head_has_slot && (decide inside {ACT_BIND, ACT_PARK}) && flit_beyond &&
+      (!rebuild_decide_ovf_active || flit_ahead_ovf);
+
+  // Bind the head of the park queue once E has come within reach of the tags. A gap marker on the
+  // stream holds the unpark for a cycle, so its event never meets a late replay.
+  assign park_distance = seq_diff(park_seq_q[0], rebuild_decide_expect);
+  assign park_late_hit = (park_distance >= LateFirst) && rebuild_decide_late_gapped[1];
+
+  always_comb begin
+    unpark = ACT_NONE;
+    if (park_candidate) begin
+      if (!ahead_or_equal(park_distance)) begin
+        unpark = park_late_hit ? ACT_LATE : ACT_DUPLICATE;
+      end else begin
+        unpark = rebuild_decide_find_hit ? ACT_DUPLICATE : ACT_BIND;
+      end
+    end
+  end
+
+  assign park_push = rebuild_decide_head_has_slot && (decide == ACT_PARK);
+  assign park_pop = unpark != ACT_NONE;
+  assign park_frees = unpark inside {ACT_DUPLICATE, ACT_LATE};
+
+  // Merge binds and late replays
+  assign bind_en = (flit_stores && decide != ACT_PARK) || (unpark == ACT_BIND);
+  // Point the slot table at the queue head during a realign too, so that it keeps the slot of a
+  // flit still arriving. A realign never meets an unpark.
+  assign bind_slot = (flit_here || rebuild_decide_realign) ? rebuild_decide_head_slot : park_slot_q[0];
+  assign flit_late = decide == ACT_LATE;
+  assign late_en = flit_late || (unpark == ACT_LATE);
+  assign late_seq = flit_here ? flit_seq : park_seq_q[0];
+  assign late_ts = flit_here ? rebuild_decide_record_ts : now;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      park_turn_q  <= 1'b0;
+      park_reach_q <= 1'b0;
+    end else begin
+      park_turn_q  <= !park_turn_q;
+      park_reach_q <= park_in_reach && (park_count_q != '0) && !park_push && !park_pop;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      park_count_q <= '0;
+    end else if (flush || rebuild_decide_realign) begin
+      park_count_q <= '0;
+    end else if (park_push) begin
+      park_count_q <= park_count_q + 1'b1;
+    end else if (park_pop) begin
+      park_count_q <= park_count_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (park_push) begin
+      park_seq_q[park_count_q]  <= flit_seq;
+      park_slot_q[park_count_q] <= rebuild_decide_head_slot;
+    end else if (park_pop) begin
+      for (int i = 0; i + 1 < ParkDepth; i++) begin
+        park_seq_q[i]  <= park_seq_q[i+1];
+        park_slot_q[i] <= park_slot_q[i+1];
+      end
+    end
+  end
+
+  assign duplicate = (decide == ACT_DUPLICATE) || (unpark == ACT_DUPLICATE);
+
+  // Only the record's class, seed, status, sequence and direction are read
+  logic unused_record;
+  assign unused_record = ^{track_flit.signature, track_flit.hdr, track_flit.ts, track_flit.unsent};
+
+  // Drive the outputs
+  assign decide_rebuild_record_here = record_here;
+  assign decide_rebuild_record_s1 = record_s1_q;
+  assign decide_rebuild_record_s2 = record_s2_q;
+  assign decide_rebuild_record_hit = record_hit_q;
+  assign decide_rebuild_flit_here = flit_here;
+  assign decide_rebuild_flit_seq = flit_seq;
+  assign decide_rebuild_flit_corrected = flit_corrected;
+  assign decide_rebuild_flit_behind = flit_behind;
+  assign decide_rebuild_flit_late_zone = flit_late_zone;
+  assign decide_rebuild_flit_in_map = flit_in_map;
+  assign decide_rebuild_flit_in_window = flit_in_window;
+  assign decide_rebuild_stores = flit_stores;
+  assign decide_rebuild_frees = flit_frees;
+  assign decide_rebuild_drops = flit_drops;
+  assign decide_rebuild_duplicate = duplicate;
+  assign decide_rebuild_seed = seed_now;
+  assign decide_rebuild_ovf_update = ovf_update;
+  assign decide_rebuild_port_busy = port_busy;
+  assign decide_rebuild_find_tag = find_tag;
+  assign decide_rebuild_park_candidate = park_candidate;
+  assign decide_rebuild_park_in_reach = park_in_reach;
+  assign decide_rebuild_park_count = park_count_q;
+  assign decide_rebuild_late_look = late_look_index;
+  assign decide_rebuild_park_slot = park_slot_q;
+  assign decide_rebuild_park_push = park_push;
+  assign decide_rebuild_park_frees = park_frees;
+  assign decide_rebuild_bind = bind_en;
+  assign decide_rebuild_bind_slot = bind_slot;
+  assign decide_rebuild_late = late_en;
+  assign decide_rebuild_late_seq = late_seq;
+  assign decide_rebuild_late_ts = late_ts;
+
+endmodule

@@ -1,0 +1,267 @@
+// Hold buffer release and stream output
+
+module blm_rebuild_release
+  import blm_pkg::*;
+#(
+    localparam int unsigned SlotGroups = HoldSlots / HoldBanks,
+    localparam int unsigned GroupW = (SlotGroups > 1) ? $clog2(SlotGroups) : 1,
+    localparam int unsigned SlotW = GroupW + 3,
+    localparam int unsigned MapEntries = 2 ** $clog2(HoldWindow + 1),
+    localparam int unsigned TagW = $clog2(MapEntries),
+    localparam int unsigned ParkDepth = 2,
+    localparam int unsigned ParkW = $clog2(ParkDepth + 1),
+    localparam int unsigned RunW = SeqW + 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+    input ts_t now,
+    input beat_t crc_down_beat,
+    input track_flit_t track_flit,
+    input logic check_rebuild_pause,
+    input logic rebuild_release_port_busy,
+    input logic rebuild_release_find_hit,
+    input logic [SlotW-1:0] rebuild_release_port_slot,
+    input seq_t rebuild_release_expect,
+    input logic rebuild_release_seeded,
+    input logic rebuild_release_scan_active,
+    input logic rebuild_release_realign_pending,
+    input logic rebuild_release_seed,
+    input logic rebuild_release_realign,
+    input logic rebuild_release_scan_step,
+    input logic rebuild_release_ovf_active,
+    input logic [ParkW-1:0] rebuild_release_park_count,
+    input logic rebuild_release_look_corrected,
+    input logic rebuild_release_write,
+    input logic [SlotW-1:0] rebuild_release_write_slot,
+    input logic rebuild_release_record_here,
+    input logic rebuild_release_gap_emit,
+    input logic rebuild_release_emit_run,
+    input seq_t rebuild_release_run_start,
+    input seq_t rebuild_release_run_length,
+    input gap_reason_e rebuild_release_run_reason,
+    input seq_t rebuild_release_realign_seq,
+    output logic [TagW-1:0] release_rebuild_look_tag,
+    output logic release_rebuild_look_hit,
+    output logic [SlotW-1:0] release_rebuild_look_slot,
+    output logic release_rebuild_active,
+    output logic [SlotW-1:0] release_rebuild_slot,
+    output logic release_rebuild_orphan,
+    output logic release_rebuild_start,
+    output logic release_rebuild_done,
+    output logic release_rebuild_advance,
+    output logic release_rebuild_grant,
+    output ts_t release_rebuild_record_ts,
+    output stream_t rebuild_host_stream,
+    output logic release_rebuild_gap_shown,
+    output seq_t release_rebuild_out_seq,
+    output logic [RunW-1:0] release_rebuild_out_count,
+    output gap_reason_e release_rebuild_out_reason
+);
+
+  typedef logic [SlotW-1:0] slot_id_t;
+  typedef logic [TagW-1:0] tag_t;
+
+  tag_t look_tag;
+  logic look_hit;
+  logic look_valid_q;
+  slot_id_t look_slot_q;
+  logic look_stale_q;
+  tag_t look_next_tag_q;
+  logic release_paused;
+  logic release_start_ok;
+  logic release_read;
+  slot_id_t release_read_slot;
+  beat_idx_t release_read_idx;
+  logic release_grant;
+  logic release_start;
+  logic release_done;
+  logic release_advance;
+  beat_data_t banks_data;
+  logic release_active_q;
+  slot_id_t release_slot_q;
+  beat_idx_t release_idx_q;
+  seq_t release_seq_q;
+  logic release_corrected_q;
+  logic release_orphan_q;
+  logic out_valid_q;
+  stream_kind_e out_kind_q;
+  beat_idx_t out_idx_q;
+  seq_t out_seq_q;
+  logic [RunW-1:0] out_count_q;
+  gap_reason_e out_reason_q;
+  logic out_corrected_q;
+  logic gap_shown;
+  ts_t stream_ts;
+  ts_t record_ts;
+  tag_t expect_tag;
+
+  assign expect_tag = rebuild_release_expect[TagW-1:0];
+
+  // Look up the next position to release
+  assign look_tag   = (release_active_q && !release_orphan_q) ? look_next_tag_q : expect_tag;
+  assign look_hit   = !rebuild_release_port_busy && rebuild_release_find_hit;
+
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      look_valid_q <= 1'b0;
+      look_slot_q  <= '0;
+      look_stale_q <= 1'b0;
+    end else if (flush) begin
+      look_valid_q <= 1'b0;
+      look_stale_q <= 1'b0;
+    end else begin
+      look_valid_q <= look_hit;
+      look_slot_q <= rebuild_release_port_slot;
+      look_stale_q <= rebuild_release_port_busy || rebuild_release_scan_step || rebuild_release_seed ||
+          rebuild_release_realign;
+    end
+  end
+
+  // Pause for the checker unless a flit waits
+  assign release_paused = check_rebuild_pause && !rebuild_release_ovf_active && (rebuild_release_park_count == '0);
+  assign release_start_ok = !release_active_q && look_valid_q && !look_stale_q && rebuild_release_seeded &&
+      !rebuild_release_scan_active && !rebuild_release_realign_pending && !rebuild_release_seed && !rebuild_release_realign &&
+      !release_paused;
+
+  assign release_read = release_active_q || release_start_ok;
+  assign release_read_slot = release_active_q ? release_slot_q : look_slot_q;
+  assign release_read_idx = release_active_q ? release_idx_q : 2'd0;
+  // Commit to the release even when a bank write holds beat 0 back, so that a lost grant never
+  // costs a new lookup of E. Beat 0 is then read in a later cycle.
+  assign release_start = release_start_ok;
+  assign release_done = release_active_q && release_grant && (release_idx_q == 2'd3);
+  assign release_advance = release_done && !release_orphan_q && !rebuild_release_realign;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_active_q <= 1'b0;
+      look_next_tag_q <= '0;
+      release_slot_q <= '0;
+      release_idx_q <= '0;
+      release_seq_q <= '0;
+      release_corrected_q <= 1'b0;
+      release_orphan_q <= 1'b0;
+    end else if (flush) begin
+      release_active_q <= 1'b0;
+      release_orphan_q <= 1'b0;
+    end else if (release_start) begin
+      release_active_q <= 1'b1;
+      look_next_tag_q <= expect_tag + 1'b1;
+      release_slot_q <= look_slot_q;
+      release_idx_q <= release_grant ? 2'd1 : 2'd0;
+      release_seq_q <= rebuild_release_expect;
+      release_corrected_q <= rebuild_release_look_corrected;
+      release_orphan_q <= 1'b0;
+    end else if (release_active_q) begin
+      if (release_grant) begin
+        release_idx_q <= release_idx_q + 1'b1;
+        release_active_q <= release_idx_q != 2'd3;
+      end
+      if (rebuild_release_realign) begin
+        release_orphan_q <= 1'b1;
+      end
+    end
+  end
+
+  blm_hold_banks u_banks (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .flush                    (flush),
+      .rebuild_banks_write      (rebuild_release_write),
+      .rebuild_banks_write_slot (rebuild_release_write_slot),
+      .rebuild_banks_write_idx  (crc_down_beat.idx),
+      .rebuild_banks_write_data (crc_down_beat.data),
+      .rebuild_banks_meta       (rebuild_release_record_here),
+      .rebuild_banks_meta_ts    (track_flit.ts),
+      .rebuild_banks_meta_status(track_flit.status),
+      .rebuild_banks_read       (release_read),
+      .rebuild_banks_read_slot  (release_read_slot),
+      .rebuild_banks_read_idx   (release_read_idx),
+      .banks_rebuild_grant      (release_grant),
+      .banks_rebuild_data       (banks_data),
+      .banks_rebuild_meta_ts    (record_ts)
+  );
+
+  // Register stream control
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q <= 1'b0;
+      out_kind_q <= STREAM_FLIT;
+      out_idx_q <= '0;
+      out_seq_q <= '0;
+      out_count_q <= '0;
+      out_reason_q <= GAP_NONE;
+      out_corrected_q <= 1'b0;
+    end else if (flush) begin
+      out_valid_q <= 1'b0;
+    end else begin
+      out_valid_q <= release_grant || rebuild_release_gap_emit;
+      if (release_grant) begin
+        out_kind_q <= STREAM_FLIT;
+        out_idx_q <= release_read_idx;
+        out_seq_q <= release_active_q ? release_seq_q : rebuild_release_expect;
+        out_count_q <= '0;
+        out_reason_q <= GAP_NONE;
+        out_corrected_q <= release_active_q ? release_corrected_q : rebuild_release_look_corrected;
+      end else if (rebuild_release_gap_emit) begin
+        out_kind_q <= STREAM_GAP;
+        out_idx_q <= '0;
+        out_seq_q <= rebuild_release_emit_run ? rebuild_release_run_start : rebuild_release_realign_seq;
+        out_count_q <= rebuild_release_emit_run ? RunW'(rebuild_release_run_length) : '0;
+        out_reason_q <= rebuild_release_emit_run ? rebuild_release_run_reason : GAP_REALIGN;
+        out_corrected_q <= 1'b0;
+      end
+    end
+  end
+
+  assign gap_shown = out_valid_q && (out_kind_q == STREAM_GAP);
+
+  // Pick the stream timestamp
+  always_comb begin
+    stream_ts = '0;
+    if (gap_shown) begin
+      stream_ts = now;
+    end else if (out_valid_q && out_idx_q == 2'd3) begin
+      for (int b = 0; b < TsW / 8; b++) begin
+        stream_ts[TsW-1-8*b-:8] = banks_data[8*(CrcFirst-3*BeatBytes+b)+:8];
+      end
+    end
+  end
+
+  assign rebuild_host_stream = '{
+          valid: out_valid_q,
+          kind: out_kind_q,
+          idx: out_idx_q,
+          seq: out_seq_q,
+          count: out_count_q,
+          reason: out_reason_q,
+          status: out_corrected_q ? FLIT_CORRECTED : FLIT_CLEAN,
+          ts: stream_ts,
+          data: banks_data
+      };
+
+  // Only the record's arrival time and status are stored here
+  logic unused_record;
+  assign unused_record = ^{crc_down_beat.valid, crc_down_beat.dir, track_flit.valid, track_flit.dir, track_flit.seq_class, track_flit.seed,
+                           track_flit.unsent, track_flit.signature, track_flit.hdr};
+
+  // Drive the outputs
+  assign release_rebuild_look_tag = look_tag;
+  assign release_rebuild_look_hit = look_hit;
+  assign release_rebuild_look_slot = look_slot_q;
+  assign release_rebuild_active = release_active_q;
+  assign release_rebuild_slot = release_slot_q;
+  assign release_rebuild_orphan = release_orphan_q;
+  assign release_rebuild_start = release_start;
+  assign release_rebuild_done = release_done;
+  assign release_rebuild_advance = release_advance;
+  assign release_rebuild_grant = release_grant;
+  assign release_rebuild_record_ts = record_ts;
+  assign release_rebuild_gap_shown = gap_shown;
+  assign release_rebuild_out_seq = out_seq_q;
+  assign release_rebuild_out_count = out_count_q;
+  assign release_rebuild_out_reason = out_reason_q;
+
+endmodule
