@@ -246,10 +246,13 @@ class blm_txn_scoreboard;
   endfunction
 
   function void final_checks(longint now);
-    model.run_epoch(now);
     if (required) enabled = 1;
-    if (enabled) match_events();
-    else $display("transactions: %0d framer and checker events not compared (+check_txn not given)", seen.size());
+    if (!enabled) begin
+      $display("transactions: %0d framer and checker events not compared (+check_txn not given)", seen.size());
+      return;
+    end
+    model.run_epoch(now);
+    match_events();
   endfunction
 
   // Compare the framer and checker counters with the model
