@@ -57,10 +57,13 @@ module blm_check_credit
   logic          [ClassSlots-1:0]                        overdrawn;
   credit_class_e [     Lanes-1:0]                        lane_class;
   limit_at_t     [ClassSlots-1:0]                        lane_limit;
+  logic          [ClassSlots-1:0]                        upper_only;
+  logic          [ClassSlots-1:0]                        dropped_q;
   logic          [ClassSlots-1:0]                        update_seen;
   credit_t       [ClassSlots-1:0]                        update_limit;
   logic                                                  update_known;
   limit_at_t                                             park_limit;
+  limit_at_t                                             park_after;
   logic          [     Lanes-1:0]                        tentative;
   logic          [ClassSlots-1:0][        3:0]           tentative_added;
   credit_t       [ClassSlots-1:0]                        tentative_first;
@@ -79,11 +82,37 @@ module blm_check_credit
   function automatic limit_at_t limit_at(input limit_entry_t newest, input limit_entry_t older,
                                          input stamp_t when);
     limit_at_t result;
+    logic newest_in_force;
+    logic older_in_force;
     result = '0;
-    if (entry_in_force(newest.valid, newest.arrival, when)) begin
-      result = '{found: 1'b1, limit: newest.limit};
-    end else if (entry_in_force(older.valid, older.arrival, when)) begin
+    newest_in_force = entry_in_force(newest.valid, newest.arrival, when);
+    older_in_force = entry_in_force(older.valid, older.arrival, when);
+
+    // Take the higher of two limits in force. A replayed update is delivered with its late
+    // arrival time, after newer and higher ones.
+    if (newest_in_force && older_in_force && credit_exceeds(older.limit, newest.limit)) begin
       result = '{found: 1'b1, limit: older.limit};
+    end else if (newest_in_force) begin
+      result = '{found: 1'b1, limit: newest.limit};
+    end else if (older_in_force) begin
+      result = '{found: 1'b1, limit: older.limit};
+    end
+    return result;
+  endfunction
+
+  // Limits only grow, so one that arrived after a transaction bounds the limit in force at its
+  // arrival from above. A count beyond it is an overflow even when the limit in force was dropped.
+  function automatic limit_at_t limit_after(input limit_entry_t newest, input limit_entry_t older);
+    limit_at_t result;
+    logic newest_known;
+    logic older_known;
+    result = '0;
+    newest_known = newest.valid && newest.arrival.known;
+    older_known = older.valid && older.arrival.known;
+    if (older_known && !(newest_known && credit_exceeds(older.limit, newest.limit))) begin
+      result = '{found: 1'b1, limit: older.limit};
+    end else if (newest_known) begin
+      result = '{found: 1'b1, limit: newest.limit};
     end
     return result;
   endfunction
@@ -131,8 +160,13 @@ module blm_check_credit
   always_comb begin
     for (int cls = 0; cls < ClassSlots; cls++) begin
       credit_t left;
+      upper_only[cls] = 1'b0;
       if (arrival.known) begin
         lane_limit[cls] = limit_at(newest_q[cls], older_q[cls], arrival.stamp);
+        if (!lane_limit[cls].found && dropped_q[cls]) begin
+          lane_limit[cls] = limit_after(newest_q[cls], older_q[cls]);
+          upper_only[cls] = lane_limit[cls].found;
+        end
       end else if (newest_q[cls].valid && newest_q[cls].arrival.known) begin
         lane_limit[cls] = '{found: 1'b1, limit: newest_q[cls].limit};
       end else if (older_q[cls].valid && older_q[cls].arrival.known) begin
@@ -161,6 +195,10 @@ module blm_check_credit
       tentative[lane] = 1'b0;
       if (!consumes[lane]) begin
         lane_result[lane] = CHECK_PASS;
+      end else if (upper_only[cls] && exceeds) begin
+        lane_result[lane] = CHECK_FAIL;
+      end else if (upper_only[cls]) begin
+        lane_result[lane] = decidable ? CHECK_UNVERIFIABLE : CHECK_PARK;
       end else if (lane_limit[cls].found && !exceeds) begin
         lane_result[lane] = lower_now[cls] ? CHECK_UNVERIFIABLE : CHECK_PASS;
         tentative[lane]   = !arrival.known && !lower_now[cls];
@@ -211,6 +249,8 @@ module blm_check_credit
         end else if (credit_exceeds(tentative_last_q[cls], lane_limit[cls].limit)) begin
           failed += (CountW + 1)'(1);
           unverified += (CountW + 1)'(tentative_count_q[cls] - 1'b1);
+        end else if (upper_only[cls]) begin
+          unverified += (CountW + 1)'(tentative_count_q[cls]);
         end
       end
     end
@@ -260,8 +300,11 @@ module blm_check_credit
       older_q[park_head.credit_class[1:0]],
       park_head.arrival.stamp
     );
+    park_after =
+        limit_after(newest_q[park_head.credit_class[1:0]], older_q[park_head.credit_class[1:0]]);
     if (!park_limit.found) begin
-      park_result = CHECK_UNVERIFIABLE;
+      park_result = (dropped_q[park_head.credit_class[1:0]] && park_after.found && credit_exceeds(
+                     park_head.used, park_after.limit)) ? CHECK_FAIL : CHECK_UNVERIFIABLE;
     end else if (credit_exceeds(park_head.used, park_limit.limit)) begin
       park_result = CHECK_FAIL;
     end else begin
@@ -293,6 +336,24 @@ module blm_check_credit
           known: update_known,
           stamp: (update_arrival.known || !update_known) ? update_arrival.stamp : update_end.stamp
       };
+
+  // Note which classes have dropped a limit from their history. Only then can a transaction
+  // that no kept limit covers follow an update of its class.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dropped_q <= '0;
+    end else if (flush) begin
+      dropped_q <= '0;
+    end else begin
+      for (int cls = 0; cls < ClassSlots; cls++) begin
+        if (update_batch.valid && update_batch.gap) begin
+          dropped_q[cls] <= 1'b0;
+        end else if (update_seen[cls] && older_q[cls].valid) begin
+          dropped_q[cls] <= 1'b1;
+        end
+      end
+    end
+  end
 
   // Keep the counts and the limit history
   always_ff @(posedge clk or negedge rst_n) begin

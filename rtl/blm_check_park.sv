@@ -19,6 +19,8 @@ module blm_check_park
     output park_entry_t                 head,
     output logic        [ParkDepth-1:0] entry_valid,
     output stamp_t      [ParkDepth-1:0] entry_stamp,
+    output logic        [ParkDepth-1:0] entry_known,
+    output logic        [ParkDepth-1:0] entry_tag_check,
     output logic                        head_valid
 );
 
@@ -40,6 +42,8 @@ module blm_check_park
   always_comb begin
     for (int index = 0; index < ParkDepth; index++) begin
       entry_stamp[index] = entry_q[index].arrival.stamp;
+      entry_known[index] = entry_q[index].arrival.known;
+      entry_tag_check[index] = entry_q[index].kind != PARK_CREDIT;
     end
   end
 

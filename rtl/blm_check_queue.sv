@@ -10,7 +10,6 @@ module blm_check_queue
     input  frame_beat_t                 frame_check_beat,
     input  ts_t                         rebuild_check_mark,
     input  logic                        batch_take,
-    input  logic                        batch_stall,
     input  logic                        flit_free,
     output batch_t                      batch,
     output flit_time_t  [FlitSlots-1:0] flit_time,
@@ -22,16 +21,14 @@ module blm_check_queue
     output logic        [          4:0] unchecked
 );
 
-  localparam int unsigned Depth = 4;
+  localparam int unsigned Depth = 8;
   localparam int unsigned PtrW = $clog2(Depth);
   localparam int unsigned HalfSlots = FrameSlots / 2;
   localparam int unsigned MarkDelay = 4;
-  localparam int unsigned WorkW = 4;
   localparam int unsigned FlitCountW = $clog2(FlitSlots + 1);
 
-  // Release of a new flit may start once the last one has arrived and three presentations or
-  // fewer remain, because its first beat needs at least three cycles to reach the queue
-  localparam logic [WorkW-1:0] PauseWork = WorkW'(3);
+  // Room kept for a flit whose release has started when the pause is raised
+  localparam int unsigned PauseRoom = 4;
 
   typedef logic [PtrW-1:0] ptr_t;
 
@@ -62,7 +59,6 @@ module blm_check_queue
   ptr_t                                               read_ptr_q;
   logic        [        PtrW:0]                       count_q;
   logic                                               phase_q;
-  logic        [     WorkW-1:0]                       work_q;
 
   // Marker kept back while the queue is full
   logic                                               pend_valid_q;
@@ -98,7 +94,6 @@ module blm_check_queue
   logic                                               show_high;
   logic                                               head_final;
   logic                                               pop;
-  logic        [           1:0]                       write_work;
 
   // Classify the input beat
   assign has_headers = |frame_check_beat.hdr_valid;
@@ -233,9 +228,6 @@ module blm_check_queue
   assign flit_end = '{valid: beat_last, slot: beat_slot, stamp: frame_check_beat.ts[StampW-1:0]};
 
   // Write the entry queue
-  assign write_work = (|frame_check_beat.hdr_valid[HalfSlots-1:0] &&
-                       |frame_check_beat.hdr_valid[FrameSlots-1:HalfSlots]) ? 2'd2 : 2'd1;
-
   for (genvar index = 0; index < Depth; index++) begin : g_entry
     assign entry_write[index] = write_beat && (write_ptr_q == ptr_t'(index));
 
@@ -262,13 +254,11 @@ module blm_check_queue
       read_ptr_q <= '0;
       count_q <= '0;
       phase_q <= 1'b0;
-      work_q <= '0;
     end else if (flush) begin
       write_ptr_q <= '0;
       read_ptr_q <= '0;
       count_q <= '0;
       phase_q <= 1'b0;
-      work_q <= '0;
     end else begin
       if (write_pend) begin
         entry_ctrl_q[write_ptr_q] <= '{
@@ -289,8 +279,6 @@ module blm_check_queue
         write_ptr_q <= write_ptr_q + 1'b1;
       end
       count_q <= count_q + (PtrW + 1)'(write_pend || write_beat) - (PtrW + 1)'(pop);
-      work_q <= work_q + (write_beat ? WorkW'(write_work) : WorkW'(write_pend)) -
-          WorkW'(batch_take);
       if (pop) begin
         read_ptr_q <= read_ptr_q + 1'b1;
         phase_q <= 1'b0;
@@ -351,7 +339,9 @@ module blm_check_queue
     end
   end
 
-  assign pause = (work_q > PauseWork) || open_q || batch_stall ||
+  // Pause only near full. The rebuilder keeps its mark at the start of a hold until the hold
+  // drains, so frequent short pauses would stop the other direction's decisions.
+  assign pause = (count_q >= (PtrW + 1)'(Depth - PauseRoom)) ||
       (flit_count_q >= FlitCountW'(FlitSlots - 1));
 
   logic unused_mark;

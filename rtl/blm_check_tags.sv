@@ -12,6 +12,8 @@ module blm_check_tags
     input  batch_t        [NumDir-1:0]            batch,
     input  seq_t          [NumDir-1:0]            batch_seq,
     input  logic          [NumDir-1:0]            decidable,
+    input  logic          [NumDir-1:0]            park_room,
+    input  logic          [NumDir-1:0]            wait_done,
     input  logic          [NumDir-1:0][Lanes-1:0] park_taken,
     input  logic          [NumDir-1:0]            doubt,
     input  logic          [NumDir-1:0]            park_decide,
@@ -78,6 +80,7 @@ module blm_check_tags
   logic         [NumDir-1:0][    Lanes-1:0]      lane_found;
   logic         [NumDir-1:0][    Lanes-1:0]      lane_set;
   logic         [NumDir-1:0][    Lanes-1:0]      lane_hit;
+  logic         [NumDir-1:0][    Lanes-1:0]      lane_apparent;
 
   // Bank ports, indexed by table
   bank_port_t   [NumDir-1:0][    Banks-1:0]      read_port;
@@ -169,6 +172,21 @@ module blm_check_tags
     end
   end
 
+  // Find the apparent failures that cannot be decided yet, straight from the valid bits. One
+  // found in a table in doubt would be unverifiable anyway and need not wait.
+  always_comb begin
+    for (int dir = 0; dir < NumDir; dir++) begin
+      for (int lane = 0; lane < Lanes; lane++) begin
+        logic busy;
+        busy = is_read[dir][lane] ? valid_q[dir][lane_tag[dir][lane]] :
+            valid_q[1-dir][lane_tag[dir][lane]] && !flash_clear[1-dir];
+        lane_apparent[dir][lane] = !decidable[dir] &&
+            ((is_read[dir][lane] && busy && !in_doubt[dir]) ||
+             (is_completion[dir][lane] && !busy && !in_doubt[1-dir] && !flash_clear[1-dir]));
+      end
+    end
+  end
+
   // Serve the lanes in order up to the first one whose port an earlier lane or a parked check
   // already uses; the rest of the batch waits a cycle. The direction without priority this cycle
   // also keeps off every data bank the other one may use, so neither service depends on the
@@ -181,6 +199,7 @@ module blm_check_tags
       logic [DataBanks-1:0] look_used;
       logic yield;
       logic blocked;
+      logic parkable;
       yield = priority_q != dir[0];
       read_used = '0;
       completion_used = '0;
@@ -200,7 +219,8 @@ module blm_check_tags
       if (park_read[1-dir]) begin
         look_used[park_head[1-dir].tag[DataBankW-1:0]] = 1'b1;
       end
-      blocked = 1'b0;
+      blocked  = 1'b0;
+      parkable = park_room[dir];
       for (int lane = 0; lane < Lanes; lane++) begin
         bank_t bank;
         data_bank_t data_bank;
@@ -209,6 +229,15 @@ module blm_check_tags
         if ((is_read[dir][lane] && (read_used[bank] || write_used[data_bank])) ||
             (is_completion[dir][lane] && (completion_used[bank] || look_used[data_bank]))) begin
           blocked = 1'b1;
+        end
+
+        // Stop at a second apparent failure, which could not be parked, and let it wait until
+        // it can be decided at once or parked
+        if (lane_apparent[dir][lane] && !wait_done[dir]) begin
+          if (!parkable) begin
+            blocked = 1'b1;
+          end
+          parkable = 1'b0;
         end
         lane_served[dir][lane] = !blocked;
         if (is_read[dir][lane]) begin

@@ -22,6 +22,14 @@ module blm_proto_check
 
   typedef logic [3:0] small_count_t;
 
+  // Longest wait for a parked tag check of the other direction, in cycles
+  localparam int unsigned HoldLimit = 48;
+  localparam int unsigned HoldW = $clog2(HoldLimit + 1);
+
+  // Longest wait of a presentation for its apparent tag failures to become decidable
+  localparam int unsigned WaitLimit = 16;
+  localparam int unsigned WaitW = $clog2(WaitLimit + 1);
+
   // Credit checks may take only the first of the two parking places
   localparam int unsigned CreditParkLimit = 1;
 
@@ -77,6 +85,13 @@ module blm_proto_check
   park_entry_t   [NumDir-1:0]                park_head;
   logic          [NumDir-1:0][ParkDepth-1:0] park_valid;
   stamp_t        [NumDir-1:0][ParkDepth-1:0] park_stamp;
+  logic          [NumDir-1:0][ParkDepth-1:0] park_known;
+  logic          [NumDir-1:0][ParkDepth-1:0] park_tag_check;
+  logic          [NumDir-1:0]                later_wait;
+  logic          [NumDir-1:0]                later_hold;
+  logic          [NumDir-1:0][    WaitW-1:0] wait_count_q;
+  logic          [NumDir-1:0]                wait_done;
+  logic          [NumDir-1:0][    HoldW-1:0] hold_count_q;
   logic          [NumDir-1:0]                park_ready;
   logic          [NumDir-1:0]                park_head_valid;
   logic          [NumDir-1:0]                park_clash;
@@ -177,7 +192,6 @@ module blm_proto_check
         .frame_check_beat  (frame_check_beat[dir]),
         .rebuild_check_mark(rebuild_check_mark[dir]),
         .batch_take        (batch_take[dir]),
-        .batch_stall       (s1_batch_q[dir].valid && !s1_done[dir]),
         .flit_free         (flit_free[dir]),
         .batch             (batch[dir]),
         .flit_time         (flit_time[dir]),
@@ -198,8 +212,44 @@ module blm_proto_check
       s1_active[dir].last = s1_batch_q[dir].last && s1_done[dir];
     end
 
+    // Hold back headers that arrived after a parked tag check of the other direction until it
+    // is decided. Otherwise a completion or read that came later changes the table the parked
+    // check is decided on. The stamp of a flit whose last beat is still to come is a lower
+    // bound, which is enough to tell that it came later.
+    always_comb begin
+      stamp_t head_stamp;
+      head_stamp = flit_time[dir][batch[dir].slot].stamp;
+      later_wait[dir] = 1'b0;
+      for (int index = 0; index < ParkDepth; index++) begin
+        if (park_valid[1-dir][index] && park_tag_check[1-dir][index] &&
+            park_known[1-dir][index] && stamp_lt(
+                park_stamp[1-dir][index], head_stamp
+            )) begin
+          later_wait[dir] = 1'b1;
+        end
+      end
+    end
+
+    // Give up the hold after HoldLimit cycles. A replayed flit behind the held one, or a
+    // rebuilder mark that stops during a hold, could otherwise keep the parked check from being
+    // decided at all.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        hold_count_q[dir] <= '0;
+      end else if (flush || !later_wait[dir]) begin
+        hold_count_q[dir] <= '0;
+      end else if (hold_count_q[dir] != HoldW'(HoldLimit)) begin
+        hold_count_q[dir] <= hold_count_q[dir] + 1'b1;
+      end
+    end
+
+    // Never hold into a nearly full queue, so holding cannot cause an overrun or a pause
+    assign later_hold[dir] = batch[dir].valid && later_wait[dir] && !check_rebuild_pause[dir] &&
+        hold_count_q[dir] != HoldW'(HoldLimit);
+
     // Take a flit's last headers only once the previous flit's events are out
-    assign batch_take[dir] = batch[dir].valid && (!s1_batch_q[dir].valid || s1_done[dir]) &&
+    assign batch_take[dir] = batch[dir].valid && !later_hold[dir] &&
+        (!s1_batch_q[dir].valid || s1_done[dir]) &&
         !(batch[dir].last && (summary_busy[dir] || (s1_batch_q[dir].valid && s1_batch_q[dir].last) ||
           (s2_valid_q[dir] && s2_last_q[dir]) || (s3_valid_q[dir] && s3_last_q[dir])));
 
@@ -219,6 +269,21 @@ module blm_proto_check
     end
 
     assign flit_free[dir] = s1_active[dir].valid && s1_active[dir].last;
+
+    // Count how long a presentation waits, and give up waiting after WaitLimit cycles. Its
+    // further apparent failures are then unverifiable and put their table in doubt.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        wait_count_q[dir] <= '0;
+      end else if (flush || !s1_batch_q[dir].valid || s1_done[dir]) begin
+        wait_count_q[dir] <= '0;
+      end else if (!wait_done[dir]) begin
+        wait_count_q[dir] <= wait_count_q[dir] + 1'b1;
+      end
+    end
+
+    assign wait_done[dir] = !cfg_check.tag_en || wait_count_q[dir] == WaitW'(WaitLimit);
+
     assign s1_arrival[dir] = flit_time[dir][s1_batch_q[dir].slot];
     assign s1_seq[dir] = flit_seq[dir][s1_batch_q[dir].slot];
 
@@ -402,6 +467,8 @@ module blm_proto_check
         .head(park_head[dir]),
         .entry_valid(park_valid[dir]),
         .entry_stamp(park_stamp[dir]),
+        .entry_known(park_known[dir]),
+        .entry_tag_check(park_tag_check[dir]),
         .head_valid(park_head_valid[dir])
     );
 
@@ -594,6 +661,8 @@ module blm_proto_check
       .batch                   (s1_batch_q),
       .batch_seq               (s1_seq),
       .decidable               (decidable),
+      .park_room               (~park_full),
+      .wait_done               (wait_done),
       .park_taken              (park_taken),
       .doubt                   (table_doubt),
       .park_decide             (park_decide),

@@ -41,9 +41,9 @@ module blm_proto_check_assert
     a_park_room :
     assert property (park_push[dir] |-> !park_full[dir]);
 
-    // A presentation held back by a busy bank is finished within eight cycles
+    // A presentation held back by a busy bank or a wait for a decision is finished in time
     a_batch_progress :
-    assert property (!s1_done[dir] |-> ##[1:8] s1_done[dir]);
+    assert property (!s1_done[dir] |-> ##[1:24] s1_done[dir]);
 
     // Service keeps the batch's data writes and lookups apart, so no lookup finds its bank busy
     a_lookup_served :
