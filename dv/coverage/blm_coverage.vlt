@@ -1,0 +1,6 @@
+// Coverage build settings
+
+`verilator_config
+
+// Count the RTL only, which also keeps the testbench classes fast
+coverage_off -file "*dv/*"
