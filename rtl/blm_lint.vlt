@@ -5,5 +5,8 @@
 // The package serves every unit, so a build of one unit leaves most constants unused
 lint_off -rule UNUSEDPARAM -file "*rtl/blm_pkg.sv"
 
+// The checker's package serves its own units only, so a build without them leaves it unused
+lint_off -rule UNUSEDPARAM -file "*rtl/blm_check_pkg.sv"
+
 // The bound checker samples rst_n on clk, which nothing is built from
 lint_off -rule SYNCASYNCNET -file "*rtl/blm_sync.sv"

@@ -29,19 +29,25 @@ module blm_lmon
     output logic                           lmon_host_trigger
 );
 
-  // Event sources in merger order
-  localparam int unsigned EventSources = 6;
+  // Event sources in merger order, timers last
+  localparam int unsigned EventSources = 16;
   localparam int unsigned SrcAlign = 0;
   localparam int unsigned SrcCrc = 2;
   localparam int unsigned SrcTrack = 3;
   localparam int unsigned SrcRebuild = 4;
-  localparam logic [EventSources-1:0] TimeoutSources = '0;
+  localparam int unsigned SrcMatch = 6;
+  localparam int unsigned SrcFrame = 8;
+  localparam int unsigned SrcCheck = 10;
+  localparam int unsigned SrcTrigger = 12;
+  localparam int unsigned SrcMatchTimer = 13;
+  localparam int unsigned SrcCheckTimer = 15;
+  localparam logic [EventSources-1:0] TimeoutSources = 16'hE000;
 
   logic                              rst_sync_n;
   ts_t                               now_q;
   cfg_link_t                         regs_all_cfg;
+  cfg_check_t                        regs_all_cfg_check;
   logic                              regs_all_flush;
-  logic                              check_rebuild_pause;
 
   pcs_beat_t      [      NumDir-1:0] pcs_align_beat;
   mode_t          [      NumDir-1:0] pcs_align_mode;
@@ -67,10 +73,39 @@ module blm_lmon
   event_t                            track_event;
   logic           [      NumDir-1:0] track_rebuild_known;
   seq_t           [      NumDir-1:0] track_rebuild_highest;
+  logic           [      NumDir-1:0] track_rebuild_place;
+  logic           [      NumDir-1:0] track_rebuild_far;
+
+  replay_t        [      NumDir-1:0] match_host_replay;
+  flit_rec_t      [      NumDir-1:0] match_rec;
+  match_stat_t    [      NumDir-1:0] match_regs_stat;
+  event_t         [      NumDir-1:0] match_event;
+  event_t         [      NumDir-1:0] match_timer_event;
 
   stream_t        [      NumDir-1:0] rebuild_host_stream;
   rebuild_stat_t  [      NumDir-1:0] rebuild_regs_stat;
   event_t         [      NumDir-1:0] rebuild_event;
+  ts_t            [      NumDir-1:0] rebuild_check_mark;
+
+  frame_beat_t    [      NumDir-1:0] frame_check_beat;
+  frame_stat_t    [      NumDir-1:0] frame_regs_stat;
+  event_t         [      NumDir-1:0] frame_event;
+
+  logic           [      NumDir-1:0] check_rebuild_pause;
+  txn_slots_t     [      NumDir-1:0] check_trig_txn;
+  check_stat_t    [      NumDir-1:0] check_regs_stat;
+  event_t         [      NumDir-1:0] check_event;
+  event_t                            check_timer_event;
+
+  reg_req_t                          regs_trig_req;
+  reg_rsp_t                          trig_regs_rsp;
+  logic                              trig_host_trigger;
+  event_t                            trig_event;
+  filter_cfg_t                       trig_cap_filter;
+
+  reg_req_t                          regs_cap_req;
+  reg_rsp_t                          cap_regs_rsp;
+  logic                              cap_regs_stopped;
 
   event_t         [EventSources-1:0] unit_merge_event;
   event_t                            merge_host_event;
@@ -159,22 +194,42 @@ module blm_lmon
       .rst_n                (rst_sync_n),
       .flush                (regs_all_flush),
       .cfg                  (regs_all_cfg),
+      .cfg_check            (regs_all_cfg_check),
       .now                  (now_q),
       .crc_down_verdict     (crc_down_verdict),
       .align_track_status   (align_regs_status),
+      .pcs_track_data       (pcs_lmon_valid & ~pcs_lmon_os),
       .track_flit           (track_flit),
       .track_ack            (track_ack),
       .track_regs_stat      (track_regs_stat),
       .track_event          (track_event),
       .track_rebuild_known  (track_rebuild_known),
-      .track_rebuild_highest(track_rebuild_highest)
+      .track_rebuild_highest(track_rebuild_highest),
+      .track_rebuild_place  (track_rebuild_place),
+      .track_rebuild_far    (track_rebuild_far)
   );
 
-  // Tie off the release pause until the protocol checker exists
-  assign check_rebuild_pause = 1'b0;
-
-  // Rebuild each direction's stream
+  // Match replays and rebuild each direction's stream
   for (genvar d = 0; d < NumDir; d++) begin : g_rebuild
+    blm_replay_match #(
+        .Dir(dir_t'(d))
+    ) u_replay_match (
+        .clk              (clk),
+        .rst_n            (rst_sync_n),
+        .flush            (regs_all_flush),
+        .cfg_check        (regs_all_cfg_check),
+        .now              (now_q),
+        .crc_down_beat    (crc_down_beat),
+        .track_flit       (track_flit),
+        .track_ack        (track_ack),
+        .track_match_known(track_rebuild_known[d]),
+        .match_host_replay(match_host_replay[d]),
+        .match_rec        (match_rec[d]),
+        .match_regs_stat  (match_regs_stat[d]),
+        .match_event      (match_event[d]),
+        .match_timer_event(match_timer_event[d])
+    );
+
     blm_stream_rebuild #(
         .Dir(dir_t'(d))
     ) u_stream_rebuild (
@@ -188,30 +243,112 @@ module blm_lmon
         .track_ack            (track_ack),
         .track_rebuild_known  (track_rebuild_known),
         .track_rebuild_highest(track_rebuild_highest),
-        .check_rebuild_pause  (check_rebuild_pause),
+        .track_rebuild_place  (track_rebuild_place),
+        .track_rebuild_far    (track_rebuild_far),
+        .check_rebuild_pause  (check_rebuild_pause[d]),
         .rebuild_host_stream  (rebuild_host_stream[d]),
         .rebuild_regs_stat    (rebuild_regs_stat[d]),
-        .rebuild_event        (rebuild_event[d])
+        .rebuild_event        (rebuild_event[d]),
+        .rebuild_check_mark   (rebuild_check_mark[d])
+    );
+
+    blm_txn_frame #(
+        .Dir(dir_t'(d))
+    ) u_txn_frame (
+        .clk                 (clk),
+        .rst_n               (rst_sync_n),
+        .flush               (regs_all_flush),
+        .rebuild_frame_stream(rebuild_host_stream[d]),
+        .frame_check_beat    (frame_check_beat[d]),
+        .frame_regs_stat     (frame_regs_stat[d]),
+        .frame_event         (frame_event[d])
     );
   end
 
   assign lmon_host_stream = rebuild_host_stream;
 
+  // Merge the replay records, which the shared pipeline never presents for both directions at once
+  always_comb begin
+    lmon_host_replay = '0;
+    for (int d = 0; d < NumDir; d++) begin
+      if (match_host_replay[d].valid) begin
+        lmon_host_replay = match_host_replay[d];
+      end
+    end
+  end
+
+  // Check the transactions of both directions
+  blm_proto_check u_proto_check (
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .flush              (regs_all_flush),
+      .cfg_check          (regs_all_cfg_check),
+      .now                (now_q),
+      .frame_check_beat   (frame_check_beat),
+      .rebuild_check_mark (rebuild_check_mark),
+      .check_rebuild_pause(check_rebuild_pause),
+      .check_trig_txn     (check_trig_txn),
+      .check_regs_stat    (check_regs_stat),
+      .check_event        (check_event),
+      .check_timer_event  (check_timer_event)
+  );
+
+  // Trigger on records, transactions and events
+  blm_trigger u_trigger (
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .flush            (regs_all_flush),
+      .now              (now_q),
+      .regs_trig_req    (regs_trig_req),
+      .trig_regs_rsp    (trig_regs_rsp),
+      .match_rec        (match_rec),
+      .check_trig_txn   (check_trig_txn),
+      .merge_trig_event (merge_host_event),
+      .trig_host_trigger(trig_host_trigger),
+      .trig_event       (trig_event),
+      .trig_cap_filter  (trig_cap_filter)
+  );
+
+  assign lmon_host_trigger = trig_host_trigger;
+
+  // Capture the observed flits
+  blm_capture u_capture (
+      .clk             (clk),
+      .rst_n           (rst_sync_n),
+      .flush           (regs_all_flush),
+      .now             (now_q),
+      .regs_cap_req    (regs_cap_req),
+      .cap_regs_rsp    (cap_regs_rsp),
+      .crc_down_beat   (crc_down_beat),
+      .match_rec       (match_rec),
+      .trig_cap_fire   (trig_host_trigger),
+      .trig_cap_filter (trig_cap_filter),
+      .cap_regs_stopped(cap_regs_stopped)
+  );
+
   // Merge the unit events
   for (genvar d = 0; d < NumDir; d++) begin : g_event_dir
-    assign unit_merge_event[SrcAlign+d]   = align_event[d];
-    assign unit_merge_event[SrcRebuild+d] = rebuild_event[d];
+    assign unit_merge_event[SrcAlign+d]      = align_event[d];
+    assign unit_merge_event[SrcRebuild+d]    = rebuild_event[d];
+    assign unit_merge_event[SrcMatch+d]      = match_event[d];
+    assign unit_merge_event[SrcFrame+d]      = frame_event[d];
+    assign unit_merge_event[SrcCheck+d]      = check_event[d];
+    assign unit_merge_event[SrcMatchTimer+d] = match_timer_event[d];
   end
-  assign unit_merge_event[SrcCrc]   = crc_event;
-  assign unit_merge_event[SrcTrack] = track_event;
+  assign unit_merge_event[SrcCrc]        = crc_event;
+  assign unit_merge_event[SrcTrack]      = track_event;
+  assign unit_merge_event[SrcTrigger]    = trig_event;
+  assign unit_merge_event[SrcCheckTimer] = check_timer_event;
 
   blm_event_merge #(
       .Sources      (EventSources),
-      .TimeoutSource(TimeoutSources)
+      .TimeoutSource(TimeoutSources),
+      .SourceDepth  ('{1, 1, 1, 2, 2, 2, 2, 2, 1, 1, 4, 4, 1, 1, 1, 2})
   ) u_event_merge (
       .clk             (clk),
       .rst_n           (rst_sync_n),
       .flush           (regs_all_flush),
+      .now             (now_q),
       .unit_merge_event(unit_merge_event),
       .merge_host_event(merge_host_event),
       .merge_regs_lost (merge_regs_lost)
@@ -223,33 +360,39 @@ module blm_lmon
   blm_apb_regs #(
       .Sources(EventSources)
   ) u_apb_regs (
-      .clk              (clk),
-      .rst_n            (rst_sync_n),
-      .now              (now_q),
-      .psel             (psel),
-      .penable          (penable),
-      .pwrite           (pwrite),
-      .paddr            (paddr),
-      .pwdata           (pwdata),
-      .pstrb            (pstrb),
-      .pprot            (pprot),
-      .prdata           (prdata),
-      .pready           (pready),
-      .pslverr          (pslverr),
-      .regs_all_cfg     (regs_all_cfg),
-      .regs_all_flush   (regs_all_flush),
-      .regs_host_irq    (lmon_host_irq),
-      .align_regs_status(align_regs_status),
-      .align_regs_stat  (align_regs_stat),
-      .crc_regs_stat    (crc_regs_stat),
-      .track_regs_stat  (track_regs_stat),
-      .rebuild_regs_stat(rebuild_regs_stat),
-      .merge_regs_event (merge_host_event),
-      .merge_regs_lost  (merge_regs_lost)
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .now               (now_q),
+      .psel              (psel),
+      .penable           (penable),
+      .pwrite            (pwrite),
+      .paddr             (paddr),
+      .pwdata            (pwdata),
+      .pstrb             (pstrb),
+      .pprot             (pprot),
+      .prdata            (prdata),
+      .pready            (pready),
+      .pslverr           (pslverr),
+      .regs_all_cfg      (regs_all_cfg),
+      .regs_all_cfg_check(regs_all_cfg_check),
+      .regs_all_flush    (regs_all_flush),
+      .regs_host_irq     (lmon_host_irq),
+      .regs_trig_req     (regs_trig_req),
+      .trig_regs_rsp     (trig_regs_rsp),
+      .regs_cap_req      (regs_cap_req),
+      .cap_regs_rsp      (cap_regs_rsp),
+      .trig_regs_fired   (trig_host_trigger),
+      .cap_regs_stopped  (cap_regs_stopped),
+      .align_regs_status (align_regs_status),
+      .align_regs_stat   (align_regs_stat),
+      .crc_regs_stat     (crc_regs_stat),
+      .track_regs_stat   (track_regs_stat),
+      .rebuild_regs_stat (rebuild_regs_stat),
+      .match_regs_stat   (match_regs_stat),
+      .frame_regs_stat   (frame_regs_stat),
+      .check_regs_stat   (check_regs_stat),
+      .merge_regs_event  (merge_host_event),
+      .merge_regs_lost   (merge_regs_lost)
   );
-
-  // Hold the replay records and the trigger idle until their units exist
-  assign lmon_host_replay  = '0;
-  assign lmon_host_trigger = 1'b0;
 
 endmodule
