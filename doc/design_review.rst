@@ -48,14 +48,14 @@ of the README until it has one.
      - high
      - The framer finds every header of a beat each cycle, and the checker
        takes eight headers per cycle (see S5).
-     - not built yet
+     - ``tb_txn_dense_reads``, ``tb_txn_dense_writes``, ``tb_txn_traffic``
    * - R5
      - Held flit E+k is checked 37 + 4k cycles after the replay, beyond 64
        cycles for k of 7 or more.
      - high
      - None within the area budget. The requirement stands, the held case is
        measured and listed as a known issue.
-     - not written yet. ``tb_latency`` measures the link-level events, which are never held
+     - ``tb_txn_review_r5`` prints the figure for each held flit. ``tb_latency`` measures the link-level events, which are never held
    * - R6
      - One flit with 59 tag reuses, or one tick expiring 512 reads, floods a
        merger that takes one event per cycle.
@@ -63,7 +63,7 @@ of the README until it has one.
      - Counters take increments directly. Sources coalesce repeats, flit
        events go ahead of timer events, and a lost event is counted and
        raises an interrupt.
-     - partly: ``tb_regs_w1c_race`` fills the event log and checks the lost count and its interrupt. The flood from one flit needs the checker, not built yet
+     - ``tb_txn_review_r6``, and ``tb_regs_w1c_race``, which fills the event log and checks the lost count and its interrupt
    * - R7
      - Gearboxes without clock gating and an unshared CRC matrix use most of
        the area margin.
@@ -77,7 +77,7 @@ of the README until it has one.
      - medium
      - The far end's ACK passing the NAKed sequence retires the NAK, counted
        as answered but unseen.
-     - not built yet
+     - ``tb_match_unseen_replay``
    * - R9
      - After a long monitor-only outage, stale sequence state turns every
        ACK into an ACK of an unsent flit and fresh flits into mismatching
@@ -99,7 +99,7 @@ of the README until it has one.
      - medium
      - Credit checks use the limit in force at the transaction's arrival
        time, from a short history.
-     - not built yet
+     - ``tb_txn_review_r11``
    * - R12
      - An APB write just after reset is accepted while the register file is
        still held in reset.
@@ -135,20 +135,20 @@ of the README until it has one.
      - high
      - Checks that the known state satisfies pass at once, and only apparent
        failures wait, without blocking later headers.
-     - not built yet
+     - ``tb_txn_review_s3``
    * - S4
      - A go-back NAK retired by its first replay, or by the far end's ACK,
        leaves the rest of the go-back replay classified as timeout replays.
      - high
      - A go-back NAK pairs with every replay in its range, up to the highest
        sequence sent when it arrived.
-     - not built yet
+     - ``tb_match_goback_train``, ``tb_match_second_goback``
    * - S5
      - One-dword writes at full rate carry 29.5 headers per flit, so a checker
        taking two headers per cycle leaves 11 per flit unchecked.
      - high
      - The checker takes eight headers per cycle per direction.
-     - not built yet
+     - ``tb_txn_dense_reads``, ``tb_txn_dense_writes``
    * - S6
      - The outstanding-read table holds only state and age, so a completion
        of the wrong length is not found and a timeout has no sequence to
@@ -156,4 +156,4 @@ of the README until it has one.
      - medium
      - The table keeps each read's length and flit sequence, and timeouts are
        reported one read at a time.
-     - not built yet
+     - ``tb_txn_review_s6``, ``tb_txn_completion_timeout``

@@ -135,9 +135,10 @@ link partners are built to these rules.
   monitor's input at least 64 cycles after the last lane beat of that flit.
   The retimer's own latency and the far end's turnaround are both larger in
   practice, so the rebuilder never gaps the first transmission of a flit while
-  it is still in its pipeline. A replayed copy that is still in the pipeline
-  when the acknowledgement arrives is not waited for. The flit is then
-  declared lost and the copy counted as a late replay.
+  it is still in its pipeline. A replayed copy that the shared decoder takes
+  before the flit carrying the acknowledgement, or as the very next flit, is
+  waited for, and the flit is delivered from that copy. A later copy is
+  counted as a late replay of a lost flit.
 * Ordered-set beats appear only between flits, and the PCS inserts at least one
   ordered-set beat every 1,024 flits, so the monitor can acquire alignment on
   a running link.
@@ -184,9 +185,8 @@ downshift therefore appears as a loss at the mode change, ordered sets during
 retraining, and acquisition at the first data beat in the new width.
 
 A loss of alignment does not clear the direction's sequence state. Only an
-outage longer than ``RESEED_CFG.CYCLES`` cycles (reset value 2,048, which is
-256 flits at the fastest rate) makes it unknown, as described under
-"Sequence tracking".
+outage longer than ``RESEED_CFG.CYCLES`` data beats (reset value 2,048, which
+is 256 flits at x4) loses it, as described under "Sequence tracking".
 
 Flit format
 -----------
@@ -316,12 +316,22 @@ differ.
 Sequence tracking
 -----------------
 
-The tracker keeps, per direction, whether the sequence state is known, the
-highest sequence number seen in a good payload flit, and the number of bad
-flits since that flit. Sequence arithmetic is modulo 1,024. Sequence S is
+The tracker keeps, per direction, the state of its sequence numbering
+(unseeded, known or lost), the highest sequence number seen in a good payload
+flit, and a missed count, the number of flits that may have passed the monitor
+unseen since that flit. Sequence arithmetic is modulo 1,024. Sequence S is
 ahead of R when ``(S - R) mod 1024`` is between 1 and 511, and behind R
 when it is between 512 and 1023. S is not behind R when the difference is
 below 512, which includes S equal to R.
+
+The missed count goes up by one for every bad flit. While the direction is
+unaligned it also goes up by one at the first data beat and at every eighth
+data beat after that. A data beat is a cycle with ``pcs_lmon_valid`` high and
+``pcs_lmon_os`` low, and it counts while the alignment status shows the
+direction unaligned, which is two cycles behind the lane beats. Eight data
+beats carry one flit at x4, so the count never falls below the number of flits
+an outage can hide, and the ordered sets of a retrain add nothing. The count
+saturates at 1,023.
 
 .. list-table::
    :header-rows: 1
@@ -331,53 +341,85 @@ below 512, which includes S equal to R.
      - Action
    * - Bad verdict
      - bad
-     - Bad-flit count increments
+     - Missed count increments
    * - Good, reserved type or NAK kind
      - reserved
      - ``EV_FLIT_RESERVED``, fields ignored
    * - Good idle
      - idle
      - ``ack`` and ``nak`` routed to the opposite direction
-   * - Good payload, state unknown, ``replay`` clear
+   * - Good payload, state unseeded, ``replay`` clear
      - new, seed
      - Highest set, state known, ``ack`` routed
-   * - Good payload, state unknown, ``replay`` set
+   * - Good payload, state unseeded, ``replay`` set
      - repeat
-     - ``ack`` routed. An old copy never seeds the state, because after a long
-       outage the transmitter's replay timer may resend flits the rebuilder
-       delivered long ago
+     - ``ack`` routed. An old copy never seeds the state, because the
+       transmitter's replay timer may resend flits the rebuilder delivered
+       long ago
+   * - Good payload, state lost
+     - new when ``replay`` is clear, else repeat
+     - ``ack`` routed, nothing else changes
    * - Good payload, ``seq`` ahead of highest, ``replay`` clear
      - new
-     - Highest set, bad count cleared, ``ack`` routed
+     - Highest set, missed count cleared, ``ack`` routed
    * - Good payload, ``seq`` ahead of highest by d, ``replay`` set
      - new
-     - Highest set, bad count lowered by d (not below 0), ``ack`` routed.
+     - Highest set, missed count lowered by d (not below 0), ``ack`` routed.
        A replay of a flit that was bad at the monitor fills only the
        sequence numbers it passes
    * - Good payload, otherwise
      - repeat
      - ``ack`` routed
 
-The state becomes unknown after reset, after a flush, and when the direction
-has been unaligned for more than ``RESEED_CFG.CYCLES`` consecutive cycles
-(at least 64, so that every flit of the old state has left the pipeline and
-its realign gap has been shown before the state can be lost again). A
-shorter outage keeps it, so replays of flits delivered before the outage are
-recognized as duplicates and dropped.
+While the state is known, a good payload flit whose ``seq`` is ahead of the
+highest by more than the missed count cannot have been sent yet. Its record
+carries ``unsent`` set, whatever its class, and the replay matcher reports a
+replay with that flag as a replay of a flit never sent.
+
+The state is unseeded after reset and after a flush. A known state is lost
+when either of the following happens:
+
+* the direction stays unaligned for more than ``RESEED_CFG.CYCLES`` data
+  beats in one outage (reset value 2,048, which is 256 flits at x4);
+* more than 256 bad flits of the direction arrive with no good flit of the
+  direction between them.
+
+Either way more than 256 flits may have passed unseen. Together with the 256
+flits that a transmitter may replay, that is half the sequence space, so a
+later flit can no longer be placed by the ahead and behind rule. A shorter
+outage or run keeps the state, so replays of flits delivered before it are
+recognized as duplicates and dropped. An outage that reaches 4,096 data beats,
+or a run that reaches 512 bad flits, is long.
+
+A lost state is placed again from the far end's acknowledgement, never from a
+flit, because the first flits after an outage are often replays of flits
+delivered long before. The first good flit of the direction after the loss, of
+any class, ends the outage or the run. The first good idle or payload flit of
+the opposite direction whose verdict comes after that carries ``ack`` A and
+places the direction:
+
+* the highest sequence becomes A when A is ahead of it, and always when the
+  outage or run was long, because a far end 768 or more flits ahead reads as
+  behind;
+* the missed count becomes 256, because the transmitter may have sent up to
+  256 flits beyond A;
+* the state is known, and the rebuilder places E from A as described under
+  "Stream rebuilding".
 
 An acknowledgement names the opposite direction's flits. When that direction's
 state is known and ``ack`` is ahead of its highest sequence by more than its
-bad-flit count, the flit acknowledges a flit that was never sent, and
-``EV_ACK_UNSENT`` is reported with the direction of the flit that carries the
-acknowledgement and the ``ack`` value as its sequence. The acknowledgement,
-NAK and unsent-acknowledgement counters also count under the direction of the
-carrying flit.
+missed count, the flit acknowledges a flit that was never sent. While
+``CHECK_CTRL.SEQ_EN`` is set, ``EV_ACK_UNSENT`` is then reported with the
+direction of the flit that carries the acknowledgement and the ``ack`` value
+as its sequence. The acknowledgement, NAK and unsent-acknowledgement counters
+count under the direction of the carrying flit, whatever ``SEQ_EN`` holds.
 
-A direction that loses alignment may miss any number of flits, which the
-bad-flit count cannot show. From the loss of alignment until its next good
-payload flit whose last lane beat came after the loss, acknowledgements of
-that direction's flits are not checked for this rule. A flit that was already
-whole in the gearbox at the loss does not end the exemption.
+The missed count can miss the flit that a loss of alignment cuts short. From
+the loss of alignment until the direction's next good payload flit whose last
+lane beat came after the loss, acknowledgements of that direction's flits are
+not checked for this rule, and no flit of the direction is flagged
+``unsent``. A flit that was already whole in the gearbox at the loss does not
+end the exemption.
 
 Replay matching
 ---------------
@@ -388,58 +430,171 @@ payload flit with that index. A good payload flit is a replay when its
 ``replay`` flag is set, or when the tracker does not class it as new and its
 sequence number is already recorded. A new flit whose three predecessors with
 the same index were all bad can find an entry from 1,024 flits earlier, so the
-tracker's class decides. A replay
-whose sequence is ahead of the highest sequence by more than the bad-flit
-count is a replay of a flit never sent (``EV_REPLAY_UNSENT``). When the
-original was seen good, the replay's signature must equal the stored one, or
-``EV_REPLAY_MISMATCH`` is reported.
+tracker's class decides, and a flit the tracker classes as new is never looked
+up. The original of a replay was seen good when its sequence is recorded. A
+replay whose sequence is ahead of the highest sequence by more than the missed
+count (the tracker's ``unsent`` flag) is a replay of a flit never sent
+(``EV_REPLAY_UNSENT``). When the original was seen good, the replay's
+signature must equal the stored one, or ``EV_REPLAY_MISMATCH`` is reported.
+
+Every good payload flit, replay or not, writes its entry. The entries of a
+direction clear at reset, at a flush and when the tracker loses the
+direction's state, after a long outage of alignment or a long run of bad
+flits. A full sequence space can pass unseen before the state is placed
+again, and an entry kept from before the loss could then name a flit 1,024
+sequence numbers older than a replay with the same index. The matcher
+follows the state as the tracker reports it with each verdict (the state at
+the flit's arrival), so the entries are cleared no later than the verdict of
+the first flit that arrived after the loss, and that flit already finds the
+table empty. Flits that reach their verdict while the state is lost write
+their entries as usual, and these entries stay when the state is placed
+again.
 
 The far end's NAKs of a direction arrive in the opposite direction and are
 matched as follows.
 
 * A selective NAK for N is pending until its replay arrives, until the far
-  end's ``ack`` is no longer behind N, or until a go-back NAK supersedes it.
-  The replay of N is classified selective and paired with it. At most one
-  selective NAK is pending per direction.
+  end's ``ack`` is no longer behind N, or until a go-back NAK for another
+  sequence supersedes it. The replay of N is classified selective and paired
+  with it. At most one selective NAK is pending per direction, and a selective
+  NAK that arrives while one is pending replaces it.
 * A go-back NAK for N opens a record that pairs every replay at or after N
-  with this NAK and classifies it go-back. The first such replay, or an
-  ``ack`` that is no longer behind N, marks the NAK answered and stops its
-  no-replay timer, but the record stays open. The first good new flit (replay
-  flag clear) after the NAK is answered closes the record, because a
-  transmitter sends new flits only after its replay train.
+  with this NAK and classifies it go-back. The first such replay at or after
+  the latest NAKed sequence, or an ``ack`` that is no longer behind it, marks
+  the record answered and stops its no-replay timer, but the record stays
+  open. The record also notes the end of the train, which is the sequence of
+  the last good payload flit of the direction that was not a replay, or N
+  when that flit is behind N. The first good payload flit with the
+  ``replay`` flag clear closes the record once either of the following has
+  happened:
+
+  * the record is answered and one of its own go-back replays has reached
+    its verdict since the latest NAK;
+  * the far end's ``ack`` is no longer behind the end of the train.
+
+  A go-back replay is the record's own when a train has begun since the
+  latest NAK, that is, when it or an earlier replay since that NAK is not
+  ahead of the good payload flit of the direction just before it. A
+  transmitter sends new flits only after its replay train, and the far end
+  discards what follows N when it sends a go-back NAK, so either event shows
+  that the train for the latest NAK has begun. An ``ack`` of N alone is not
+  enough, because it can answer a selective copy of N that the transmitter
+  sent before the go-back NAK reached it. The tail of an older train is not
+  enough either, because it continues past the latest NAKed sequence before
+  the transmitter goes back. A record closed by a new flit is not reopened by
+  later replays.
 * A second go-back NAK that arrives while a record is open keeps the older
   start and moves only the latest NAKed sequence. Replacing the start would
   lose the older train when the second NAK reaches the monitor before the
-  transmitter has begun the first.
+  transmitter has begun the first. Replays keep pairing with the NAK that
+  opened the record. The second NAK clears the answered mark, forgets the
+  replays seen so far, notes the end of the train again and restarts the
+  timer for the latest NAKed sequence.
 * A go-back NAK for N that arrives while a selective NAK for N is pending
   leaves the selective NAK pending, and the first copy of N pairs with it. The
   selective replay is usually still on its way, and superseding it would pair
   that copy with the wrong kind of NAK. A go-back NAK can never name a
   sequence before a pending selective NAK, because both name ``ack + 1`` and
   the ``ack`` never moves backwards.
-* A replay that no pending NAK covers is a timeout replay. Consecutive timeout
-  replays in ascending order, up to the next flit that is not a replay, pair
-  with one timeout, identified by the arrival time of the first of them.
-* When the direction that carries the NAKs has not been seen for more than
-  256 flit times, the pending NAKs of the other direction are retired as
-  answered but unseen, because their acknowledgements may have passed
-  unseen.
-* Every NAK starts a no-replay timer of ``NAK_TIMEOUT`` cycles. The first
-  replay paired with the NAK, or an ``ack`` that is no longer behind N, stops
-  it. A NAK retired by the ``ack`` without a replay seen good at the monitor
-  is counted as answered but unseen, not reported. A timer that expires
-  reports ``EV_NAK_NO_REPLAY`` with N as its sequence.
+* A replay that neither NAK covers is a timeout replay. A timeout replay whose
+  sequence is ahead of the previous good payload flit's, when that flit was
+  also a timeout replay, joins its group. All replays of a group pair with one
+  timeout, identified by the sequence and arrival time of the first of them.
+* When 256 flits of a direction (of any class) have reached their verdict
+  since the last good flit of the other direction that was not reserved, the
+  next one retires the pending NAKs of its own direction before it is
+  classified. They count as answered but unseen, because their
+  acknowledgements may have passed unseen.
+* Every NAK starts a no-replay timer. The first replay paired with the NAK
+  (at or after the latest NAKed sequence for a go-back record), or an ``ack``
+  that is no longer behind N, stops it. A NAK retired by the ``ack`` or by the
+  outage rule before its timer has run out is counted as answered but unseen,
+  and not reported. This includes a go-back NAK whose record an ``ack`` marks
+  answered before any of its replays, even when its train is seen later. It
+  also includes a NAK whose ``ack`` arrives in the same flit as the next NAK
+  of the same kind, because the ``ack`` is applied before the new NAK. A
+  timer that runs out reports ``EV_NAK_NO_REPLAY``, and the NAK is not
+  counted again when the ``ack`` later passes it. A NAK that a later NAK
+  replaces or supersedes is neither counted nor reported.
+
+The timer of a NAK carried by a flit with arrival time T runs out in the cycle
+in which the timestamp reads T + ``NAK_TIMEOUT``. The NAK reaches the matcher
+some cycles after T, and when ``NAK_TIMEOUT`` is shorter than that delay the
+timer runs out three cycles after the NAK reaches the matcher instead. A
+replay or acknowledgement stops the timer only if it reaches the matcher
+before the cycle in which the timer runs out, so for a replay or
+acknowledgement whose flit arrives within 24 cycles before that cycle the
+outcome is free. When the selective and the go-back timers of one direction
+run out in the same cycle, the go-back report follows one cycle later. A new
+``NAK_TIMEOUT`` applies to the timers that start after the write, and running
+timers keep their time.
 
 The table is a single-port SRAM read at beat 0 and written at the decision.
 When a read and a write-back fall in one cycle the read wins, the write waits
-in a one-entry buffer, and the buffer is forwarded to a younger flit whose
+in a one-entry buffer, and the last write is forwarded to a younger flit whose
 header has the same index, so two back-to-back copies of one flit are
 classified as if the table were updated in arrival order.
 
-Each replay produces one record on ``lmon_host_replay`` with its sequence,
-class, whether its content matched, the NAK's sequence and the NAK's or the
-timeout's arrival time. The matcher classifies and pairs only. It never
-decides what the rebuilder stores.
+Each replay produces one record on ``lmon_host_replay``. The matcher
+classifies and pairs only. It never decides what the rebuilder stores.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``replay_t`` field
+     - Meaning
+   * - ``dir``
+     - Direction of the replayed flit
+   * - ``seq``
+     - Sequence of the replayed flit
+   * - ``replay_class``
+     - ``REPLAY_SELECTIVE``, ``REPLAY_GOBACK`` or ``REPLAY_TIMEOUT``
+   * - ``content_ok``
+     - Low only when the original was seen good and the signatures differ
+   * - ``nak_seq``
+     - N of the selective NAK, N of the go-back NAK that opened the record,
+       or the sequence of the first replay of the timeout group
+   * - ``pair_ts``
+     - Arrival time of the flit that carried that NAK, or of the first replay
+       of the timeout group
+
+Every verdict of a direction also gives one flit record, in flit order, for
+the trigger and the capture ring. Its class is one of the following, and its
+replay class is ``REPLAY_NONE`` unless the flit is a replay.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Record class
+     - Code
+     - Flit
+   * - ``REC_NEW``
+     - 0
+     - Good payload flit that is not a replay
+   * - ``REC_DUPLICATE``
+     - 1
+     - Replay whose original was seen good
+   * - ``REC_REPLAY``
+     - 2
+     - Replay whose original was not seen good at the monitor
+   * - ``REC_BAD``
+     - 3
+     - Bad verdict
+   * - ``REC_IDLE``
+     - 4
+     - Good idle flit
+   * - ``REC_RESERVED``
+     - 5
+     - Good flit with a reserved type or NAK kind
+
+``EV_REPLAY_MISMATCH`` and ``EV_REPLAY_UNSENT`` carry the direction,
+sequence and arrival time of the replay. ``EV_NAK_NO_REPLAY`` carries the
+direction whose flit was NAKed, N (the latest NAKed sequence of a go-back
+record) and the cycle in which the timer ran out. The three events are
+reported only while ``CHECK_CTRL.SEQ_EN`` is set. The matcher's counters
+count under the direction whose flits are replayed or NAKed, whatever
+``SEQ_EN`` holds: selective, go-back and timeout replays, content mismatches,
+replays of unsent flits, NAKs with no replay and NAKs answered but unseen.
 
 Stream rebuilding
 -----------------
@@ -476,8 +631,24 @@ back-to-back copies of one flit never both bind.
      - Release held flits and declare gaps (reason lost) up to ``ack``
    * - First good payload flit after reset or a flush
      - E set to its ``seq``, store, no gap
-   * - First good payload flit after an outage made the state unknown
-     - One realign gap, held flits discarded, E set to its ``seq``, store
+   * - Good payload flit whose verdict comes while the direction's state is
+       lost
+     - Drop, count duplicate
+   * - The tracker places a lost direction from the far end's ``ack`` A
+     - When the outage or run was long, or when A+1 is not within 256
+       positions behind E (``(E - A - 1) mod 1024`` above 256): one realign
+       gap at E, held and parked flits discarded, E set to A+1. Otherwise
+       nothing changes
+
+A gap that the far end's ``ack`` causes for E waits while a flit of the
+direction whose header names E has left the CRC checker with its beat 0 but
+has not reached its verdict, so a replayed copy already in the pipeline is
+delivered. The shared decoder serves flits in turn, so a copy is waited for
+when the decoder takes it before the flit that carries the acknowledgement or
+as the very next flit after it. A copy that the decoder takes later is waited
+for only if the gap has not been declared by then, so for such a copy either
+outcome is allowed: the flit delivered from it, or a lost gap and a late
+replay.
 
 A gap counts as declared when its marker is shown on the stream. A copy of
 the flit that reaches the rebuilder between the acknowledgement that causes
@@ -499,9 +670,13 @@ range N to H and the far receiver discarded what it held beyond N. Retiring it
 at N would turn the flits that were dropped beyond the window into overflow
 gaps, although their go-back copies are still on the way.
 
-While a direction's sequence state is unknown, the far end's acknowledgements
-of that direction are ignored, so no gap is declared for flits the monitor did
-not see during a long outage. The realign gap covers them instead.
+While a direction's state is lost, the far end's acknowledgements of that
+direction are ignored except the one that places it, so no lost gap is
+declared for flits the monitor did not see during a long outage. An
+acknowledgement whose flit arrived before the state was lost still counts, and
+the lost gaps up to it are still declared after the loss. The realign
+gap covers them instead. Because the placing ``ack`` can lag the far end, flits
+beyond it that arrived while the state was lost are declared lost later.
 
 A flit beyond the window with no NAK covering E is stored at once when it is
 fewer than 64 positions ahead of E, and E advances until it fits. A flit 64 or
@@ -536,7 +711,7 @@ still delivered and the marker names the position after it.
    * - ``reason``
      - ``GAP_LOST`` (accepted by the far end, lost at the monitor),
        ``GAP_OVERFLOW`` (hold overflow), ``GAP_REALIGN`` (sequence state
-       unknown after an outage)
+       lost after a long outage or run of bad flits)
    * - ``status``
      - Flit status, clean or corrected, on every beat
    * - ``ts``
@@ -610,21 +785,193 @@ credits that direction 1-d may have consumed since the link started, modulo
 2^16. A lost update never desynchronizes accounting because the next one
 carries the whole total.
 
-The framer of a direction locates every header of a 64-byte beat in the cycle
-it receives the beat. At each flit boundary its position is compared with the
-flit's ``start``. A mismatch is ``EV_FRAMING_ERROR``. After a gap or a
-mismatch the framer resynchronizes at the next flit's ``start``, and the
-transactions it skipped are counted as unchecked.
+Transaction framer
+~~~~~~~~~~~~~~~~~~
+
+Each direction has a framer on its rebuilt stream. It carries its position in
+the transaction stream from beat to beat and reports, for every beat, the
+header dwords that end in that beat. The next header follows the data dwords
+of the current one (``len_m1 + 1`` for a posted write or a completion, none
+otherwise). A NOP takes a header position but is never reported. Every other
+header is reported, and a dword with ``ttype`` 3 that is not all ones counts
+as a credit update whatever its class. Bytes 242 to 255 of a delivered flit
+are never read as payload.
+
+The framer cuts every beat into 16 slots of 4 bytes. Slot i of beat b holds
+payload dword 16b + i - 2, so slot 0 of beats 1 to 3 takes its first two bytes
+from the end of the beat before. Payload dwords 14, 30 and 46 straddle two
+beats and are reported with the later one, because their last two bytes only
+arrive with it. Slots 0 and 1 of beat 0 and slots 13 to 15 of beat 3 hold no
+payload and are never valid.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``frame_beat_t`` field
+     - Meaning
+   * - ``valid``
+     - A stream beat or a gap marker is reported
+   * - ``flit_end``
+     - The beat is beat 3 of its flit
+   * - ``gap``
+     - Headers may be missing between those reported before this cycle and
+       those reported after it. Set for every gap marker and for beat 0 of a
+       flit whose ``start`` does not match
+   * - ``seq``
+     - Sequence number of the flit, or the first missing sequence number of a
+       gap marker
+   * - ``ts``
+     - Arrival time of the flit with ``flit_end``, zero otherwise
+   * - ``hdr_valid``
+     - One bit per slot, set where a reported header ends in this beat
+   * - ``hdr``
+     - The dword of each slot, first byte most significant. Only slots with
+       ``hdr_valid`` set carry a header
+
+Slot order is stream order, so you read the headers of a beat from slot 0
+upwards. Every beat and marker is reported exactly two cycles after it reaches
+the framer, whether the beats of a flit come on consecutive or spaced cycles,
+and the framer never holds the stream back.
+
+At beat 0 of every flit the framer compares its position with the flit's
+``start``. The expected value is the number of data dwords still owed to a
+transaction of earlier flits, or 63 when that number is 59 or more. The
+framer is out of step after reset, after a flush and after every gap marker.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State at beat 0
+     - ``start``
+     - Outcome
+   * - In step
+     - Equal to the expected value
+     - The flit's headers are reported and the framer stays in step
+   * - In step
+     - 0 to 58, not the expected value
+     - ``EV_FRAMING_ERROR``. The headers that the flit's own ``start``
+       locates are counted as skipped and not reported. The framer is out of
+       step for the next flit
+   * - In step
+     - 59 to 63, not the expected value
+     - ``EV_FRAMING_ERROR``. Nothing is reported or counted in the flit, and
+       the framer is out of step for the next flit
+   * - Out of step
+     - 0 to 58
+     - No comparison. The framer takes ``start`` as its position, reports the
+       flit's headers and is in step again
+   * - Out of step
+     - 59 to 63
+     - No comparison. Nothing is reported or counted in the flit, and the
+       framer stays out of step
+
+``EV_FRAMING_ERROR`` carries the flit's sequence number, its arrival time and
+a count of 1. Because only beat 3 carries the arrival time, the event leaves
+in the cycle that reports beat 3, with ``flit_end``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``frame_stat_t`` field
+     - Increment
+   * - ``headers``
+     - Headers reported (0 to 16), counted as transaction headers framed
+   * - ``framing_error``
+     - One per ``EV_FRAMING_ERROR``
+   * - ``skipped``
+     - Headers counted as skipped (0 to 16), counted as unchecked headers
+
+Each increment comes one cycle after the beat it counts is reported. Only
+headers that a flit's own ``start`` locates are counted as skipped, and NOPs
+never are. Transactions in flits missing at a gap are not counted, and
+neither are those of a flit with ``start`` 59 to 63 that the framer reports
+nothing for.
+
+A flush clears the framer's position and pipeline. A beat or marker that
+reaches the framer in the flush cycle or in the two cycles before it is
+neither reported nor counted, and nothing is reported in the flush cycle.
 
 Protocol checker
 ----------------
 
-The checker accepts up to eight transaction headers per cycle per direction,
-which covers the densest legal traffic (59 one-dword reads in one flit) at
-full rate, so legal traffic is never left unchecked. Headers are queued per
-direction. Release of held flits pauses while a queue is nearly full, unless
-three or fewer hold slots are free, and headers that still do not fit are counted as unchecked and reported as one
-``EV_CHECK_OVERRUN`` per flit.
+One checker serves both directions. It takes the headers that the two framers
+report, keeps credit counts and an outstanding-read table per direction, and
+reports what it finds on one event port per direction and one timer event
+port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 66
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``frame_check_beat[d]``
+     - in
+     - The headers of direction d, as the framer reports them
+   * - ``rebuild_check_mark[d]``
+     - in
+     - A lower bound on the arrival time of every flit of direction d that the
+       rebuilder has not released. It never decreases
+   * - ``cfg_check``
+     - in
+     - ``CPL_TICK`` and ``CHECK_CTRL``
+   * - ``check_rebuild_pause[d]``
+     - out
+     - Asks the rebuilder of direction d not to start releasing another flit
+   * - ``check_trig_txn[d]``
+     - out
+     - The headers taken in this cycle, for the trigger
+   * - ``check_regs_stat[d]``
+     - out
+     - Statistics increments of direction d, one cycle after the checks
+   * - ``check_event[d]``
+     - out
+     - Events shown by transactions of direction d
+   * - ``check_timer_event``
+     - out
+     - ``EV_COMPLETION_TIMEOUT`` of either direction
+
+Taking headers
+~~~~~~~~~~~~~~
+
+A beat with headers, a flit end or a gap flag enters a queue of eight beats per
+direction. The checker takes the headers of slots 0 to 7 and of slots 8 to 15
+as two separate presentations of up to eight headers, skips a half without
+headers, and checks one presentation per direction per cycle. A flit's headers
+are taken in stream order and a flit's last presentation is taken only after
+the events of the flit before it are out.
+
+The tables are split into banks, and one presentation can use each bank once:
+
+* the valid bits of a table in eight banks by tag bits 2:0, with one port for
+  reads of the table's own direction and one for completions of the other;
+* the per-tag data of a table in four SRAM banks by tag bits 1:0, each read or
+  written once per cycle.
+
+A presentation is served in slot order up to the first header that needs a
+port that an earlier header or a decided parked check already uses. The rest
+of the presentation follows in the next cycle. The two directions take turns at
+priority, one cycle each, and the direction without priority also stays off
+every data bank that the other direction's headers may use in that cycle.
+Reads and completions with consecutive tags are therefore each checked at up
+to four per cycle and direction.
+
+The checker asks its rebuilder to pause only while four or more beats wait in
+the queue or three flits have headers in the checker. A rebuilder with three
+or fewer free hold slots releases anyway. Pauses are kept this rare because a
+rebuilder that holds keeps its mark at the start of the hold until the hold
+drains, which stops the decisions of the other direction.
+
+The headers of a beat that finds the queue full are counted as unchecked, and
+the flit reports them in one ``EV_CHECK_OVERRUN`` whose count is the number of
+unchecked headers (saturating at 255). Lost headers act as a gap before the
+next beat. Headers lost while three flits already have headers in the checker
+cannot be tied to their own flit, and they are added to the count of the next
+flit that the checker takes.
+
+Checks
+~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -643,39 +990,143 @@ three or fewer hold slots are free, and headers that still do not fit are counte
      - A completion's tag has no outstanding read in the opposite direction
      - ``EV_UNEXPECTED_COMPLETION``
    * - Length error
-     - A completion's length differs from its read's, or its requester ID
-       differs
+     - A completion's ``len_m1`` differs from its read's, or the 12-bit fold
+       ``requester[11:0] ^ requester[15:12]`` differs
      - ``EV_LENGTH_ERROR``
    * - Completion timeout
-     - A read has no completion within four periods of ``CPL_TICK``
+     - A read has no completion within three to four periods of ``CPL_TICK``
      - ``EV_COMPLETION_TIMEOUT``, one per read, with the read's flit sequence
 
-The outstanding-read table of a direction holds, per tag, a valid bit, a
-two-bit age, the read's length and the sequence number of the flit that
-carried it. A programmable tick ages outstanding entries, and a read whose age
-reaches 3 and then sees another tick has timed out, so a read times out
-between three and four periods of ``CPL_TICK`` after it was seen. Timed-out reads are reported one
-per cycle, each with its own sequence number.
+The consumed count of a class is kept modulo 2^16 and exceeds a limit when
+``(used - limit) mod 2^16`` lies between 1 and 32767. A limit comes into force
+at the arrival time of the flit that carries its credit update, and for each
+class and direction the checker keeps the two newest limits. When both arrived
+before a transaction, the higher one is in force, because a replayed update is
+delivered with its late arrival time. Limits only grow, so when both kept
+limits arrived after the transaction and an older update of the class has
+already left the history, a count beyond the lower of them is still a credit
+overflow. A count within it is unverifiable. After reset the counts are zero
+and no limit is known, so a check before the first credit update of its class
+is unverifiable. The checker assumes that the link starts after the monitor's
+reset.
 
-The two directions reach the checker with different delays, because one may be
-holding flits for a replay. Each transaction carries its flit's arrival time,
-and each direction publishes a delivered watermark, the arrival time of its
-oldest flit not yet checked. A check that the state already known satisfies
-passes at once. Credit limits only grow, so a transaction within the latest
-known limit passes without waiting. Only an apparent failure whose outcome
-depends on the other direction waits, in a small parked queue per direction,
-until the other direction's watermark passes the transaction's arrival time.
-Headers behind a parked check are not blocked, and neither is the watermark.
-A parked queue that is full makes the new apparent failure unverifiable.
+A read that enters its table is outstanding with age 0. Every ``CPL_TICK``
+cycles the age of each outstanding read grows by one, and a read at age 3 that
+sees another tick times out and leaves the table. A read therefore times out
+between three and four ticks after the checker takes it, which is at least
+RebuildMarkLag cycles after its arrival. Timeouts are reported one per
+cycle on ``check_timer_event``, with the read's direction, the sequence number
+of the read's flit, a count of 1 and the time of the tick. ``CPL_TICK`` set to
+0 stops aging. A completion that matches an outstanding read removes it.
 
-A credit check uses the limit in force at the transaction's arrival time,
-taken from a short history of the other direction's limits per class. Where
-the history does not reach back far enough the check is unverifiable. After a
-gap in a direction, checks that depend on its missing transactions are
-unverifiable: its credit counts are lower bounds until the next credit update
-of the other direction that the rebuilt stream shows after the gap, and
-completions without an outstanding read are unverifiable until one completion
-timeout period after the gap. Unverifiable checks are counted, not reported.
+Order between the directions
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each direction publishes a watermark: the lower of ``rebuild_check_mark``
+three cycles earlier and the arrival time of every flit whose headers are still
+in the checker. For a flit whose last beat has not been framed yet, the mark
+from four cycles before its first beat stands in for its arrival time. These
+delays assume that a flit's first beat reaches the checker three cycles after
+the rebuilder starts its release.
+
+A check passes at once when the state already known satisfies it. A read
+whose tag is free and a completion that finds its read pass at once, and a
+credit check within the newest limit that arrived before the transaction
+passes at once. An apparent failure is decided at once when the other
+direction's watermark has passed the transaction's arrival time and the other
+direction holds no older parked check. Otherwise it is parked.
+
+The headers of a flit are usually checked before its last beat brings its
+arrival time. Until then a credit check uses the newest limit whose own
+arrival time is known, and a header within it passes tentatively. When the
+flit's arrival time is known, at the latest with its last headers, the
+tentative headers of each class are judged against the limit in force at that
+time. If the first of them exceeds it, all of them are credit overflows. If
+only the last does, the last is a credit overflow and the others are
+unverifiable. Otherwise all pass. At most seven such overflows are counted for
+one flit.
+
+Each direction parks up to two checks. In one cycle it parks at most one: the
+first tag check of the presentation that must wait, or, when there is none and
+the queue is empty, the first credit check. A further tag check that must wait
+stops the presentation there, and the rest of it is retried each cycle until
+the check can be decided at once or parked. After 16 cycles of waiting the
+presentation goes on, and its further tag checks that must wait are
+unverifiable. Credit checks that must wait and cannot be parked are
+unverifiable. Of the two queue heads the one with the older arrival time is
+decided first, once the other direction's watermark has passed it, and the
+decision uses the table as it stands then. A parked read enters its table when it is decided. A read
+whose check could not be parked enters its table at once, because the newer
+read is outstanding whatever became of the older one.
+
+While a direction holds a parked tag check whose arrival time is known, the
+other direction does not take headers of a flit that arrived later, so the
+check is decided on the table as it stood at its arrival. The hold ends after
+48 cycles, and it is never kept once the queue asks for a pause. A flit taken
+in the same cycle as the check is parked, or after the hold ends, is still
+part of the table the check is decided on. A read that is checked after a
+later completion of the other direction has already cleared its tag passes.
+
+A read on a tag that is still outstanding replaces the table entry (length,
+requester and flit sequence), so the next completion of the tag is compared
+with the newer read and a later timeout carries the newer read's sequence.
+
+Gaps, overruns and doubt
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A gap flag from the framer, an overrun and a flush change what the checker can
+know.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Effect
+   * - Gap or overrun in direction d
+     - The consumed counts of d become lower bounds until the next reset. A
+       credit check of d beyond its limit is still reported, and one within it
+       is unverifiable. The limits carried by d are forgotten, so checks of
+       the other direction are unverifiable until d's next credit update of
+       their class. The table of the other direction's reads is cleared, and
+       both tables are in doubt
+   * - Flush
+     - Queues, tables and parked checks are cleared, the limits are forgotten,
+       every count becomes a lower bound, and both tables are in doubt
+   * - A tag check that could not be parked
+     - Its table is in doubt
+
+A table in doubt stays so for eight ticks of ``CPL_TICK`` after the last cause.
+Meanwhile a tag reuse, unexpected completion, length error or timeout found in
+it is counted as unverifiable and not reported. Eight ticks cover the timeout
+of every read that entered the table or was missed in that time. A read whose
+completion was lost in a gap leaves the cleared table without a timeout.
+
+Events and statistics
+~~~~~~~~~~~~~~~~~~~~~
+
+The violations of a flit that are decided at once are collected and reported
+after the flit's last headers are checked, one event per code with the number
+of violations as its count, in the order ``EV_CHECK_OVERRUN``,
+``EV_CREDIT_OVERFLOW``, ``EV_TAG_REUSE``, ``EV_UNEXPECTED_COMPLETION`` and
+``EV_LENGTH_ERROR``. A decided parked check is reported on its own with a count
+of 1, ahead of the next flit's events. Every event carries the direction,
+sequence number and arrival time of the flit that shows it.
+
+``CHECK_CTRL.CREDIT_EN`` and ``CHECK_CTRL.TAG_EN`` enable the credit and the
+tag checks. A disabled check reports and counts nothing, and the counts and
+tables behind it are kept up to date. Overruns are always reported.
+
+The statistics count every violation, every unchecked header and every
+unverifiable check, one per check, even when events are coalesced. A cycle
+adds at most 15 unverifiable checks per direction, and more in one cycle are
+not counted.
+
+A check decided at once is reported within about eight cycles of the flit's
+last headers being taken. A parked check waits for the other direction's
+watermark, which stays ``RebuildMarkLag`` plus three cycles behind the present
+while nothing is held, so its event leaves the checker at least 52 cycles after
+the flit's arrival (53 to 63 cycles in the unit tests). While the other
+direction holds flits for a replay, the event waits for the hold to drain.
 
 The checker's sequence rules are those of the tracker and the matcher:
 acknowledgement of an unsent flit, replay of a flit never sent, and NAK with no
@@ -791,55 +1242,386 @@ Statistics counters take their increments straight from the units, so every
 occurrence is counted even when events are coalesced or lost. Events go
 through one merger that presents at most one event per cycle on
 ``lmon_host_event``, to the event log and to the interrupt logic. Each source
-has a queue of four entries. An event equal in code, direction and sequence
-to the newest entry of its queue, arriving one to three cycles after the event
-that opened that entry (within one flit time), adds its count to that entry
-(saturating at 255) instead of taking a new one. The entry keeps the first
-event's timestamp. An event reaches ``lmon_host_event`` two cycles after its
-unit issues it when its queue is empty. The merger serves the queues round robin,
-with events shown by flits ahead of timer events. An event that finds its
-queue full is counted in ``EVENT_LOST`` and raises the event-lost interrupt.
-No event is dropped without being counted.
+has a queue whose depth follows the rate at which it can report, as the table
+below gives. An event equal in code, direction and sequence to the newest
+entry of its queue, arriving one to three cycles after the event that opened
+that entry (within one flit time), adds its count to that entry (saturating
+at 255) instead of taking a new one. The entry keeps the first event's
+timestamp. An entry that has left the queue is never merged into. An event
+reaches ``lmon_host_event`` two cycles after its unit issues it when every
+queue is empty. The merger serves the queues round robin, with events shown by
+flits ahead of timer events. An event that finds its queue full is counted in
+``EVENT_LOST`` and raises the event-lost interrupt. No event is dropped
+without being counted.
+
+.. list-table:: Merger queues
+   :header-rows: 1
+
+   * - Source
+     - Kind
+     - Entries
+   * - Aligner of each direction
+     - flit-shown
+     - 1
+   * - CRC checker
+     - flit-shown
+     - 1
+   * - Tracker
+     - flit-shown
+     - 2
+   * - Rebuilder of each direction
+     - flit-shown
+     - 2
+   * - Matcher of each direction
+     - flit-shown
+     - 2
+   * - Framer of each direction
+     - flit-shown
+     - 1
+   * - Checker of each direction
+     - flit-shown
+     - 4
+   * - Trigger
+     - flit-shown
+     - 1
+   * - NAK timers of each direction's matcher
+     - timer
+     - 1
+   * - Completion timer of the checker
+     - timer
+     - 2
+
+A queue keeps bits 31:0 of an event's ``ts``, and the merger takes bits 63:32
+from the current time as the event leaves, one less when bits 31:0 of the
+current time are below the stored ones. The timestamp on ``lmon_host_event``
+is therefore exact for an event that leaves less than 2^32 cycles (about 10 s)
+after its ``ts``. Every unit must present an event less than 2^31 cycles
+after its ``ts``, which leaves the other half of that range for the wait in
+the merger.
 
 Trigger and filter
 ------------------
 
-The trigger has eight comparators. Each selects a source (flit record,
-transaction or event), a direction (0, 1 or either), a field, a 32-bit value
-and a 32-bit mask, and matches in a cycle when any item of its source in that
-cycle has ``(field & mask) == (value & mask)``. In one cycle a source presents
-at most one flit record, eight transactions per direction and one event.
+The trigger compares what the monitor observes with eight comparators and
+steps a four-state sequencer on their matches. In one cycle it sees at most
+one flit record (from either direction's matcher), the transaction headers
+that the protocol checker takes in that cycle (up to eight per direction) and
+the one event presented on ``lmon_host_event``. Every transaction header is
+compared.
 
-The sequencer has four states. Each state has a condition, an occurrence
-count, a next state and a fire flag. The condition selects a set of
-comparators and whether all or any of them must match. It is evaluated once
-per cycle on the comparators' match bits, so two comparators ANDed in one
-condition may match on two different items of the same cycle, and one cycle
-adds at most one occurrence however many items match. When the occurrences
-reach the count, the sequencer moves to the next state and clears the count.
-A state with the fire flag fires the trigger instead: ``lmon_host_trigger``
-pulses, ``EV_TRIGGER`` is logged and the capture ring starts its post-trigger
-count. The sequencer then stays idle until it is armed again.
+Comparators
+~~~~~~~~~~~
 
-The filter selects which observed flits are recorded, by direction and by
-class (good new, duplicate, replay, bad), and whether a record is header-only
-or full.
+Comparator k selects a source, a direction and a field in CMP_SEL_k and holds
+a value and a mask in CMP_VALUE_k and CMP_MASK_k. It matches in a cycle when
+at least one item of its source and direction in that cycle has
+``(field & mask) == (value & mask)``, with the field zero-extended to 32 bits.
+Value bits above the field's width therefore take part, so a comparator whose
+masked value has a bit set above the field's width never matches. A comparator
+also never matches when its field code is not in the table below, or when its
+SOURCE or DIR is 3. The direction of a flit record or an event is its ``dir``,
+and that of a transaction is the direction of the stream that carried it. The
+value and mask read back as written, whatever the field.
+
+.. list-table:: Comparator fields
+   :header-rows: 1
+
+   * - Source
+     - FIELD
+     - Field
+     - Width
+   * - Flit record (0)
+     - 0
+     - ``ftype``
+     - 3
+   * -
+     - 1
+     - ``seq`` of the link header
+     - 10
+   * -
+     - 2
+     - ``ack``
+     - 10
+   * -
+     - 3
+     - ``nak``
+     - 2
+   * -
+     - 4
+     - ``replay``
+     - 1
+   * -
+     - 5
+     - Flit status (``flit_status_e``)
+     - 3
+   * -
+     - 6
+     - Replay class (``replay_class_e``)
+     - 2
+   * -
+     - 7
+     - ``start``
+     - 6
+   * - Transaction (1)
+     - 0
+     - ``ttype``, header bits 31:30
+     - 2
+   * -
+     - 1
+     - ``len_m1``, header bits 29:24
+     - 6
+   * -
+     - 2
+     - ``tag``, header bits 23:16
+     - 8
+   * -
+     - 3
+     - ``requester``, header bits 15:0
+     - 16
+   * -
+     - 4
+     - The whole header dword
+     - 32
+   * - Event (2)
+     - 0
+     - ``code``
+     - 6
+   * -
+     - 1
+     - ``seq``
+     - 10
+   * -
+     - 2
+     - ``count``
+     - 8
+
+Sequencer
+~~~~~~~~~
+
+Writing 1 to TRIG_CTRL.ARM arms the sequencer in state 0 with a count of 0
+and clears TRIG_STATUS.FIRED. While it is armed, the condition of the current
+state s is evaluated once per cycle on the match bits of one cycle:
+
+* With STATE_COND_s.ALL set, it holds when every comparator selected in
+  COMPARATORS matched. An empty selection holds in every cycle, which makes
+  the state a delay of STATE_COUNT_s cycles.
+* With ALL clear, it holds when at least one selected comparator matched. An
+  empty selection never holds.
+
+Two comparators in one condition may therefore match on two different items
+of the same cycle (design review R13), and a cycle adds one occurrence however
+many items match. When the occurrences reach STATE_COUNT_s.COUNT (0 acts as
+1), the sequencer enters state NEXT with a count of 0. NEXT may name the
+current state, which restarts its count. A state with FIRE set fires the
+trigger instead of moving on.
+
+A transaction header is an item of the cycle in which the protocol checker
+takes it, which need not be the cycle of its framer beat. The checker takes a
+beat's headers as two presentations (slots 0 to 7 and slots 8 to 15), and a
+presentation whose headers need a busy table port is taken over several
+cycles, as described under "Taking headers". Several matching headers of one
+beat therefore add one occurrence for every cycle in which at least one of
+them is taken, which is between one and the number of matching headers. Two
+headers of one beat satisfy an ALL condition together only when the checker
+takes them in the same cycle.
+
+When the trigger fires, ``lmon_host_trigger`` is high for one cycle and the
+capture ring takes the pulse as its trigger. In the same cycle the trigger
+presents ``EV_TRIGGER`` to the event merger, with direction 0, sequence 0, a
+count of 1 and that cycle as its ``ts``, and IRQ_STATUS bit 8 is set as for
+any unit pulse. The sequencer is then disarmed with FIRED set, STATE keeps
+the state that fired and the count is 0. It stays idle until you arm it again.
+
+The matches of the items of cycle t are evaluated in cycle t+1, and a trigger
+that they complete is high in cycle t+2. So an event on ``lmon_host_event``
+in cycle t that completes the last count raises ``lmon_host_trigger`` in
+cycle t+2. The trigger's own ``EV_TRIGGER`` also appears on
+``lmon_host_event`` and can match an event comparator after a later ARM.
+
+.. list-table:: Trigger requests that meet
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - ARM and DISARM in one write
+     - DISARM wins and the sequencer is disarmed
+   * - ARM while armed
+     - The sequencer restarts in state 0
+   * - The write that arms the sequencer and items of its access phase
+     - Those items are the first that count
+   * - A write to CMP_SEL_k, CMP_VALUE_k or CMP_MASK_k
+     - Items presented after the write completes are compared with the new
+       settings
+   * - A write to STATE_COND_s or STATE_COUNT_s while armed
+     - The condition is evaluated with the new settings from the cycle after
+       the write completes. A count that already reaches a lowered COUNT
+       completes the state at the next occurrence
+   * - DISARM
+     - STATE and COUNT keep their values for reading
+   * - Flush
+     - The sequencer is disarmed in state 0 with a count of 0, and FIRED keeps
+       its value
+
+Capture filter
+~~~~~~~~~~~~~~
+
+The FILTER register selects which flit records the capture ring keeps. A
+record is selected when the bit of its direction (DIR0 or DIR1) is set and
+the bit of its class is set: GOOD_NEW for ``REC_NEW``, DUPLICATE for
+``REC_DUPLICATE``, REPLAY for ``REC_REPLAY`` and BAD for ``REC_BAD``. Idle and
+reserved flits (``REC_IDLE``, ``REC_RESERVED``) are never recorded. FULL
+chooses full records over header-only records and is taken when the capture
+is armed. The other bits act on every record as it arrives.
 
 Capture ring
 ------------
 
-The ring holds 512 rows of 64 bytes. A header-only record is 32 bytes, half a
-row: the 6 header bytes, the status, replay class and direction, the content
-signature and the arrival time. A full record is four rows holding the whole
-flit, with the record's metadata in bytes 242 to 255. Records are taken after
-the matcher, so they show bad flits, duplicates and their classification.
+The capture ring records the flits that the filter selects, as the matchers
+classify them, so it shows bad flits, duplicates and replays as well as new
+flits. The ring holds 512 rows of 64 bytes (64 rows in the reduced build).
+Each flit gives one record, either header-only or full, and records go around
+the ring, so a new record overwrites the oldest one.
 
-Arming the ring starts recording. It keeps at least the configured
-pre-trigger depth of rows before the trigger, records the configured number of
-post-trigger rows after it, then stops, and latches the row of the trigger
-record. Software reads the ring through a 64-byte window only while capture
-is stopped. A window read while capture is armed returns zero with
-``pslverr`` high.
+Records
+~~~~~~~
+
+A header-only record fills half a row. Counting the records of a capture from
+0, record n is written to half-row h = n mod 1,024, which is row h/2 (rounded
+down), in bytes 0 to 31 for even h and in bytes 32 to 63 for odd h.
+
+A full record fills four rows. Record n is written to rows 4s to 4s+3 with
+s = n mod 124. They hold flit bytes 0 to 255 as corrected by the FEC decoder,
+except that bytes 242 to 255 (the CRC and FEC bytes) are replaced by the
+record's metadata, so rows 0 to 495 hold full records. Rows 496 to 511
+are working space, where flits are written while their class is still
+unknown, and read undefined data during a full capture. The reduced build has
+12 full records in rows 0 to 47.
+
+Multi-byte metadata fields are stored least significant byte first. The
+flags byte holds the flit status in
+bits 2:0, the record class (``rec_class_e``) in bits 5:3, the direction in
+bit 6 and 0 in bit 7. The replay byte holds the replay class
+(``replay_class_e``) in bits 1:0 and 0 above.
+
+.. list-table:: Header-only record
+   :header-rows: 1
+
+   * - Bytes
+     - Content
+   * - 0 to 5
+     - Link header bytes 0 to 5, as on the wire
+   * - 6
+     - Flags
+   * - 7
+     - Replay class
+   * - 8 to 11
+     - Content signature
+   * - 12 to 15
+     - 0
+   * - 16 to 23
+     - Arrival time (the record's ``ts``)
+   * - 24 to 31
+     - 0
+
+.. list-table:: Full record metadata
+   :header-rows: 1
+
+   * - Flit bytes
+     - Content
+   * - 242 to 249
+     - Arrival time (the record's ``ts``)
+   * - 250 to 253
+     - Content signature
+   * - 254
+     - Flags
+   * - 255
+     - Replay class
+
+The content signature of a record is the one that the CRC checker derives for
+every flit, from the upper 32 bits of the received CRC field (flit bytes 242
+to 245 after correction) with the terms of ``ack``, ``nak`` and ``replay``
+removed. It equals the flit's content signature when the CRC is good. For a
+bad flit it is only what the received CRC field implies, and it can differ
+from the signature of the received bytes as well as from that of the flit
+that was sent.
+
+Recording
+~~~~~~~~~
+
+Writing 1 to CAP_CTRL.ARM starts a capture. It sets CAP_STATUS.ARMED, takes
+FILTER.FULL into CAP_STATUS.FULL, clears TRIGGERED, STOPPED, WRAPPED and
+CAP_DROPPED, and returns the write position and CAP_TRIGGER_ROW to row 0,
+lower half. Arming a ring that is already armed restarts it in the same way,
+and the records written before no longer count. From the cycle after the
+write, the ring records.
+
+While the ring records, every flit record that the filter selects is written
+at the write position, which then moves on by half a row or by four rows. A
+header-only record is written in the cycle its flit record arrives. A full
+record takes the flit's four beats as they leave the FEC decoder, so a flit
+is recorded in full only when all four of its beats passed while the ring was
+recording. A selected flit whose beats began before the capture was armed is
+not recorded, and it is counted in CAP_DROPPED. The ring writes every record
+the filter selects at full rate in both formats, so nothing is dropped for
+lack of bandwidth. Flits pass the shared pipeline at least four cycles apart,
+and the upper half of a full record's last row, which holds the metadata, is
+written within four cycles of its flit record, in a cycle that no beat of a
+later flit needs.
+
+The first pulse of ``lmon_host_trigger`` while the ring records sets
+CAP_STATUS.TRIGGERED and latches the write position in CAP_TRIGGER_ROW (ROW,
+and HALF for a header-only record in the upper half). The record written
+there is the trigger record, which is the first record to arrive in or after
+the cycle of the pulse. Later pulses are ignored until the ring is armed
+again. At the pulse the ring also fixes its post-trigger length
+
+  P = min(CAP_POST, R - CAP_PRE) rows, or 0 when CAP_PRE is R or more,
+
+where R is 512 rows for header-only records and 496 rows for full records
+(64 and 48 in the reduced build). Recording ends with the record that brings
+the rows written from the trigger record on to P or more. With P of 0 it ends
+in the cycle of the pulse, and a record that arrives in that cycle is still
+written. So when CAP_PRE is below R, the last CAP_PRE rows recorded before the
+trigger stay in the ring (in full mode, CAP_PRE rounded down to whole
+records).
+
+Writing 1 to CAP_CTRL.STOP also ends recording. STOP has no effect on a ring
+that is not armed.
+
+When recording has ended and the last record is complete in the ring,
+CAP_STATUS.ARMED clears, STOPPED sets and IRQ_STATUS bit 9 is set. This
+happens at most eight cycles after recording ended, because the last row of a
+full record is written once the flit record has arrived.
+
+Reading the ring
+~~~~~~~~~~~~~~~~
+
+You read the ring once a capture has stopped (CAP_STATUS.STOPPED set): write
+the row to CAP_WINDOW_ROW, then read CAP_WINDOW_0 to CAP_WINDOW_15, which
+return bytes 4w to 4w+3 of that row with byte 4w in bits 7:0. A window read
+while ARMED is set returns 0 with ``pslverr``. While neither ARMED nor
+STOPPED is set (after reset and after a flush) a window read returns 0
+without an error. The rows written by the last capture are the
+rows before the write position (CAP_STATUS.WRITE_ROW and WRITE_HALF) when
+WRAPPED is clear, and the whole ring, oldest record first at the write
+position, when it is set. Other rows hold data of earlier captures.
+
+.. list-table:: Capture requests that meet
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - ARM and STOP in one write
+     - STOP wins. An armed ring stops recording and an idle one stays idle
+   * - A flit record and the trigger pulse in one cycle
+     - The record is the trigger record
+   * - A flit record in the cycle of the write that arms the ring
+     - The record does not belong to the new capture
+   * - Flush
+     - Recording ends without the STOPPED pulse. ARMED, TRIGGERED, STOPPED and
+       WRAPPED clear, the write position and CAP_TRIGGER_ROW return to row 0,
+       and flits in flight are not recorded. FULL, CAP_DROPPED and the
+       configuration keep their values
 
 Registers
 ---------
@@ -847,9 +1629,12 @@ Registers
 The register file is an APB4 completer with 32-bit data and a 12-bit byte
 address, so the map spans 4 KiB. Every register is one aligned 32-bit word.
 Transfers complete with zero wait states: once the block is out of reset,
-``pready`` is high in every access phase. The register file holds the link
-configuration, the alignment status, the interrupt registers, a 16-entry log
-of merged events and the shadow copies of the statistics counters.
+``pready`` is high in every access phase. The register file holds the link,
+matcher and checker configuration, the alignment status, the interrupt
+registers, a 16-entry log of merged events and the shadow copies of the
+statistics counters. It passes transfers to the TRIGGER, CAPTURE and
+CAPTURE_WINDOW blocks on to the trigger and the capture ring, which answer
+them with the same timing and the same rules.
 
 The C header ``sw/blm_lmon_regs.h`` gives every offset, field shift, field
 mask and reset value below. It is generated from the tables of this section
@@ -907,17 +1692,16 @@ Map overview
      - Identification, control, configuration, status, interrupts, event log
    * - 0x040
      - 0x0C0
-     - RSVD_CHECK
-     - Reserved for the matcher and checker configuration (``NAK_TIMEOUT``,
-       ``CPL_TICK``, ``CHECK_CTRL``)
+     - CHECK
+     - Matcher and checker configuration
    * - 0x100
      - 0x100
-     - RSVD_TRIGGER
-     - Reserved for the trigger comparators, sequencer states and filter
+     - TRIGGER
+     - Trigger comparators, sequencer states and capture filter
    * - 0x200
      - 0x100
-     - RSVD_CAPTURE
-     - Reserved for the capture configuration and status
+     - CAPTURE
+     - Capture control, configuration and status
    * - 0x300
      - 0x100
      - RSVD_SPARE
@@ -936,16 +1720,15 @@ Map overview
      - Snapshot time and event-lost count
    * - 0x700
      - 0x100
-     - RSVD_WINDOW
-     - Reserved for the capture window
+     - CAPTURE_WINDOW
+     - Capture window
    * - 0x800
      - 0x800
      - RSVD_UPPER
      - Reserved
 
-Inside STATS_DIR0 and STATS_DIR1, offsets 0x88 to 0xFF are reserved for the
-counters of the matcher, framer and checker. Inside STATS_GLOBAL, offsets from
-0x0C are reserved.
+Inside STATS_DIR0 and STATS_DIR1, offsets from 0xC8 are reserved. Inside
+STATS_GLOBAL, offsets from 0x0C are reserved.
 
 Control and configuration
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1047,11 +1830,90 @@ Control and configuration
      - 15:0
      - RW
      - 2048
-     - Cycles a direction may stay unaligned before its sequence state
-       becomes unknown. Values below 64 are not supported
+     - Data beats a direction may receive while unaligned before its
+       sequence state is lost. Values below 64 are not supported
 
 The configuration fields reach the units in the cycle after the write
 completes.
+
+Matcher and checker configuration
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table:: NAK_TIMEOUT
+   :header-rows: 1
+   :widths: 8 16 16 6 6 12 36
+
+   * - Offset
+     - Register
+     - Field
+     - Bits
+     - Access
+     - Reset
+     - Meaning
+   * - 0x040
+     - NAK_TIMEOUT
+     - CYCLES
+     - 23:0
+     - RW
+     - 0x004000
+     - No-replay timer of a NAK, in cycles
+
+.. list-table:: CPL_TICK
+   :header-rows: 1
+   :widths: 8 16 16 6 6 12 36
+
+   * - Offset
+     - Register
+     - Field
+     - Bits
+     - Access
+     - Reset
+     - Meaning
+   * - 0x044
+     - CPL_TICK
+     - CYCLES
+     - 23:0
+     - RW
+     - 0x001000
+     - Aging tick of the outstanding-read tables, in cycles
+
+.. list-table:: CHECK_CTRL
+   :header-rows: 1
+   :widths: 8 16 16 6 6 12 36
+
+   * - Offset
+     - Register
+     - Field
+     - Bits
+     - Access
+     - Reset
+     - Meaning
+   * - 0x048
+     - CHECK_CTRL
+     - CREDIT_EN
+     - 0
+     - RW
+     - 1
+     - Enables the credit overflow checks
+   * -
+     -
+     - TAG_EN
+     - 1
+     - RW
+     - 1
+     - Enables the tag reuse, unexpected completion, length error and
+       completion timeout checks
+   * -
+     -
+     - SEQ_EN
+     - 2
+     - RW
+     - 1
+     - Enables the replay mismatch, unsent replay and NAK-with-no-replay
+       checks
+
+These fields also reach the units in the cycle after the write completes.
+While a group is disabled, its checks set no interrupt bit.
 
 Status
 ~~~~~~
@@ -1149,9 +2011,9 @@ Interrupts
 A cause sets its bit in IRQ_STATUS, and the bit stays set until you write 1
 to it. ``lmon_host_irq`` is the OR of the IRQ_STATUS bits whose IRQ_ENABLE bit
 is set, with no further delay. A cause that comes from a unit's statistics
-pulse sets its bit at the second clock edge after the pulse. The two event
-causes set their bits at the clock edge at which the merged event is logged or
-found lost.
+pulse, or from the trigger's or the capture ring's pulse, sets its bit at the
+second clock edge after the pulse. The two event causes set their bits at the
+clock edge at which the merged event is logged or found lost.
 
 When a cause sets a bit at the same clock edge at which your write of 1
 clears it, the bit stays set.
@@ -1223,6 +2085,38 @@ clears it, the bit stays set.
      - W1C
      - 0
      - Either direction acknowledged a flit that was never sent
+   * -
+     -
+     - TRIGGER_FIRED
+     - 8
+     - W1C
+     - 0
+     - The trigger sequencer fired
+   * -
+     -
+     - CAPTURE_STOPPED
+     - 9
+     - W1C
+     - 0
+     - The capture ring stopped
+   * -
+     -
+     - SEQUENCE
+     - 10
+     - W1C
+     - 0
+     - A pulse of MATCH_MISMATCH, MATCH_UNSENT or MATCH_NAK_NO_REPLAY of
+       either direction while CHECK_CTRL.SEQ_EN is 1
+   * -
+     -
+     - PROTOCOL
+     - 11
+     - W1C
+     - 0
+     - A pulse of FRAME_ERROR of either direction, of CHECK_CREDIT_OVERFLOW
+       while CHECK_CTRL.CREDIT_EN is 1, or of CHECK_TAG_REUSE,
+       CHECK_UNEXPECTED, CHECK_LENGTH_ERROR or CHECK_TIMEOUT while
+       CHECK_CTRL.TAG_EN is 1
 
 .. list-table:: IRQ_ENABLE
    :header-rows: 1
@@ -1238,13 +2132,14 @@ clears it, the bit stays set.
    * - 0x018
      - IRQ_ENABLE
      - ENABLE
-     - 7:0
+     - 11:0
      - RW
      - 0
      - One enable per IRQ_STATUS bit, in the same positions
 
-Bits 31:8 of both registers are reserved for the interrupts of later units and
-read as 0.
+Bits 31:12 of both registers read as 0. The SEQUENCE and PROTOCOL bits follow
+the statistics pulses rather than the events, so a coalesced or lost event
+still sets its bit. ACK_UNSENT keeps its own bit and does not set SEQUENCE.
 
 Event log
 ~~~~~~~~~
@@ -1381,9 +2276,9 @@ Statistics
 
 Every field of the units' statistics outputs drives its own live counter. The
 increments come straight from the units, several counters can move in one
-cycle, and the symbols counter adds 0 to 3 at a time. A unit's pulse is
-registered once on entry, so it reaches its live counter at the second clock
-edge after the pulse. The flit counters are 48 bits wide and the others 32
+cycle, and some add more than one at a time (the meaning column gives the
+largest step). A unit's pulse is registered once on entry, so it reaches its
+live counter at the second clock edge after the pulse. The flit counters are 48 bits wide and the others 32
 bits. Every counter saturates: a counter at all ones stays there.
 
 You never read a live counter. Writing 1 to CTRL.SNAPSHOT copies every live
@@ -1665,6 +2560,155 @@ are at the same offsets plus 0x100.
      - 0
      - Late replays
 
+.. list-table:: Matcher counters
+   :header-rows: 1
+   :widths: 8 24 8 6 6 8 40
+
+   * - Offset
+     - Register
+     - Field
+     - Bits
+     - Access
+     - Reset
+     - Meaning
+   * - 0x488
+     - MATCH_SELECTIVE
+     - COUNT
+     - 31:0
+     - RO
+     - 0
+     - Replays classified selective
+   * - 0x48C
+     - MATCH_GOBACK
+     - COUNT
+     - 31:0
+     - RO
+     - 0
+     - Replays classified go-back
+   * - 0x490
+     - MATCH_TIMEOUT
+     - COUNT
+     - 31:0
+     - RO
+     - 0
+     - Replays classified timeout
+   * - 0x494
+     - MATCH_MISMATCH
+     - COUNT
+     - 31:0
+     - RO
+     - 0
+     - Replays whose content differs from the original
+   * - 0x498
+     - MATCH_UNSENT
+     - COUNT
+     - 31:0
+     - RO
+     - 0
+     - Replays of a flit that was never sent
+   * - 0x49C
+     - MATCH_NAK_NO_REPLAY
+     - COUNT
+     - 31:0
+     - RO
+     - 0
+     - NAKs whose no-replay timer expired
+   * - 0x4A0
+     - MATCH_NAK_UNSEEN
+     - COUNT
+     - 31:0
+     - RO
+     - 0
+     - NAKs retired by the far end's acknowledgement with no replay seen good
+
+.. list-table:: Framer counters
+   :header-rows: 1
+   :widths: 8 24 8 6 6 8 40
+
+   * - Offset
+     - Register
+     - Field
+     - Bits
+     - Access
+     - Reset
+     - Meaning
+   * - 0x4A4
+     - FRAME_HEADERS
+     - COUNT
+     - 31:0
+     - RO
+     - 0
+     - Transaction headers framed, up to 16 a cycle
+   * - 0x4A8
+     - FRAME_ERROR
+     - COUNT
+     - 31:0
+     - RO
+     - 0
+     - Framing errors
+
+.. list-table:: Checker counters
+   :header-rows: 1
+   :widths: 8 24 8 6 6 8 40
+
+   * - Offset
+     - Register
+     - Field
+     - Bits
+     - Access
+     - Reset
+     - Meaning
+   * - 0x4AC
+     - CHECK_UNCHECKED
+     - COUNT
+     - 31:0
+     - RO
+     - 0
+     - Headers left unchecked, counting those the framer skipped and those
+       the checker could not queue, up to 62 a cycle
+   * - 0x4B0
+     - CHECK_CREDIT_OVERFLOW
+     - COUNT
+     - 31:0
+     - RO
+     - 0
+     - Credit overflows, up to 8 a cycle
+   * - 0x4B4
+     - CHECK_TAG_REUSE
+     - COUNT
+     - 31:0
+     - RO
+     - 0
+     - Tag reuses, up to 8 a cycle
+   * - 0x4B8
+     - CHECK_UNEXPECTED
+     - COUNT
+     - 31:0
+     - RO
+     - 0
+     - Unexpected completions, up to 8 a cycle
+   * - 0x4BC
+     - CHECK_LENGTH_ERROR
+     - COUNT
+     - 31:0
+     - RO
+     - 0
+     - Length errors, up to 8 a cycle
+   * - 0x4C0
+     - CHECK_TIMEOUT
+     - COUNT
+     - 31:0
+     - RO
+     - 0
+     - Completion timeouts
+   * - 0x4C4
+     - CHECK_UNVERIFIABLE
+     - COUNT
+     - 31:0
+     - RO
+     - 0
+     - Checks that could not be verified, up to 8 a cycle
+
 .. list-table:: Global statistics
    :header-rows: 1
    :widths: 8 24 8 6 6 8 40
@@ -1700,6 +2744,820 @@ are at the same offsets plus 0x100.
        statistics counter, so a snapshot copies it and CTRL.CLEAR_STATS
        clears it.
 
+Trigger registers
+~~~~~~~~~~~~~~~~~
+
+The trigger's registers take the TRIGGER block. "Trigger and filter" describes
+what they do. Offsets 0x108, 0x10C, 0x11C + 16k and 0x1B4 to 0x1FC are not
+listed and answer with ``pslverr``.
+
+.. list-table:: Trigger control
+   :header-rows: 1
+   :widths: 8 16 16 6 6 12 36
+
+   * - Offset
+     - Register
+     - Field
+     - Bits
+     - Access
+     - Reset
+     - Meaning
+   * - 0x100
+     - TRIG_CTRL
+     - ARM
+     - 0
+     - W1P
+     - 0
+     - Arms the sequencer in state 0 with a count of 0 and clears FIRED
+   * -
+     -
+     - DISARM
+     - 1
+     - W1P
+     - 0
+     - Disarms the sequencer. DISARM wins over ARM in one write
+   * - 0x104
+     - TRIG_STATUS
+     - STATE
+     - 1:0
+     - RO
+     - 0
+     - Current state, or the state that fired
+   * -
+     -
+     - ARMED
+     - 2
+     - RO
+     - 0
+     - The sequencer is armed
+   * -
+     -
+     - FIRED
+     - 3
+     - RO
+     - 0
+     - The trigger fired since the last ARM
+   * -
+     -
+     - COUNT
+     - 31:16
+     - RO
+     - 0
+     - Occurrences counted in the current state
+
+.. list-table:: Comparators
+   :header-rows: 1
+   :widths: 8 16 16 6 6 12 36
+
+   * - Offset
+     - Register
+     - Field
+     - Bits
+     - Access
+     - Reset
+     - Meaning
+   * - 0x110
+     - CMP_SEL_0
+     - SOURCE
+     - 1:0
+     - RW
+     - 0
+     - 0 flit record, 1 transaction, 2 event, 3 never matches
+   * -
+     -
+     - DIR
+     - 3:2
+     - RW
+     - 0
+     - 0 direction 0, 1 direction 1, 2 either, 3 never matches
+   * -
+     -
+     - FIELD
+     - 7:4
+     - RW
+     - 0
+     - Field code from the comparator field table
+   * - 0x114
+     - CMP_VALUE_0
+     - VALUE
+     - 31:0
+     - RW
+     - 0
+     - Value compared with the field
+   * - 0x118
+     - CMP_MASK_0
+     - MASK
+     - 31:0
+     - RW
+     - 0
+     - Bits of the zero-extended field that take part
+   * - 0x120
+     - CMP_SEL_1
+     - SOURCE
+     - 1:0
+     - RW
+     - 0
+     - 0 flit record, 1 transaction, 2 event, 3 never matches
+   * -
+     -
+     - DIR
+     - 3:2
+     - RW
+     - 0
+     - 0 direction 0, 1 direction 1, 2 either, 3 never matches
+   * -
+     -
+     - FIELD
+     - 7:4
+     - RW
+     - 0
+     - Field code from the comparator field table
+   * - 0x124
+     - CMP_VALUE_1
+     - VALUE
+     - 31:0
+     - RW
+     - 0
+     - Value compared with the field
+   * - 0x128
+     - CMP_MASK_1
+     - MASK
+     - 31:0
+     - RW
+     - 0
+     - Bits of the zero-extended field that take part
+   * - 0x130
+     - CMP_SEL_2
+     - SOURCE
+     - 1:0
+     - RW
+     - 0
+     - 0 flit record, 1 transaction, 2 event, 3 never matches
+   * -
+     -
+     - DIR
+     - 3:2
+     - RW
+     - 0
+     - 0 direction 0, 1 direction 1, 2 either, 3 never matches
+   * -
+     -
+     - FIELD
+     - 7:4
+     - RW
+     - 0
+     - Field code from the comparator field table
+   * - 0x134
+     - CMP_VALUE_2
+     - VALUE
+     - 31:0
+     - RW
+     - 0
+     - Value compared with the field
+   * - 0x138
+     - CMP_MASK_2
+     - MASK
+     - 31:0
+     - RW
+     - 0
+     - Bits of the zero-extended field that take part
+   * - 0x140
+     - CMP_SEL_3
+     - SOURCE
+     - 1:0
+     - RW
+     - 0
+     - 0 flit record, 1 transaction, 2 event, 3 never matches
+   * -
+     -
+     - DIR
+     - 3:2
+     - RW
+     - 0
+     - 0 direction 0, 1 direction 1, 2 either, 3 never matches
+   * -
+     -
+     - FIELD
+     - 7:4
+     - RW
+     - 0
+     - Field code from the comparator field table
+   * - 0x144
+     - CMP_VALUE_3
+     - VALUE
+     - 31:0
+     - RW
+     - 0
+     - Value compared with the field
+   * - 0x148
+     - CMP_MASK_3
+     - MASK
+     - 31:0
+     - RW
+     - 0
+     - Bits of the zero-extended field that take part
+   * - 0x150
+     - CMP_SEL_4
+     - SOURCE
+     - 1:0
+     - RW
+     - 0
+     - 0 flit record, 1 transaction, 2 event, 3 never matches
+   * -
+     -
+     - DIR
+     - 3:2
+     - RW
+     - 0
+     - 0 direction 0, 1 direction 1, 2 either, 3 never matches
+   * -
+     -
+     - FIELD
+     - 7:4
+     - RW
+     - 0
+     - Field code from the comparator field table
+   * - 0x154
+     - CMP_VALUE_4
+     - VALUE
+     - 31:0
+     - RW
+     - 0
+     - Value compared with the field
+   * - 0x158
+     - CMP_MASK_4
+     - MASK
+     - 31:0
+     - RW
+     - 0
+     - Bits of the zero-extended field that take part
+   * - 0x160
+     - CMP_SEL_5
+     - SOURCE
+     - 1:0
+     - RW
+     - 0
+     - 0 flit record, 1 transaction, 2 event, 3 never matches
+   * -
+     -
+     - DIR
+     - 3:2
+     - RW
+     - 0
+     - 0 direction 0, 1 direction 1, 2 either, 3 never matches
+   * -
+     -
+     - FIELD
+     - 7:4
+     - RW
+     - 0
+     - Field code from the comparator field table
+   * - 0x164
+     - CMP_VALUE_5
+     - VALUE
+     - 31:0
+     - RW
+     - 0
+     - Value compared with the field
+   * - 0x168
+     - CMP_MASK_5
+     - MASK
+     - 31:0
+     - RW
+     - 0
+     - Bits of the zero-extended field that take part
+   * - 0x170
+     - CMP_SEL_6
+     - SOURCE
+     - 1:0
+     - RW
+     - 0
+     - 0 flit record, 1 transaction, 2 event, 3 never matches
+   * -
+     -
+     - DIR
+     - 3:2
+     - RW
+     - 0
+     - 0 direction 0, 1 direction 1, 2 either, 3 never matches
+   * -
+     -
+     - FIELD
+     - 7:4
+     - RW
+     - 0
+     - Field code from the comparator field table
+   * - 0x174
+     - CMP_VALUE_6
+     - VALUE
+     - 31:0
+     - RW
+     - 0
+     - Value compared with the field
+   * - 0x178
+     - CMP_MASK_6
+     - MASK
+     - 31:0
+     - RW
+     - 0
+     - Bits of the zero-extended field that take part
+   * - 0x180
+     - CMP_SEL_7
+     - SOURCE
+     - 1:0
+     - RW
+     - 0
+     - 0 flit record, 1 transaction, 2 event, 3 never matches
+   * -
+     -
+     - DIR
+     - 3:2
+     - RW
+     - 0
+     - 0 direction 0, 1 direction 1, 2 either, 3 never matches
+   * -
+     -
+     - FIELD
+     - 7:4
+     - RW
+     - 0
+     - Field code from the comparator field table
+   * - 0x184
+     - CMP_VALUE_7
+     - VALUE
+     - 31:0
+     - RW
+     - 0
+     - Value compared with the field
+   * - 0x188
+     - CMP_MASK_7
+     - MASK
+     - 31:0
+     - RW
+     - 0
+     - Bits of the zero-extended field that take part
+
+.. list-table:: Sequencer states
+   :header-rows: 1
+   :widths: 8 16 16 6 6 12 36
+
+   * - Offset
+     - Register
+     - Field
+     - Bits
+     - Access
+     - Reset
+     - Meaning
+   * - 0x190
+     - STATE_COND_0
+     - COMPARATORS
+     - 7:0
+     - RW
+     - 0
+     - Comparators of the condition, bit k for comparator k
+   * -
+     -
+     - ALL
+     - 8
+     - RW
+     - 0
+     - 1: all selected comparators must match, 0: any of them
+   * -
+     -
+     - NEXT
+     - 11:10
+     - RW
+     - 0
+     - State entered when the count is reached
+   * -
+     -
+     - FIRE
+     - 12
+     - RW
+     - 0
+     - Reaching the count fires the trigger instead
+   * - 0x194
+     - STATE_COUNT_0
+     - COUNT
+     - 15:0
+     - RW
+     - 0
+     - Occurrences that complete the state, where 0 acts as 1
+   * - 0x198
+     - STATE_COND_1
+     - COMPARATORS
+     - 7:0
+     - RW
+     - 0
+     - Comparators of the condition, bit k for comparator k
+   * -
+     -
+     - ALL
+     - 8
+     - RW
+     - 0
+     - 1: all selected comparators must match, 0: any of them
+   * -
+     -
+     - NEXT
+     - 11:10
+     - RW
+     - 0
+     - State entered when the count is reached
+   * -
+     -
+     - FIRE
+     - 12
+     - RW
+     - 0
+     - Reaching the count fires the trigger instead
+   * - 0x19C
+     - STATE_COUNT_1
+     - COUNT
+     - 15:0
+     - RW
+     - 0
+     - Occurrences that complete the state, where 0 acts as 1
+   * - 0x1A0
+     - STATE_COND_2
+     - COMPARATORS
+     - 7:0
+     - RW
+     - 0
+     - Comparators of the condition, bit k for comparator k
+   * -
+     -
+     - ALL
+     - 8
+     - RW
+     - 0
+     - 1: all selected comparators must match, 0: any of them
+   * -
+     -
+     - NEXT
+     - 11:10
+     - RW
+     - 0
+     - State entered when the count is reached
+   * -
+     -
+     - FIRE
+     - 12
+     - RW
+     - 0
+     - Reaching the count fires the trigger instead
+   * - 0x1A4
+     - STATE_COUNT_2
+     - COUNT
+     - 15:0
+     - RW
+     - 0
+     - Occurrences that complete the state, where 0 acts as 1
+   * - 0x1A8
+     - STATE_COND_3
+     - COMPARATORS
+     - 7:0
+     - RW
+     - 0
+     - Comparators of the condition, bit k for comparator k
+   * -
+     -
+     - ALL
+     - 8
+     - RW
+     - 0
+     - 1: all selected comparators must match, 0: any of them
+   * -
+     -
+     - NEXT
+     - 11:10
+     - RW
+     - 0
+     - State entered when the count is reached
+   * -
+     -
+     - FIRE
+     - 12
+     - RW
+     - 0
+     - Reaching the count fires the trigger instead
+   * - 0x1AC
+     - STATE_COUNT_3
+     - COUNT
+     - 15:0
+     - RW
+     - 0
+     - Occurrences that complete the state, where 0 acts as 1
+
+.. list-table:: FILTER
+   :header-rows: 1
+   :widths: 8 16 16 6 6 12 36
+
+   * - Offset
+     - Register
+     - Field
+     - Bits
+     - Access
+     - Reset
+     - Meaning
+   * - 0x1B0
+     - FILTER
+     - DIR0
+     - 0
+     - RW
+     - 1
+     - Record flits of direction 0
+   * -
+     -
+     - DIR1
+     - 1
+     - RW
+     - 1
+     - Record flits of direction 1
+   * -
+     -
+     - GOOD_NEW
+     - 2
+     - RW
+     - 1
+     - Record ``REC_NEW`` flits
+   * -
+     -
+     - DUPLICATE
+     - 3
+     - RW
+     - 1
+     - Record ``REC_DUPLICATE`` flits
+   * -
+     -
+     - REPLAY
+     - 4
+     - RW
+     - 1
+     - Record ``REC_REPLAY`` flits
+   * -
+     -
+     - BAD
+     - 5
+     - RW
+     - 1
+     - Record ``REC_BAD`` flits
+   * -
+     -
+     - FULL
+     - 8
+     - RW
+     - 0
+     - Full records when set, header-only records when clear, taken at CAP_CTRL.ARM
+
+Capture registers
+~~~~~~~~~~~~~~~~~
+
+The capture ring's registers take the CAPTURE and CAPTURE_WINDOW blocks.
+"Capture ring" describes what they do. Offsets from 0x21C in CAPTURE and
+from 0x740 in CAPTURE_WINDOW are not listed and answer with ``pslverr``.
+
+.. list-table:: Capture control
+   :header-rows: 1
+   :widths: 8 16 16 6 6 12 36
+
+   * - Offset
+     - Register
+     - Field
+     - Bits
+     - Access
+     - Reset
+     - Meaning
+   * - 0x200
+     - CAP_CTRL
+     - ARM
+     - 0
+     - W1P
+     - 0
+     - Starts a capture, also when one is running
+   * -
+     -
+     - STOP
+     - 1
+     - W1P
+     - 0
+     - Ends recording. STOP wins over ARM in one write
+   * - 0x204
+     - CAP_STATUS
+     - ARMED
+     - 0
+     - RO
+     - 0
+     - A capture is running and the window answers with an error
+   * -
+     -
+     - TRIGGERED
+     - 1
+     - RO
+     - 0
+     - The trigger arrived during this capture
+   * -
+     -
+     - STOPPED
+     - 2
+     - RO
+     - 0
+     - The capture has ended and the window can be read
+   * -
+     -
+     - FULL
+     - 3
+     - RO
+     - 0
+     - The capture takes full records
+   * -
+     -
+     - WRAPPED
+     - 4
+     - RO
+     - 0
+     - The write position has passed the end of the ring
+   * -
+     -
+     - WRITE_ROW
+     - 24:16
+     - RO
+     - 0
+     - Row of the next record
+   * -
+     -
+     - WRITE_HALF
+     - 25
+     - RO
+     - 0
+     - The next header-only record goes to the upper half of WRITE_ROW
+   * - 0x208
+     - CAP_PRE
+     - ROWS
+     - 9:0
+     - RW
+     - 0x100
+     - Rows before the trigger that the post-trigger rows leave in place
+   * - 0x20C
+     - CAP_POST
+     - ROWS
+     - 9:0
+     - RW
+     - 0x0FF
+     - Rows to record from the trigger record on
+   * - 0x210
+     - CAP_TRIGGER_ROW
+     - ROW
+     - 8:0
+     - RO
+     - 0
+     - Row of the trigger record
+   * -
+     -
+     - HALF
+     - 9
+     - RO
+     - 0
+     - The trigger record is in the upper half of ROW
+   * - 0x214
+     - CAP_WINDOW_ROW
+     - ROW
+     - 8:0
+     - RW
+     - 0
+     - Ring row shown in the window
+   * - 0x218
+     - CAP_DROPPED
+     - COUNT
+     - 15:0
+     - RO
+     - 0
+     - Flits selected since ARM but not recorded in full, saturating
+
+.. list-table:: Capture window
+   :header-rows: 1
+   :widths: 8 16 16 6 6 12 36
+
+   * - Offset
+     - Register
+     - Field
+     - Bits
+     - Access
+     - Reset
+     - Meaning
+   * - 0x700
+     - CAP_WINDOW_0
+     - DATA
+     - 31:0
+     - RO
+     - 0
+     - Bytes 0 to 3 of the window row, byte 0 in bits 7:0
+   * - 0x704
+     - CAP_WINDOW_1
+     - DATA
+     - 31:0
+     - RO
+     - 0
+     - Bytes 4 to 7 of the window row, byte 4 in bits 7:0
+   * - 0x708
+     - CAP_WINDOW_2
+     - DATA
+     - 31:0
+     - RO
+     - 0
+     - Bytes 8 to 11 of the window row, byte 8 in bits 7:0
+   * - 0x70C
+     - CAP_WINDOW_3
+     - DATA
+     - 31:0
+     - RO
+     - 0
+     - Bytes 12 to 15 of the window row, byte 12 in bits 7:0
+   * - 0x710
+     - CAP_WINDOW_4
+     - DATA
+     - 31:0
+     - RO
+     - 0
+     - Bytes 16 to 19 of the window row, byte 16 in bits 7:0
+   * - 0x714
+     - CAP_WINDOW_5
+     - DATA
+     - 31:0
+     - RO
+     - 0
+     - Bytes 20 to 23 of the window row, byte 20 in bits 7:0
+   * - 0x718
+     - CAP_WINDOW_6
+     - DATA
+     - 31:0
+     - RO
+     - 0
+     - Bytes 24 to 27 of the window row, byte 24 in bits 7:0
+   * - 0x71C
+     - CAP_WINDOW_7
+     - DATA
+     - 31:0
+     - RO
+     - 0
+     - Bytes 28 to 31 of the window row, byte 28 in bits 7:0
+   * - 0x720
+     - CAP_WINDOW_8
+     - DATA
+     - 31:0
+     - RO
+     - 0
+     - Bytes 32 to 35 of the window row, byte 32 in bits 7:0
+   * - 0x724
+     - CAP_WINDOW_9
+     - DATA
+     - 31:0
+     - RO
+     - 0
+     - Bytes 36 to 39 of the window row, byte 36 in bits 7:0
+   * - 0x728
+     - CAP_WINDOW_10
+     - DATA
+     - 31:0
+     - RO
+     - 0
+     - Bytes 40 to 43 of the window row, byte 40 in bits 7:0
+   * - 0x72C
+     - CAP_WINDOW_11
+     - DATA
+     - 31:0
+     - RO
+     - 0
+     - Bytes 44 to 47 of the window row, byte 44 in bits 7:0
+   * - 0x730
+     - CAP_WINDOW_12
+     - DATA
+     - 31:0
+     - RO
+     - 0
+     - Bytes 48 to 51 of the window row, byte 48 in bits 7:0
+   * - 0x734
+     - CAP_WINDOW_13
+     - DATA
+     - 31:0
+     - RO
+     - 0
+     - Bytes 52 to 55 of the window row, byte 52 in bits 7:0
+   * - 0x738
+     - CAP_WINDOW_14
+     - DATA
+     - 31:0
+     - RO
+     - 0
+     - Bytes 56 to 59 of the window row, byte 56 in bits 7:0
+   * - 0x73C
+     - CAP_WINDOW_15
+     - DATA
+     - 31:0
+     - RO
+     - 0
+     - Bytes 60 to 63 of the window row, byte 60 in bits 7:0
+
 Reset and first access
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1724,144 +3582,6 @@ IRQ_STATUS and IRQ_ENABLE, the event log, the live counters and their shadows
 and the timestamp. Events that were already queued in the merger are still
 presented and logged. An event that arrives after the flush is never
 coalesced with one from before it.
-
-Registers of the units still to be built
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The replay matcher, the framers, the checker, the trigger and the capture ring
-take the reserved blocks above. Their registers are fixed below so that the
-units can be built against them. Until a unit is built, its block stays
-reserved (an access gives ``pslverr``), and its registers are not in the C
-header. All fields reset to the value given, and unlisted bits read as 0.
-
-.. list-table:: Planned registers
-   :header-rows: 1
-   :widths: 10 18 44 8 20
-
-   * - Offset
-     - Name
-     - Fields (bits)
-     - Access
-     - Reset
-   * - 0x040
-     - NAK_TIMEOUT
-     - CYCLES (23:0), the no-replay timer of a NAK
-     - RW
-     - 0x004000
-   * - 0x044
-     - CPL_TICK
-     - CYCLES (23:0), the aging tick of the outstanding-read tables
-     - RW
-     - 0x001000
-   * - 0x048
-     - CHECK_CTRL
-     - CREDIT_EN (0), TAG_EN (1), SEQ_EN (2), enables of the check groups
-     - RW
-     - 0x7
-   * - 0x100
-     - TRIG_CTRL
-     - ARM (0), DISARM (1)
-     - W1P
-     - 0
-   * - 0x104
-     - TRIG_STATUS
-     - STATE (1:0), ARMED (2), FIRED (3)
-     - RO
-     - 0
-   * - 0x110 + 16k
-     - CMP_SEL_k (k = 0 to 7)
-     - SOURCE (1:0): 0 flit record, 1 transaction, 2 event. DIR (3:2): 0
-       direction 0, 1 direction 1, 2 either. FIELD (7:4), from the field
-       table below
-     - RW
-     - 0
-   * - 0x114 + 16k
-     - CMP_VALUE_k
-     - VALUE (31:0)
-     - RW
-     - 0
-   * - 0x118 + 16k
-     - CMP_MASK_k
-     - MASK (31:0)
-     - RW
-     - 0
-   * - 0x190 + 8s
-     - STATE_COND_s (s = 0 to 3)
-     - COMPARATORS (7:0), ALL (8): 1 all selected comparators, 0 any of them.
-       NEXT (11:10). FIRE (12)
-     - RW
-     - 0
-   * - 0x194 + 8s
-     - STATE_COUNT_s
-     - COUNT (15:0), occurrences before the state is left (0 acts as 1)
-     - RW
-     - 0
-   * - 0x1B0
-     - FILTER
-     - DIR0 (0), DIR1 (1), GOOD_NEW (2), DUPLICATE (3), REPLAY (4), BAD (5),
-       FULL (8): 1 full records, 0 header-only records
-     - RW
-     - 0x3F
-   * - 0x200
-     - CAP_CTRL
-     - ARM (0), STOP (1)
-     - W1P
-     - 0
-   * - 0x204
-     - CAP_STATUS
-     - ARMED (0), TRIGGERED (1), STOPPED (2), WRITE_ROW (24:16)
-     - RO
-     - 0
-   * - 0x208
-     - CAP_PRE
-     - ROWS (9:0), pre-trigger depth
-     - RW
-     - 0x100
-   * - 0x20C
-     - CAP_POST
-     - ROWS (9:0), post-trigger count
-     - RW
-     - 0x0FF
-   * - 0x210
-     - CAP_TRIGGER_ROW
-     - ROW (8:0), row of the trigger record
-     - RO
-     - 0
-   * - 0x214
-     - CAP_WINDOW_ROW
-     - ROW (8:0), ring row shown in the window
-     - RW
-     - 0
-   * - 0x700 + 4w
-     - CAP_WINDOW_w (w = 0 to 15)
-     - DATA (31:0), bytes 4w to 4w+3 of the selected row, byte 4w in bits
-       7:0. Returns 0 with ``pslverr`` while capture is armed
-     - RO
-     - 0
-
-.. list-table:: Comparator fields
-   :header-rows: 1
-
-   * - Source
-     - FIELD codes
-   * - Flit record
-     - 0 ``ftype``, 1 ``seq``, 2 ``ack``, 3 ``nak``, 4 ``replay``, 5 status,
-       6 replay class, 7 ``start``
-   * - Transaction
-     - 0 ``ttype``, 1 ``len_m1``, 2 ``tag``, 3 ``requester``, 4 the whole
-       header dword
-   * - Event
-     - 0 ``code``, 1 ``seq``, 2 ``count``
-
-The statistics blocks of both directions will take these counters at offsets
-0x88 onwards, in this order, each 32 bits: selective, go-back and timeout
-replays, replay content mismatches, replays of unsent flits, NAKs with no
-replay, NAKs answered but unseen, transaction headers framed, framing errors,
-unchecked headers, credit overflows, tag reuses, unexpected completions,
-length errors, completion timeouts and unverifiable checks. IRQ_STATUS and
-IRQ_ENABLE will take four more bits: trigger fired (8), capture stopped (9),
-sequence violation (10) and protocol violation (11).
-
 
 Reset and flush
 ---------------
@@ -1957,6 +3677,10 @@ Sizes
      - 512
      - 64
      - 64
+   * - Full records in the capture ring
+     - 124
+     - 12
+     - 12
 
 Design notes
 ------------
@@ -1979,16 +3703,57 @@ made because a concrete case failed under the plan's rule.
        back-to-back copies of one flit both bind a slot.
    * - A loss of alignment keeps the sequence state, the held flits and the
        replay table, and only an outage longer than ``RESEED_CFG.CYCLES``
-       reseeds
+       data beats loses the state
      - After a short loss, the transmitter replays from its oldest
        unacknowledged flit. Reseeding at that flit would deliver the flits
        between it and E a second time, and the checker would see their
-       transactions twice.
+       transactions twice. Counting cycles rather than data beats made a long
+       retrain that carries no flit look like a long outage and declared a
+       realign gap for flits that were never missed.
+   * - A lost state is placed from the far end's ``ack``, not from the first
+       good flit
+     - The first good flit after an outage is often a timer replay of a flit
+       behind E, and seeding from a fresh flit instead gaps the replays between
+       the far end's ``ack`` and that flit, although the monitor sees them.
+   * - A run of more than 256 bad flits loses the state like a long outage
+     - After 511 bad flits a new flit reads as behind the highest sequence,
+       so the tracker classed new flits as repeats and the matcher would have
+       reported them as false replays.
+   * - A gap for E caused by the far end's ``ack`` waits for a copy of E that
+       is between the CRC checker and its verdict
+     - A timer replay of a flit that was bad at the tap alone often reaches the
+       monitor just as the far end's ``ack`` of it. Without the wait the flit is
+       declared lost and its good copy dropped as a late replay.
    * - A go-back NAK pairs with every replay in its range, up to the highest
        sequence sent when it arrived
      - Retiring it at the first replay, or at the far end's ACK, classifies the
        rest of the go-back replay as timeout replays paired with a timeout
        that never happened.
+   * - A go-back record closes at a new flit only after one of its own
+       replays, or after the far end's ``ack`` has passed the end of the train
+     - The far end can NAK N selectively, fall back to go-back for N, discard
+       its hold and then accept the selective copy of N. Its ``ack`` of N
+       reaches the monitor before the go-back train, and closing the record
+       at the next new flit classified the whole train as timeout replays.
+       A second go-back NAK that arrives while an older train is passing
+       failed the same way when the rest of that train marked the record
+       answered.
+   * - The replay table clears when the tracker loses the direction's state,
+       from an outage of alignment as well as from a run of bad flits
+     - After an outage of more than about 768 flits, a replay could meet the
+       entry of a flit 1,024 sequence numbers older and be reported as a
+       mismatch.
+   * - A header dword that straddles two beats is reported with the later
+       beat
+     - Its last two bytes come with the next beat, which can arrive cycles
+       later while a hold bank is written. Reporting it with the beat where it
+       begins would need a variable delay.
+   * - A flit whose ``start`` does not match reports no headers, and the framer
+       takes the next flit's ``start``
+     - Taking the flit's own ``start`` at once reports its data as headers when
+       only the ``start`` is wrong. The next flit then shows a second framing
+       error, and the checker reports violations of transactions that were
+       never sent.
    * - The checker takes eight headers per cycle per direction
      - One-dword posted writes carry 29.5 headers per flit, and one-dword
        reads 59. Two headers per cycle leave 11 headers of every flit
@@ -2003,6 +3768,45 @@ made because a concrete case failed under the plan's rule.
      - When both directions hold flits for a replay, each waits for the
        other's watermark and neither moves. Credit limits only grow, so a
        transaction within the latest known limit can pass at once.
+   * - The per-tag data of the outstanding-read tables sits in eight
+       64 x 28 SRAM macros, four per table by tag bits 1:0, and keeps a
+       12-bit fold of the requester ID
+     - Length (6 bits), flit sequence (10) and requester (16) of 512 reads
+       take 16,384 bits, as flops or as SRAM. The block already holds
+       54.125 KiB of SRAM and must stay under 56 KiB, which leaves 15,360
+       bits. With the fold the tables take 14,336 bits, 55.875 KiB in all.
+       The fold catches every requester that differs in one bit or only in
+       bits 15:12, which the low 12 bits alone would miss.
+   * - The valid bits are split into eight banks and the data into four, and a
+       presentation is served in slot order up to the first header whose bank
+       is taken
+     - A table read and written by eight headers of each direction in one
+       cycle needs sixteen 256-way decoders and lookups per table. Banks give
+       each header one 32-way lookup. One-dword reads come at 59 a flit, in
+       bursts of at most 256, and completions at 29.5 a flit. Reads and
+       completions with consecutive tags are taken at four a cycle, and the
+       pause holds back at most two flits during a burst in the unit test.
+   * - A tag check that cannot be parked puts its table in doubt for eight
+       ticks
+     - Such a check leaves its table one step off the link, with a read that
+       should have gone or one that is missing. The stale entry would later
+       time out or meet a completion that is not its own. Eight ticks outlast
+       the timeout of every read entered in that time.
+   * - The merger's queues hold one to four entries by source, and keep bits
+       31:0 of the timestamp
+     - Four entries of 89 bits for each of the 16 sources take about 5,700
+       flops, more than the area line of the register file and events allows
+       for the whole merger. Only the checkers present several events for one
+       flit, so the other sources keep one or two entries.
+   * - Full records are written into four spare slots of the capture ring and
+       enter the ring through a slot map when their flit record keeps them, so
+       the ring holds 124 full records instead of 128
+     - A flit's class arrives seven cycles after its beat 0, when the next
+       flit's beats are already passing. Writing every flit at the write
+       position leaves a hole for each flit the filter rejects, and a stream of
+       idle flits would then overwrite the whole pre-trigger history. Holding
+       the beats until the class is known takes three beats of 512 bits in
+       flops.
 
 The area plan changes with the checker's width and table contents. The CRC
 matrix shares its XOR terms and came in far below its line at the first

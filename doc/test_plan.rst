@@ -22,7 +22,10 @@ Environment
      - A real transmitter and receiver per direction: 10-bit sequence
        numbers, a 256-flit replay buffer, cumulative acknowledgements,
        selective NAK with a 32-flit hold, fallback to go-back, a replay timer,
-       credit flow and a transaction generator
+       credit flow and a transaction generator that can be told to break one
+       rule: overdraw credits, reuse a tag, send an unexpected, short, long or
+       misaddressed completion, never answer a read, or send a wrong
+       ``start``
    * - Channel
      - Symbol errors on the transmitter-to-retimer segment, on the monitor tap
        only, and on the retimer-to-receiver segment, so that the monitor's
@@ -37,11 +40,30 @@ Environment
      - Checks that each rebuilt stream equals, in order, what its transmitter
        sent and its receiver accepted, that every gap has a true reason, that
        no corrupted byte leaves the rebuilder, and that counters and events
-       agree with what the channel did
+       agree with what the channel did. Every replay record is compared field
+       by field with the model, and its pairing with the NAKs really on the
+       link: a selective NAK pairs with one copy at most, and a copy sent for
+       a NAK that the monitor saw pairs with a timeout only when the far end
+       filled the NAKed flit from another copy
+   * - Transaction model and scoreboard
+     - Frames the rebuilt streams and checks their transactions from the
+       specification's rules, and compares the framer's and checker's events
+       and counters with the result. Where the specification allows a range
+       (a timeout between three and four ticks, checks after a gap, a full
+       parked queue) the range is checked, and every check that is not
+       reported must be counted unverifiable. The transaction tests always
+       compare, and any other test does so with ``+check_txn``
    * - Reference code package
      - GF(2^8) arithmetic, FEC encoding and decoding, CRC-64, flit status and
        content signature, checked against reedsolo and galois on stored
        vectors (``dv/tests/cases/``)
+   * - Trigger and capture models
+     - The comparators and the sequencer, stepped on the events shown on
+       ``lmon_host_event`` cycle by cycle, on the reference model's flit
+       records in verdict order, or on the headers framed from the rebuilt
+       streams one beat a cycle. The capture model applies the filter to the
+       same flit records and predicts every record byte, the write position,
+       the trigger row and the post-trigger length
 
 Tests
 -----
@@ -101,21 +123,214 @@ Tests
    * - ``tb_review_*``
      - The design review cases named in the design review table, and the
        rules that followed from them: acknowledgements after a short outage
-       (``short_outage_acks``), no seed from an old replay
-       (``realign_replay``), held flits at a realign gap (``realign_held``)
-       and late copies of a gapped flit (``late_copies``)
+       (``short_outage_acks``), placement from the far end's ACK when replays
+       come first after a long outage (``realign_replay``), held flits at a
+       realign gap (``realign_held``) and late copies of a gapped flit
+       (``late_copies``). An outage in these tests is a run of flits that fail
+       their CRC at the tap only, so the aligner stays confirmed
+   * - ``tb_realign_twice``
+     - Two runs of 300 bad flits one good flit apart, each losing the
+       sequence state and ending in its own realign gap
    * - ``tb_model_*``
      - The protocol model's counterexamples for the units that exist: a replay
        that moves the tracker, the window during a release, two copies back to
        back, an acknowledgement while a replay is in the pipeline, a retrain,
        and the reverse direction unseen
+   * - ``tb_match_goback_train``
+     - Second review S4: a go-back train of 51 flits while the far end's ACK
+       passes its start mid-train. Every copy pairs with the one go-back NAK
+   * - ``tb_match_unseen_replay``
+     - Design review R8: a selective replay bad at the tap only. The NAK is
+       answered but unseen, and no ``EV_NAK_NO_REPLAY`` follows within twice
+       ``NAK_TIMEOUT``
+   * - ``tb_match_far_nak``, ``tb_match_content_differs``
+     - A flit clean at the retimer but NAKed by the far end. Its selective
+       replay matches and is dropped, or, with one payload byte changed and
+       resealed at the tap, reports ``EV_REPLAY_MISMATCH``
+   * - ``tb_match_unsent``
+     - An idle flit turned at the tap into a replay three ahead of the last
+       flit sent. ``EV_REPLAY_UNSENT`` and a timeout record
+   * - ``tb_match_nak_unanswered``
+     - A selective NAK whose resend the transmitter drops. ``EV_NAK_NO_REPLAY``
+       at ``NAK_TIMEOUT``, and the timer replay still pairs with the NAK
+   * - ``tb_match_timeout_trains``
+     - Two timer trains with no NAK, the second with a copy bad at the tap.
+       Each train is one timeout group
+   * - ``tb_match_wrap``
+     - Sequence wrap inside a selective hold of 32 flits and inside a go-back
+       train
+   * - ``tb_match_goback_while_held``
+     - A go-back NAK while the far end holds flits behind a selective NAK
+       whose replay has passed the monitor
+   * - ``tb_match_selective_then_goback``, ``tb_match_selective_lost_then_goback``,
+       ``tb_match_second_goback``
+     - The protocol model's counterexamples: the go-back NAK ahead of the
+       selective replay, the same with the selective replay lost before the
+       retimer, and a second go-back NAK before the first train
+   * - ``tb_mixed``
+     - Constrained random on four fixed seeds: random widths, reversal and
+       rates per direction, error rates per channel segment, retrains that
+       may cut a flit, and flushes, with every counter, the event log and the
+       interrupts compared at each flush and at the end. ``make soak`` runs
+       the same test longer on more seeds
+   * - ``tb_txn_traffic``
+     - Legal traffic of every transaction type, with reads answered by the
+       far side, credit updates and transactions spanning flits. No framer
+       or checker event, and the framer and checker counters as predicted
+   * - ``tb_txn_link_errors``
+     - Legal traffic over a link with symbol errors on every segment, so
+       that replays, holds and gaps meet the framer and the checker. Checks
+       after a gap may be counted unverifiable, never reported
+   * - ``tb_txn_check_*``
+     - The link tests ``smoke``, ``latency``, ``reset_mid_traffic``,
+       ``flush_mid_traffic``, ``replay`` and ``reset`` again, with the framer
+       and checker compared with the transaction model across flushes,
+       resets, outages and replays
+   * - ``tb_txn_credit_*``
+     - Each partner overdraws the posted, non-posted or completion class
+       while its credits are scarce. ``EV_CREDIT_OVERFLOW`` against the limit
+       in force at each transaction's arrival
+   * - ``tb_txn_tag_reuse``, ``tb_txn_unexpected_completion``
+     - Reads on a tag that is still outstanding, and completions that no read
+       asked for, from both partners
+   * - ``tb_txn_short_completion``, ``tb_txn_long_completion``,
+       ``tb_txn_requester_mismatch``
+     - Completions one dword longer, half as long, or with another requester
+       ID than their read. ``EV_LENGTH_ERROR`` each time
+   * - ``tb_txn_completion_timeout``
+     - Reads that the far side never answers, with ``CPL_TICK`` at 2,000
+       cycles. One ``EV_COMPLETION_TIMEOUT`` per read with its flit's sequence,
+       between three and four ticks after the read
+   * - ``tb_txn_framing_error``, ``tb_txn_gap_resync``
+     - New flits whose ``start`` claims that the whole payload continues an
+       earlier transaction, and flits lost at the monitor only. The framer
+       reports each wrong ``start`` and takes the next flit's ``start`` after
+       a mismatch or a gap without a framing error
+   * - ``tb_txn_dense_reads``, ``tb_txn_dense_writes``
+     - Second review S5: back-to-back flits of one-dword reads (59 headers a
+       flit) or one-dword posted writes in both directions at x4 and 24 Gb/s.
+       No header unchecked and no overrun
+   * - ``tb_txn_review_s3``
+     - Second review S3: both directions hold flits behind a lost flit at the
+       same time, with a tag reuse in a held flit. No deadlock, and the later
+       violation is still reported
+   * - ``tb_txn_review_s6``
+     - Second review S6: a read of 16 dwords answered with 8, and a read
+       never answered
+   * - ``tb_txn_review_r11``
+     - Design review R11: posted writes that overdraw their credits in flits
+       held behind a lost flit, while the other direction raises the limit.
+       Each overflow is reported or counted unverifiable, never passed
+   * - ``tb_txn_review_r5``
+     - Design review R5: a violation in held flit E+k for k from 1 to 32. The
+       test prints each figure from the replay's last beat and fails a figure
+       above 64 + 4k cycles
+   * - ``tb_txn_review_r6``
+     - Design review R6: a flit of 59 tag reuses, then 236 reads that time
+       out at one tick while every fourth flit of the same direction carries
+       a framing error. Every occurrence is counted and no event is lost
+   * - ``tb_trigger_events``
+     - Event comparators on code, direction, sequence and count. A three-state
+       sequence across both directions with ANY, ALL and a count of 0, a state
+       that restarts itself, DISARM, ARM with DISARM in one write, a second
+       ARM, a count lowered while armed and a delay state. Every pulse of
+       ``lmon_host_trigger`` is compared with the model to the cycle, with its
+       ``EV_TRIGGER``, TRIG_STATUS and IRQ_STATUS bit 8
+   * - ``tb_trigger_flit_fields``
+     - Each flit record field as a comparator source, in one direction or
+       either. The record before the capture's trigger record must be the one
+       that completed the trigger. A value above the field's width and a field
+       code outside the table never match
+   * - ``tb_trigger_txn``
+     - Each transaction field, then design review R13: two ANDed comparators
+       matching two different writes of one beat fire, the same writes in
+       separate flits do not, and four matching writes of one beat add one
+       occurrence
+   * - ``tb_capture_header``
+     - Header-only records byte for byte in a wrapped ring. Post-trigger
+       lengths of CAP_POST, of the rows that CAP_PRE leaves, and of none. The
+       trigger row, CAP_STATUS, the window refused while armed, and IRQ_STATUS
+       bit 9 within eight cycles of the end of recording
+   * - ``tb_capture_full``
+     - Full records of both directions at one beat a cycle, byte for byte in
+       a wrapped ring, and a capture armed while flits pass the decoder, with
+       its CAP_DROPPED count
+   * - ``tb_capture_filter``
+     - The filter by direction and class on a link with errors on every
+       segment, so that new, duplicate, replay and bad records all occur.
+       Captures ended by STOP, and by ARM with STOP in one write
+   * - ``tb_capture_reset``
+     - Flush and reset in mid-capture with the sequencer armed, an access in
+       the first cycle after each, the fields each one keeps or clears, and a
+       new capture after each
+
+Coverage
+--------
+
+The simulator counts no line or branch coverage, so ``make coverage`` builds
+the testbench again in Verilator with line coverage and the bound checkers,
+and runs the tests named in ``dv/coverage/tests.txt`` with their seeds and
+plusargs from ``dv/tests.list``. The data of the tests that pass is merged
+by source position over every instance of a module. A line is counted when a
+statement on it runs, and a branch is one arm of an ``if``, a ``case`` or a
+conditional operator, as Verilator instruments them. Only files under
+``rtl/`` are counted, less the exclusions in ``dv/coverage/exclusions.txt``,
+each of which gives its reason. The target prints the figures of every RTL
+file and the hits of every cover point bin, and leaves the merged data and
+the annotated sources in ``$(BUILD_DIR)/coverage``.
+
+The target fails when a build fails, when a test that is not marked
+``known`` fails, when no test writes data, when lines or branches fall below
+90%, or when a bin of the cover points below is never hit. A known failure
+does not fail the target, but its data is not counted. Note that a test with
+``init=`` starts from zero in Verilator rather than from a random state.
+
+``make coverage JOBS=4`` on the shared eight-core build machine gave the
+figures below. It failed the target, because seven tests that are not marked
+``known`` failed in Verilator and five bins were never hit. Three of those
+tests (``tb_regs_reset_values``, ``tb_review_r9_outage`` and
+``tb_bad_burst``) passed in the simulator on a tree a few minutes older, so
+their failures may come from Verilator. The throughput
+and correction tests are left to ``make test``, because their 200,000 and
+112,000 flits ran 16 minutes and over 30 minutes in Verilator.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Result
+   * - Tests passed and counted
+     - 51 of 59
+   * - Lines
+     - 3,585 of 3,675 (97.6%)
+   * - Branches
+     - 1,009 of 1,086 (92.9%)
+   * - Files below 90% of branches
+     - ``blm_rebuild_decide`` (73.5%), ``blm_check_queue`` (73.8%),
+       ``blm_timestamp`` (75.0%), ``blm_txn_frame`` (82.9%),
+       ``blm_rebuild_arrival`` (83.3%), ``blm_check_report`` (85.7%) and
+       ``blm_proto_check`` (89.1%)
+   * - Cover point bins hit
+     - 47 of 52
+   * - Bins never hit
+     - Two corrected symbols (the channel corrupts one interleave or all
+       three), the reserved tracker class, and a loss of alignment on a
+       marker inside a flit, on a run of uncorrectable flits, or on enable
+       being cleared
+   * - Run time
+     - 13 minutes, of which 8.5 to build
 
 Cover points
 ------------
 
-Line and branch coverage will be measured with Verilator once every unit runs
-at the top level, and the coverage target will check the cover points below.
-Neither is measured yet, so no bin below is known to be reached.
+The cover points are counted by monitors in ``dv/coverage/``, which are
+bound into the aligners, the rebuilders and the top level of the coverage
+build only. The hold depth at a release is the number of flits still held
+behind the one released. A wrap inside a hold is the release of the last
+sequence number while later flits are held, and a wrap inside a go-back
+replay is a go-back record of the last sequence number followed by one of
+sequence 0 in the same direction. A reset or flush during a hold finds flits
+held beyond any release in progress.
 
 .. list-table::
    :header-rows: 1
@@ -157,47 +372,8 @@ in the known-issues list of the README until its test exists.
    * - Case
      - Stimulus
      - Expected outcome
-   * - Held-flit reporting latency (design review R5)
-     - A violation in held flit E+k for k from 1 to 32, released after the
-       replay of E
-     - Reported within 64 cycles for flits that are not held. The held figure
-       is measured from the replay's last beat and printed
-   * - Event flood (R6)
-     - One flit with 59 reads that reuse tags, and an aging tick that times
-       out many reads, in the same cycle as a flit-shown violation
-     - Every occurrence counted, events coalesced, the flit-shown event ahead
-       of the timeouts, and a lost event counted with its interrupt
-   * - Replay bad at the monitor only (R8)
-     - A selective replay corrupted on the monitor tap only
-     - The NAK retires on the far end's ACK as answered but unseen, and no
-       NAK-with-no-replay is reported
-   * - Credit overdraft inside a hold (R11)
-     - A posted write that overdraws its credits, held behind a missing flit
-       while the other direction raises the limit
-     - ``EV_CREDIT_OVERFLOW`` against the limit at the write's arrival time
-   * - Trigger conditions (R13)
-     - Two comparators ANDed, matching on two different transactions of one
-       cycle, and several matches in one cycle
-     - The condition is true in that cycle, and one occurrence is added
-   * - Both directions holding (S3)
-     - Both directions miss a flit, hold later flits, and get their replays
-       with a posted write at the head of each queue
-     - No deadlock. Checks that the known limits satisfy pass at once, and
-       later headers are not blocked
-   * - Go-back train pairing (S4)
-     - A go-back NAK for S, and a train from S to S+50, with the far end's ACK
-       passing S during the train
-     - All 51 replays pair with the one go-back NAK, none with a timeout
-   * - Dense transactions (S5)
-     - Back-to-back flits of one-dword writes and one-dword reads at full rate
-     - Every header checked, no overrun
-   * - Completion length and timeout (S6)
-     - A read of 16 dwords answered with 8, and a read never answered
-     - ``EV_LENGTH_ERROR``, and ``EV_COMPLETION_TIMEOUT`` with the read's own
-       flit sequence, one per read
    * - Protocol model counterexamples
      - The cases listed in the protocol model report that are not yet covered
-       by a ``tb_review_*`` or ``tb_model_*`` test (second go-back before the
-       first train, selective then go-back for one flit, checker pause during
-       a full release)
+       by a ``tb_review_*``, ``tb_model_*`` or ``tb_match_*`` test (checker
+       pause during a full release)
      - As the report states
