@@ -41,6 +41,7 @@ SYNTH_LIBS = \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
   $(ASAP7_LIB_DIR)/fakeram7_64x256.lib \
   $(ASAP7_LIB_DIR)/fakeram7_256x34.lib \
+  $(ASAP7_LIB_DIR)/fakeram7_64x28.lib \
   $(ASAP7_LIB_DIR)/fakeram7_256x256.lib
 DONT_USE_CELLS := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_SECTIONS := "total cells:" "standard cells:" "SRAM macros:" "SRAM (KiB):" \
@@ -81,6 +82,16 @@ lint:
 
 test:
 	python3 dv/run_tests.py --list $(TEST_LIST) --out $(BUILD_DIR)/test --jobs $(JOBS)$(if $(TESTS), --only '$(TESTS)')
+
+# Long constrained-random runs of the mixed test on more seeds, outside CI
+.PHONY: soak
+soak:
+	python3 dv/run_tests.py --list dv/soak.list --out $(BUILD_DIR)/soak --jobs $(JOBS) --timeout 7200
+
+# Line, branch and cover-point coverage of the tests in dv/coverage/tests.txt, built in Verilator
+.PHONY: coverage
+coverage:
+	python3 dv/coverage/run.py --out $(BUILD_DIR)/coverage --jobs $(JOBS)
 
 # Planted faults, each run on its own copy of rtl/
 MUTANT_TABLE ?= dv/mutants/mutants.tsv
@@ -129,7 +140,9 @@ FORMAL_PROOFS := \
   dv/formal/blm_stream_rebuild_data.sby:bmc_tail \
   dv/formal/blm_stream_rebuild_data.sby:cover \
   dv/formal/blm_stream_rebuild_progress.sby:bmc \
-  dv/formal/blm_stream_rebuild_progress.sby:cover
+  dv/formal/blm_stream_rebuild_progress.sby:cover \
+  dv/formal/blm_replay_match.sby:bmc \
+  dv/formal/blm_replay_match.sby:cover
 
 # Run every proof at once and fail unless each one passed. ABC hangs with a long TMPDIR, so the
 # proofs get /tmp.

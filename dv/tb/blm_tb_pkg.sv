@@ -11,10 +11,15 @@ package blm_tb_pkg;
   `include "blm_channel.svh"
   `include "blm_partner.svh"
   `include "blm_pcs_driver.svh"
+  `include "blm_cap_record.svh"
   `include "blm_ref_model.svh"
   `include "blm_scoreboard.svh"
   `include "blm_regs.svh"
+  `include "blm_trig_model.svh"
+  `include "blm_cap_model.svh"
   `include "blm_apb_driver.svh"
+  `include "blm_txn_model.svh"
+  `include "blm_txn_scoreboard.svh"
   `include "blm_env.svh"
 
 endpackage

@@ -90,6 +90,62 @@ function automatic blm_test_base make_directed_test(string name, virtual blm_tb_
       blm_test_realign_twice test = new(vif);
       return test;
     end
-    default: return null;
+    "bad_burst": begin
+      blm_test_bad_burst test = new(vif);
+      return test;
+    end
+    "mixed": begin
+      blm_test_mixed test = new(vif);
+      return test;
+    end
+    "match_goback_train": begin
+      blm_test_match_goback_train test = new(vif);
+      return test;
+    end
+    "match_unseen_replay": begin
+      blm_test_match_unseen_replay test = new(vif);
+      return test;
+    end
+    "match_far_nak": begin
+      blm_test_match_far_nak test = new(vif, 0);
+      return test;
+    end
+    "match_content_differs": begin
+      blm_test_match_far_nak test = new(vif, 1);
+      return test;
+    end
+    "match_unsent": begin
+      blm_test_match_unsent test = new(vif);
+      return test;
+    end
+    "match_nak_unanswered": begin
+      blm_test_match_nak_unanswered test = new(vif);
+      return test;
+    end
+    "match_timeout_trains": begin
+      blm_test_match_timeout_trains test = new(vif);
+      return test;
+    end
+    "match_wrap": begin
+      blm_test_match_wrap test = new(vif);
+      return test;
+    end
+    "match_goback_while_held": begin
+      blm_test_match_selective_goback test = new(vif, 0);
+      return test;
+    end
+    "match_selective_then_goback": begin
+      blm_test_match_selective_goback test = new(vif, 1);
+      return test;
+    end
+    "match_selective_lost_then_goback": begin
+      blm_test_match_selective_goback test = new(vif, 2);
+      return test;
+    end
+    "match_second_goback": begin
+      blm_test_match_second_goback test = new(vif);
+      return test;
+    end
+    default: return make_txn_test(name, vif);
   endcase
 endfunction

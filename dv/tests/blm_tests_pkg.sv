@@ -19,6 +19,14 @@ package blm_tests_pkg;
   `include "blm_test_review.svh"
   `include "blm_test_model_cases.svh"
   `include "blm_test_realign_twice.svh"
+  `include "blm_test_bad_burst.svh"
+  `include "blm_test_replay_cases.svh"
+  `include "blm_test_mixed.svh"
+  `include "blm_test_txn.svh"
+  `include "blm_test_trigger_base.svh"
+  `include "blm_test_capture.svh"
+  `include "blm_test_trigger.svh"
+  `include "blm_test_trigger_list.svh"
   `include "blm_test_directed_list.svh"
 
   function automatic blm_test_base make_test(string name, virtual blm_tb_if vif);
@@ -51,7 +59,10 @@ package blm_tests_pkg;
         blm_test_reset test = new(vif);
         return test;
       end
-      default: return make_directed_test(name, vif);
+      default: begin
+        blm_test_base test = make_trigcap_test(name, vif);
+        return test != null ? test : make_directed_test(name, vif);
+      end
     endcase
   endfunction
 
