@@ -20,7 +20,6 @@ module blm_check_tags
     input  park_entry_t   [NumDir-1:0]            park_head,
     output logic          [NumDir-1:0][Lanes-1:0] lane_served,
     output check_result_e [NumDir-1:0][Lanes-1:0] lane_result,
-    output logic          [NumDir-1:0][Lanes-1:0] lane_length_unverifiable,
     output check_result_e [NumDir-1:0]            park_result,
     output logic          [NumDir-1:0][      2:0] length_fail,
     output logic          [NumDir-1:0][      2:0] length_doubt,
@@ -437,7 +436,6 @@ module blm_check_tags
       bank_source[table_dir] = '{default: LOOK_BATCH};
       bank_expect[table_dir] = '0;
       timeout_grant[table_dir] = 1'b0;
-      lane_length_unverifiable[reader] = '0;
       for (int bank = 0; bank < DataBanks; bank++) begin
         if (park_read[table_dir] && park_head[table_dir].tag[DataBankW-1:0] == data_bank_t'(bank)) begin
           bank_ce[table_dir][bank] = 1'b1;
@@ -464,16 +462,13 @@ module blm_check_tags
           end
         end
         for (int lane = 0; lane < Lanes; lane++) begin
-          if (lane_hit[reader][lane] && lane_tag[reader][lane][DataBankW-1:0] == data_bank_t'(bank)) begin
-            if (!bank_ce[table_dir][bank]) begin
-              bank_ce[table_dir][bank] = 1'b1;
-              bank_source[table_dir][bank] = LOOK_BATCH;
-              bank_row[table_dir][bank] = lane_tag[reader][lane][TagW-1:DataBankW];
-              bank_expect[table_dir][bank] =
-                  header_data(batch[reader].hdr[lane][29:24], batch[reader].hdr[lane][15:0], '0);
-            end else begin
-              lane_length_unverifiable[reader][lane] = 1'b1;
-            end
+          if (lane_hit[reader][lane] && lane_tag[reader][lane][DataBankW-1:0] == data_bank_t'(bank) &&
+              !bank_ce[table_dir][bank]) begin
+            bank_ce[table_dir][bank] = 1'b1;
+            bank_source[table_dir][bank] = LOOK_BATCH;
+            bank_row[table_dir][bank] = lane_tag[reader][lane][TagW-1:DataBankW];
+            bank_expect[table_dir][bank] =
+                header_data(batch[reader].hdr[lane][29:24], batch[reader].hdr[lane][15:0], '0);
           end
         end
         if (!bank_ce[table_dir][bank] && timeout_want[table_dir] &&

@@ -62,7 +62,6 @@ module blm_proto_check
   count_t        [NumDir-1:0]                credit_tentative;
   count_t        [NumDir-1:0]                credit_tentative_fail;
   check_result_e [NumDir-1:0][    Lanes-1:0] tag_result;
-  logic          [NumDir-1:0][    Lanes-1:0] length_unverifiable;
   check_result_e [NumDir-1:0]                tag_park_result;
   logic          [NumDir-1:0][          2:0] length_fail;
   logic          [NumDir-1:0][          2:0] length_doubt;
@@ -435,8 +434,7 @@ module blm_proto_check
         s2_tentative_q[dir] <= '0;
       end else begin
         s2_credit_unverifiable_q[dir] <= lane_unverifiable[dir];
-        s2_tag_unverifiable_q[dir] <= lane_tag_unverifiable[dir] |
-            (cfg_check.tag_en ? length_unverifiable[dir] : '0);
+        s2_tag_unverifiable_q[dir] <= lane_tag_unverifiable[dir];
         s2_tentative_q[dir] <= cfg_check.credit_en ? credit_tentative[dir] : '0;
       end
     end
@@ -669,7 +667,6 @@ module blm_proto_check
       .park_head               (park_head),
       .lane_served             (lane_served),
       .lane_result             (tag_result),
-      .lane_length_unverifiable(length_unverifiable),
       .park_result             (tag_park_result),
       .length_fail             (length_fail),
       .length_doubt            (length_doubt),

@@ -17,7 +17,6 @@ module blm_proto_check_assert
     input logic        [NumDir-1:0]                 s1_done,
     input logic        [NumDir-1:0]                 park_push,
     input logic        [NumDir-1:0]                 park_full,
-    input logic        [NumDir-1:0][CheckSlots-1:0] length_unverifiable,
     input check_stat_t [NumDir-1:0]                 check_regs_stat
 );
 
@@ -45,10 +44,6 @@ module blm_proto_check_assert
     a_batch_progress :
     assert property (!s1_done[dir] |-> ##[1:24] s1_done[dir]);
 
-    // Service keeps the batch's data writes and lookups apart, so no lookup finds its bank busy
-    a_lookup_served :
-    assert property (length_unverifiable[dir] == '0);
-
     // Every unchecked header is counted in the cycle it is lost
     a_overrun_reported :
     assert property (disable iff (!rst_n || flush) check_regs_stat[dir].unchecked != '0 |->
@@ -72,6 +67,5 @@ bind blm_proto_check blm_proto_check_assert u_proto_check_assert (
     .s1_done            (s1_done),
     .park_push          (park_push),
     .park_full          (park_full),
-    .length_unverifiable(length_unverifiable),
     .check_regs_stat    (check_regs_stat)
 );

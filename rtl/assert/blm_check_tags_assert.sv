@@ -1,0 +1,73 @@
+// Checker tag table checks
+
+module blm_check_tags_assert
+  import blm_pkg::*;
+  import blm_check_pkg::*;
+#(
+    parameter int unsigned DataBankW = 2
+) (
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic        [NumDir-1:0]               park_read,
+    input logic        [NumDir-1:0]               park_hit,
+    input park_entry_t [NumDir-1:0]               park_head,
+    input logic        [NumDir-1:0][   Lanes-1:0] lane_set,
+    input logic        [NumDir-1:0][   Lanes-1:0] lane_served,
+    input logic        [NumDir-1:0][   Lanes-1:0] lane_hit,
+    input tag_t        [NumDir-1:0][   Lanes-1:0] lane_tag
+);
+
+  localparam int unsigned DataBanks = 2 ** DataBankW;
+
+  logic [NumDir-1:0][DataBanks-1:0] bank_lookups;
+  logic [NumDir-1:0][DataBanks-1:0] bank_clash;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // The checks read the asynchronous reset only to switch themselves off
+  /* verilator lint_off SYNCASYNCNET */
+  default disable iff (!rst_n);
+  /* verilator lint_on SYNCASYNCNET */
+
+  // Count every user of each data bank of each table in this cycle
+  always_comb begin
+    for (int table_dir = 0; table_dir < NumDir; table_dir++) begin
+      int unsigned reader;
+      reader = 1 - table_dir;
+      for (int bank = 0; bank < DataBanks; bank++) begin
+        int unsigned users;
+        int unsigned lookups;
+        users = 0;
+        lookups = 0;
+        if (park_read[table_dir] && park_head[table_dir].tag[DataBankW-1:0] == DataBankW'(bank)) begin
+          users++;
+        end
+        if (park_hit[reader] && park_head[reader].tag[DataBankW-1:0] == DataBankW'(bank)) begin
+          users++;
+        end
+        for (int lane = 0; lane < Lanes; lane++) begin
+          if (lane_set[table_dir][lane] && lane_served[table_dir][lane] &&
+              lane_tag[table_dir][lane][DataBankW-1:0] == DataBankW'(bank)) begin
+            users++;
+          end
+          if (lane_hit[reader][lane] && lane_tag[reader][lane][DataBankW-1:0] == DataBankW'(bank)) begin
+            users++;
+            lookups++;
+          end
+        end
+        bank_lookups[table_dir][bank] = lookups != 0;
+        bank_clash[table_dir][bank] = users > 1;
+      end
+    end
+  end
+
+  // Service keeps parked checks, data writes and lookups apart, so a lookup always gets its bank
+  // and no length check is ever skipped for want of a port
+  a_lookup_has_bank :
+  assert property ((bank_lookups & bank_clash) == '0)
+  else $error("blm_check_tags: a completion lookup shares its data bank in one cycle");
+
+endmodule
+
+bind blm_check_tags blm_check_tags_assert #(.DataBankW(DataBankW)) u_check_tags_assert (.*);
