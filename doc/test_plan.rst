@@ -244,8 +244,8 @@ Tests
    * - ``tb_trigger_txn``
      - Each transaction field, then design review R13: two ANDed comparators
        matching two different writes of one beat fire, the same writes in
-       separate flits do not, and four matching writes of one beat add one
-       occurrence
+       separate flits do not. Four matching writes at the start of a flit
+       span both presentations of its first beat and add two occurrences
    * - ``tb_capture_header``
      - Header-only records byte for byte in a wrapped ring. Post-trigger
        lengths of CAP_POST, of the rows that CAP_PRE leaves, and of none. The

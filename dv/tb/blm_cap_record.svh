@@ -8,7 +8,6 @@ class blm_cap_flit;
   flit_status_e status;
   signature_t signature;
   signature_t received_signature;
-  signature_t stored_signature;
   link_hdr_t hdr;
   longint ts;
   longint decoded_at;

@@ -270,6 +270,14 @@ package blm_ref_code_pkg;
       return crc[63-:SignatureW];
     endfunction
 
+    // Signature implied by the CRC field. The CRC is linear with a zero start, so removing the
+    // acknowledgement terms is the same as adding the CRC of the bytes and that of the zeroed flit.
+    function signature_t field_signature(flit_t flit);
+      logic [63:0] terms;
+      terms = flit_crc(flit) ^ {signature(flit), {(64 - SignatureW) {1'b0}}};
+      return signature_t'((stored_crc(flit) ^ terms) >> (64 - SignatureW));
+    endfunction
+
   endclass
 
   // One case of the stored FEC vectors

@@ -639,15 +639,19 @@ class blm_ref_model;
   // Match replays
 
   function blm_nak_timer find_timer(int d, nak_kind_e kind);
-    foreach (nak_timers[k]) if (nak_timers[k].dir == d && nak_timers[k].kind == kind) return nak_timers[k];
+    foreach (nak_timers[k]) begin
+      if (nak_timers[k].dir == d && nak_timers[k].kind == kind && !nak_timers[k].stopped) return nak_timers[k];
+    end
     return null;
   endfunction
 
-  // Start the one timer of a direction and kind, dropping the one it replaces
+  // Start the running timer of a direction and kind, dropping the one it replaces. A timer the
+  // ACK of the same flit has just stopped stays until it is settled, because that NAK counts as
+  // answered but unseen.
   function void start_timer(int d, nak_kind_e kind, int seq, longint now);
     blm_nak_timer timer = new();
     for (int k = nak_timers.size() - 1; k >= 0; k--) begin
-      if (nak_timers[k].dir == d && nak_timers[k].kind == kind) nak_timers.delete(k);
+      if (nak_timers[k].dir == d && nak_timers[k].kind == kind && !nak_timers[k].stopped) nak_timers.delete(k);
     end
     timer.dir = d;
     timer.kind = kind;
@@ -828,9 +832,11 @@ class blm_ref_model;
     record.rec_class = rec_class;
     record.replay_class = replay_class;
     record.status = status;
-    record.signature = code.signature(flit);
+
+    // Derive the signature from the CRC field, which for a bad flit differs from that of its bytes
+    record.signature = code.field_signature(flit);
     record.received_signature = code.signature(received);
-    record.stored_signature = record.signature ^ signature_t'((code.flit_crc(flit) ^ code.stored_crc(flit)) >> 32);
+
     record.hdr = code.get_header(flit);
     record.ts = now;
     record.decoded_at = decoded_at[d];

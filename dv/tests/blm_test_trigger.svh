@@ -274,27 +274,34 @@ class blm_test_trigger_txn extends blm_test_trigger_base;
     if (env.partners[d].txn.placed.size() > 0) fail($sformatf("dir %0d never placed its writes", d));
   endtask
 
-  // Compare the pulse with the header beat that completes the trigger in the model
+  // Compare the pulse with the presentations that can complete the trigger in the model. The
+  // earliest one counts a cycle for each matching header where the checker may split the intake.
   function blm_trig_beat check_txn_trigger(string what, longint since, longint latest = 64);
     int matched_before;
+    blm_trig_beat first = completing_beat(since, matched_before, 1);
     blm_trig_beat beat = completing_beat(since, matched_before);
     if (beat == null) begin
-      fail($sformatf("%s: no header beat completes the trigger (%0d pulses)", what, pulses.size()));
+      fail($sformatf("%s: no presentation completes the trigger (%0d pulses)", what, pulses.size()));
       return null;
     end
-    $display("%s: completed by dir %0d flit %0d, beat shown at %0d with %0d headers, %0d matching beats before it",
-             what, beat.dir, beat.seq, beat.shown_at, beat.headers.size(), matched_before);
+    $display("%s: completed by dir %0d flit %0d, half %0d of the beat shown at %0d with %0d headers, %0d %s",
+             what, beat.dir, beat.seq, beat.half, beat.shown_at, beat.headers.size(), matched_before,
+             "matching presentations before it");
+    if (first != beat) begin
+      $display("%s: a split intake can complete it as early as dir %0d flit %0d, half %0d of the beat shown at %0d",
+               what, first.dir, first.seq, first.half, first.shown_at);
+    end
     if (pulses.size() != 1) begin
       fail($sformatf("%s: %0d pulses of lmon_host_trigger, expected 1", what, pulses.size()));
-    end else if (pulses[0] < beat.shown_at + 2 || pulses[0] > beat.shown_at + latest) begin
-      fail($sformatf("%s: pulse at %0d, the completing beat was shown at %0d (expected %0d to %0d)", what, pulses[0],
-                     beat.shown_at, beat.shown_at + 2, beat.shown_at + latest));
+    end else if (pulses[0] < first.shown_at + 2 || pulses[0] > beat.shown_at + latest) begin
+      fail($sformatf("%s: pulse at %0d, the completing presentation was shown at %0d (expected %0d to %0d)", what,
+                     pulses[0], beat.shown_at, first.shown_at + 2, beat.shown_at + latest));
       print_matching(since, 6);
     end
     return beat;
   endfunction
 
-  // List the header beats whose items match any comparator, for a failing phase
+  // List the presentations whose items match any comparator, for a failing phase
   function void print_matching(longint since, int limit);
     blm_trig_item items[$];
     foreach (beats[k]) begin
@@ -303,8 +310,9 @@ class blm_test_trigger_txn extends blm_test_trigger_base;
       foreach (beats[k].headers[h]) items.push_back(blm_trig_item::of_header(beats[k].dir, beats[k].headers[h]));
       if (trig.match_bits(items) == 0) continue;
       limit--;
-      $display("  matching beat: dir %0d flit %0d shown at %0d, %0d headers, match bits %02h", beats[k].dir,
-               beats[k].seq, beats[k].shown_at, beats[k].headers.size(), trig.match_bits(items));
+      $display("  matching presentation: dir %0d flit %0d half %0d shown at %0d, %0d headers, match bits %02h",
+               beats[k].dir, beats[k].seq, beats[k].half, beats[k].shown_at, beats[k].headers.size(),
+               trig.match_bits(items));
       foreach (beats[k].headers[h]) $display("    header %08h", beats[k].headers[h]);
     end
   endfunction
@@ -377,27 +385,42 @@ class blm_test_trigger_txn extends blm_test_trigger_base;
     finish_traffic();
   endtask
 
-  // Four matching writes in one beat add one occurrence
+  // Four matching writes at the start of a flit take slots 2 to 9 of beat 0, so the checker
+  // presents three of them in one cycle and the fourth in a later one. That is two occurrences,
+  // and the fifth write completes a count of three. A count per header or per beat fires early
+  // or late.
   task one_occurrence();
     longint since;
+    int matched_before;
     blm_trig_beat beat;
     pause_all();
     clear_trigger();
     set_comparator(0, TRIG_TXN, 0, 4, WriteA, 32'hFFFF_FFFF);
-    set_state(0, 8'h01, 0, 0, 1, 2);
+    set_state(0, 8'h01, 0, 0, 1, 3);
     arm_trigger();
     since = env.now;
     resume_all();
+
+    // Place four writes in one beat
     place_writes(0, '{WriteA, WriteA, WriteA, WriteA});
     wait_placed(0);
     run_flits(0, 30);
+    if (completing_beat(since, matched_before, 1) != null) begin
+      fail("one occurrence a cycle: the model completes the trigger on the four writes of one beat");
+    end
+    $display("one occurrence a cycle: four writes of one beat give %0d occurrences in the model", trig.count);
+    if (trig.count != 2) begin
+      fail($sformatf("one occurrence a cycle: the four writes span %0d presentations, expected 2", trig.count));
+    end
     if (pulses.size() != 0) fail($sformatf("one occurrence a cycle: pulse at %0d after four writes of one beat", pulses[0]));
+
+    // Complete the count with a fifth write
     place_writes(0, '{WriteA});
     wait_placed(0);
     run_flits(0, 30);
     pause_all();
     beat = check_txn_trigger("one occurrence a cycle", since);
-    if (beat != null && beat.headers.size() == 0) fail("one occurrence a cycle: empty completing beat");
+    if (beat != null && beat.headers.size() == 0) fail("one occurrence a cycle: empty completing presentation");
     expect_irq("one occurrence a cycle", 1, 0);
   endtask
 

@@ -1,11 +1,15 @@
 // Trigger and capture test helpers
 
-// Transaction headers of one stream beat, in stream order
+// Transaction headers of one checker presentation (slots 0 to 7 or 8 to 15 of a beat), in stream order
 class blm_trig_beat;
   int dir;
   int seq;
+  int half;
   longint shown_at;
   logic [31:0] headers[$];
+
+  // A read or completion needs a table port, so the checker may take the presentation over several cycles
+  bit split;
 endclass
 
 class blm_test_trigger_base extends blm_test_model_base;
@@ -107,20 +111,25 @@ class blm_test_trigger_base extends blm_test_model_base;
     framer_in_step[d] = 1;
     owed = 0;
 
-    // Each header belongs to the beat that holds its last byte
-    for (int b = 0; b < BeatsPerFlit; b++) begin
+    // Each header belongs to the beat that holds its last byte, in the half of its slot
+    for (int b = 0; b < 2 * BeatsPerFlit; b++) begin
       found = new();
       found.dir = d;
       found.seq = beat.seq;
-      found.shown_at = beat_at[d][b];
+      found.half = b % 2;
+      found.shown_at = beat_at[d][b / 2];
       beats.push_back(found);
     end
     for (int k = start; k < PayloadDwords; k++) begin
       logic [31:0] dword;
+      int last;
       int take;
       for (int b = 0; b < 4; b++) dword[31-8*b-:8] = flit_bytes[d][PayloadFirst+4*k+b];
       if (dword == NopDwordInt) continue;
-      beats[beats.size() - BeatsPerFlit + (PayloadFirst + 4 * k + 3) / BeatBytes].headers.push_back(dword);
+      last = PayloadFirst + 4 * k + 3;
+      found = beats[beats.size() - 2 * BeatsPerFlit + 2 * (last / BeatBytes) + (last % BeatBytes) / (BeatBytes / 2)];
+      found.headers.push_back(dword);
+      if (dword[31:30] inside {TXN_READ, TXN_COMPLETION}) found.split = 1;
       owed = dword[31:30] inside {TXN_WRITE, TXN_COMPLETION} ? dword[29:24] + 1 : 0;
       take = owed < PayloadDwords - 1 - k ? owed : PayloadDwords - 1 - k;
       k += take;
@@ -280,10 +289,13 @@ class blm_test_trigger_base extends blm_test_model_base;
     return record;
   endfunction
 
-  // Step a copy of the sequencer over the framed header beats after `since`, one beat a cycle
-  function blm_trig_beat completing_beat(longint since, output int matched_before);
+  // Step a copy of the sequencer over the presentations after `since`, one a cycle. With `earliest`
+  // set, the matching headers of a presentation that may be split count one cycle each under an
+  // any-of condition, which is the most occurrences the checker's intake allows.
+  function blm_trig_beat completing_beat(longint since, output int matched_before, input bit earliest = 0);
     blm_trig_model copy = new();
     blm_trig_item items[$];
+    bit fired;
     copy.sel = trig.sel;
     copy.value = trig.value;
     copy.mask = trig.mask;
@@ -295,7 +307,9 @@ class blm_test_trigger_base extends blm_test_model_base;
       if (beats[k].shown_at <= since) continue;
       items.delete();
       foreach (beats[k].headers[h]) items.push_back(blm_trig_item::of_header(beats[k].dir, beats[k].headers[h]));
-      if (copy.step(items)) begin
+      if (earliest && beats[k].split && !copy.cond[copy.state][8]) fired = step_each(copy, items);
+      else fired = copy.step(items);
+      if (fired) begin
         trig.armed = 0;
         trig.fired = 1;
         trig.state = copy.state;
@@ -307,6 +321,15 @@ class blm_test_trigger_base extends blm_test_model_base;
     trig.state = copy.state;
     trig.count = copy.count;
     return null;
+  endfunction
+
+  // Step the sequencer once for every item, as if each came in a cycle of its own
+  function bit step_each(blm_trig_model model, blm_trig_item items[$]);
+    foreach (items[i]) begin
+      blm_trig_item one[$] = '{items[i]};
+      if (model.step(one)) return 1;
+    end
+    return 0;
   endfunction
 
   // Read words first to last of one ring row through the window
@@ -383,8 +406,8 @@ class blm_test_trigger_base extends blm_test_model_base;
                            record.describe(), i, row + at / BeatBytes, seen, expected[i]));
             if (!cap.full) $display("  seen     %s\n  expected %s", record_text(ring, row, half), bytes_text(expected));
             if (record.rec_class == REC_BAD) begin
-              $display("  signature of the bytes as received %08h, taken from the stored CRC field %08h",
-                       record.received_signature, record.stored_signature);
+              $display("  signature of the bytes as received %08h, taken from the CRC field %08h",
+                       record.received_signature, record.signature);
             end
           end
           break;
