@@ -77,6 +77,10 @@ Tests
      - The RAM wrapper against a model for every shape used, including a
        macro-tiled one, the clock gate, and the reset synchronizer's release
        and asynchronous assertion
+   * - ``regs_evlog_ts``
+     - The register file alone, with event timestamps above 2^32, which no
+       simulation of the whole block reaches: both timestamp words of every
+       event log entry
    * - ``ref_code``
      - The reference code package against the stored reedsolo, galois and
        CRC vectors
@@ -131,6 +135,11 @@ Tests
    * - ``tb_realign_twice``
      - Two runs of 300 bad flits one good flit apart, each losing the
        sequence state and ending in its own realign gap
+   * - ``tb_bad_burst``
+     - A run of 600 flits bad at the tap while the far end accepts them. The
+       run loses the direction's sequence state, the new flits after it are
+       not classed as repeats, and the far end's ACK places the stream again
+       behind one realign gap
    * - ``tb_model_*``
      - The protocol model's counterexamples for the units that exist: a replay
        that moves the tracker, the window during a release, two copies back to
