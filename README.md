@@ -85,7 +85,7 @@ test in `dv/tests.list` in the simulator with the bound checkers on, an
 elaboration check that refuses latches, combinational loops and undriven or
 multiply driven nets, and the planted-fault table. A test marked `known:` in
 the test list still runs and its failure is printed, but it does not fail the
-run. CI_TIME_FIGURE
+run. It takes about 11 minutes on eight cores.
 
 | Target | What it does |
 | --- | --- |
@@ -107,7 +107,7 @@ from the ASAP7 slow corner at 425 MHz (a 2,353 ps clock), before placement.
 
 | Figure | Target | Result |
 | --- | --- | --- |
-| Tests | `make test` | 148 passed, 8 failed, and every failure is a known issue below |
+| Tests | `make test` | 149 passed, 8 failed, and every failure is a known issue below |
 | Throughput: both directions at x4 and 24 Gb/s, back-to-back flits, one flit in 1,000 in error | `make test` (`tb_throughput`) | 200,076 flits delivered of 200,076 accepted by the far ends, none lost, duplicated or corrupted |
 | Correction: every single-symbol error of every interleave | `make test` (`fec_single`, `tb_correction`) | all corrected, in both directions |
 | Correction: 100,000 flits with two or three errors in one interleave | `make test` (`fec_multi`, `tb_correction`) | none delivered as good (67,228 uncorrectable, 32,772 miscorrected) |
