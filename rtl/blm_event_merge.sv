@@ -5,6 +5,7 @@ module blm_event_merge
 #(
     parameter int unsigned               Sources                = 16,
     parameter logic        [Sources-1:0] TimeoutSource          = '0,
+    parameter logic        [Sources-1:0] SourceMerge            = '1,
     parameter int unsigned               SourceDepth  [Sources] = '{default: 2}
 ) (
     input  logic                 clk,
@@ -41,6 +42,7 @@ module blm_event_merge
 
   logic   [      Sources-1:0]             queue_busy;
   logic   [      Sources-1:0]             push;
+  logic   [      Sources-1:0]             repeat_seen;
   logic   [      Sources-1:0]             coalesce;
   logic   [      Sources-1:0]             lost;
   logic   [      Sources-1:0][ FillW-1:0] fill;
@@ -102,10 +104,12 @@ module blm_event_merge
     assign incoming_key = '{code: incoming.code, dir: incoming.dir, seq: incoming.seq};
     assign tail_key = row_q[tail_ptr].key;
 
-    // Merge with the newest entry unless it leaves in this cycle
+    // Merge with the newest entry unless it leaves in this cycle. A source that never repeats an
+    // event within one flit time has no merge logic, and its checker asserts that no repeat comes.
     assign tail_open = (fill_q != '0) && (window_q != '0) && !(popped && fill_q == FillW'(1));
     assign tail_match = tail_key == incoming_key;
-    assign coalesce[s] = incoming.valid && tail_open && tail_match;
+    assign repeat_seen[s] = incoming.valid && tail_open && tail_match;
+    assign coalesce[s] = SourceMerge[s] && repeat_seen[s];
 
     // Take a new entry, using the room a pop makes in the same cycle
     assign push[s] = incoming.valid && !coalesce[s] && (!full || popped);

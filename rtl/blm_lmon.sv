@@ -43,6 +43,11 @@ module blm_lmon
   localparam int unsigned SrcCheckTimer = 15;
   localparam logic [EventSources-1:0] TimeoutSources = 16'hE000;
 
+  // Only these sources can repeat an event within one flit time. The CRC checker, tracker,
+  // matchers, framers and trigger present at most one event per flit, so their queues get no
+  // merge logic.
+  localparam logic [EventSources-1:0] MergeSources = 16'hEC33;
+
   logic                              rst_sync_n;
   ts_t                               now_q;
   cfg_link_t                         regs_all_cfg;
@@ -343,6 +348,7 @@ module blm_lmon
   blm_event_merge #(
       .Sources      (EventSources),
       .TimeoutSource(TimeoutSources),
+      .SourceMerge  (MergeSources),
       .SourceDepth  ('{1, 1, 1, 2, 2, 2, 2, 2, 1, 1, 4, 4, 1, 1, 1, 2})
   ) u_event_merge (
       .clk             (clk),

@@ -34,8 +34,8 @@ module blm_regs_ring #(
   // and read through that output
   logic [Counters-1:0][ LowW-1:0] low_n_q;
   logic [Counters-1:0]            carry_n_q;
-  logic [Counters-1:0]            cleared_n_q;
   logic [Counters-1:0]            saturated_n_q;
+  logic [    IndexW:0]            clear_left_q;
   logic [Counters-1:0][HighW-1:0] ring_q;
 
   logic [   HighW-1:0]            service_high;
@@ -46,8 +46,8 @@ module blm_regs_ring #(
   logic [  IndexW-1:0]            shadow_phase_q;
   logic [Counters-1:0][ LowW-1:0] shadow_low_q;
   logic [Counters-1:0]            shadow_carry_q;
-  logic [Counters-1:0]            shadow_cleared_q;
   logic [Counters-1:0]            shadow_saturated_q;
+  logic [    IndexW:0]            shadow_clear_left_q;
   logic [Counters-1:0][HighW-1:0] shadow_ring_n_q;
 
   logic [    IndexW:0]            read_sum;
@@ -56,14 +56,15 @@ module blm_regs_ring #(
   logic [   HighW-1:0]            read_high;
   logic [    LowW-1:0]            read_low_n;
   logic                           read_carry_n;
-  logic                           read_cleared_n;
+  logic                           read_cleared;
   logic                           read_saturated_n;
   logic [  IndexW-1:0]            read_index_q;
   logic [  IndexW-1:0]            read_position_q;
+  logic                           read_cleared_q;
   logic [     HighW:0]            read_sum_high;
 
   // Turn the ring while a carry or a clear waits to reach the high parts
-  assign turn = (~carry_n_q != '0) || (~cleared_n_q != '0);
+  assign turn = (~carry_n_q != '0) || (clear_left_q != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -81,7 +82,20 @@ module blm_regs_ring #(
   end
 
   assign service_carry = (~carry_n_q & service) != '0;
-  assign service_cleared = (~cleared_n_q & service) != '0;
+
+  // A clear zeroes the high part of every counter serviced in the turn that follows it, one
+  // counter a cycle, so a count of the services left stands in for a flag per counter
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_left_q <= '0;
+    end else if (stat_ring_clear) begin
+      clear_left_q <= (IndexW + 1)'(Counters);
+    end else if (clear_left_q != '0) begin
+      clear_left_q <= clear_left_q - (IndexW + 1)'(1);
+    end
+  end
+
+  assign service_cleared = clear_left_q != '0;
   assign service_high = LastIndex[0] ? ~ring_q[Counters-1] : ring_q[Counters-1];
   assign service_sum = {1'b0, service_cleared ? '0 : service_high} + (HighW + 1)'(service_carry);
 
@@ -122,16 +136,6 @@ module blm_regs_ring #(
         carry_n_q[k] <= 1'b0;
       end else if (service[k]) begin
         carry_n_q[k] <= 1'b1;
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        cleared_n_q[k] <= 1'b1;
-      end else if (stat_ring_clear) begin
-        cleared_n_q[k] <= 1'b0;
-      end else if (service[k]) begin
-        cleared_n_q[k] <= 1'b1;
       end
     end
 
@@ -188,14 +192,14 @@ module blm_regs_ring #(
       shadow_phase_q <= '0;
       shadow_low_q <= '0;
       shadow_carry_q <= '0;
-      shadow_cleared_q <= '0;
       shadow_saturated_q <= '0;
+      shadow_clear_left_q <= '0;
     end else begin
       shadow_phase_q <= phase_q;
       shadow_low_q <= ~low_n_q;
       shadow_carry_q <= ~carry_n_q;
-      shadow_cleared_q <= ~cleared_n_q;
       shadow_saturated_q <= ~saturated_n_q;
+      shadow_clear_left_q <= clear_left_q;
     end
   end
 
@@ -215,13 +219,19 @@ module blm_regs_ring #(
   assign read_position = (read_sum >= (IndexW + 1)'(Counters))
       ? IndexW'(read_sum - (IndexW + 1)'(Counters)) : read_sum[IndexW-1:0];
 
+  // The counter at position p is serviced Counters - 1 - p turns after the snapshot, so its high
+  // part still waits for a clear when that is fewer than the services left
+  assign read_cleared = ({1'b0, read_position} + shadow_clear_left_q) >= (IndexW + 1)'(Counters);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_index_q <= '0;
       read_position_q <= '0;
+      read_cleared_q <= 1'b0;
     end else if (stat_ring_sample) begin
       read_index_q <= stat_ring_index;
       read_position_q <= read_position;
+      read_cleared_q <= read_cleared;
     end
   end
 
@@ -231,7 +241,6 @@ module blm_regs_ring #(
     read_stored = '0;
     read_low_n = '1;
     read_carry_n = 1'b1;
-    read_cleared_n = 1'b1;
     read_saturated_n = 1'b1;
     for (int unsigned k = 0; k < Counters; k++) begin
       if (read_position_q == IndexW'(k)) begin
@@ -240,7 +249,6 @@ module blm_regs_ring #(
       if (read_index_q == IndexW'(k)) begin
         read_low_n = ~shadow_low_q[k];
         read_carry_n = !shadow_carry_q[k];
-        read_cleared_n = !shadow_cleared_q[k];
         read_saturated_n = !shadow_saturated_q[k];
       end
     end
@@ -249,7 +257,7 @@ module blm_regs_ring #(
   assign read_high = read_position_q[0] ? ~read_stored : read_stored;
 
   // Add the carry still on its way to the high part, and saturate
-  assign read_sum_high = {1'b0, read_cleared_n ? read_high : '0} + (HighW + 1)'(!read_carry_n);
+  assign read_sum_high = {1'b0, read_cleared_q ? '0 : read_high} + (HighW + 1)'(!read_carry_n);
 
   assign ring_stat_value = (!read_saturated_n || read_sum_high[HighW]) ? '1
       : {read_sum_high[HighW-1:0], ~read_low_n};

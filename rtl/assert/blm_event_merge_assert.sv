@@ -5,6 +5,7 @@ module blm_event_merge_assert
 #(
     parameter int unsigned Sources = 6,
     parameter logic [Sources-1:0] TimeoutSource = '0,
+    parameter logic [Sources-1:0] SourceMerge = '1,
     parameter int unsigned SourceDepth[Sources] = '{default: 2},
     parameter int unsigned FillW = 3,
     parameter int unsigned StoredTsW = 32
@@ -17,6 +18,7 @@ module blm_event_merge_assert
     input logic   [Sources-1:0]            merge_regs_lost,
     input logic   [Sources-1:0]            queue_busy,
     input logic   [Sources-1:0]            push,
+    input logic   [Sources-1:0]            repeat_seen,
     input logic   [Sources-1:0]            coalesce,
     input logic   [Sources-1:0]            lost,
     input logic   [Sources-1:0]            grant,
@@ -121,6 +123,24 @@ module blm_event_merge_assert
     assert property (coalesce[s] |-> (fill[s] != '0))
     else $error("blm_event_merge: source %0d merged into an empty queue", s);
 
+    // A queue merges every repeat its rule names, and a queue without merge logic must never
+    // meet one
+    if (SourceMerge[s]) begin : g_merge
+      a_merge_repeat :
+      assert property (coalesce[s] == repeat_seen[s])
+      else $error("blm_event_merge: source %0d did not merge a repeat", s);
+    end else begin : g_no_merge
+      a_no_repeat :
+      assert property (!repeat_seen[s])
+      else
+        $error(
+            "blm_event_merge: source %0d repeats code %02h seq %0d within one flit time",
+            s,
+            unit_merge_event[s].code,
+            unit_merge_event[s].seq
+        );
+    end
+
     a_fill_step :
     assert property ($past(
         rst_n
@@ -146,6 +166,7 @@ endmodule
 bind blm_event_merge blm_event_merge_assert #(
     .Sources      (Sources),
     .TimeoutSource(TimeoutSource),
+    .SourceMerge  (SourceMerge),
     .SourceDepth  (SourceDepth),
     .FillW        (FillW),
     .StoredTsW    (StoredTsW)
@@ -158,6 +179,7 @@ bind blm_event_merge blm_event_merge_assert #(
     .merge_regs_lost (merge_regs_lost),
     .queue_busy      (queue_busy),
     .push            (push),
+    .repeat_seen     (repeat_seen),
     .coalesce        (coalesce),
     .lost            (lost),
     .grant           (grant),

@@ -20,14 +20,14 @@ module blm_regs_ring_assert #(
     input logic [Counters-1:0]            service,
     input logic [Counters-1:0][ LowW-1:0] low_n_q,
     input logic [Counters-1:0]            carry_n_q,
-    input logic [Counters-1:0]            cleared_n_q,
     input logic [Counters-1:0]            saturated_n_q,
+    input logic [    IndexW:0]            clear_left_q,
     input logic [Counters-1:0][HighW-1:0] ring_q,
     input logic [  IndexW-1:0]            shadow_phase_q,
     input logic [Counters-1:0][ LowW-1:0] shadow_low_q,
     input logic [Counters-1:0]            shadow_carry_q,
-    input logic [Counters-1:0]            shadow_cleared_q,
     input logic [Counters-1:0]            shadow_saturated_q,
+    input logic [    IndexW:0]            shadow_clear_left_q,
     input logic [Counters-1:0][HighW-1:0] shadow_ring_n_q
 );
 
@@ -53,6 +53,11 @@ module blm_regs_ring_assert #(
     return (index + phase) % Counters;
   endfunction
 
+  // The high part at a position still waits for a clear when its service is among those left
+  function automatic logic clear_waits(input int unsigned at, input int unsigned left);
+    return Counters - 1 - at < left;
+  endfunction
+
   always_comb begin
     for (int unsigned k = 0; k < Counters; k++) begin
       int unsigned live_position;
@@ -64,7 +69,9 @@ module blm_regs_ring_assert #(
       live_value[k] = counter_value(
         ring_q[live_position],
         live_position % 2 == 1,
-        !cleared_n_q[k],
+        clear_waits(
+          live_position, int'(clear_left_q)
+        ),
         !carry_n_q[k],
         !saturated_n_q[k],
         ~low_n_q[k]
@@ -72,7 +79,9 @@ module blm_regs_ring_assert #(
       shadow_value[k] = counter_value(
         ~shadow_ring_n_q[shadow_position],
         shadow_position % 2 == 1,
-        shadow_cleared_q[k],
+        clear_waits(
+          shadow_position, int'(shadow_clear_left_q)
+        ),
         shadow_carry_q[k],
         shadow_saturated_q[k],
         shadow_low_q[k]
@@ -194,25 +203,25 @@ bind blm_regs_ring blm_regs_ring_assert #(
     .StepW   (StepW),
     .LowW    (LowW)
 ) u_regs_ring_assert (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .stat_ring_step    (stat_ring_step),
-    .stat_ring_clear   (stat_ring_clear),
-    .stat_ring_snapshot(stat_ring_snapshot),
-    .stat_ring_sample  (stat_ring_sample),
-    .stat_ring_index   (stat_ring_index),
-    .ring_stat_value   (ring_stat_value),
-    .phase_q           (phase_q),
-    .service           (service),
-    .low_n_q           (low_n_q),
-    .carry_n_q         (carry_n_q),
-    .cleared_n_q       (cleared_n_q),
-    .saturated_n_q     (saturated_n_q),
-    .ring_q            (ring_q),
-    .shadow_phase_q    (shadow_phase_q),
-    .shadow_low_q      (shadow_low_q),
-    .shadow_carry_q    (shadow_carry_q),
-    .shadow_cleared_q  (shadow_cleared_q),
-    .shadow_saturated_q(shadow_saturated_q),
-    .shadow_ring_n_q   (shadow_ring_n_q)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .stat_ring_step     (stat_ring_step),
+    .stat_ring_clear    (stat_ring_clear),
+    .stat_ring_snapshot (stat_ring_snapshot),
+    .stat_ring_sample   (stat_ring_sample),
+    .stat_ring_index    (stat_ring_index),
+    .ring_stat_value    (ring_stat_value),
+    .phase_q            (phase_q),
+    .service            (service),
+    .low_n_q            (low_n_q),
+    .carry_n_q          (carry_n_q),
+    .saturated_n_q      (saturated_n_q),
+    .clear_left_q       (clear_left_q),
+    .ring_q             (ring_q),
+    .shadow_phase_q     (shadow_phase_q),
+    .shadow_low_q       (shadow_low_q),
+    .shadow_carry_q     (shadow_carry_q),
+    .shadow_saturated_q (shadow_saturated_q),
+    .shadow_clear_left_q(shadow_clear_left_q),
+    .shadow_ring_n_q    (shadow_ring_n_q)
 );

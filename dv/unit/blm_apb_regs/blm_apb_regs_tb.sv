@@ -154,6 +154,16 @@ module blm_apb_regs_tb;
       errors++;
     end
 
+    // Read the emptied log, whose rows still hold the popped entries
+    $display("regs: reading the empty log");
+    apb(1'b0, AddrEvlogTsLo, '0, low);
+    apb(1'b0, AddrEvlogTsHi, '0, high);
+    apb(1'b0, AddrEvlogEvent, '0, read);
+    if (low !== '0 || high !== '0 || read !== '0) begin
+      $error("empty log reads event %08h ts %08h_%08h, expected 0", read, high, low);
+      errors++;
+    end
+
     $display("regs: %0d entries checked, %0d errors", Events, errors);
     if (errors == 0) begin
       $display("TEST PASSED");
