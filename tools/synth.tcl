@@ -1,7 +1,7 @@
 # Synthesis script for gatesyn
 
 # Read the key=value words
-set settings [dict create dont_use {} reset {} threads 1]
+set settings [dict create dont_use {} reset {} threads 1 hierarchy across]
 foreach word $argv {
   if {![regexp {^([a-z_]+)=(.*)$} $word -> key value]} {
     error "synth.tcl: expected key=value, got '$word'"
@@ -53,7 +53,13 @@ set_thread_count [dict get $settings threads]
 
 # Design and constraints
 puts "synth: $top from [llength $sources] sources"
-set_keep_hierarchy -all -across
+# Module borders: across lets logic move between units (smallest total), in_place keeps each
+# unit's logic inside its own border (true per-unit figures)
+switch -- [dict get $settings hierarchy] {
+  across {set_keep_hierarchy -all -across}
+  in_place {set_keep_hierarchy -all -in_place}
+  default {error "synth.tcl: hierarchy= takes across or in_place"}
+}
 read_rtl -top $top {*}$sources
 if {[dict get $settings reset] ne ""} {
   set_reset_inputs [dict get $settings reset]
@@ -101,7 +107,7 @@ set clock_period [get_property [get_clocks clk] period]
 
 # Write the summary
 set report [open $out/synth_report.txt w]
-puts $report "Synthesis of $top at the ASAP7 slow corner"
+puts $report "Synthesis of $top at the ASAP7 slow corner, module borders [dict get $settings hierarchy]"
 puts $report ""
 puts $report [format "clock period (ps): %.1f" $clock_period]
 puts $report [format "total cells: %d" $total]
