@@ -30,6 +30,8 @@ CELL_MODELS := $(shell sed -e 's@//.*@@' $(MACRO_SIM_FILELIST)) rtl/macro/ICGx1_
 SYNTH_TOP ?= blm_lmon
 SYNTH_FILELISTS ?= $(RTL_FILELIST)
 SYNTH_RESET ?= rst_n
+# across (logic may move between units) or in_place (per-unit figures kept apart)
+SYNTH_HIERARCHY ?= across
 SYNTH_DIR := $(BUILD_DIR)/synth
 SDC := syn/blm_lmon.sdc
 ASAP7_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
