@@ -18,4 +18,5 @@ rtl/assert/blm_apb_regs_assert.sv
 rtl/assert/blm_timestamp_assert.sv
 rtl/assert/blm_lmon_assert.sv
 rtl/assert/blm_trigger_assert.sv
+rtl/assert/blm_trigger_match_assert.sv
 rtl/assert/blm_capture_assert.sv

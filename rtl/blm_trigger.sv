@@ -25,8 +25,6 @@ module blm_trigger
   localparam int unsigned States = 4;
   localparam int unsigned StateW = $clog2(States);
   localparam int unsigned CountW = 16;
-  localparam int unsigned KeyW = 37;
-  localparam int unsigned SelW = 8;
   localparam int unsigned CondW = 13;
   localparam int unsigned FilterW = 9;
   localparam logic [FilterW-1:0] FilterReset = 9'h03F;
@@ -42,23 +40,12 @@ module blm_trigger
   localparam logic [5:0] WordStateLast = 6'h2B;
   localparam logic [5:0] WordFilter = 6'h2C;
 
-  // Comparator register words, in address order inside each group of four
-  localparam logic [1:0] CmpSel = 2'd0;
-  localparam logic [1:0] CmpValue = 2'd1;
-  localparam logic [1:0] CmpMask = 2'd2;
-
   // STATE_COND fields
   localparam int unsigned CondAll = 8;
   localparam int unsigned CondNextLow = 10;
   localparam int unsigned CondFire = 12;
 
-  // Configuration
-  logic     [Comparators-1:0][  SelW-1:0] cmp_sel_q;
-  logic     [Comparators-1:0][      31:0] cmp_value_q;
-  logic     [Comparators-1:0][      31:0] cmp_mask_q;
-  logic     [Comparators-1:0][  KeyW-1:0] cmp_accept0_q;
-  logic     [Comparators-1:0][  KeyW-1:0] cmp_accept1_q;
-  logic     [Comparators-1:0]             cmp_never_q;
+  // Sequencer states and filter
   logic     [     States-1:0][ CondW-1:0] state_cond_q;
   logic     [     States-1:0][CountW-1:0] state_count_q;
   logic     [    FilterW-1:0]             filter_q;
@@ -80,7 +67,6 @@ module blm_trigger
   logic                                   is_cmp;
   logic                                   is_state;
   logic                                   listed;
-  logic     [           31:0]             byte_mask;
   logic     [           31:0]             read_data;
   reg_rsp_t                               rsp_q;
 
@@ -94,146 +80,7 @@ module blm_trigger
   assign listed      = is_cmp || is_state || (word == WordCtrl) || (word == WordStatus) ||
       (word == WordFilter);
 
-  for (genvar lane = 0; lane < 4; lane++) begin : g_lane
-    assign byte_mask[8*lane+:8] = {8{regs_trig_req.wstrb[lane]}};
-  end
-
-  // Select one comparator for read-back and for compiling a write
-  logic [SelW-1:0] sel_now;
-  logic [    31:0] value_now;
-  logic [    31:0] mask_now;
-
-  assign sel_now   = cmp_sel_q[cmp_index];
-  assign value_now = cmp_value_q[cmp_index];
-  assign mask_now  = cmp_mask_q[cmp_index];
-
-  // Merge the write into the selected comparator's registers and compile the result
-  logic            cmp_write;
-  logic [     1:0] source_next;
-  logic [     3:0] field_next;
-  logic [    31:0] value_next;
-  logic [    31:0] mask_next;
-  logic [KeyW-1:0] compile_accept0;
-  logic [KeyW-1:0] compile_accept1;
-  logic            compile_never;
-
-  assign cmp_write = regs_trig_req.write && is_cmp;
-
-  always_comb begin
-    source_next = sel_now[1:0];
-    field_next  = sel_now[7:4];
-    value_next  = value_now;
-    mask_next   = mask_now;
-    case (cmp_word)
-      CmpSel: begin
-        if (regs_trig_req.wstrb[0]) begin
-          source_next = regs_trig_req.wdata[1:0];
-          field_next  = regs_trig_req.wdata[7:4];
-        end
-      end
-      CmpValue: value_next = (value_now & ~byte_mask) | (regs_trig_req.wdata & byte_mask);
-      CmpMask:  mask_next = (mask_now & ~byte_mask) | (regs_trig_req.wdata & byte_mask);
-      default:  ;
-    endcase
-  end
-
-  // Store each comparator through clock gates, one per byte lane of the raw registers and one for
-  // the compiled form, so that no flop needs a hold multiplexer. Every gate also opens during
-  // reset, so that the registers take their reset values without a reset edge.
-  for (genvar c = 0; c < Comparators; c++) begin : g_cmp_store
-    logic            this_write;
-    logic [     3:0] lane_write;
-    logic [     3:0] value_clk;
-    logic [     3:0] mask_clk;
-    logic            sel_clk;
-    logic            compiled_clk;
-    logic [SelW-1:0] sel_q;
-    logic [KeyW-1:0] accept0_q;
-    logic [KeyW-1:0] accept1_q;
-    logic            never_q;
-
-    assign this_write = cmp_write && (cmp_index == CmpIndexW'(c));
-    assign lane_write = {4{this_write}} & regs_trig_req.wstrb;
-
-    blm_clock_gate u_sel_gate (
-        .clk    (clk),
-        .en     ((lane_write[0] && (cmp_word == CmpSel)) || !rst_n),
-        .test_en(1'b0),
-        .gclk   (sel_clk)
-    );
-
-    blm_clock_gate u_compiled_gate (
-        .clk    (clk),
-        .en     (this_write || !rst_n),
-        .test_en(1'b0),
-        .gclk   (compiled_clk)
-    );
-
-    for (genvar lane = 0; lane < 4; lane++) begin : g_lane
-      blm_clock_gate u_value_gate (
-          .clk    (clk),
-          .en     ((lane_write[lane] && (cmp_word == CmpValue)) || !rst_n),
-          .test_en(1'b0),
-          .gclk   (value_clk[lane])
-      );
-
-      blm_clock_gate u_mask_gate (
-          .clk    (clk),
-          .en     ((lane_write[lane] && (cmp_word == CmpMask)) || !rst_n),
-          .test_en(1'b0),
-          .gclk   (mask_clk[lane])
-      );
-
-      logic [7:0] value_q;
-      logic [7:0] mask_q;
-
-      always_ff @(posedge value_clk[lane] or negedge rst_n) begin
-        if (!rst_n) begin
-          value_q <= '0;
-        end else begin
-          value_q <= regs_trig_req.wdata[8*lane+:8];
-        end
-      end
-
-      always_ff @(posedge mask_clk[lane] or negedge rst_n) begin
-        if (!rst_n) begin
-          mask_q <= '0;
-        end else begin
-          mask_q <= regs_trig_req.wdata[8*lane+:8];
-        end
-      end
-
-      assign cmp_value_q[c][8*lane+:8] = value_q;
-      assign cmp_mask_q[c][8*lane+:8]  = mask_q;
-    end
-
-    always_ff @(posedge sel_clk or negedge rst_n) begin
-      if (!rst_n) begin
-        sel_q <= '0;
-      end else begin
-        sel_q <= regs_trig_req.wdata[SelW-1:0];
-      end
-    end
-
-    always_ff @(posedge compiled_clk or negedge rst_n) begin
-      if (!rst_n) begin
-        accept0_q <= '1;
-        accept1_q <= '1;
-        never_q   <= 1'b0;
-      end else begin
-        accept0_q <= compile_accept0;
-        accept1_q <= compile_accept1;
-        never_q   <= compile_never;
-      end
-    end
-
-    assign cmp_sel_q[c]     = sel_q;
-    assign cmp_accept0_q[c] = accept0_q;
-    assign cmp_accept1_q[c] = accept1_q;
-    assign cmp_never_q[c]   = never_q;
-  end
-
-  // Write the sequencer states and the filter, one clock gate per byte lane
+  // Write the sequencer states, one clock gate per byte lane
   for (genvar st = 0; st < States; st++) begin : g_state_store
     logic [1:0] cond_clk;
     logic [1:0] count_clk;
@@ -281,23 +128,39 @@ module blm_trigger
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  // Write the filter, with its bits 6 and 7 held at zero
+  logic filter_clk;
+
+  blm_clock_gate u_filter_gate (
+      .clk    (clk),
+      .en     ((regs_trig_req.write && (word == WordFilter) && regs_trig_req.wstrb[0]) || !rst_n),
+      .test_en(1'b0),
+      .gclk   (filter_clk)
+  );
+
+  logic [7:0] filter_byte_q;
+  logic       filter_full_q;
+
+  always_ff @(posedge filter_clk or negedge rst_n) begin
     if (!rst_n) begin
-      filter_q <= FilterReset;
-    end else if (regs_trig_req.write && (word == WordFilter)) begin
-      filter_q <= (filter_q & ~byte_mask[FilterW-1:0]) |
-          (regs_trig_req.wdata[FilterW-1:0] & byte_mask[FilterW-1:0] & FilterWritable);
+      filter_byte_q <= FilterReset[7:0];
+    end else begin
+      filter_byte_q <= regs_trig_req.wdata[7:0] & FilterWritable[7:0];
     end
   end
 
-  // Compare the items of this cycle
-  logic [Comparators-1:0][1:0] cmp_source;
-  logic [Comparators-1:0][1:0] cmp_dir;
-
-  for (genvar c = 0; c < Comparators; c++) begin : g_cmp_cfg
-    assign cmp_source[c] = cmp_sel_q[c][1:0];
-    assign cmp_dir[c]    = cmp_sel_q[c][3:2];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      filter_full_q <= FilterReset[8];
+    end else if (regs_trig_req.write && (word == WordFilter) && regs_trig_req.wstrb[1]) begin
+      filter_full_q <= regs_trig_req.wdata[8];
+    end
   end
+
+  assign filter_q = {filter_full_q, filter_byte_q};
+
+  // Compare the items of this cycle
+  logic [31:0] cmp_rdata;
 
   blm_trigger_match #(
       .Comparators(Comparators)
@@ -305,21 +168,15 @@ module blm_trigger
       .clk             (clk),
       .rst_n           (rst_n),
       .flush           (flush),
-      .cmp_source      (cmp_source),
-      .cmp_dir         (cmp_dir),
-      .cmp_never       (cmp_never_q),
-      .cmp_accept0     (cmp_accept0_q),
-      .cmp_accept1     (cmp_accept1_q),
+      .cmp_write       (regs_trig_req.write && is_cmp),
+      .cmp_index       (cmp_index),
+      .cmp_word        (cmp_word),
+      .cmp_wdata       (regs_trig_req.wdata),
+      .cmp_wstrb       (regs_trig_req.wstrb),
+      .cmp_rdata       (cmp_rdata),
       .match_rec       (match_rec),
       .check_trig_txn  (check_trig_txn),
       .merge_trig_event(merge_trig_event),
-      .compile_source  (source_next),
-      .compile_field   (field_next),
-      .compile_value   (value_next),
-      .compile_mask    (mask_next),
-      .compile_accept0 (compile_accept0),
-      .compile_accept1 (compile_accept1),
-      .compile_never   (compile_never),
       .match_q         (match_q)
   );
 
@@ -336,9 +193,14 @@ module blm_trigger
   assign cond_set = state_cond_q[state_q][Comparators-1:0];
   assign cond_all = state_cond_q[state_q][CondAll];
   assign cond_met = cond_all ? ((match_q & cond_set) == cond_set) : |(match_q & cond_set);
-  assign count_target = (state_count_q[state_q] == '0) ? CountW'(1) : state_count_q[state_q];
   assign count_next = {1'b0, count_q} + 1'b1;
-  assign count_reached = count_next >= {1'b0, count_target};
+
+  // A COUNT of 0 is met by the first occurrence like a COUNT of 1, so the compare needs no
+  // adjusted target
+  assign count_reached = count_next >= {1'b0, state_count_q[state_q]};
+
+  // Give the bound checker the target as the specification states it
+  assign count_target = (state_count_q[state_q] == '0) ? CountW'(1) : state_count_q[state_q];
 
   assign arm = regs_trig_req.write && (word == WordCtrl) && regs_trig_req.wstrb[0] &&
       regs_trig_req.wdata[0];
@@ -409,11 +271,7 @@ module blm_trigger
   always_comb begin
     read_data = '0;
     if (is_cmp) begin
-      case (cmp_word)
-        CmpSel:   read_data = 32'(sel_now);
-        CmpValue: read_data = value_now;
-        default:  read_data = mask_now;
-      endcase
+      read_data = cmp_rdata;
     end else if (is_state) begin
       read_data = state_word ? 32'(state_count_q[state_index]) : 32'(state_cond_q[state_index]);
     end else if (word == WordStatus) begin
@@ -423,10 +281,19 @@ module blm_trigger
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  logic rsp_clk;
+
+  blm_clock_gate u_rsp_gate (
+      .clk    (clk),
+      .en     (regs_trig_req.setup || !rst_n),
+      .test_en(1'b0),
+      .gclk   (rsp_clk)
+  );
+
+  always_ff @(posedge rsp_clk or negedge rst_n) begin
     if (!rst_n) begin
       rsp_q <= '0;
-    end else if (regs_trig_req.setup) begin
+    end else begin
       rsp_q.rdata <= read_data;
       rsp_q.err   <= !listed;
     end
