@@ -37,8 +37,8 @@ module blm_capture
   localparam logic [HalfW-1:0] FullHalfEnd = HalfW'(2 * FullRows);
   localparam logic [HalfW-1:0] HalvesPerRecord = HalfW'(2 * BeatsPerFlit);
 
-  // Tails of beat 3 (flit bytes 224 to 241) waiting for their record
-  localparam int unsigned Tails = 3;
+  // Tails of beat 3 (flit bytes 224 to 241) waiting for their record, which comes four cycles later
+  localparam int unsigned Tails = 2;
   localparam int unsigned TailW = $clog2(Tails);
   localparam int unsigned TailBytes = CrcFirst - 3 * BeatBytes - HalfBytes;
 
@@ -210,7 +210,10 @@ module blm_capture
   // Slot map in commit order: entry 0 holds the newest record, the last entry the oldest, which
   // leaves the ring when the next record is kept. One clock gate serves the whole shift, and it
   // also opens during reset so that the map reaches its reset value without a reset edge.
+  // Odd entries hold their slot inverted. The library's flops with reset only have an inverted
+  // output, so each stage then loads the previous one's output and the shift takes no inverters.
   slot_t [RingSlots-1:0] map_q;
+  slot_t                 map_oldest;
   logic                  map_clk;
 
   blm_clock_gate u_map_gate (
@@ -223,12 +226,17 @@ module blm_capture
   always_ff @(posedge map_clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int unsigned entry = 0; entry < RingSlots; entry++) begin
-        map_q[entry] <= slot_t'(RingSlots - 1 - entry);
+        map_q[entry] <= slot_t'(RingSlots - 1 - entry) ^ {SlotW{entry[0]}};
       end
     end else begin
-      map_q <= {map_q[RingSlots-2:0], record_slot};
+      map_q[0] <= record_slot;
+      for (int unsigned entry = 1; entry < RingSlots; entry++) begin
+        map_q[entry] <= ~map_q[entry-1];
+      end
     end
   end
+
+  assign map_oldest = map_q[RingSlots-1] ^ {SlotW{1'(RingSlots - 1)}};
 
   // Allocate a spare at beat 0 and give one back with every record
   always_ff @(posedge clk or negedge rst_n) begin
@@ -251,7 +259,7 @@ module blm_capture
       if (record.valid) begin
         spare_read_q <= spare_read_q + 1'b1;
         if (commit_full) begin
-          spare_slot_q[read_entry] <= map_q[RingSlots-1];
+          spare_slot_q[read_entry] <= map_oldest;
         end
       end
     end
@@ -393,7 +401,8 @@ module blm_capture
   assign window_slot = window_row_q[RowW-1:2];
   assign commit_slot = write_pos_q[HalfW-1:3];
 
-  // Positions past the map read as slot 0 and are never selected
+  // Positions past the map read as slot 0 and are never selected. The entry is read as stored
+  // and its parity applied after the selection.
   slot_t [Slots-1:0] map_view;
 
   assign map_view = {{Spares{slot_t'(0)}}, map_q};
@@ -405,21 +414,30 @@ module blm_capture
       map_position = map_position + (SlotW + 1)'(RingSlots);
     end
     if (full_q && (32'(window_slot) < RingSlots)) begin
-      window_phys_row = {map_view[map_position[SlotW-1:0]], window_row_q[1:0]};
+      window_phys_row = {
+        map_view[map_position[SlotW-1:0]] ^ {SlotW{map_position[0]}}, window_row_q[1:0]
+      };
     end
   end
 
-  // Ring macros: the lower half of every row in one, the upper half in the other
+  // Ring macros: the lower half of every row in one column, the upper half in the other, and
+  // each macro of a column holds TileRows consecutive rows
+  localparam int unsigned MacroRows = 256;
+  localparam int unsigned Tiles = (Rows > MacroRows) ? Rows / MacroRows : 1;
+  localparam int unsigned TileRows = Rows / Tiles;
+  localparam int unsigned TileRowW = $clog2(TileRows);
+  localparam int unsigned Macros = 2 * Tiles;
+  localparam int unsigned MacroW = $clog2(Macros);
+  localparam int unsigned HalfWords = HalfBits / 32;
+
   logic                low_ce;
   logic                low_we;
   logic [    RowW-1:0] low_addr;
   logic [HalfBits-1:0] low_wdata;
-  logic [HalfBits-1:0] low_rdata;
   logic                high_ce;
   logic                high_we;
   logic [    RowW-1:0] high_addr;
   logic [HalfBits-1:0] high_wdata;
-  logic [HalfBits-1:0] high_rdata;
   logic [    RowW-1:0] beat_row;
   logic [    RowW-1:0] half_row;
 
@@ -461,29 +479,53 @@ module blm_capture
   assign low_ce  = low_we || window_read;
   assign high_ce = high_we || window_read;
 
-  blm_ram_sp #(
-      .DEPTH(Rows),
-      .WIDTH(HalfBits)
-  ) u_ram_low (
-      .clk  (clk),
-      .ce   (low_ce),
-      .we   (low_we),
-      .addr (low_addr),
-      .wdata(low_wdata),
-      .rdata(low_rdata)
-  );
+  // Give each block of rows macros of its own, so a window read selects its word from every
+  // macro output in one step
+  logic [Macros-1:0][HalfWords-1:0][31:0] macro_rdata;
+  logic [MacroW-1:0]                      window_macro;
 
-  blm_ram_sp #(
-      .DEPTH(Rows),
-      .WIDTH(HalfBits)
-  ) u_ram_high (
-      .clk  (clk),
-      .ce   (high_ce),
-      .we   (high_we),
-      .addr (high_addr),
-      .wdata(high_wdata),
-      .rdata(high_rdata)
-  );
+  for (genvar tile = 0; tile < Tiles; tile++) begin : g_tile
+    logic low_hit;
+    logic high_hit;
+
+    if (Tiles > 1) begin : g_split
+      assign low_hit  = low_addr[RowW-1:TileRowW] == (RowW - TileRowW)'(tile);
+      assign high_hit = high_addr[RowW-1:TileRowW] == (RowW - TileRowW)'(tile);
+    end else begin : g_whole
+      assign low_hit  = 1'b1;
+      assign high_hit = 1'b1;
+    end
+
+    blm_ram_sp #(
+        .DEPTH(TileRows),
+        .WIDTH(HalfBits)
+    ) u_ram_low (
+        .clk  (clk),
+        .ce   (low_ce && low_hit),
+        .we   (low_we),
+        .addr (low_addr[TileRowW-1:0]),
+        .wdata(low_wdata),
+        .rdata(macro_rdata[2*tile])
+    );
+
+    blm_ram_sp #(
+        .DEPTH(TileRows),
+        .WIDTH(HalfBits)
+    ) u_ram_high (
+        .clk  (clk),
+        .ce   (high_ce && high_hit),
+        .we   (high_we),
+        .addr (high_addr[TileRowW-1:0]),
+        .wdata(high_wdata),
+        .rdata(macro_rdata[2*tile+1])
+    );
+  end
+
+  if (Tiles > 1) begin : g_window_tile
+    assign window_macro = {window_phys_row[RowW-1:TileRowW], word[3]};
+  end else begin : g_window_half
+    assign window_macro = word[3];
+  end
 
   // Advance the write position, count the post-trigger rows and stop
   logic [ HalfW-1:0] write_pos_next;
@@ -583,11 +625,11 @@ module blm_capture
   assign cap_regs_stopped = stopped_pulse_q;
 
   // Read back registers in the setup phase; window data comes straight from the macros
-  logic     [31:0] read_data;
-  reg_rsp_t        rsp_q;
-  logic            window_q;
-  logic            window_high_q;
-  logic     [ 2:0] window_word_q;
+  logic     [      31:0] read_data;
+  reg_rsp_t              rsp_q;
+  logic                  window_q;
+  logic     [MacroW-1:0] window_macro_q;
+  logic     [       2:0] window_word_q;
 
   always_comb begin
     read_data = '0;
@@ -617,24 +659,23 @@ module blm_capture
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rsp_q         <= '0;
-      window_q      <= 1'b0;
-      window_high_q <= 1'b0;
-      window_word_q <= '0;
+      rsp_q          <= '0;
+      window_q       <= 1'b0;
+      window_macro_q <= '0;
+      window_word_q  <= '0;
     end else if (regs_cap_req.setup) begin
-      rsp_q.rdata   <= read_data;
-      rsp_q.err     <= !listed || (is_window && armed_q);
-      window_q      <= window_read;
-      window_high_q <= word[3];
-      window_word_q <= word[2:0];
+      rsp_q.rdata    <= read_data;
+      rsp_q.err      <= !listed || (is_window && armed_q);
+      window_q       <= window_read;
+      window_macro_q <= window_macro;
+      window_word_q  <= word[2:0];
     end
   end
 
   always_comb begin
     cap_regs_rsp = rsp_q;
     if (window_q) begin
-      cap_regs_rsp.rdata = window_high_q ? high_rdata[32*window_word_q+:32] :
-          low_rdata[32*window_word_q+:32];
+      cap_regs_rsp.rdata = macro_rdata[window_macro_q][window_word_q];
     end
   end
 
