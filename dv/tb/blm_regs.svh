@@ -12,6 +12,7 @@ localparam logic [11:0] RegEvlogEvent = 12'h024;
 localparam logic [11:0] RegEvlogTsLo = 12'h028;
 localparam logic [11:0] RegEvlogTsHi = 12'h02C;
 localparam logic [11:0] RegEvlogPop = 12'h030;
+localparam int unsigned EvlogDepth = 8;
 localparam logic [11:0] RegStatsDir = 12'h400;
 localparam logic [11:0] RegStatsStride = 12'h100;
 localparam logic [11:0] RegSnapshotTimeLo = 12'h600;

@@ -64,7 +64,7 @@ class blm_scoreboard;
   longint gap_markers[string];
   longint gap_events[string];
 
-  // Events presented since reset, and the ones the 16-entry event log keeps
+  // Events presented since reset, and the ones the event log keeps
   longint presented;
   event_t logged[$];
 
@@ -586,7 +586,7 @@ class blm_scoreboard;
     if (ev.valid !== 1'b1) return;
     checks++;
     presented++;
-    if (logged.size() < 16) logged.push_back(ev);
+    if (logged.size() < EvlogDepth) logged.push_back(ev);
     key = event_key(code, ev.dir, ev.seq);
     if (!events_seen.exists(code)) events_seen[code] = 0;
     events_seen[code] += ev.count;

@@ -45,8 +45,13 @@ class blm_reg_table;
     end
     while ($fgets(line, fd) > 0) begin
       if (line.len() < 8 || line.substr(0, 6) != "#define") continue;
+      // Judge the fields by their contents, because Verilator's $sscanf returns -1 rather than
+      // the count matched when a line ends before the format does
+      name = "";
+      value = "";
       access = "";
-      fields = $sscanf(line, "#define %s %s /* %s */", name, value, access);
+      void'($sscanf(line, "#define %s %s /* %s */", name, value, access));
+      fields = (name != "") + (value != "") + (access != "");
       if (fields < 2 || value.len() < 3 || value.substr(0, 1) != "0x") continue;
 
       // Take the stride of the per-direction statistics
@@ -144,18 +149,19 @@ class blm_test_regs_reset_values extends blm_test_directed_base;
     $display("[%0d] %s: %s, %0d registers read, %0d wrong", vif.ts, name, when, reg_map.regs.size(), wrong);
   endtask
 
-  // Write a register and compare it with the value the reg_map predicts
-  task write_and_check(blm_reg_entry entry, logic [31:0] data, logic [3:0] strb, logic [11:0] addr = 'x);
+  // Write a register and compare it with the value the reg_map predicts. A negative address
+  // stands for the register's own, because an X default reads as 0 in a two-state simulator.
+  task write_and_check(blm_reg_entry entry, logic [31:0] data, logic [3:0] strb, int addr = -1);
     logic [31:0] value;
     bit slverr;
-    if ($isunknown(addr)) addr = entry.offset;
-    write_reg(addr, data, slverr, strb);
+    if (addr < 0) addr = int'(entry.offset);
+    write_reg(12'(addr), data, slverr, strb);
     if (slverr !== 1'b0) fail($sformatf("write %08h strobes %04b to %s completes with pslverr", data, strb, entry.name));
     expected[entry.offset] = reg_map.after_write(entry, expected[entry.offset], data, strb);
     read_reg(entry.offset, value, slverr);
     if (value !== expected[entry.offset]) begin
       fail($sformatf("%s after writing %08h with strobes %04b to 0x%03h reads %08h, expected %08h", entry.name, data,
-                     strb, addr, value, expected[entry.offset]));
+                     strb, 12'(addr), value, expected[entry.offset]));
     end
   endtask
 
@@ -547,10 +553,10 @@ class blm_test_regs_w1c_race extends blm_test_directed_base;
       end
       while (next_seen < seen_events.size() && seen_events[next_seen].at < c) next_seen++;
       while (next_seen < seen_events.size() && seen_events[next_seen].at == c) begin
-        if (log_model.size() < 16) begin
+        if (log_model.size() < EvlogDepth) begin
           log_model.push_back(seen_events[next_seen].ev);
           logged_at[c] = 1;
-          if (popped && log_model.size() == 16) pop_hits++;
+          if (popped && log_model.size() == EvlogDepth) pop_hits++;
         end else begin
           log_lost++;
         end
@@ -675,7 +681,7 @@ class blm_test_regs_w1c_race extends blm_test_directed_base;
       do begin
         @(stepped);
         replay_log(env.now - 1);
-      end while (log_model.size() < 16 && !env.link_quiet());
+      end while (log_model.size() < EvlogDepth && !env.link_quiet());
       if (env.link_quiet()) begin
         fail("traffic ended before the full-log pops were done");
         break;

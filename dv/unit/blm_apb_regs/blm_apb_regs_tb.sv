@@ -11,7 +11,14 @@ module blm_apb_regs_tb;
   localparam logic [11:0] AddrEvlogTsLo = 12'h028;
   localparam logic [11:0] AddrEvlogTsHi = 12'h02C;
   localparam logic [11:0] AddrEvlogPop = 12'h030;
+  localparam logic [11:0] AddrCtrl = 12'h004;
+  localparam logic [11:0] AddrIrqStatus = 12'h014;
+  localparam logic [11:0] AddrEventLost = 12'h608;
   localparam int unsigned Events = 6;
+
+  // Log depth of the specification, and the events presented to a full log
+  localparam int unsigned LogDepth = 8;
+  localparam int unsigned Overflow = 3;
 
   logic                 clk;
   logic                 rst_n;
@@ -164,7 +171,60 @@ module blm_apb_regs_tb;
       errors++;
     end
 
-    $display("regs: %0d entries checked, %0d errors", Events, errors);
+    // Present more events than the log holds; the excess is counted and raises EVENT_LOST
+    $display("regs: presenting %0d events to a log of %0d entries", LogDepth + Overflow, LogDepth);
+    apb(1'b1, AddrIrqStatus, 32'hFFFF_FFFF, read);
+    for (int index = 0; index < LogDepth + Overflow; index++) begin
+      @(posedge clk);
+      merge_regs_event <= '{
+          valid: 1'b1,
+          code: EV_GAP_LOST,
+          dir: dir_t'(index[0]),
+          seq: seq_t'(100 + index),
+          count: 8'(index + 1),
+          ts: ts_t'(index)
+      };
+      @(posedge clk);
+      merge_regs_event <= '0;
+    end
+    repeat (4) @(posedge clk);
+
+    apb(1'b0, AddrEvlogStatus, '0, read);
+    if (read !== 32'(LogDepth)) begin
+      $error("log status reads %0d with a full log, expected %0d", read, LogDepth);
+      errors++;
+    end
+    apb(1'b0, AddrIrqStatus, '0, read);
+    if (read[1] !== 1'b1) begin
+      $error("IRQ_STATUS reads %08h after events were lost, EVENT_LOST is clear", read);
+      errors++;
+    end
+    apb(1'b1, AddrCtrl, 32'h5, read);
+    apb(1'b0, AddrEventLost, '0, read);
+    if (read !== 32'(Overflow)) begin
+      $error("EVENT_LOST reads %0d, expected %0d", read, Overflow);
+      errors++;
+    end
+
+    // Read the full log back, oldest first
+    for (int index = 0; index < LogDepth; index++) begin
+      apb(1'b0, AddrEvlogEvent, '0, read);
+      apb(1'b0, AddrEvlogTsLo, '0, low);
+      if (read[5:0] !== EV_GAP_LOST || read[17:8] !== 10'(100 + index) || read[31:24] !== 8'(index + 1)
+          || low !== 32'(index)) begin
+        $error("full log entry %0d reads %08h ts %0d, expected seq %0d count %0d ts %0d", index,
+               read, low, 100 + index, index + 1, index);
+        errors++;
+      end
+      apb(1'b1, AddrEvlogPop, 32'h1, read);
+    end
+    apb(1'b0, AddrEvlogStatus, '0, read);
+    if (read != '0) begin
+      $error("log status reads %0h after the full log was emptied", read);
+      errors++;
+    end
+
+    $display("regs: %0d entries checked, %0d errors", Events + LogDepth, errors);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
