@@ -25,7 +25,6 @@ module blm_hold_slots
     input  logic                           rebuild_slots_head_busy,
     input  logic [    SlotW-1:0]           rebuild_slots_next_slot,
     input  logic                           rebuild_slots_next_busy,
-    input  logic [    SlotW-1:0]           rebuild_slots_look_slot,
     output logic                           slots_rebuild_spare_valid,
     output logic [    SlotW-1:0]           slots_rebuild_spare_slot,
     output logic [HoldSlots-1:0]           slots_rebuild_match,
@@ -60,18 +59,17 @@ module blm_hold_slots
   logic     [HoldSlots-1:0] decide_onehot;
   logic     [HoldSlots-1:0] release_onehot;
   logic     [HoldSlots-1:0] next_onehot;
-  logic     [HoldSlots-1:0] look_onehot;
   logic                     spare_valid_q;
   slot_id_t                 spare_slot_q;
   logic                     spare_valid_d;
   slot_id_t                 spare_slot_d;
+  logic                     look_corrected_q;
 
   // Decode each slot number once
   assign spare_onehot = decode_slot(spare_slot_q);
   assign decide_onehot = decode_slot(rebuild_slots_decide_slot);
   assign release_onehot = decode_slot(rebuild_slots_release_slot);
   assign next_onehot = decode_slot(rebuild_slots_next_slot);
-  assign look_onehot = decode_slot(rebuild_slots_look_slot);
 
   // Step every slot through free, arriving, held and releasing. A realign frees every held slot
   // but the ones still arriving and the one being released, and unbinds them all.
@@ -107,11 +105,10 @@ module blm_hold_slots
       end
     end
 
+    // Write the tag with the flit, because a parked flit binds later under the same tag
     always_ff @(posedge clk) begin
-      if (rebuild_slots_bind && decide_onehot[slot]) begin
-        tag_q[slot] <= rebuild_slots_tag;
-      end
       if (rebuild_slots_hold && decide_onehot[slot]) begin
+        tag_q[slot] <= rebuild_slots_tag;
         corrected_q[slot] <= rebuild_slots_corrected;
       end
     end
@@ -130,14 +127,20 @@ module blm_hold_slots
     end
   end
 
-  assign slots_rebuild_look_corrected = |(corrected_q & look_onehot);
+  // Keep the status of the slot found, beside the slot number that the release registers
+  always_ff @(posedge clk) begin
+    look_corrected_q <= |(corrected_q & slots_rebuild_match);
+  end
 
-  // Keep the lowest free slot ready for the next beat 0
+  assign slots_rebuild_look_corrected = look_corrected_q;
+
+  // Keep the lowest free slot ready for the next beat 0. A slot taken in this cycle is still
+  // offered in the next one, which is safe because beats 0 of a direction come four cycles apart.
   always_comb begin
     spare_valid_d = 1'b0;
     spare_slot_d  = '0;
     for (int slot = HoldSlots - 1; slot >= 0; slot--) begin
-      if (free_q[slot] && !take[slot]) begin
+      if (free_q[slot]) begin
         spare_valid_d = 1'b1;
         spare_slot_d  = slot_id(slot);
       end

@@ -67,7 +67,6 @@ module blm_rebuild_release
   logic look_valid_q;
   slot_id_t look_slot_q;
   logic look_stale_q;
-  tag_t look_next_tag_q;
   logic release_paused;
   logic release_start_ok;
   logic release_read;
@@ -99,7 +98,7 @@ module blm_rebuild_release
   assign expect_tag = rebuild_release_expect[TagW-1:0];
 
   // Look up the next position to release
-  assign look_tag   = (release_active_q && !release_orphan_q) ? look_next_tag_q : expect_tag;
+  assign look_tag   = (release_active_q && !release_orphan_q) ? expect_tag + 1'b1 : expect_tag;
   assign look_hit   = !rebuild_release_port_busy && rebuild_release_find_hit;
 
 
@@ -137,7 +136,6 @@ module blm_rebuild_release
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       release_active_q <= 1'b0;
-      look_next_tag_q <= '0;
       release_slot_q <= '0;
       release_idx_q <= '0;
       release_seq_q <= '0;
@@ -148,7 +146,6 @@ module blm_rebuild_release
       release_orphan_q <= 1'b0;
     end else if (release_start) begin
       release_active_q <= 1'b1;
-      look_next_tag_q <= expect_tag + 1'b1;
       release_slot_q <= look_slot_q;
       release_idx_q <= release_grant ? 2'd1 : 2'd0;
       release_seq_q <= rebuild_release_expect;

@@ -38,6 +38,8 @@ module blm_stream_rebuild
   localparam int unsigned DropW = HeldW + 1;
   localparam int unsigned RunW = SeqW + 1;
   localparam int unsigned CountW = 8;
+  localparam int unsigned MarkW = 32;
+  localparam int unsigned WaitW = $clog2(RebuildMarkLag + 1);
 
   if (MapEntries > SeqSpace / 2) begin : g_bad_map
     $error("blm_stream_rebuild: %0d tags do not fit half the sequence space", MapEntries);
@@ -46,6 +48,8 @@ module blm_stream_rebuild
   typedef logic [SlotW-1:0] slot_id_t;
   typedef logic [TagW-1:0] tag_t;
   typedef logic [LateW-1:0] late_index_t;
+  typedef logic [MarkW-1:0] mark_t;
+  typedef logic [WaitW-1:0] wait_t;
 
   logic beat_here;
   logic beat_first;
@@ -137,6 +141,9 @@ module blm_stream_rebuild
   tag_t port_tag;
   logic [HeldW-1:0] held_count_q;
   logic [HeldW-1:0] held_count;
+  seq_t held_span;
+  logic hold_room_low;
+  logic release_pause;
   logic held_add_q;
   logic [1:0] held_sub_q;
   late_index_t late_index;
@@ -162,13 +169,21 @@ module blm_stream_rebuild
   logic [HoldSlots-1:0] old_slots_q;
   logic [HoldSlots-1:0] old_slots_left;
   logic old_valid_q;
-  ts_t old_ts_q;
+  wait_t old_wait_q;
+  wait_t old_wait_next;
+  logic old_passed;
   logic new_valid_q;
-  ts_t new_ts_q;
-  ts_t mark_bound;
-  ts_t mark_q;
+  wait_t new_wait_q;
+  wait_t new_wait_next;
+  logic new_passed;
+  mark_t new_ts_q;
+  wait_t entry_wait;
+  mark_t now_lagged;
+  mark_t mark_bound;
+  mark_t mark_q;
   logic lag_passed_q;
-  ts_t now_lagged_q;
+  logic mark_borrow;
+  logic [TsW-MarkW-1:0] mark_upper;
   logic park_in_reach;
   logic duplicate;
 
@@ -303,6 +318,13 @@ module blm_stream_rebuild
       .scan_rebuild_place_target   (place_target)
   );
 
+  // Release despite the checker's pause once fewer than about two flits of hold slots or window
+  // positions are left, so the pause never costs a flit
+  assign held_span = track_rebuild_highest[Dir] - expect_q;
+  assign hold_room_low = (held_count_q >= HeldW'(HoldSlots - 3)) ||
+      (!held_span[SeqW-1] && held_span >= seq_t'(HoldWindow - 3));
+  assign release_pause = check_rebuild_pause && !hold_room_low;
+
   // Release and stream output
   blm_rebuild_release u_release (
       .clk                            (clk),
@@ -311,7 +333,7 @@ module blm_stream_rebuild
       .now                            (now),
       .crc_down_beat                  (crc_down_beat),
       .track_flit                     (track_flit),
-      .check_rebuild_pause            (check_rebuild_pause),
+      .check_rebuild_pause            (release_pause),
       .rebuild_release_port_busy      (port_busy),
       .rebuild_release_find_hit       (find_hit),
       .rebuild_release_port_slot      (port_slot),
@@ -430,7 +452,6 @@ module blm_stream_rebuild
       .rebuild_slots_head_busy     (head_has_slot),
       .rebuild_slots_next_slot     (next_slot),
       .rebuild_slots_next_busy     (queue_count_q == 2'd2 && queue_has_slot_q[1]),
-      .rebuild_slots_look_slot     (look_slot_q),
       .slots_rebuild_spare_valid   (spare_valid),
       .slots_rebuild_spare_slot    (spare_slot),
       .slots_rebuild_match         (port_match),
@@ -590,12 +611,20 @@ module blm_stream_rebuild
   assign old_slots_left = old_slots_q & slot_bound;
   assign epoch_switch = (old_slots_left == '0) && (park_count_q == '0) && !release_active_q;
 
+  // Count down per epoch the cycles until now minus the lag passes the epoch's bound. A flit is
+  // decided fewer than RebuildMarkLag cycles after its arrival and now steps once a cycle, so a
+  // count starts between 1 and RebuildMarkLag and the bound never needs a full comparison.
+  assign entry_wait = record_ts[WaitW-1:0] - now[WaitW-1:0] + WaitW'(RebuildMarkLag);
+  assign old_wait_next = old_wait_q - WaitW'(old_wait_q != '0);
+  assign new_wait_next = new_wait_q - WaitW'(new_wait_q != '0);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       old_slots_q <= '0;
       old_valid_q <= 1'b0;
-      old_ts_q    <= '0;
+      old_wait_q  <= '0;
       new_valid_q <= 1'b0;
+      new_wait_q  <= '0;
       new_ts_q    <= '0;
     end else if (flush) begin
       old_slots_q <= '0;
@@ -604,40 +633,45 @@ module blm_stream_rebuild
     end else if (epoch_switch) begin
       old_slots_q <= slot_bound;
       old_valid_q <= new_valid_q;
-      old_ts_q    <= new_ts_q;
+      old_wait_q  <= new_wait_next;
       new_valid_q <= epoch_entry;
-      new_ts_q    <= record_ts;
+      new_wait_q  <= entry_wait;
+      new_ts_q    <= record_ts[MarkW-1:0];
     end else begin
       old_slots_q <= old_slots_left;
+      old_wait_q  <= old_wait_next;
       if (epoch_entry && !new_valid_q) begin
         new_valid_q <= 1'b1;
-        new_ts_q    <= record_ts;
+        new_wait_q  <= entry_wait;
+        new_ts_q    <= record_ts[MarkW-1:0];
+      end else begin
+        new_wait_q <= new_wait_next;
       end
     end
   end
 
-  // Take the lowest of the epoch bounds and now minus the lag. Every input is a register, and a
-  // value a cycle old is never above the current one, so the registered mark stays a lower bound.
-  // The mark stays 0 until now passes the lag.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lag_passed_q  <= 1'b0;
-      now_lagged_q  <= '0;
-    end else begin
-      now_lagged_q <= now - TsW'(RebuildMarkLag - 1);
-      if (now >= TsW'(RebuildMarkLag - 1)) begin
-        lag_passed_q <= 1'b1;
-      end
-    end
-  end
+  // Follow now minus the lag until the oldest epoch's bound is passed, then keep the mark, which
+  // then equals that bound. At a switch the newer epoch takes over at once, because the older one
+  // has nothing left. The mark stays 0 until now passes the lag.
+  assign now_lagged = now[MarkW-1:0] - MarkW'(RebuildMarkLag);
+  assign old_passed = old_valid_q && (old_wait_q == '0);
+  assign new_passed = new_valid_q && (new_wait_q == '0);
 
   always_comb begin
-    mark_bound = now_lagged_q;
-    if (new_valid_q && (new_ts_q < mark_bound)) begin
-      mark_bound = new_ts_q;
+    if (epoch_switch) begin
+      mark_bound = new_passed ? new_ts_q : now_lagged;
+    end else if (old_valid_q ? old_passed : new_passed) begin
+      mark_bound = mark_q;
+    end else begin
+      mark_bound = now_lagged;
     end
-    if (old_valid_q && (old_ts_q < mark_bound)) begin
-      mark_bound = old_ts_q;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lag_passed_q <= 1'b0;
+    end else if (now[MarkW-1:0] >= MarkW'(RebuildMarkLag - 1)) begin
+      lag_passed_q <= 1'b1;
     end
   end
 
@@ -649,7 +683,12 @@ module blm_stream_rebuild
     end
   end
 
-  assign rebuild_check_mark = mark_q;
+  // Extend the mark to a full timestamp from the upper half of now. While the mark is less than
+  // 2^31 cycles old, the lower half of now has wrapped since the mark exactly when the top bits
+  // differ this way.
+  assign mark_borrow = mark_q[MarkW-1] && !now[MarkW-1];
+  assign mark_upper = now[TsW-1:MarkW] - (TsW - MarkW)'(mark_borrow);
+  assign rebuild_check_mark = {mark_upper, mark_q};
 
   // The configuration port keeps every unit on one interface, and the rebuilder uses none of it
   logic unused_inputs;

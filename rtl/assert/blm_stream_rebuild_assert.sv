@@ -96,7 +96,10 @@ module blm_stream_rebuild_assert
     input ts_t                                    rebuild_check_mark,
     input seq_t                                   place_target,
     input logic                                   expect_queued,
-    input gap_reason_e                            scan_reason_q
+    input gap_reason_e                            scan_reason_q,
+    input logic                                   epoch_entry,
+    input logic                                   epoch_switch,
+    input logic                                   lag_passed_q
 );
 
   typedef enum logic [1:0] {
@@ -116,6 +119,12 @@ module blm_stream_rebuild_assert
   beat_idx_t stream_last_idx_q;
   ts_t       shadow_ts_q       [SlotGroups*8];
   logic      mark_below_held;
+  logic      model_old_valid_q;
+  ts_t       model_old_ts_q;
+  logic      model_new_valid_q;
+  ts_t       model_new_ts_q;
+  ts_t       model_mark_q;
+  ts_t       model_mark_bound;
 
   function automatic int slot_number(input logic [SlotW-1:0] slot);
     return int'(slot);
@@ -196,6 +205,41 @@ module blm_stream_rebuild_assert
           )]) begin
         mark_below_held = 1'b0;
       end
+    end
+  end
+
+  // Model the mark with full timestamps and two comparisons, from the same epochs
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_old_valid_q <= 1'b0;
+      model_new_valid_q <= 1'b0;
+      model_old_ts_q    <= '0;
+      model_new_ts_q    <= '0;
+    end else if (flush) begin
+      model_old_valid_q <= 1'b0;
+      model_new_valid_q <= 1'b0;
+    end else if (epoch_switch) begin
+      model_old_valid_q <= model_new_valid_q;
+      model_old_ts_q    <= model_new_ts_q;
+      model_new_valid_q <= epoch_entry;
+      model_new_ts_q    <= record_ts;
+    end else if (epoch_entry && !model_new_valid_q) begin
+      model_new_valid_q <= 1'b1;
+      model_new_ts_q    <= record_ts;
+    end
+  end
+
+  always_comb begin
+    model_mark_bound = now - TsW'(RebuildMarkLag);
+    if (model_new_valid_q && model_new_ts_q < model_mark_bound) model_mark_bound = model_new_ts_q;
+    if (model_old_valid_q && model_old_ts_q < model_mark_bound) model_mark_bound = model_old_ts_q;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_mark_q <= '0;
+    end else if (lag_passed_q) begin
+      model_mark_q <= model_mark_bound;
     end
   end
 
@@ -395,6 +439,15 @@ module blm_stream_rebuild_assert
   assert property (!flush |-> mark_below_held);
   a_mark_pipeline :
   assert property (record_s2_q |-> now - record_ts < TsW'(RebuildMarkLag));
+
+  // The mark counts cycles, so now must step once a cycle. It equals the model's mark, except in
+  // the cycle after an epoch switch, where it may already take the newer epoch's bound.
+  a_now_steps :
+  assert property ($past(rst_n) |-> now == $past(now) + 1'b1);
+  a_mark_model :
+  assert property ($past(rst_n) && !$past(epoch_switch) |-> rebuild_check_mark == model_mark_q);
+  a_mark_model_switch :
+  assert property ($past(rst_n) && $past(epoch_switch) |-> rebuild_check_mark >= model_mark_q);
 
   // Interesting cases
   // A lost gap never steps over a copy of E on its way to the decision
