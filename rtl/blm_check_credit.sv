@@ -8,6 +8,7 @@ module blm_check_credit
     input  logic                      rst_n,
     input  logic                      flush,
     input  batch_t                    batch,
+    input  logic          [Lanes-1:0] lane_served,
     input  flit_time_t                arrival,
     input  logic                      decidable,
     input  batch_t                    update_batch,
@@ -51,7 +52,8 @@ module blm_check_credit
   logic          [     Lanes-1:0]                        consumes;
   logic          [     Lanes-1:0][AmountW-1:0]           amount;
   logic          [ClassSlots-1:0]                        lower_now;
-  logic          [ClassSlots-1:0][   SumW-1:0]           total;
+  logic          [ClassSlots-1:0][   SumW-1:0]           served_total;
+  check_result_e [     Lanes-1:0]                        raw_result;
   logic          [ClassSlots-1:0][  Lanes-1:0][SumW-1:0] prefix;
   logic          [ClassSlots-1:0][   SumW-1:0]           headroom;
   logic          [ClassSlots-1:0]                        overdrawn;
@@ -65,18 +67,21 @@ module blm_check_credit
   limit_at_t                                             park_limit;
   limit_at_t                                             park_after;
   logic          [     Lanes-1:0]                        tentative;
-  logic          [ClassSlots-1:0][        3:0]           tentative_added;
+  count_t        [ClassSlots-1:0]                        tentative_next;
   credit_t       [ClassSlots-1:0]                        tentative_first;
-  credit_t       [ClassSlots-1:0]                        tentative_last;
+  logic          [ClassSlots-1:0][   SumW-1:0]           tentative_step;
+  logic          [ClassSlots-1:0]                        tentative_any;
   logic          [ClassSlots-1:0]                        tentative_done;
   count_t        [ClassSlots-1:0]                        tentative_count_q;
   credit_t       [ClassSlots-1:0]                        tentative_first_q;
-  credit_t       [ClassSlots-1:0]                        tentative_last_q;
+  credit_t       [ClassSlots-1:0]                        tentative_base_q;
+  logic          [ClassSlots-1:0][   SumW-1:0]           tentative_step_q;
   flit_time_t                                            update_time;
 
+  // A limit covers the transactions that arrived after its own flit, not one of the same cycle
   function automatic logic entry_in_force(input logic valid, input flit_time_t entry_arrival,
                                           input stamp_t when);
-    return valid && entry_arrival.known && stamp_le(entry_arrival.stamp, when);
+    return valid && entry_arrival.known && stamp_lt(entry_arrival.stamp, when);
   endfunction
 
   function automatic limit_at_t limit_at(input limit_entry_t newest, input limit_entry_t older,
@@ -150,7 +155,6 @@ module blm_check_credit
           prefix[cls][lane] = prefix[cls][lane] + prefix[cls][lane-span];
         end
       end
-      total[cls] = prefix[cls][Lanes-1];
     end
   end
 
@@ -185,7 +189,8 @@ module blm_check_credit
     end
   end
 
-  // Check each header against that limit
+  // Check each header against that limit. The headers are checked whether or not their tag
+  // checks are served this cycle, and the served ones, always the first, are picked at the end.
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
       logic [1:0] cls;
@@ -194,40 +199,79 @@ module blm_check_credit
       exceeds = overdrawn[cls] || (prefix[cls][lane] > headroom[cls]);
       tentative[lane] = 1'b0;
       if (!consumes[lane]) begin
-        lane_result[lane] = CHECK_PASS;
+        raw_result[lane] = CHECK_PASS;
       end else if (upper_only[cls] && exceeds) begin
-        lane_result[lane] = CHECK_FAIL;
+        raw_result[lane] = CHECK_FAIL;
       end else if (upper_only[cls]) begin
-        lane_result[lane] = decidable ? CHECK_UNVERIFIABLE : CHECK_PARK;
+        raw_result[lane] = decidable ? CHECK_UNVERIFIABLE : CHECK_PARK;
       end else if (lane_limit[cls].found && !exceeds) begin
-        lane_result[lane] = lower_now[cls] ? CHECK_UNVERIFIABLE : CHECK_PASS;
-        tentative[lane]   = !arrival.known && !lower_now[cls];
+        raw_result[lane] = lower_now[cls] ? CHECK_UNVERIFIABLE : CHECK_PASS;
+        tentative[lane]  = !arrival.known && !lower_now[cls];
       end else if (decidable) begin
-        lane_result[lane] = lane_limit[cls].found ? CHECK_FAIL : CHECK_UNVERIFIABLE;
+        raw_result[lane] = lane_limit[cls].found ? CHECK_FAIL : CHECK_UNVERIFIABLE;
       end else begin
-        lane_result[lane] = CHECK_PARK;
+        raw_result[lane] = CHECK_PARK;
+      end
+      lane_result[lane] = lane_served[lane] ? raw_result[lane] : CHECK_PASS;
+    end
+  end
+
+  // Sum the credits of the served headers
+  always_comb begin
+    for (int cls = 0; cls < ClassSlots; cls++) begin
+      served_total[cls] = '0;
+      for (int lane = 0; lane < Lanes; lane++) begin
+        if (lane_served[lane]) begin
+          served_total[cls] = prefix[cls][lane];
+        end
       end
     end
   end
 
   // Keep, per class, how many headers passed tentatively and the first and last of their counts.
-  // The counts only grow, so every tentative header lies between the two.
+  // The counts only grow, so every tentative header lies between the two. The last count is kept
+  // as the count before the presentation and its own step, and added when it is judged, to keep
+  // the adder off the path from the tag service.
   always_comb begin
     for (int cls = 0; cls < ClassSlots; cls++) begin
       int first;
       int last;
       first = -1;
       last = -1;
-      tentative_added[cls] = '0;
+      tentative_next[cls] = tentative_count_q[cls];
       for (int lane = 0; lane < Lanes; lane++) begin
         if (tentative[lane] && lane_class[lane] == credit_class_e'(cls)) begin
           if (first < 0) first = lane;
-          last = lane;
-          tentative_added[cls] += 4'd1;
+          if (lane_served[lane]) begin
+            last = lane;
+          end
+        end
+      end
+
+      // Prepare the new count for every number of served headers and pick one at the end
+      begin
+        count_t [Lanes-1:0] upto_lane;
+        logic [3:0] seen;
+        seen = '0;
+        for (int lane = 0; lane < Lanes; lane++) begin
+          if (tentative[lane] && lane_class[lane] == credit_class_e'(cls)) begin
+            seen += 4'd1;
+          end
+          upto_lane[lane] = (tentative_count_q[cls] > ~count_t'(seen)) ?
+              '1 : tentative_count_q[cls] + count_t'(seen);
+        end
+        for (int lane = 0; lane < Lanes; lane++) begin
+          if (lane_served[lane]) begin
+            tentative_next[cls] = upto_lane[lane];
+          end
         end
       end
       tentative_first[cls] = used_q[cls] + credit_t'(prefix[cls][(first<0)?0 : first]);
-      tentative_last[cls]  = used_q[cls] + credit_t'(prefix[cls][(last<0)?0 : last]);
+      tentative_step[cls]  = prefix[cls][(last<0)?0 : last];
+
+      // Served headers are always the first ones, so the class adds a tentative header exactly
+      // when its first one is served
+      tentative_any[cls]   = (first >= 0) && lane_served[(first<0)?0 : first];
     end
   end
 
@@ -246,7 +290,9 @@ module blm_check_credit
           unverified += (CountW + 1)'(tentative_count_q[cls]);
         end else if (credit_exceeds(tentative_first_q[cls], lane_limit[cls].limit)) begin
           failed += (CountW + 1)'(tentative_count_q[cls]);
-        end else if (credit_exceeds(tentative_last_q[cls], lane_limit[cls].limit)) begin
+        end else if (credit_exceeds(
+                tentative_base_q[cls] + credit_t'(tentative_step_q[cls]), lane_limit[cls].limit
+            )) begin
           failed += (CountW + 1)'(1);
           unverified += (CountW + 1)'(tentative_count_q[cls] - 1'b1);
         end else if (upper_only[cls]) begin
@@ -262,20 +308,21 @@ module blm_check_credit
     if (!rst_n) begin
       tentative_count_q <= '0;
       tentative_first_q <= '0;
-      tentative_last_q  <= '0;
+      tentative_base_q  <= '0;
+      tentative_step_q  <= '0;
     end else if (flush) begin
       tentative_count_q <= '0;
     end else begin
       for (int cls = 0; cls < ClassSlots; cls++) begin
         if (tentative_done[cls]) begin
           tentative_count_q[cls] <= '0;
-        end else if (tentative_added[cls] != '0) begin
+        end else if (tentative_any[cls]) begin
           if (tentative_count_q[cls] == '0) begin
             tentative_first_q[cls] <= tentative_first[cls];
           end
-          tentative_last_q[cls] <= tentative_last[cls];
-          tentative_count_q[cls] <= (tentative_count_q[cls] > ~count_t'(tentative_added[cls])) ?
-              '1 : tentative_count_q[cls] + count_t'(tentative_added[cls]);
+          tentative_base_q[cls]  <= used_q[cls];
+          tentative_step_q[cls]  <= tentative_step[cls];
+          tentative_count_q[cls] <= tentative_next[cls];
         end
       end
     end
@@ -286,7 +333,7 @@ module blm_check_credit
     park_class = CLASS_POSTED;
     park_used  = '0;
     for (int lane = Lanes - 1; lane >= 0; lane--) begin
-      if (lane_result[lane] == CHECK_PARK) begin
+      if (raw_result[lane] == CHECK_PARK) begin
         park_class = lane_class[lane];
         park_used  = used_q[lane_class[lane][1:0]] + credit_t'(prefix[lane_class[lane][1:0]][lane]);
       end
@@ -372,7 +419,7 @@ module blm_check_credit
       lower_q <= lower_now;
       for (int cls = 0; cls < CreditClasses; cls++) begin
         if (batch.valid) begin
-          used_q[cls] <= used_q[cls] + credit_t'(total[cls]);
+          used_q[cls] <= used_q[cls] + credit_t'(served_total[cls]);
         end
 
         // Fill in the arrival time of a limit once its flit ends

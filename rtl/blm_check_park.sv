@@ -21,12 +21,15 @@ module blm_check_park
     output stamp_t      [ParkDepth-1:0] entry_stamp,
     output logic        [ParkDepth-1:0] entry_known,
     output logic        [ParkDepth-1:0] entry_tag_check,
-    output logic                        head_valid
+    output logic                        head_valid,
+    output logic                        head_ready
 );
 
   localparam int unsigned PtrW = $clog2(ParkDepth);
 
   park_entry_t [ParkDepth-1:0] entry_q;
+  flit_time_t  [ParkDepth-1:0] arrival_q;
+  logic        [ParkDepth-1:0] entry_write;
   logic        [ParkDepth-1:0] valid_q;
   logic        [     PtrW-1:0] head_q;
   logic        [     PtrW-1:0] tail_q;
@@ -66,14 +69,40 @@ module blm_check_park
     end
   end
 
-  assign decide = ready_q && valid_q[head_q] && decide_ready;
+  assign head_ready = ready_q && valid_q[head_q];
+  assign decide = head_ready && decide_ready;
+
+  // Write a pushed entry through its own clock gate, so the push does not fan out to every bit.
+  // The arrival time is kept apart because a flit end can fill it in later.
+  for (genvar index = 0; index < ParkDepth; index++) begin : g_entry
+    logic entry_clk;
+    park_entry_t body_q;
+
+    assign entry_write[index] = push && !full && tail_q == PtrW'(index);
+
+    blm_clock_gate u_gate (
+        .clk    (clk),
+        .en     (entry_write[index]),
+        .test_en(1'b0),
+        .gclk   (entry_clk)
+    );
+
+    always_ff @(posedge entry_clk) begin
+      body_q <= push_entry;
+    end
+
+    always_comb begin
+      entry_q[index] = body_q;
+      entry_q[index].arrival = arrival_q[index];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      entry_q <= '0;
-      valid_q <= '0;
-      head_q  <= '0;
-      tail_q  <= '0;
+      arrival_q <= '0;
+      valid_q   <= '0;
+      head_q    <= '0;
+      tail_q    <= '0;
     end else if (flush) begin
       valid_q <= '0;
       head_q  <= '0;
@@ -81,9 +110,9 @@ module blm_check_park
     end else begin
       // Fill in arrival times as flits end
       for (int index = 0; index < ParkDepth; index++) begin
-        if (own_end.valid && valid_q[index] && !entry_q[index].arrival.known &&
+        if (own_end.valid && valid_q[index] && !arrival_q[index].known &&
             entry_q[index].slot == own_end.slot) begin
-          entry_q[index].arrival <= '{known: 1'b1, stamp: own_end.stamp};
+          arrival_q[index] <= '{known: 1'b1, stamp: own_end.stamp};
         end
       end
       if (decide) begin
@@ -91,9 +120,9 @@ module blm_check_park
         head_q <= head_q + 1'b1;
       end
       if (push && !full) begin
-        entry_q[tail_q] <= push_entry;
+        arrival_q[tail_q] <= push_entry.arrival;
         if (own_end.valid && !push_entry.arrival.known && push_entry.slot == own_end.slot) begin
-          entry_q[tail_q].arrival <= '{known: 1'b1, stamp: own_end.stamp};
+          arrival_q[tail_q] <= '{known: 1'b1, stamp: own_end.stamp};
         end
         valid_q[tail_q] <= 1'b1;
         tail_q <= tail_q + 1'b1;

@@ -20,7 +20,7 @@ package blm_check_pkg;
   typedef logic [CreditLimitW-1:0] credit_t;
   typedef logic [CountW-1:0] count_t;
 
-  // One presentation of up to eight headers of one direction
+  // One presentation of up to four headers of one direction
   typedef struct packed {
     logic                   valid;
     logic                   gap;

@@ -23,7 +23,6 @@ module blm_check_queue
 
   localparam int unsigned Depth = 8;
   localparam int unsigned PtrW = $clog2(Depth);
-  localparam int unsigned HalfSlots = FrameSlots / 2;
   localparam int unsigned MarkDelay = 4;
   localparam int unsigned FlitCountW = $clog2(FlitSlots + 1);
 
@@ -58,7 +57,7 @@ module blm_check_queue
   ptr_t                                               write_ptr_q;
   ptr_t                                               read_ptr_q;
   logic        [        PtrW:0]                       count_q;
-  logic                                               phase_q;
+  logic        [FrameSlots-1:0]                       taken_q;
 
   // Marker kept back while the queue is full
   logic                                               pend_valid_q;
@@ -89,11 +88,16 @@ module blm_check_queue
 
   // Head of the queue
   entry_ctrl_t                                        head;
-  logic                                               head_low;
-  logic                                               head_high;
-  logic                                               show_high;
+  logic        [FrameSlots-1:0]                       head_left;
+  logic        [     Lanes-1:0][FrameSlots-1:0]       lane_pick;
+  logic        [FrameSlots-1:0]                       shown;
+  logic                                               head_over;
   logic                                               head_final;
   logic                                               pop;
+
+  function automatic ptr_t next_ptr(input ptr_t ptr);
+    return (ptr == ptr_t'(Depth - 1)) ? '0 : ptr + 1'b1;
+  endfunction
 
   // Classify the input beat
   assign has_headers = |frame_check_beat.hdr_valid;
@@ -253,12 +257,12 @@ module blm_check_queue
       write_ptr_q <= '0;
       read_ptr_q <= '0;
       count_q <= '0;
-      phase_q <= 1'b0;
+      taken_q <= '0;
     end else if (flush) begin
       write_ptr_q <= '0;
       read_ptr_q <= '0;
       count_q <= '0;
-      phase_q <= 1'b0;
+      taken_q <= '0;
     end else begin
       if (write_pend) begin
         entry_ctrl_q[write_ptr_q] <= '{
@@ -276,39 +280,65 @@ module blm_check_queue
         };
       end
       if (write_pend || write_beat) begin
-        write_ptr_q <= write_ptr_q + 1'b1;
+        write_ptr_q <= next_ptr(write_ptr_q);
       end
-      count_q <= count_q + (PtrW + 1)'(write_pend || write_beat) - (PtrW + 1)'(pop);
+      // Pop arrives late, so it only picks between counts prepared from the flops
+      if (write_pend || write_beat) begin
+        count_q <= pop ? count_q : count_q + 1'b1;
+      end else begin
+        count_q <= pop ? count_q - 1'b1 : count_q;
+      end
       if (pop) begin
-        read_ptr_q <= read_ptr_q + 1'b1;
-        phase_q <= 1'b0;
+        read_ptr_q <= next_ptr(read_ptr_q);
+        taken_q <= '0;
       end else if (batch_take) begin
-        phase_q <= 1'b1;
+        taken_q <= taken_q | shown;
       end
     end
   end
 
-  // Present the head, low half first and empty halves skipped
+  // Present the next four headers of the head in slot order
   assign head = entry_ctrl_q[read_ptr_q];
-  assign head_low = |head.mask[HalfSlots-1:0];
-  assign head_high = |head.mask[FrameSlots-1:HalfSlots];
-  assign show_high = phase_q || !head_low;
-  assign head_final = show_high || !head_high;
+  assign head_left = head.mask & ~taken_q;
+
+  // Count the headers up to each slot in four prefix levels, saturating at seven
+  always_comb begin
+    logic [FrameSlots-1:0][2:0] upto;
+    for (int slot = 0; slot < FrameSlots; slot++) begin
+      upto[slot] = 3'(head_left[slot]);
+    end
+    for (int span = 1; span < FrameSlots; span = span * 2) begin
+      for (int slot = FrameSlots - 1; slot >= span; slot--) begin
+        logic [3:0] sum;
+        sum = 4'(upto[slot]) + 4'(upto[slot-span]);
+        upto[slot] = sum[3] ? 3'd7 : sum[2:0];
+      end
+    end
+    shown = '0;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      for (int slot = 0; slot < FrameSlots; slot++) begin
+        lane_pick[lane][slot] = head_left[slot] && upto[slot] == 3'(lane + 1);
+      end
+      shown = shown | lane_pick[lane];
+    end
+    head_over = upto[FrameSlots-1] > 3'(Lanes);
+  end
+
+  assign head_final = !head_over;
   assign pop = batch_take && head_final;
 
   always_comb begin
+    logic [FrameSlots-1:0][31:0] head_hdr;
+    head_hdr = entry_hdr_q[read_ptr_q];
     batch = '0;
     batch.valid = count_q != '0;
-    batch.gap = head.gap && !phase_q;
+    batch.gap = head.gap && (taken_q == '0);
     batch.last = head.last && head_final;
     batch.slot = head.slot;
     for (int lane = 0; lane < Lanes; lane++) begin
-      if (show_high) begin
-        batch.hdr_valid[lane] = head.mask[HalfSlots+lane];
-        batch.hdr[lane] = entry_hdr_q[read_ptr_q][HalfSlots+lane];
-      end else begin
-        batch.hdr_valid[lane] = head.mask[lane];
-        batch.hdr[lane] = entry_hdr_q[read_ptr_q][lane];
+      batch.hdr_valid[lane] = |lane_pick[lane];
+      for (int slot = 0; slot < FrameSlots; slot++) begin
+        batch.hdr[lane] = batch.hdr[lane] | (head_hdr[slot] & {32{lane_pick[lane][slot]}});
       end
     end
   end
@@ -326,17 +356,42 @@ module blm_check_queue
 
   // Publish the oldest arrival time not yet checked. Flits still on their way from the rebuilder
   // left it at least three cycles ago, and a flit that may be entering the table now counts with
-  // its bound.
+  // its bound. The minimum is taken as a tree to keep the path to the other direction short.
   always_comb begin
-    watermark = mark_q[MarkDelay-2];
-    if (frame_check_beat.valid && !open_q && stamp_lt(mark_q[MarkDelay-1], watermark)) begin
-      watermark = mark_q[MarkDelay-1];
-    end
+    stamp_t entry_bound;
+    stamp_t idle_mark;
+    stamp_t entry_mark;
+    logic [FlitSlots-1:0] oldest_valid;
+    stamp_t [FlitSlots-1:0] oldest;
+
+    // Take the oldest flit in the table
+    oldest_valid = flit_valid_q;
     for (int slot = 0; slot < FlitSlots; slot++) begin
-      if (flit_valid_q[slot] && stamp_lt(flit_time_q[slot].stamp, watermark)) begin
-        watermark = flit_time_q[slot].stamp;
+      oldest[slot] = flit_time_q[slot].stamp;
+    end
+    for (int span = 1; span < FlitSlots; span = span * 2) begin
+      for (int slot = 0; slot + span < FlitSlots; slot += 2 * span) begin
+        if (!oldest_valid[slot] || (oldest_valid[slot+span] && stamp_le(
+                oldest[slot+span], oldest[slot]
+            ))) begin
+          oldest_valid[slot] = oldest_valid[slot+span];
+          oldest[slot] = oldest[slot+span];
+        end
       end
     end
+
+    // Prepare the result with and without an entering flit, because the input beat comes late
+    entry_bound = stamp_le(mark_q[MarkDelay-1], mark_q[MarkDelay-2]) ? mark_q[MarkDelay-1] :
+        mark_q[MarkDelay-2];
+    idle_mark = mark_q[MarkDelay-2];
+    entry_mark = entry_bound;
+    if (oldest_valid[0] && stamp_le(oldest[0], mark_q[MarkDelay-2])) begin
+      idle_mark = oldest[0];
+    end
+    if (oldest_valid[0] && stamp_le(oldest[0], entry_bound)) begin
+      entry_mark = oldest[0];
+    end
+    watermark = (frame_check_beat.valid && !open_q) ? entry_mark : idle_mark;
   end
 
   // Pause only near full. The rebuilder keeps its mark at the start of a hold until the hold

@@ -17,6 +17,7 @@ module blm_check_tags
     input  logic          [NumDir-1:0][Lanes-1:0] park_taken,
     input  logic          [NumDir-1:0]            doubt,
     input  logic          [NumDir-1:0]            park_decide,
+    input  logic          [NumDir-1:0]            park_ready,
     input  park_entry_t   [NumDir-1:0]            park_head,
     output logic          [NumDir-1:0][Lanes-1:0] lane_served,
     output check_result_e [NumDir-1:0][Lanes-1:0] lane_result,
@@ -44,13 +45,16 @@ module blm_check_tags
   localparam int unsigned DoubtTicks = 8;
   localparam int unsigned DoubtW = $clog2(DoubtTicks + 1);
 
-  // A read's age runs 0 to 3. An entry that is not outstanding with age 3 holds a timeout that
-  // is still to be reported.
-  localparam logic [1:0] AgeLast = 2'd3;
+
+  // A read keeps the tick count of its entry modulo eight. It has timed out once four ticks have
+  // passed, and the sweep must find it before the count wraps, within four ticks.
+  localparam int unsigned EpochW = 3;
+  localparam int unsigned ExpireAge = 4;
 
   typedef logic [BankW-1:0] bank_t;
   typedef logic [RowW-1:0] row_t;
   typedef logic [DataBankW-1:0] data_bank_t;
+  typedef logic [EpochW-1:0] epoch_t;
   typedef logic [TagW-1:DataBankW] data_row_t;
 
   typedef enum logic [1:0] {
@@ -66,66 +70,75 @@ module blm_check_tags
   } bank_port_t;
 
   // Table state, indexed by the direction of the reads
-  logic         [NumDir-1:0][     Tags-1:0]      valid_q;
-  logic         [NumDir-1:0][     Tags-1:0][1:0] age_q;
-  logic         [NumDir-1:0][   DoubtW-1:0]      doubt_q;
-  logic         [NumDir-1:0]                     in_doubt;
-  logic                                          report_turn_q;
+  logic         [NumDir-1:0][     Tags-1:0] valid_q;
+  epoch_t       [NumDir-1:0][     Tags-1:0] epoch_q;
+  epoch_t                                   tick_count_q;
+  epoch_t                                   tick_count_next;
+  logic         [NumDir-1:0][   DoubtW-1:0] doubt_q;
+  logic         [NumDir-1:0]                in_doubt;
+  logic                                     report_turn_q;
 
   // Lane decode, indexed by the direction of the batch
-  logic         [NumDir-1:0][    Lanes-1:0]      is_read;
-  logic         [NumDir-1:0][    Lanes-1:0]      is_completion;
-  tag_t         [NumDir-1:0][    Lanes-1:0]      lane_tag;
-  logic         [NumDir-1:0][    Lanes-1:0]      lane_found;
-  logic         [NumDir-1:0][    Lanes-1:0]      lane_set;
-  logic         [NumDir-1:0][    Lanes-1:0]      lane_hit;
-  logic         [NumDir-1:0][    Lanes-1:0]      lane_apparent;
+  logic         [NumDir-1:0][    Lanes-1:0] is_read;
+  logic         [NumDir-1:0][    Lanes-1:0] is_completion;
+  tag_t         [NumDir-1:0][    Lanes-1:0] lane_tag;
+  logic         [NumDir-1:0][    Lanes-1:0] lane_found;
+  logic         [NumDir-1:0][    Lanes-1:0] lane_set;
+  logic         [NumDir-1:0][    Lanes-1:0] lane_hit;
+  logic         [NumDir-1:0][    Lanes-1:0] lane_apparent;
 
   // Bank ports, indexed by table
-  bank_port_t   [NumDir-1:0][    Banks-1:0]      read_port;
-  bank_port_t   [NumDir-1:0][    Banks-1:0]      completion_port;
-  logic         [NumDir-1:0][    Banks-1:0]      read_update;
-  logic         [NumDir-1:0][    Banks-1:0]      completion_update;
-  logic         [NumDir-1:0][    Banks-1:0]      read_port_found;
-  logic         [NumDir-1:0][    Banks-1:0]      completion_port_found;
+  bank_port_t   [NumDir-1:0][    Banks-1:0] read_port;
+  bank_port_t   [NumDir-1:0][    Banks-1:0] completion_port;
+  logic         [NumDir-1:0][    Banks-1:0] read_update;
+  logic         [NumDir-1:0][    Banks-1:0] completion_update;
+  row_t         [NumDir-1:0][    Banks-1:0] look_read_row;
+  row_t         [NumDir-1:0][    Banks-1:0] look_completion_row;
+  logic         [NumDir-1:0][    Banks-1:0] read_port_found;
+  logic         [NumDir-1:0][    Banks-1:0] completion_port_found;
 
-  logic         [NumDir-1:0][DataBanks-1:0]      write_claim;
-  logic         [NumDir-1:0][DataBanks-1:0]      look_claim;
-  logic                                          priority_q;
-  logic         [NumDir-1:0]                     flash_clear;
-  logic         [NumDir-1:0]                     park_read;
-  logic         [NumDir-1:0]                     park_completion;
-  logic         [NumDir-1:0]                     park_hit;
-  logic         [NumDir-1:0][     Tags-1:0]      timed_out;
+  logic         [NumDir-1:0][DataBanks-1:0] write_claim;
+  logic         [NumDir-1:0][DataBanks-1:0] look_claim;
+  logic                                     priority_q;
+  logic         [NumDir-1:0]                flash_clear;
+  logic         [NumDir-1:0]                park_read;
+  logic         [NumDir-1:0]                reserve_read;
+  logic         [NumDir-1:0]                reserve_completion;
+  logic         [NumDir-1:0]                park_completion;
+  logic         [NumDir-1:0]                park_hit;
+  row_t         [NumDir-1:0]                sweep_row_q;
+  logic         [NumDir-1:0][    Banks-1:0] sweep_found;
+  logic         [NumDir-1:0]                sweep_take;
+  logic         [NumDir-1:0][    Banks-1:0] pend_mask_q;
+  row_t         [NumDir-1:0]                pend_row_q;
+  logic         [NumDir-1:0][    Banks-1:0] pend_drop;
+  bank_t        [NumDir-1:0]                pend_bank;
 
   // Data banks of each table: one write or one lookup per bank and cycle
-  logic         [NumDir-1:0][DataBanks-1:0]      bank_ce;
-  logic         [NumDir-1:0][DataBanks-1:0]      bank_we;
-  data_row_t    [NumDir-1:0][DataBanks-1:0]      bank_row;
-  tag_data_t    [NumDir-1:0][DataBanks-1:0]      bank_wdata;
-  tag_data_t    [NumDir-1:0][DataBanks-1:0]      bank_rdata;
-  look_source_e [NumDir-1:0][DataBanks-1:0]      bank_source;
-  tag_data_t    [NumDir-1:0][DataBanks-1:0]      bank_expect;
-  logic         [NumDir-1:0]                     timeout_want;
-  tag_t         [NumDir-1:0]                     timeout_next;
-  logic         [NumDir-1:0]                     pick_valid_q;
-  tag_t         [NumDir-1:0]                     pick_tag_q;
-  tag_t         [NumDir-1:0]                     timeout_tag;
-  logic         [NumDir-1:0]                     timeout_grant;
+  logic         [NumDir-1:0][DataBanks-1:0] bank_ce;
+  logic         [NumDir-1:0][DataBanks-1:0] bank_we;
+  data_row_t    [NumDir-1:0][DataBanks-1:0] bank_row;
+  tag_data_t    [NumDir-1:0][DataBanks-1:0] bank_wdata;
+  tag_data_t    [NumDir-1:0][DataBanks-1:0] bank_rdata;
+  look_source_e [NumDir-1:0][DataBanks-1:0] bank_source;
+  tag_data_t    [NumDir-1:0][DataBanks-1:0] bank_expect;
+  logic         [NumDir-1:0]                timeout_want;
+  tag_t         [NumDir-1:0]                timeout_tag;
+  logic         [NumDir-1:0]                timeout_grant;
 
   // Access stage, a cycle after arbitration
-  logic         [NumDir-1:0][DataBanks-1:0]      access_ce_q;
-  logic         [NumDir-1:0][DataBanks-1:0]      access_we_q;
-  data_row_t    [NumDir-1:0][DataBanks-1:0]      access_row_q;
-  tag_data_t    [NumDir-1:0][DataBanks-1:0]      access_wdata_q;
-  look_source_e [NumDir-1:0][DataBanks-1:0]      access_source_q;
-  tag_data_t    [NumDir-1:0][DataBanks-1:0]      access_expect_q;
+  logic         [NumDir-1:0][DataBanks-1:0] access_ce_q;
+  logic         [NumDir-1:0][DataBanks-1:0] access_we_q;
+  data_row_t    [NumDir-1:0][DataBanks-1:0] access_row_q;
+  tag_data_t    [NumDir-1:0][DataBanks-1:0] access_wdata_q;
+  look_source_e [NumDir-1:0][DataBanks-1:0] access_source_q;
+  tag_data_t    [NumDir-1:0][DataBanks-1:0] access_expect_q;
 
   // Lookup stage
-  logic         [NumDir-1:0][DataBanks-1:0]      look_valid_q;
-  look_source_e [NumDir-1:0][DataBanks-1:0]      look_source_q;
-  tag_data_t    [NumDir-1:0][DataBanks-1:0]      look_expect_q;
-  event_t                                        timer_event;
+  logic         [NumDir-1:0][DataBanks-1:0] look_valid_q;
+  look_source_e [NumDir-1:0][DataBanks-1:0] look_source_q;
+  tag_data_t    [NumDir-1:0][DataBanks-1:0] look_expect_q;
+  event_t                                   timer_event;
 
   function automatic tag_data_t header_data(input logic [5:0] len_m1, input logic [15:0] requester,
                                             input seq_t seq);
@@ -151,6 +164,8 @@ module blm_check_tags
     for (int dir = 0; dir < NumDir; dir++) begin
       park_read[dir] = park_decide[dir] && park_head[dir].kind == PARK_READ;
       park_completion[dir] = park_decide[dir] && park_head[dir].kind == PARK_COMPLETION;
+      reserve_read[dir] = park_ready[dir] && park_head[dir].kind == PARK_READ;
+      reserve_completion[dir] = park_ready[dir] && park_head[dir].kind == PARK_COMPLETION;
     end
   end
 
@@ -171,14 +186,44 @@ module blm_check_tags
     end
   end
 
-  // Find the apparent failures that cannot be decided yet, straight from the valid bits. One
-  // found in a table in doubt would be unverifiable anyway and need not wait.
+  // Give each bank's lookup port to the parked check that is ready to be decided on the bank, or
+  // else to the first lane that uses it. A later lane of the same bank is never served in this cycle, so its lookup is
+  // not needed.
+  always_comb begin
+    look_read_row = '0;
+    look_completion_row = '0;
+    for (int table_dir = 0; table_dir < NumDir; table_dir++) begin
+      int unsigned reader;
+      reader = 1 - table_dir;
+      for (int lane = Lanes - 1; lane >= 0; lane--) begin
+        if (is_read[table_dir][lane]) begin
+          look_read_row[table_dir][lane_tag[table_dir][lane][BankW-1:0]] =
+              lane_tag[table_dir][lane][TagW-1:BankW];
+        end
+        if (is_completion[reader][lane]) begin
+          look_completion_row[table_dir][lane_tag[reader][lane][BankW-1:0]] =
+              lane_tag[reader][lane][TagW-1:BankW];
+        end
+      end
+      if (reserve_read[table_dir]) begin
+        look_read_row[table_dir][park_head[table_dir].tag[BankW-1:0]] =
+            park_head[table_dir].tag[TagW-1:BankW];
+      end
+      if (reserve_completion[reader]) begin
+        look_completion_row[table_dir][park_head[reader].tag[BankW-1:0]] =
+            park_head[reader].tag[TagW-1:BankW];
+      end
+    end
+  end
+
+  // Find the apparent failures that cannot be decided yet. One found in a table in doubt would be
+  // unverifiable anyway and need not wait.
   always_comb begin
     for (int dir = 0; dir < NumDir; dir++) begin
       for (int lane = 0; lane < Lanes; lane++) begin
         logic busy;
-        busy = is_read[dir][lane] ? valid_q[dir][lane_tag[dir][lane]] :
-            valid_q[1-dir][lane_tag[dir][lane]] && !flash_clear[1-dir];
+        busy = is_read[dir][lane] ? read_port_found[dir][lane_tag[dir][lane][BankW-1:0]] :
+            completion_port_found[1-dir][lane_tag[dir][lane][BankW-1:0]];
         lane_apparent[dir][lane] = !decidable[dir] &&
             ((is_read[dir][lane] && busy && !in_doubt[dir]) ||
              (is_completion[dir][lane] && !busy && !in_doubt[1-dir] && !flash_clear[1-dir]));
@@ -187,7 +232,9 @@ module blm_check_tags
   end
 
   // Serve the lanes in order up to the first one whose port an earlier lane or a parked check
-  // already uses; the rest of the batch waits a cycle. The direction without priority this cycle
+  // ready to be decided already uses; the rest of the batch waits a cycle. A ready parked check
+  // keeps its banks even in a cycle where its decision is held back, which keeps the decision
+  // itself off the service path. The direction without priority this cycle
   // also keeps off every data bank the other one may use, so neither service depends on the
   // other's.
   always_comb begin
@@ -204,18 +251,18 @@ module blm_check_tags
       completion_used = '0;
       write_used = yield ? look_claim[1-dir] : '0;
       look_used = yield ? write_claim[1-dir] : '0;
-      if (park_read[dir]) begin
+      if (reserve_read[dir]) begin
         read_used[park_head[dir].tag[BankW-1:0]] = 1'b1;
         write_used[park_head[dir].tag[DataBankW-1:0]] = 1'b1;
       end
-      if (park_completion[1-dir]) begin
+      if (reserve_completion[1-dir]) begin
         write_used[park_head[1-dir].tag[DataBankW-1:0]] = 1'b1;
       end
-      if (park_completion[dir]) begin
+      if (reserve_completion[dir]) begin
         completion_used[park_head[dir].tag[BankW-1:0]] = 1'b1;
         look_used[park_head[dir].tag[DataBankW-1:0]]   = 1'b1;
       end
-      if (park_read[1-dir]) begin
+      if (reserve_read[1-dir]) begin
         look_used[park_head[1-dir].tag[DataBankW-1:0]] = 1'b1;
       end
       blocked  = 1'b0;
@@ -323,10 +370,10 @@ module blm_check_tags
     for (int table_dir = 0; table_dir < NumDir; table_dir++) begin
       for (int bank = 0; bank < Banks; bank++) begin
         read_port_found[table_dir][bank] = valid_q[table_dir][{
-          read_port[table_dir][bank].row, bank_t'(bank)
+          look_read_row[table_dir][bank], bank_t'(bank)
         }];
         completion_port_found[table_dir][bank] =
-            valid_q[table_dir][{completion_port[table_dir][bank].row, bank_t'(bank)}] &&
+            valid_q[table_dir][{look_completion_row[table_dir][bank], bank_t'(bank)}] &&
             !flash_clear[table_dir];
       end
     end
@@ -388,36 +435,81 @@ module blm_check_tags
     end
   end
 
-  // Pick the timed-out read each table reports next, lowest tag first. The pick is registered
-  // and checked again when it is used, because a new read may take the tag in between.
+  // Sweep each table one row of eight tags per cycle and take the reads that have timed out. A
+  // row with timeouts waits while the row taken before it still has timeouts to report. A read set
+  // or cleared in this cycle, or a table cleared by a gap, has not timed out.
+  assign tick_count_next = tick ? tick_count_q + 1'b1 : tick_count_q;
+
   always_comb begin
     for (int table_dir = 0; table_dir < NumDir; table_dir++) begin
-      for (int tag = 0; tag < Tags; tag++) begin
-        timed_out[table_dir][tag] = !valid_q[table_dir][tag] && age_q[table_dir][tag] == AgeLast;
+      for (int bank = 0; bank < Banks; bank++) begin
+        tag_t   tag;
+        epoch_t age;
+        logic   set_here;
+        logic   clear_here;
+        tag = {sweep_row_q[table_dir], bank_t'(bank)};
+        age = tick_count_q - epoch_q[table_dir][tag];
+        set_here = read_port[table_dir][bank].active && read_update[table_dir][bank] &&
+            read_port[table_dir][bank].row == sweep_row_q[table_dir];
+        clear_here = completion_port[table_dir][bank].active &&
+            completion_update[table_dir][bank] &&
+            completion_port[table_dir][bank].row == sweep_row_q[table_dir];
+        sweep_found[table_dir][bank] = valid_q[table_dir][tag] && age >= epoch_t'(ExpireAge) &&
+            !set_here && !clear_here && !flash_clear[table_dir];
       end
-      timeout_next[table_dir] = '0;
-      for (int tag = Tags - 1; tag >= 0; tag--) begin
-        if (timed_out[table_dir][tag]) begin
-          timeout_next[table_dir] = tag_t'(tag);
-        end
-      end
-      timeout_want[table_dir] = pick_valid_q[table_dir] &&
-          timed_out[table_dir][timeout_tag[table_dir]];
+      sweep_take[table_dir] = (pend_mask_q[table_dir] == '0) || (sweep_found[table_dir] == '0);
     end
   end
 
-  assign timeout_tag = pick_tag_q;
+  // Report the lowest pending timeout of each table. A new read on its tag cancels it.
+  always_comb begin
+    for (int table_dir = 0; table_dir < NumDir; table_dir++) begin
+      pend_bank[table_dir] = '0;
+      for (int bank = Banks - 1; bank >= 0; bank--) begin
+        if (pend_mask_q[table_dir][bank]) begin
+          pend_bank[table_dir] = bank_t'(bank);
+        end
+      end
+      for (int bank = 0; bank < Banks; bank++) begin
+        pend_drop[table_dir][bank] = read_port[table_dir][bank].active &&
+            read_update[table_dir][bank] &&
+            read_port[table_dir][bank].row == pend_row_q[table_dir];
+      end
+      timeout_tag[table_dir] = {pend_row_q[table_dir], pend_bank[table_dir]};
+      timeout_want[table_dir] = pend_mask_q[table_dir][pend_bank[table_dir]] &&
+          !pend_drop[table_dir][pend_bank[table_dir]];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pick_valid_q <= '0;
-      pick_tag_q   <= '0;
+      sweep_row_q  <= '0;
+      pend_mask_q  <= '0;
+      pend_row_q   <= '0;
+      tick_count_q <= '0;
     end else if (flush) begin
-      pick_valid_q <= '0;
+      sweep_row_q  <= '0;
+      pend_mask_q  <= '0;
+      tick_count_q <= '0;
     end else begin
+      tick_count_q <= tick_count_next;
       for (int table_dir = 0; table_dir < NumDir; table_dir++) begin
-        pick_valid_q[table_dir] <= |timed_out[table_dir] && !timeout_grant[table_dir];
-        pick_tag_q[table_dir]   <= timeout_next[table_dir];
+        logic [Banks-1:0] left;
+        left = pend_mask_q[table_dir] & ~pend_drop[table_dir];
+        if (timeout_grant[table_dir]) begin
+          left[pend_bank[table_dir]] = 1'b0;
+        end
+        if (sweep_take[table_dir]) begin
+          sweep_row_q[table_dir] <= sweep_row_q[table_dir] + 1'b1;
+          if (sweep_found[table_dir] != '0) begin
+            pend_mask_q[table_dir] <= sweep_found[table_dir];
+            pend_row_q[table_dir]  <= sweep_row_q[table_dir];
+          end else begin
+            pend_mask_q[table_dir] <= left;
+          end
+        end else begin
+          pend_mask_q[table_dir] <= left;
+        end
       end
     end
   end
@@ -483,14 +575,13 @@ module blm_check_tags
     end
   end
 
-  // Update the tables. Ages move on each tick, and a read already at age 3 times out.
+  // Update the tables. A read enters with the tick count it will have after this cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= '0;
-      age_q   <= '0;
+      epoch_q <= '0;
     end else if (flush) begin
       valid_q <= '0;
-      age_q   <= '0;
     end else begin
       for (int table_dir = 0; table_dir < NumDir; table_dir++) begin
         for (int tag = 0; tag < Tags; tag++) begin
@@ -505,22 +596,13 @@ module blm_check_tags
               set_port.row == row_t'(tag / Banks);
           clear = clear_port.active && completion_update[table_dir][tag % Banks] &&
               clear_port.row == row_t'(tag / Banks);
-          expire = tick && valid_q[table_dir][tag] && age_q[table_dir][tag] == AgeLast;
+          expire = sweep_take[table_dir] && sweep_found[table_dir][tag % Banks] &&
+              sweep_row_q[table_dir] == row_t'(tag / Banks);
           if (set) begin
             valid_q[table_dir][tag] <= 1'b1;
-            age_q[table_dir][tag]   <= '0;
-          end else if (clear || flash_clear[table_dir]) begin
+            epoch_q[table_dir][tag] <= tick_count_next;
+          end else if (clear || flash_clear[table_dir] || expire) begin
             valid_q[table_dir][tag] <= 1'b0;
-            if (valid_q[table_dir][tag]) begin
-              age_q[table_dir][tag] <= '0;
-            end
-          end else if (expire) begin
-            valid_q[table_dir][tag] <= 1'b0;
-          end else if (tick && valid_q[table_dir][tag]) begin
-            age_q[table_dir][tag] <= age_q[table_dir][tag] + 2'd1;
-          end
-          if (timeout_grant[table_dir] && timeout_tag[table_dir] == tag_t'(tag) && !set) begin
-            age_q[table_dir][tag] <= '0;
           end
         end
       end

@@ -294,7 +294,7 @@ package blm_pkg;
 
   // Framed headers of one stream beat, in stream order
   localparam int unsigned FrameSlots = 16;
-  localparam int unsigned CheckSlots = 8;
+  localparam int unsigned CheckSlots = 4;
   typedef logic [31:0] dword_t;
 
   typedef struct packed {

@@ -19,6 +19,7 @@ module blm_proto_check
 );
 
   localparam int unsigned TickW = $bits(cfg_check.cpl_tick);
+  localparam int unsigned TickMin = 256;
 
   typedef logic [3:0] small_count_t;
 
@@ -40,6 +41,7 @@ module blm_proto_check
   count_t        [NumDir-1:0][FlitSlots-1:0] flit_overrun;
   flit_end_t     [NumDir-1:0]                flit_end;
   stamp_t        [NumDir-1:0]                watermark;
+  stamp_t        [NumDir-1:0]                watermark_q;
   logic          [NumDir-1:0][          4:0] unchecked;
   logic          [NumDir-1:0]                batch_take;
   logic          [NumDir-1:0]                flit_free;
@@ -93,6 +95,7 @@ module blm_proto_check
   logic          [NumDir-1:0][    HoldW-1:0] hold_count_q;
   logic          [NumDir-1:0]                park_ready;
   logic          [NumDir-1:0]                park_head_valid;
+  logic          [NumDir-1:0]                park_head_ready;
   logic          [NumDir-1:0]                park_clash;
   logic          [NumDir-1:0]                park_wait_q;
   seq_t          [NumDir-1:0]                park_wait_seq_q;
@@ -146,22 +149,37 @@ module blm_proto_check
   // Aging tick
   logic          [ TickW-1:0]                tick_count_q;
   logic                                      tick;
+  logic          [ TickW-1:0]                tick_period;
   ts_t                                       tick_ts_q;
 
   check_stat_t   [NumDir-1:0]                stat_q;
+  event_t        [NumDir-1:0]                report_event;
+  logic                                      flush_q;
 
   function automatic small_count_t saturate_count(input logic [4:0] total);
     return (total > 5'd15) ? 4'd15 : total[3:0];
   endfunction
 
-  // Count the aging tick; a period of zero stops aging
-  assign tick = (cfg_check.cpl_tick != '0) && (tick_count_q >= cfg_check.cpl_tick - 1'b1);
+  // Register the flush, which reaches several thousand flops. The checker clears a cycle after
+  // the rest of the block and keeps its outputs quiet in that cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_q <= 1'b0;
+    end else begin
+      flush_q <= flush;
+    end
+  end
+
+  // Count the aging tick; a period of zero stops aging. Periods below TickMin age as TickMin,
+  // because the tables' sweep must reach every read within four ticks.
+  assign tick_period = (cfg_check.cpl_tick < TickW'(TickMin)) ? TickW'(TickMin) : cfg_check.cpl_tick;
+  assign tick = (cfg_check.cpl_tick != '0) && (tick_count_q >= tick_period - 1'b1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tick_count_q <= '0;
       tick_ts_q <= '0;
-    end else if (flush || tick) begin
+    end else if (flush_q || tick) begin
       tick_count_q <= '0;
       if (tick) begin
         tick_ts_q <= now;
@@ -187,7 +205,7 @@ module blm_proto_check
     blm_check_queue u_queue (
         .clk               (clk),
         .rst_n             (rst_n),
-        .flush             (flush),
+        .flush             (flush_q),
         .frame_check_beat  (frame_check_beat[dir]),
         .rebuild_check_mark(rebuild_check_mark[dir]),
         .batch_take        (batch_take[dir]),
@@ -214,19 +232,22 @@ module blm_proto_check
     // Hold back headers that arrived after a parked tag check of the other direction until it
     // is decided. Otherwise a completion or read that came later changes the table the parked
     // check is decided on. The stamp of a flit whose last beat is still to come is a lower
-    // bound, which is enough to tell that it came later.
+    // bound, which is enough to tell that it came later. Every flit slot is compared, so the
+    // queue head only selects a result.
     always_comb begin
-      stamp_t head_stamp;
-      head_stamp = flit_time[dir][batch[dir].slot].stamp;
-      later_wait[dir] = 1'b0;
-      for (int index = 0; index < ParkDepth; index++) begin
-        if (park_valid[1-dir][index] && park_tag_check[1-dir][index] &&
-            park_known[1-dir][index] && stamp_lt(
-                park_stamp[1-dir][index], head_stamp
-            )) begin
-          later_wait[dir] = 1'b1;
+      logic [FlitSlots-1:0] slot_later;
+      for (int slot = 0; slot < FlitSlots; slot++) begin
+        slot_later[slot] = 1'b0;
+        for (int index = 0; index < ParkDepth; index++) begin
+          if (park_valid[1-dir][index] && park_tag_check[1-dir][index] &&
+              park_known[1-dir][index] && stamp_lt(
+                  park_stamp[1-dir][index], flit_time[dir][slot].stamp
+              )) begin
+            slot_later[slot] = 1'b1;
+          end
         end
       end
+      later_wait[dir] = slot_later[batch[dir].slot];
     end
 
     // Give up the hold after HoldLimit cycles. A replayed flit behind the held one, or a
@@ -235,7 +256,7 @@ module blm_proto_check
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         hold_count_q[dir] <= '0;
-      end else if (flush || !later_wait[dir]) begin
+      end else if (flush_q || !later_wait[dir]) begin
         hold_count_q[dir] <= '0;
       end else if (hold_count_q[dir] != HoldW'(HoldLimit)) begin
         hold_count_q[dir] <= hold_count_q[dir] + 1'b1;
@@ -255,7 +276,7 @@ module blm_proto_check
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         s1_batch_q[dir] <= '0;
-      end else if (flush) begin
+      end else if (flush_q) begin
         s1_batch_q[dir] <= '0;
       end else if (batch_take[dir]) begin
         s1_batch_q[dir] <= batch[dir];
@@ -274,7 +295,7 @@ module blm_proto_check
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         wait_count_q[dir] <= '0;
-      end else if (flush || !s1_batch_q[dir].valid || s1_done[dir]) begin
+      end else if (flush_q || !s1_batch_q[dir].valid || s1_done[dir]) begin
         wait_count_q[dir] <= '0;
       end else if (!wait_done[dir]) begin
         wait_count_q[dir] <= wait_count_q[dir] + 1'b1;
@@ -285,6 +306,17 @@ module blm_proto_check
 
     assign s1_arrival[dir] = flit_time[dir][s1_batch_q[dir].slot];
     assign s1_seq[dir] = flit_seq[dir][s1_batch_q[dir].slot];
+
+    // Register the watermark for the checks decided at once. A watermark a cycle old is still a
+    // lower bound, and the register keeps the other direction's queue off the check path. Parked
+    // checks use the current watermark.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        watermark_q[dir] <= '0;
+      end else begin
+        watermark_q[dir] <= watermark[dir];
+      end
+    end
 
     // A check that depends on the other direction is decided once that direction has checked
     // everything older and holds no older parked check
@@ -299,14 +331,15 @@ module blm_proto_check
         end
       end
       decidable[dir] = s1_batch_q[dir].valid && s1_arrival[dir].known &&
-          stamp_le(s1_arrival[dir].stamp, watermark[1-dir]) && !older_parked;
+          stamp_le(s1_arrival[dir].stamp, watermark_q[1-dir]) && !older_parked;
     end
 
     blm_check_credit u_credit (
         .clk                   (clk),
         .rst_n                 (rst_n),
-        .flush                 (flush),
-        .batch                 (s1_active[dir]),
+        .flush                 (flush_q),
+        .batch                 (s1_batch_q[dir]),
+        .lane_served           (lane_served[dir]),
         .arrival               (s1_arrival[dir]),
         .decidable             (decidable[dir]),
         .update_batch          (s1_active[1-dir]),
@@ -428,7 +461,7 @@ module blm_proto_check
         s2_credit_unverifiable_q[dir] <= '0;
         s2_tag_unverifiable_q[dir] <= '0;
         s2_tentative_q[dir] <= '0;
-      end else if (flush) begin
+      end else if (flush_q) begin
         s2_credit_unverifiable_q[dir] <= '0;
         s2_tag_unverifiable_q[dir] <= '0;
         s2_tentative_q[dir] <= '0;
@@ -452,7 +485,7 @@ module blm_proto_check
     blm_check_park u_park (
         .clk(clk),
         .rst_n(rst_n),
-        .flush(flush),
+        .flush(flush_q),
         .push(park_push[dir]),
         .push_entry(park_push_entry[dir]),
         .own_end(flit_end[dir]),
@@ -467,7 +500,8 @@ module blm_proto_check
         .entry_stamp(park_stamp[dir]),
         .entry_known(park_known[dir]),
         .entry_tag_check(park_tag_check[dir]),
-        .head_valid(park_head_valid[dir])
+        .head_valid(park_head_valid[dir]),
+        .head_ready(park_head_ready[dir])
     );
 
     // Report a decided parked check, or wait a cycle for its length comparison
@@ -499,7 +533,7 @@ module blm_proto_check
         park_length_q[dir] <= 1'b0;
         park_length_seq_q[dir] <= '0;
         park_length_stamp_q[dir] <= '0;
-      end else if (flush) begin
+      end else if (flush_q) begin
         park_wait_q[dir]   <= 1'b0;
         park_length_q[dir] <= 1'b0;
       end else begin
@@ -525,7 +559,7 @@ module blm_proto_check
         s2_credit_lanes_q[dir] <= '0;
         s2_reuse_lanes_q[dir] <= '0;
         s2_unexpected_lanes_q[dir] <= '0;
-      end else if (flush) begin
+      end else if (flush_q) begin
         s2_valid_q[dir] <= 1'b0;
         s2_last_q[dir]  <= 1'b0;
       end else begin
@@ -565,7 +599,7 @@ module blm_proto_check
         s3_reuse_fail_q[dir] <= '0;
         s3_unexpected_fail_q[dir] <= '0;
         s3_unverifiable_q[dir] <= '0;
-      end else if (flush) begin
+      end else if (flush_q) begin
         s3_valid_q[dir] <= 1'b0;
         s3_last_q[dir]  <= 1'b0;
       end else begin
@@ -588,7 +622,7 @@ module blm_proto_check
     ) u_report (
         .clk(clk),
         .rst_n(rst_n),
-        .flush(flush),
+        .flush(flush_q),
         .now(now),
         .flit_done(s3_valid_q[dir] && s3_last_q[dir]),
         .flit_seq(s3_seq_q[dir]),
@@ -609,18 +643,25 @@ module blm_proto_check
         .length_pending(2'(park_wait_q[dir]) + 2'(park_length_q[dir])),
         .summary_busy(summary_busy[dir]),
         .park_ready(park_ready[dir]),
-        .check_event(check_event[dir])
+        .check_event(report_event[dir])
     );
+
+    always_comb begin
+      check_event[dir] = report_event[dir];
+      check_event[dir].valid = report_event[dir].valid && !flush_q;
+    end
 
     // Show the headers taken this cycle
     assign check_trig_txn[dir] = '{
-            valid: s1_active[dir].valid ? s1_active[dir].hdr_valid : '0,
+            valid: (s1_active[dir].valid && !flush_q) ? s1_active[dir].hdr_valid : '0,
             hdr: s1_active[dir].hdr
         };
 
     // Register the statistics increments
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
+        stat_q[dir] <= '0;
+      end else if (flush_q) begin
         stat_q[dir] <= '0;
       end else begin
         logic park_fail;
@@ -651,34 +692,35 @@ module blm_proto_check
   end
 
   blm_check_tags u_tags (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .flush                   (flush),
-      .tick                    (tick),
-      .tick_ts                 (tick_ts_q),
-      .batch                   (s1_batch_q),
-      .batch_seq               (s1_seq),
-      .decidable               (decidable),
-      .park_room               (~park_full),
-      .wait_done               (wait_done),
-      .park_taken              (park_taken),
-      .doubt                   (table_doubt),
-      .park_decide             (park_decide),
-      .park_head               (park_head),
-      .lane_served             (lane_served),
-      .lane_result             (tag_result),
-      .park_result             (tag_park_result),
-      .length_fail             (length_fail),
-      .length_doubt            (length_doubt),
-      .park_length_valid       (park_length_valid),
-      .park_length_fail        (park_length_fail),
-      .park_length_doubt       (park_length_doubt),
-      .timeout_stat            (timeout_stat),
-      .timeout_doubt           (timeout_doubt),
-      .check_timer_event       (timer_event)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .flush            (flush_q),
+      .tick             (tick),
+      .tick_ts          (tick_ts_q),
+      .batch            (s1_batch_q),
+      .batch_seq        (s1_seq),
+      .decidable        (decidable),
+      .park_room        (~park_full),
+      .wait_done        (wait_done),
+      .park_taken       (park_taken),
+      .doubt            (table_doubt),
+      .park_decide      (park_decide),
+      .park_ready       (park_head_ready),
+      .park_head        (park_head),
+      .lane_served      (lane_served),
+      .lane_result      (tag_result),
+      .park_result      (tag_park_result),
+      .length_fail      (length_fail),
+      .length_doubt     (length_doubt),
+      .park_length_valid(park_length_valid),
+      .park_length_fail (park_length_fail),
+      .park_length_doubt(park_length_doubt),
+      .timeout_stat     (timeout_stat),
+      .timeout_doubt    (timeout_doubt),
+      .check_timer_event(timer_event)
   );
 
-  assign check_timer_event = cfg_check.tag_en ? timer_event : '0;
+  assign check_timer_event = (cfg_check.tag_en && !flush_q) ? timer_event : '0;
 
   // The NAK timer and the sequence rules belong to the tracker and the matcher
   logic unused_cfg;

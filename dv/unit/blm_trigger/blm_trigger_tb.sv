@@ -379,14 +379,19 @@ module blm_trigger_tb;
       endcase
     end
     for (int unsigned s = 0; s < States; s++) begin
-      cfg_cond[s] = '0;
-      cfg_cond[s][7:0] = 8'($urandom);
-      cfg_cond[s][8] = $urandom_range(0, 1);
-      cfg_cond[s][11:10] = 2'($urandom_range(0, 3));
-      cfg_cond[s][12] = ($urandom_range(0, 1) == 0);
-      cfg_count[s] = 16'($urandom_range(0, 4));
-      reg_write(state_addr(s, 0), 32'(cfg_cond[s]) | 32'h0000_E200);
-      reg_write(state_addr(s, 1), 32'(cfg_count[s]));
+      logic [12:0] cond = '0;
+      logic [15:0] count;
+      cond[7:0] = 8'($urandom);
+      cond[8] = $urandom_range(0, 1);
+      cond[11:10] = 2'($urandom_range(0, 3));
+      cond[12] = ($urandom_range(0, 1) == 0);
+      count = 16'($urandom_range(0, 4));
+      // The sequencer may still be armed, and it takes new settings from the cycle after the
+      // write, so the model takes them only once the write is done
+      reg_write(state_addr(s, 0), 32'(cond) | 32'h0000_E200);
+      cfg_cond[s] = cond;
+      reg_write(state_addr(s, 1), 32'(count));
+      cfg_count[s] = count;
     end
   endtask
 
@@ -495,11 +500,12 @@ module blm_trigger_tb;
         reg_write(AddrCtrl, 32'h1);
         // Tags 5 and 6 in two slots of different directions, and a second tag 5
         @(negedge clk);
-        check_trig_txn[0].valid  <= 8'b0000_0101;
+        check_trig_txn[0].valid[0] <= 1'b1;
         check_trig_txn[0].hdr[0] <= 32'h4000_0000 | (32'h05 << 16);
-        check_trig_txn[0].hdr[2] <= 32'h4000_0000 | (32'h05 << 16);
-        check_trig_txn[1].valid  <= 8'b1000_0000;
-        check_trig_txn[1].hdr[7] <= 32'h4000_0000 | (32'h06 << 16);
+        check_trig_txn[0].valid[CheckSlots-2] <= 1'b1;
+        check_trig_txn[0].hdr[CheckSlots-2] <= 32'h4000_0000 | (32'h05 << 16);
+        check_trig_txn[1].valid[CheckSlots-1] <= 1'b1;
+        check_trig_txn[1].hdr[CheckSlots-1] <= 32'h4000_0000 | (32'h06 << 16);
         @(negedge clk);
         check_trig_txn <= '0;
         repeat (3) @(negedge clk);
@@ -509,8 +515,8 @@ module blm_trigger_tb;
           errors++;
         end
         // Only one of the two in a cycle does not meet the condition
-        check_trig_txn[0].valid  <= 8'b0000_0001;
-        check_trig_txn[0].hdr[0] <= 32'h4000_0000 | (32'h05 << 16);
+        check_trig_txn[0].valid[0] <= 1'b1;
+        check_trig_txn[0].hdr[0]   <= 32'h4000_0000 | (32'h05 << 16);
         @(negedge clk);
         check_trig_txn <= '0;
         repeat (3) @(negedge clk);
@@ -518,7 +524,7 @@ module blm_trigger_tb;
           $error("r13: fired on one comparator of an ALL condition");
           errors++;
         end
-        check_trig_txn[1].valid  <= 8'b0000_0011;
+        check_trig_txn[1].valid[1:0] <= 2'b11;
         check_trig_txn[1].hdr[0] <= 32'h0000_0000 | (32'h06 << 16);
         check_trig_txn[1].hdr[1] <= 32'h8000_0000 | (32'h05 << 16);
         @(negedge clk);
