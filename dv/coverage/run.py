@@ -82,9 +82,10 @@ def read_exclusions(path):
     return exclusions
 
 
-def excluded(exclusions, path, line):
-    for pattern, lines, _ in exclusions:
+def excluded(exclusions, path, line, used):
+    for index, (pattern, lines, _) in enumerate(exclusions):
         if fnmatch.fnmatch(path, pattern) and (lines is None or lines[0] <= line <= lines[1]):
+            used.add(index)
             return True
     return False
 
@@ -180,11 +181,12 @@ def summarize(data_paths, exclusions):
     lines = collections.defaultdict(dict)
     branches = collections.defaultdict(lambda: [0, 0])
     dropped = collections.Counter()
+    used = set()
     for key, count in points.items():
         source, line, _, _, branch = key
         if not source.startswith("rtl/"):
             continue
-        if excluded(exclusions, source, line):
+        if excluded(exclusions, source, line, used):
             dropped[source] += 1
             continue
         for covered in spans[key]:
@@ -192,7 +194,7 @@ def summarize(data_paths, exclusions):
         if branch:
             branches[source][0] += count > 0
             branches[source][1] += 1
-    return lines, branches, dropped
+    return lines, branches, dropped, used
 
 
 def percent(hit, total):
@@ -228,12 +230,15 @@ def main():
     failed = False
 
     # Build each testbench once
+    started = time.monotonic()
+    build_seconds = 0.0
     binaries = {}
     for key in dict.fromkeys(build_key(test) for test in selected):
         print(f"coverage: building {key[0]}", flush=True)
         ok, binary, log_path, seconds = build(key, args.out, args.jobs)
         print(f"coverage: {'built' if ok else 'FAILED to build'} {key[0]} in {seconds:.0f} s, log {log_path}",
               flush=True)
+        build_seconds += seconds
         if ok:
             binaries[key] = binary
         else:
@@ -246,11 +251,14 @@ def main():
     logs = []
     passed = 0
     failures = 0
+    test_seconds = []
+    run_start = time.monotonic()
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = [pool.submit(run, test, binaries[build_key(test)], args.out, args.timeout)
                    for test in runnable]
         for future in concurrent.futures.as_completed(futures):
             test, reason, seconds, data_path, text = future.result()
+            test_seconds.append(seconds)
             note = ""
             if reason:
                 failures += 1
@@ -266,7 +274,10 @@ def main():
             print(f"{'PASS' if not reason else 'FAIL'}  {test.name:<36} seed {test.seed:<4} {seconds:7.1f} s{note}",
                   flush=True)
     failures += len(selected) - len(runnable)
+    run_seconds = time.monotonic() - run_start
     print(f"{passed} passed, {failures} failed", flush=True)
+    print(f"coverage: tests ran {run_seconds:.0f} s on {args.jobs} jobs, {sum(test_seconds):.0f} s in all, "
+          f"the longest {max(test_seconds, default=0):.0f} s", flush=True)
     if not data_paths:
         print("coverage: no coverage data", flush=True)
         return 1
@@ -278,15 +289,16 @@ def main():
                     stdout=subprocess.DEVNULL)
 
     # Report lines and branches of each RTL file
-    lines, branches, dropped = summarize(data_paths, exclusions)
-    print(f"\n{'file':<32} {'lines':>15} {'branches':>17}")
+    lines, branches, dropped, used = summarize(data_paths, exclusions)
+    print(f"\n{'module':<32} {'lines':>15} {'branches':>17}")
     total = [0, 0, 0, 0]
     for source in sorted(set(lines) | set(branches)):
         line_hit = sum(1 for count in lines[source].values() if count)
         line_all = len(lines[source])
         branch_hit, branch_all = branches[source]
         total = [total[0] + line_hit, total[1] + line_all, total[2] + branch_hit, total[3] + branch_all]
-        print(f"{source[4:]:<32} {line_hit:5}/{line_all:<5} {percent(line_hit, line_all):5.1f}% "
+        module = os.path.splitext(os.path.basename(source))[0]
+        print(f"{module:<32} {line_hit:5}/{line_all:<5} {percent(line_hit, line_all):5.1f}% "
               f"{branch_hit:5}/{branch_all:<5} {percent(branch_hit, branch_all):5.1f}%")
     line_percent = percent(total[0], total[1])
     branch_percent = percent(total[2], total[3])
@@ -294,6 +306,16 @@ def main():
           f"{total[2]:5}/{total[3]:<5} {branch_percent:5.1f}%")
     for source, count in sorted(dropped.items()):
         print(f"excluded: {count} points of {source}")
+
+    # An exclusion that matches nothing is out of date, and a run with no RTL points measured nothing
+    for index, (pattern, span, _) in enumerate(exclusions):
+        if index not in used:
+            where = f" lines {span[0]} to {span[1]}" if span else ""
+            print(f"coverage: the exclusion of {pattern}{where} matches no point")
+            failed = True
+    if total[1] == 0 or total[3] == 0:
+        print("coverage: no RTL line or branch was measured")
+        failed = True
     if line_percent < args.minimum or branch_percent < args.minimum:
         print(f"coverage: below {args.minimum:.0f}% of lines or branches")
         failed = True
@@ -317,7 +339,8 @@ def main():
             print(f"cover point {point}: missed {' '.join(missed)}")
             failed = True
 
-    print(f"coverage: {'failed' if failed else 'passed'}")
+    print(f"coverage: {'failed' if failed else 'passed'} after {time.monotonic() - started:.0f} s, "
+          f"{build_seconds:.0f} s of it building")
     return 1 if failed else 0
 
 

@@ -34,6 +34,12 @@ class blm_env;
   longint start_cycle;
   longint flush_at = -1;
   bit was_released;
+
+  // A flood test may lose events in full merger queues, which EVENT_LOST must then count on top
+  // of the events the full log refused
+  bit merger_loss_allowed;
+  longint event_lost;
+  longint event_lost_at_log;
   bit traffic_on;
 
   function new(blm_tb_cfg cfg, virtual blm_tb_if vif);
@@ -133,6 +139,7 @@ class blm_env;
     end
     if (vif.paddr[11:2] == RegCheckCtrl[11:2] && vif.pslverr === 1'b0 && vif.pstrb[0]) cfg.seq_en = vif.pwdata[CheckSeqEn];
     if (vif.paddr[11:2] != RegCtrl[11:2] || !vif.pstrb[0]) return;
+    if (vif.pwdata[CtrlEnable] != model.enabled) model.set_enable(vif.pwdata[CtrlEnable], now);
     if (vif.pwdata[CtrlFlush]) flush_at = now + 1;
     if (vif.pwdata[CtrlClearStats]) model.clear_stats();
     if (vif.pwdata[CtrlClearStats]) txn_sb.clear_stats(now);
@@ -360,7 +367,7 @@ class blm_env;
 
     check_match_counters();
 
-    // Nothing pops the event log, so it holds the first 16 events and the rest count as lost
+    // Nothing pops the event log, so it holds the first EvlogDepth events and the rest count as lost
     for (int d = 0; d < NumDir; d++) begin
       expected = model.stat(d, "rebuild_window_drop") + model.stat(d, "rebuild_duplicate")
           + model.stat(d, "rebuild_late_replay");
@@ -371,9 +378,13 @@ class blm_env;
     end
 
     apb.read(RegEventLost, data);
-    expected = sb.presented > 16 ? sb.presented - 16 : 0;
+    expected = sb.presented > EvlogDepth ? sb.presented - EvlogDepth : 0;
     $display("EVENT_LOST               %10d %10d", data, expected);
-    if (data !== expected) sb.fail($sformatf("EVENT_LOST reads %0d, expected %0d", data, expected));
+    event_lost = data;
+    event_lost_at_log = expected;
+    if (data !== expected && !(merger_loss_allowed && data > expected)) begin
+      sb.fail($sformatf("EVENT_LOST reads %0d, expected %0d", data, expected));
+    end
     txn_sb.check_counters(apb);
     check_event_log();
     check_interrupts();
@@ -451,7 +462,7 @@ class blm_env;
     longint violation_slack;
 
     expected[0] = sb.presented > 0;
-    expected[1] = sb.presented > 16;
+    expected[1] = sb.presented > EvlogDepth;
     for (int d = 0; d < NumDir; d++) begin
       expected[2+d] = model.stat(d, "align_lost") > 0;
       expected[4+d] = sb.gap_marker_count[d] > 0;

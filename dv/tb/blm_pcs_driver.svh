@@ -35,6 +35,12 @@ class blm_pcs_driver;
   bit running;
   bit paused;
 
+  // Beat of the current flit at which a new flit starts with a start-of-data marker, or -1
+  int marker_cut_beat = -1;
+
+  // Ordered-set beats still to send while paused
+  int os_while_paused;
+
   // Totals
   longint flits;
   longint os_beats;
@@ -151,6 +157,7 @@ class blm_pcs_driver;
 
   function void step(longint now);
     bit valid;
+    bit cut_by_marker = 0;
 
     cycles++;
     credit += 5 * (int'(rate) + 1);
@@ -173,7 +180,23 @@ class blm_pcs_driver;
       start_retrain();
     end
 
-    if (current == null && paused) begin
+    // Cut the flit short with the marker of the next one
+    if (current != null && marker_cut_beat > 0 && beat == marker_cut_beat) begin
+      current.aborted = 1;
+      aborted++;
+      env.flit_aborted(current, now);
+      current = null;
+      marker_cut_beat = -1;
+      sod_next = 1;
+      cut_by_marker = 1;
+    end
+
+    if (current == null && paused && !cut_by_marker) begin
+      if (os_while_paused > 0) begin
+        os_while_paused--;
+        send_os();
+        return;
+      end
       drive(0, 0, 0, noise());
       return;
     end
@@ -193,7 +216,7 @@ class blm_pcs_driver;
         retrain_beat();
         return;
       end
-      if (!running || flits_since_os >= cfg.os_interval[dir]) begin
+      if (!cut_by_marker && (!running || flits_since_os >= cfg.os_interval[dir])) begin
         os_left = running ? $urandom_range(2) : 0;
         send_os();
         return;

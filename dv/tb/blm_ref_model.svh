@@ -84,6 +84,8 @@ class blm_ref_model;
   blm_scoreboard sb;
 
   // Aligner
+  bit enabled = 1;
+  longint disabled_since;
   bit aligned[NumDir];
   mode_t sampled[NumDir];
   int beat_count[NumDir];
@@ -257,6 +259,7 @@ class blm_ref_model;
   endfunction
 
   function void reset_all();
+    enabled = 1;
     clear_decoder();
     for (int d = 0; d < NumDir; d++) begin
       clear_direction(d);
@@ -325,13 +328,28 @@ class blm_ref_model;
 
   // Lose and acquire alignment
 
-  function void lose(int d, longint now);
+  function void lose(int d, longint now, bit report = 1);
     aligned[d] = 0;
     beat_count[d] = 0;
     loss_epoch[d] = epoch[d];
     ack_exempt[d] = EXEMPT_FULL;
+    if (!report) return;
     count(d, "align_lost");
     emit(EV_ALIGN_LOST, d, 0, now);
+  endfunction
+
+  // Follow CTRL.ENABLE. Clearing it loses alignment without a report, and beats are dropped until
+  // it is set again. Tests change it only while the link is paused, because the model does not
+  // follow the cycle in which the aligner sees the new value.
+  function void set_enable(bit on, longint now);
+    if (!on) begin
+      for (int d = 0; d < NumDir; d++) if (aligned[d]) lose(d, now, 0);
+      disabled_since = now;
+    end else begin
+      // Let the scoreboard take the flits dropped meanwhile as unseen by the monitor
+      for (int d = 0; d < NumDir; d++) sb.note_lost_window(d, disabled_since, now);
+    end
+    enabled = on;
   endfunction
 
   function void acquire(int d, mode_t mode, longint now);
@@ -376,6 +394,12 @@ class blm_ref_model;
     end
 
     if (!valid) return;
+
+    // Drop the beats while CTRL.ENABLE is clear, but keep watching for ordered sets
+    if (!enabled) begin
+      last_os[d] = os;
+      return;
+    end
 
     if (os) begin
       count(d, "os_beat");
@@ -469,10 +493,9 @@ class blm_ref_model;
     end
     if (status == FLIT_UNCORRECTABLE) begin
       uncorrectable_run[d]++;
-      if (cfg.uncorrectable_limit != 0 && uncorrectable_run[d] >= cfg.uncorrectable_limit) begin
-        $error("model: dir %0d reached the uncorrectable limit at %0d, which the stimulus must avoid",
-               d, now);
-      end
+      // The aligner acts on the verdict some cycles later than this, so a test that reaches the
+      // limit pauses the direction after the run
+      if (cfg.uncorrectable_limit != 0 && uncorrectable_run[d] >= cfg.uncorrectable_limit) lose(d, now);
     end else begin
       uncorrectable_run[d] = 0;
     end
@@ -616,9 +639,9 @@ class blm_ref_model;
     match_ack(o, hdr, now);
 
     // Place a lost direction from the first ACK after its outage or run has ended. An ACK whose
-    // flit arrived before the loss still releases and gaps.
+    // flit arrived before the loss, or in its cycle, still releases and gaps.
     if (seq_state[o] == SEQ_LOST) begin
-      if (now < lost_since[o]) begin
+      if (now <= lost_since[o]) begin
         defer_ack(o, hdr, now);
         return;
       end

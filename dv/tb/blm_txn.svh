@@ -49,7 +49,8 @@ class blm_txn_engine;
   int unsigned outstanding;
   int unsigned read_len;
 
-  // Completions owed to the far side
+  // Completions owed to the far side, kept back while hold_answers is set
+  bit hold_answers;
   int unsigned owed_tag[$];
   int unsigned owed_len[$];
   int unsigned owed_requester[$];
@@ -269,7 +270,7 @@ class blm_txn_engine;
       breaks_made[BREAK_NO_ANSWER]++;
       if (peer != null) peer.abandon(tag);
     end
-    if (owed_tag.size() == 0 || !credit_ok(CLASS_COMPLETION, 1 + owed_len[0])) return 0;
+    if (owed_tag.size() == 0 || hold_answers || !credit_ok(CLASS_COMPLETION, 1 + owed_len[0])) return 0;
 
     len = owed_len.pop_front();
     tag = owed_tag.pop_front();

@@ -61,6 +61,13 @@ class blm_txn_read;
   bit replaced;
   int old_len;
   int old_requester;
+
+  // A completion that arrived after this read may have cleared the older read first, so the entry
+  // may be gone already or may still be outstanding
+  bit raced;
+
+  // Index of this read's tag reuse among the apparent failures, or -1
+  int failure_at = -1;
 endclass
 
 // Counter prediction as a range
@@ -87,6 +94,18 @@ typedef enum int {
 } txn_counter_e;
 
 localparam int NumTxnCounters = 9;
+
+// Tag violation found by the model, settled once every cause of doubt in its epoch is known
+class blm_txn_found;
+  event_code_e code;
+  txn_counter_e counter;
+  blm_txn_header header;
+  int min_count;
+  bit flex;
+  bit may_unverify;
+  int table_dir;
+  longint decided_by;
+endclass
 
 class blm_txn_model;
 
@@ -291,12 +310,14 @@ class blm_txn_model;
 
   // Credit updates of one direction and class, sorted by arrival
   longint update_ts[NumDir][3][$];
+  longint update_shown[NumDir][3][$];
   int unsigned update_value[NumDir][3][$];
 
   function void collect_updates(int d);
     blm_txn_header sorted[$];
     for (int c = 0; c < 3; c++) begin
       update_ts[d][c].delete();
+      update_shown[d][c].delete();
       update_value[d][c].delete();
     end
     foreach (headers[d][k]) begin
@@ -313,8 +334,18 @@ class blm_txn_model;
         value = update_value[d][cls][$];
       end
       update_ts[d][cls].push_back(sorted[k].ts);
+      update_shown[d][cls].push_back(sorted[k].shown_at);
       update_value[d][cls].push_back(value);
     end
+  endfunction
+
+  // Count the updates of direction d and class cls that arrived after ts and were released by `by`
+  function int updates_after(int d, int cls, longint ts, longint by);
+    int found = 0;
+    for (int k = update_ts[d][cls].size() - 1; k >= 0 && update_ts[d][cls][k] > ts; k--) begin
+      if (update_shown[d][cls][k] <= by) found++;
+    end
+    return found;
   endfunction
 
   // Find the newest update of direction d and class cls that arrived before ts
@@ -345,55 +376,116 @@ class blm_txn_model;
     bit known;
     bit uncertain;
     bit over;
-    int lost_so_far = 0;
+    bit history_short;
+    bit history_may_be_short;
+    bit at_once;
+    int lost_so_far;
+    int flit_seq;
+    longint flit_ts;
+    int at_once_in_flit;
+    string flit_key;
+    bit overflow_flits[string];
 
-    foreach (headers[d][k]) begin
-      blm_txn_header header = headers[d][k];
-      logic [31:0] dword = header.dword;
-      count_time = header.shown_at;
-      case (dword[31:30])
-        TXN_WRITE: begin
-          cls = CLASS_POSTED;
-          cost = 2 + dword[29:24];
+    // Find the flits and classes with overflows decided at once first, because the other headers
+    // of the class in such a flit may then be counted unverifiable
+    for (int pass = 0; pass < 2; pass++) begin
+      consumed = '{0, 0, 0};
+      lost_so_far = 0;
+      flit_seq = -1;
+      flit_ts = -1;
+      at_once_in_flit = 0;
+      foreach (headers[d][k]) begin
+        blm_txn_header header = headers[d][k];
+        logic [31:0] dword = header.dword;
+        count_time = header.shown_at;
+        case (dword[31:30])
+          TXN_WRITE: begin
+            cls = CLASS_POSTED;
+            cost = 2 + dword[29:24];
+          end
+          TXN_READ: begin
+            cls = CLASS_NONPOSTED;
+            cost = 1;
+          end
+          TXN_COMPLETION: begin
+            cls = CLASS_COMPLETION;
+            cost = 2 + dword[29:24];
+          end
+          default: continue;
+        endcase
+        consumed[cls] += cost;
+
+        // Take the newest limit the other direction showed before this arrival
+        index = update_before(o, cls, header.ts);
+        known = index >= 0;
+        limit = known ? update_value[o][cls][index] : 0;
+        limit_ts = known ? update_ts[o][cls][index] : -1;
+
+        // Count the losses in this direction so far, and decide whether the other one may hide an update
+        while (lost_so_far < losses[d].size() && losses[d][lost_so_far].shown_at <= header.shown_at) lost_so_far++;
+        uncertain = !fresh || lost_so_far > 0 || !known;
+        foreach (losses[o][j]) begin
+          if (losses[o][j].ts_before < header.ts && (losses[o][j].ts_after < 0 || limit_ts < losses[o][j].ts_after)) uncertain = 1;
         end
-        TXN_READ: begin
-          cls = CLASS_NONPOSTED;
-          cost = 1;
+
+        // An overrun acts as a gap, and its event may leave the checker up to `slack` cycles late
+        foreach (overrun_at[d][j]) if (overrun_at[d][j] >= epoch_start && overrun_at[d][j] - 2 * slack <= header.shown_at) uncertain = 1;
+        foreach (overrun_at[o][j]) begin
+          if (overrun_at[o][j] >= epoch_start && overrun_at[o][j] - 2 * slack <= header.shown_at && limit_ts < overrun_at[o][j]) uncertain = 1;
         end
-        TXN_COMPLETION: begin
-          cls = CLASS_COMPLETION;
-          cost = 2 + dword[29:24];
+        over = known && 16'(consumed[cls] - limit) != 0 && 16'(consumed[cls] - limit) < 16'h8000;
+
+        // The checker keeps the two newest limits of a class, so a transaction checked after two
+        // newer updates of the other direction were released cannot find the limit in force. A
+        // count within the kept limits is then unverifiable. The checker judges a flit's credit
+        // checks once its last beat is framed, which is taken here as 8 cycles before to 16 cycles
+        // after that beat leaves the rebuilder.
+        history_short = updates_after(o, cls, header.ts, header.shown_at - 8) >= 2;
+        history_may_be_short = updates_after(o, cls, header.ts, header.shown_at + 16) >= 2;
+        at_once = watermark_passes(o, header.ts) + 3 <= header.shown_at - 8
+            && header.ts + RebuildMarkLag + 3 <= header.shown_at - 8;
+        flit_key = $sformatf("%0d/%0d/%0d", header.seq, header.ts, cls);
+        if (pass == 0) begin
+          if (over && at_once && !uncertain) overflow_flits[flit_key] = 1;
+          continue;
         end
-        default: continue;
-      endcase
-      consumed[cls] += cost;
+        if (!over && !uncertain && (history_may_be_short || overflow_flits.exists(flit_key))) begin
+          count_unverifiable(history_short, 1);
+        end
+        if (debug && over && !uncertain) begin
+          $display("txn model: dir %0d seq %0d class %0d consumed %0d over limit %0d of ts %0d, next update at ts %0d", d,
+                   header.seq, cls, 16'(consumed[cls]), limit, limit_ts,
+                   index + 1 < update_ts[o][cls].size() ? update_ts[o][cls][index+1] : -1);
+        end
 
-      // Take the newest limit the other direction showed before this arrival
-      index = update_before(o, cls, header.ts);
-      known = index >= 0;
-      limit = known ? update_value[o][cls][index] : 0;
-      limit_ts = known ? update_ts[o][cls][index] : -1;
-
-      // Count the losses in this direction so far, and decide whether the other one may hide an update
-      while (lost_so_far < losses[d].size() && losses[d][lost_so_far].shown_at <= header.shown_at) lost_so_far++;
-      uncertain = !fresh || lost_so_far > 0 || !known;
-      foreach (losses[o][j]) begin
-        if (losses[o][j].ts_before < header.ts && (losses[o][j].ts_after < 0 || limit_ts < losses[o][j].ts_after)) uncertain = 1;
-      end
-      over = known && 16'(consumed[cls] - limit) != 0 && 16'(consumed[cls] - limit) < 16'h8000;
-
-      // A held transaction may need a limit older than the short history keeps, which makes it
-      // unverifiable, but it is never passed silently
-      if (uncertain) begin
-        if (over) void'(expect_at(EV_CREDIT_OVERFLOW, header, 0, 1));
-        if (over) count(d, TXC_CREDIT, 0, 1);
-        count_unverifiable(0, 1);
-      end else if (over && header.held) begin
-        void'(expect_at(EV_CREDIT_OVERFLOW, header, 0, 1, 1));
-        count(d, TXC_CREDIT, 0, 1);
-        count_unverifiable(0, 1);
-      end else if (over) begin
-        apparent_failure(EV_CREDIT_OVERFLOW, header, TXC_CREDIT);
+        // An overflow is decided at once when the other direction's watermark has passed the
+        // arrival, as for a held flit. The tentative checks of a class in one flit count as
+        // overflows all together when the first exceeds the limit in force, and otherwise only the
+        // last does while the others are unverifiable, with at most seven for one flit. So the
+        // first overflow of a flit is certain and the others may be unverifiable instead. One that
+        // must wait is parked only when the checker's queue is empty, and is unverifiable otherwise.
+        if (header.seq != flit_seq || header.ts != flit_ts) begin
+          flit_seq = header.seq;
+          flit_ts = header.ts;
+          at_once_in_flit = 0;
+        end
+        if (uncertain) begin
+          if (over) void'(expect_at(EV_CREDIT_OVERFLOW, header, 0, 1));
+          if (over) count(d, TXC_CREDIT, 0, 1);
+          count_unverifiable(0, 1);
+        end else if (over && at_once && !history_may_be_short) begin
+          at_once_in_flit++;
+          void'(expect_at(EV_CREDIT_OVERFLOW, header, at_once_in_flit == 1, 1, at_once_in_flit > 1 && at_once_in_flit <= 7));
+          count(d, TXC_CREDIT, at_once_in_flit == 1, 1);
+          if (at_once_in_flit > 1) count_unverifiable(0, 1);
+        end else if (over && at_once) begin
+          void'(expect_at(EV_CREDIT_OVERFLOW, header, 0, 1, 1));
+          count(d, TXC_CREDIT, 0, 1);
+          count_unverifiable(0, 1);
+        end else if (over) begin
+          apparent_failure(EV_CREDIT_OVERFLOW, header, TXC_CREDIT);
+          failure_flex[failure_flex.size() - 1] = 1;
+        end
       end
     end
   endfunction
@@ -411,16 +503,28 @@ class blm_txn_model;
   event_code_e failure_codes[$];
   txn_counter_e failure_counters[$];
 
+  // Failures that the specification lets pass, because a later completion may be checked first
+  bit failure_may_pass[$];
+
+  // Table whose doubt hides a failure, or -1 for a credit check
+  int failure_table[$];
+
+  // Failures that may be counted unverifiable instead, and still wait in a parked queue
+  bit failure_flex[$];
+
   // Flits of each direction sorted by arrival, with the latest release among them and before
   longint arrival_ts[NumDir][$];
   longint released_by[NumDir][$];
 
-  function void apparent_failure(event_code_e code, blm_txn_header header, txn_counter_e counter);
+  function void apparent_failure(event_code_e code, blm_txn_header header, txn_counter_e counter, int table_dir = -1);
     if (debug) $display("txn model: %s dir %0d seq %0d ts %0d shown %0d header %08h", code.name(), header.dir, header.seq,
                         header.ts, header.shown_at, header.dword);
     failures.push_back(header);
     failure_codes.push_back(code);
     failure_counters.push_back(counter);
+    failure_may_pass.push_back(0);
+    failure_table.push_back(table_dir);
+    failure_flex.push_back(0);
   endfunction
 
   function void index_releases();
@@ -441,8 +545,21 @@ class blm_txn_model;
     end
   endfunction
 
-  // When the watermark of direction d passes ts
+  // When the watermark of direction d passes ts. The rebuilder's mark can stay at the arrival of
+  // the first flit of a stored run until the whole run has drained, so the mark is taken to pass
+  // only when every flit that arrived more than held_threshold cycles before has been released.
   function longint watermark_passes(int d, longint ts);
+    longint at = released_before(d, ts);
+    longint later = released_before(d, at - held_threshold);
+    while (later > at) begin
+      at = later;
+      later = released_before(d, at - held_threshold);
+    end
+    return at;
+  endfunction
+
+  // The latest release among the flits of direction d that arrived before ts
+  function longint released_before(int d, longint ts);
     int low = 0;
     int high = arrival_ts[d].size() - 1;
     longint found = 0;
@@ -467,10 +584,21 @@ class blm_txn_model;
     foreach (order[j]) begin
       blm_txn_header header = failures[order[j]];
       longint passes_at = watermark_passes(1 - header.dir, header.ts);
+      int doubt = failure_table[order[j]] < 0 ? 0 : doubt_of(failure_table[order[j]], header.shown_at, decided_by(header));
       count_time = header.shown_at;
-      if (header.shown_at > parked_until[header.dir] + park_slack && header.shown_at < cut_at - park_cut) begin
-        void'(expect_at(failure_codes[order[j]], header, 1, 1));
-        count(header.dir, failure_counters[order[j]], 1, 1);
+      if (doubt == 2) begin
+        count_unverifiable(!failure_may_pass[order[j]], 1);
+      end else if (doubt == 1) begin
+        void'(expect_at(failure_codes[order[j]], header, 0, 1, !failure_may_pass[order[j]]));
+        count(header.dir, failure_counters[order[j]], 0, 1);
+        count_unverifiable(0, 1);
+      end else if (failure_may_pass[order[j]]) begin
+        void'(expect_at(failure_codes[order[j]], header, 0, 1));
+        count(header.dir, failure_counters[order[j]], 0, 1);
+      end else if (header.shown_at > parked_until[header.dir] + park_slack && header.shown_at < cut_at - park_cut) begin
+        void'(expect_at(failure_codes[order[j]], header, !failure_flex[order[j]], 1, failure_flex[order[j]]));
+        count(header.dir, failure_counters[order[j]], !failure_flex[order[j]], 1);
+        if (failure_flex[order[j]]) count_unverifiable(0, 1);
         // The rebuilder's mark trails the clock by RebuildMarkLag even when nothing is held
         if (passes_at < header.shown_at) passes_at = header.shown_at;
         if (passes_at < header.ts + RebuildMarkLag + 16) passes_at = header.ts + RebuildMarkLag + 16;
@@ -484,6 +612,171 @@ class blm_txn_model;
     failures.delete();
     failure_codes.delete();
     failure_counters.delete();
+    failure_may_pass.delete();
+    failure_table.delete();
+    failure_flex.delete();
+  endfunction
+
+  // Latest cycle in which a parked check of this header can be decided
+  function longint decided_by(blm_txn_header header);
+    longint at = watermark_passes(1 - header.dir, header.ts);
+    if (at < header.shown_at) at = header.shown_at;
+    if (at < header.ts + RebuildMarkLag + 16) at = header.ts + RebuildMarkLag + 16;
+    return at + park_slack;
+  endfunction
+
+  // Outstanding-read tables in doubt. Gap markers, framing errors and overruns of either direction
+  // put both tables in doubt, and so does a flush. A tag check that may not have been parked puts
+  // its own table in doubt. A table stays in doubt for eight ticks after the cause, which is seven
+  // to eight periods of CPL_TICK, so a check decided within seven periods is certain to find the
+  // doubt and one within eight may.
+  longint doubt_start[NumDir][$];
+  bit doubt_sure[NumDir][$];
+  longint sure_lo[NumDir][$];
+  longint sure_hi[NumDir][$];
+  longint maybe_lo[NumDir][$];
+  longint maybe_hi[NumDir][$];
+
+  // Cycles in which the checker presented an overrun of each direction, filled in by the scoreboard
+  longint overrun_at[NumDir][$];
+
+  function void add_doubt(int table_dir, longint start, bit sure);
+    doubt_start[table_dir].push_back(start);
+    doubt_sure[table_dir].push_back(sure);
+  endfunction
+
+  function void collect_doubt();
+    for (int t = 0; t < NumDir; t++) begin
+      doubt_start[t].delete();
+      doubt_sure[t].delete();
+      for (int d = 0; d < NumDir; d++) foreach (losses[d][k]) add_doubt(t, losses[d][k].shown_at, 1);
+      for (int d = 0; d < NumDir; d++) begin
+        foreach (overrun_at[d][k]) if (overrun_at[d][k] >= epoch_start) add_doubt(t, overrun_at[d][k] - slack, 0);
+      end
+      if (!fresh) add_doubt(t, epoch_start, 0);
+    end
+  endfunction
+
+  // Merge the doubt of each cause into intervals
+  function void merge_doubt();
+    int order[$];
+    longint lo;
+    longint hi;
+    for (int t = 0; t < NumDir; t++) begin
+      sure_lo[t].delete();
+      sure_hi[t].delete();
+      maybe_lo[t].delete();
+      maybe_hi[t].delete();
+      order.delete();
+      foreach (doubt_start[t][k]) order.push_back(k);
+      order.sort(k) with (doubt_start[t][k]);
+      foreach (order[j]) begin
+        lo = doubt_start[t][order[j]] - slack;
+        hi = doubt_start[t][order[j]] + 8 * cpl_tick + slack;
+        if (maybe_hi[t].size() > 0 && lo <= maybe_hi[t][$]) begin
+          if (hi > maybe_hi[t][maybe_hi[t].size() - 1]) maybe_hi[t][maybe_hi[t].size() - 1] = hi;
+        end else begin
+          maybe_lo[t].push_back(lo);
+          maybe_hi[t].push_back(hi);
+        end
+        if (!doubt_sure[t][order[j]]) continue;
+        lo = doubt_start[t][order[j]] + slack;
+        hi = doubt_start[t][order[j]] + 7 * cpl_tick - slack;
+        if (hi < lo) continue;
+        if (sure_hi[t].size() > 0 && lo <= sure_hi[t][$]) begin
+          if (hi > sure_hi[t][sure_hi[t].size() - 1]) sure_hi[t][sure_hi[t].size() - 1] = hi;
+        end else begin
+          sure_lo[t].push_back(lo);
+          sure_hi[t].push_back(hi);
+        end
+      end
+    end
+  endfunction
+
+  // 2 when a check decided between from and to certainly finds the table in doubt, 1 when it may,
+  // and 0 when it cannot
+  function int doubt_of(int table_dir, longint from, longint to);
+    foreach (sure_lo[table_dir][k]) begin
+      if (sure_lo[table_dir][k] <= from && to <= sure_hi[table_dir][k]) return 2;
+    end
+    foreach (maybe_lo[table_dir][k]) begin
+      if (to >= maybe_lo[table_dir][k] && from <= maybe_hi[table_dir][k]) return 1;
+    end
+    return 0;
+  endfunction
+
+  // Tag checks that wait for the other direction. Two can be parked, so a third that waits while
+  // two are parked may not be, and then its table is in doubt.
+  longint waiting_until[NumDir][$];
+
+  function void note_tag_wait(blm_txn_header header, int table_dir);
+    int parked = 0;
+    foreach (waiting_until[header.dir][k]) if (waiting_until[header.dir][k] > header.shown_at) parked++;
+    if (parked >= 2) add_doubt(table_dir, header.shown_at, 0);
+    waiting_until[header.dir].push_back(decided_by(header));
+  endfunction
+
+  // Violations found by the tag checks, settled after the pass
+  blm_txn_found found[$];
+
+  // A violation is required with min_count 1. With flex set, it must be counted unverifiable when
+  // it is not reported, and with may_unverify set it may be.
+  function void tag_event(event_code_e code, blm_txn_header header, txn_counter_e counter, int min_count, bit flex,
+                          bit may_unverify, int table_dir, longint decided_by = -1);
+    blm_txn_found entry = new();
+    entry.code = code;
+    entry.header = header;
+    entry.counter = counter;
+    entry.min_count = min_count;
+    entry.flex = flex;
+    entry.may_unverify = may_unverify || flex;
+    entry.table_dir = table_dir;
+    entry.decided_by = decided_by < 0 ? header.shown_at + slack : decided_by;
+    found.push_back(entry);
+  endfunction
+
+  function void settle_found();
+    foreach (found[k]) begin
+      blm_txn_found entry = found[k];
+      int doubt = doubt_of(entry.table_dir, entry.header.shown_at, entry.decided_by);
+      count_time = entry.header.shown_at;
+      if (doubt == 2) begin
+        count_unverifiable(entry.min_count > 0 || entry.flex, 1);
+      end else if (doubt == 1) begin
+        void'(expect_at(entry.code, entry.header, 0, 1, entry.min_count > 0 || entry.flex));
+        count(entry.header.dir, entry.counter, 0, 1);
+        count_unverifiable(0, 1);
+      end else begin
+        void'(expect_at(entry.code, entry.header, entry.min_count, 1, entry.flex));
+        count(entry.header.dir, entry.counter, entry.min_count, 1);
+        if (entry.may_unverify) count_unverifiable(0, 1);
+      end
+    end
+    found.delete();
+  endfunction
+
+  // Settle the timeout windows from first on
+  function void settle_timeouts(int first);
+    for (int k = first; k < timeouts.size(); k++) begin
+      blm_txn_expect entry = timeouts[k];
+      int doubt = doubt_of(entry.dir, entry.ts_lo, entry.ts_hi);
+      bit optional = entry.min_count == 0;
+      count_time = entry.shown_at;
+      if (doubt == 2) begin
+        entry.min_count = 0;
+        entry.max_count = 0;
+        count_unverifiable(1, 1);
+        continue;
+      end
+      if (doubt == 1) begin
+        entry.min_count = 0;
+        optional = 1;
+      end
+      if (!predicted.exists(EV_COMPLETION_TIMEOUT)) predicted[EV_COMPLETION_TIMEOUT] = 0;
+      predicted[EV_COMPLETION_TIMEOUT] += entry.min_count;
+      count(entry.dir, TXC_TIMEOUT, entry.min_count, 1);
+      if (optional) count_unverifiable(0, 1);
+    end
   endfunction
 
   // Tag checks, both directions merged in arrival order
@@ -493,7 +786,7 @@ class blm_txn_model;
     blm_txn_expect entry;
     if (read == null) return;
     if (now < read.expire_lo) return;
-    if (!optional && now <= read.expire_hi) optional = 1;
+    if (!optional && (now <= read.expire_hi || read.raced)) optional = 1;
     entry = new();
     entry.code = EV_COMPLETION_TIMEOUT;
     entry.dir = d;
@@ -502,12 +795,8 @@ class blm_txn_model;
     entry.ts_hi = read.expire_hi;
     entry.min_count = optional ? 0 : 1;
     entry.max_count = 1;
+    entry.shown_at = read.expire_hi;
     timeouts.push_back(entry);
-    count_time = read.expire_hi;
-    if (!predicted.exists(EV_COMPLETION_TIMEOUT)) predicted[EV_COMPLETION_TIMEOUT] = 0;
-    predicted[EV_COMPLETION_TIMEOUT] += entry.min_count;
-    count(d, TXC_TIMEOUT, entry.min_count, 1);
-    if (optional) count_unverifiable(0, 1);
     table_reads[d][tag] = null;
   endfunction
 
@@ -553,6 +842,19 @@ class blm_txn_model;
     end
   endfunction
 
+  // Whether a completion may be checked before the tag reuse of an earlier arrival. The other
+  // direction holds back later flits only once the reuse's arrival time is known, which comes
+  // with the framing of its flit's last beat, and only for 48 cycles. A completion flit shown
+  // within race_window cycles of the reuse's flit may have been taken before that.
+  longint race_window = 8;
+
+  function bit completion_first(int read_dir, blm_txn_read read, blm_txn_header completion);
+    longint decide_at = watermark_passes(1 - read_dir, read.ts);
+    if (decide_at < read.ts + RebuildMarkLag + 3) decide_at = read.ts + RebuildMarkLag + 3;
+    if (completion.shown_at <= read.shown_at + race_window) return 1;
+    return decide_at > read.shown_at + 48 && completion.shown_at <= decide_at + race_window;
+  endfunction
+
   function void check_tags(longint epoch_end);
     int next[NumDir] = '{0, 0};
     int d;
@@ -561,6 +863,8 @@ class blm_txn_model;
     blm_txn_header header;
     blm_txn_read read;
     bit either;
+    bit race;
+    int reuse_at;
     longint since;
 
     next_expiry = 64'h7FFF_FFFF_FFFF_FFFF;
@@ -578,18 +882,19 @@ class blm_txn_model;
       case (header.dword[31:30])
         TXN_READ: begin
           read = table_reads[d][tag];
+          reuse_at = -1;
 
           // A read of this direction lost less than a timeout period ago may hold the same tag
           if (read == null && loss_within(d, header.shown_at)) count_unverifiable(0, 1);
           if (read != null) begin
-            either = answer_may_be_lost(d, read, header.shown_at) || header.shown_at >= read.expire_lo;
+            either = answer_may_be_lost(d, read, header.shown_at) || header.shown_at >= read.expire_lo || read.raced;
             if (either) begin
-              void'(expect_at(EV_TAG_REUSE, header, 0, 1));
-              count(d, TXC_TAG_REUSE, 0, 1);
-              count_unverifiable(0, 1);
+              tag_event(EV_TAG_REUSE, header, TXC_TAG_REUSE, 0, 0, 1, d, decided_by(header));
               if (header.shown_at >= read.expire_lo) expire(d, tag, header.shown_at, 1);
             end else begin
-              apparent_failure(EV_TAG_REUSE, header, TXC_TAG_REUSE);
+              note_tag_wait(header, d);
+              apparent_failure(EV_TAG_REUSE, header, TXC_TAG_REUSE, d);
+              reuse_at = failures.size() - 1;
             end
           end
           if (read != null) begin
@@ -598,6 +903,7 @@ class blm_txn_model;
             read.replaced = 1;
             read.old_len = old.len;
             read.old_requester = old.requester;
+            read.failure_at = reuse_at;
           end else begin
             read = new();
           end
@@ -613,14 +919,27 @@ class blm_txn_model;
         end
         TXN_COMPLETION: begin
           read = table_reads[o][tag];
-          if (read != null) begin
+          if (debug && read != null && read.replaced) begin
+            $display("txn model: completion dir %0d seq %0d ts %0d shown %0d clears reused tag %0d of read seq %0d ts %0d",
+                     d, header.seq, header.ts, header.shown_at, tag, read.seq, read.ts);
+          end
+          race = read != null && !read.raced && read.replaced && header.ts >= read.ts && completion_first(o, read, header);
+          if (race && read.failure_at >= 0) failure_may_pass[read.failure_at] = 1;
+          if (race && debug) $display("txn model: completion dir %0d seq %0d may be checked before the tag reuse it follows", d,
+                                      header.seq);
+          if (read != null && read.raced) begin
+            // The entry is either gone, or it is the newer read, which this completion answers
+            tag_event(EV_UNEXPECTED_COMPLETION, header, TXC_UNEXPECTED, 0, 0, 0, o, decided_by(header));
+            if (read.len != header.dword[29:24] || read.requester != header.dword[15:0]) begin
+              tag_event(EV_LENGTH_ERROR, header, TXC_LENGTH, 0, 0, 0, o);
+            end
+            table_reads[o][tag] = null;
+          end else if (read != null) begin
             if (header.shown_at >= read.expire_lo) begin
               expire(o, tag, header.shown_at, 1);
-              void'(expect_at(EV_UNEXPECTED_COMPLETION, header, 0, 1));
-              count(d, TXC_UNEXPECTED, 0, 1);
+              tag_event(EV_UNEXPECTED_COMPLETION, header, TXC_UNEXPECTED, 0, 0, 0, o, decided_by(header));
               if (read.len != header.dword[29:24] || read.requester != header.dword[15:0]) begin
-                void'(expect_at(EV_LENGTH_ERROR, header, 0, 1));
-                count(d, TXC_LENGTH, 0, 1);
+                tag_event(EV_LENGTH_ERROR, header, TXC_LENGTH, 0, 0, 0, o);
               end
             end else if (read.len != header.dword[29:24] || read.requester != header.dword[15:0]) begin
               // Either read of a reused tag may be the one compared, and a stale read needs both a
@@ -631,13 +950,12 @@ class blm_txn_model;
               if (debug) $display("txn model: length error dir %0d seq %0d ts %0d tag %0d: read seq %0d len_m1 %0d req %04h, completion len_m1 %0d req %04h%s",
                                   d, header.seq, header.ts, tag, read.seq, read.len, read.requester, header.dword[29:24],
                                   header.dword[15:0], pick(read.replaced, " (tag reused)", ""));
-              void'(expect_at(EV_LENGTH_ERROR, header, certain, 1));
-              count(d, TXC_LENGTH, certain, 1);
+              tag_event(EV_LENGTH_ERROR, header, TXC_LENGTH, certain, 0, 0, o);
             end else if (read.replaced && (read.old_len != header.dword[29:24] || read.old_requester != header.dword[15:0])) begin
-              void'(expect_at(EV_LENGTH_ERROR, header, 0, 1));
-              count(d, TXC_LENGTH, 0, 1);
+              tag_event(EV_LENGTH_ERROR, header, TXC_LENGTH, 0, 0, 0, o);
             end
-            table_reads[o][tag] = null;
+            if (race) read.raced = 1;
+            else table_reads[o][tag] = null;
           end else begin
             // Completions are unverifiable for one timeout period after reads may have been lost
             since = 64'h7FFF_FFFF_FFFF_FFFF;
@@ -645,17 +963,14 @@ class blm_txn_model;
               if (losses[o][k].shown_at <= header.shown_at + slack) since = header.shown_at - losses[o][k].shown_at;
             end
             if (!fresh && header.shown_at - epoch_start <= 4 * cpl_tick + slack) begin
-              void'(expect_at(EV_UNEXPECTED_COMPLETION, header, 0, 1));
-              count(d, TXC_UNEXPECTED, 0, 1);
-              count_unverifiable(0, 1);
+              tag_event(EV_UNEXPECTED_COMPLETION, header, TXC_UNEXPECTED, 0, 0, 1, o, decided_by(header));
             end else if (since < 3 * cpl_tick - slack) begin
               count_unverifiable(1, 1);
             end else if (since <= 4 * cpl_tick + slack) begin
-              void'(expect_at(EV_UNEXPECTED_COMPLETION, header, 0, 1));
-              count(d, TXC_UNEXPECTED, 0, 1);
-              count_unverifiable(0, 1);
+              tag_event(EV_UNEXPECTED_COMPLETION, header, TXC_UNEXPECTED, 0, 0, 1, o, decided_by(header));
             end else begin
-              apparent_failure(EV_UNEXPECTED_COMPLETION, header, TXC_UNEXPECTED);
+              note_tag_wait(header, o);
+              apparent_failure(EV_UNEXPECTED_COMPLETION, header, TXC_UNEXPECTED, o);
             end
           end
         end
@@ -677,6 +992,7 @@ class blm_txn_model;
 
   // Run one epoch and clear it
   function void run_epoch(longint epoch_end, bit cut = 0);
+    int first_timeout;
     if (debug) begin
       $display("txn model: epoch from %0d to %0d, %0d and %0d stream items, fresh %0d", epoch_start, epoch_end,
                items[0].size(), items[1].size(), fresh);
@@ -689,8 +1005,15 @@ class blm_txn_model;
     end
     for (int d = 0; d < NumDir; d++) frame_direction(d);
     for (int d = 0; d < NumDir; d++) collect_updates(d);
+    index_releases();
     for (int d = 0; d < NumDir; d++) check_credits(d);
+    first_timeout = timeouts.size();
+    for (int d = 0; d < NumDir; d++) waiting_until[d].delete();
+    collect_doubt();
     check_tags(epoch_end);
+    merge_doubt();
+    settle_found();
+    settle_timeouts(first_timeout);
     settle_failures();
     for (int d = 0; d < NumDir; d++) items[d].delete();
   endfunction

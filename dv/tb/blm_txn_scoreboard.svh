@@ -34,6 +34,9 @@ class blm_txn_scoreboard;
   // Overrun events that the rules allow, each leaving up to a flit of headers unchecked
   int allowed_overruns[NumDir];
 
+  // Framer and checker counters as read at the end, for the tests
+  longint dut_counters[NumDir][NumTxnCounters];
+
   // Latency figures
   longint worst_latency[event_code_e];
   longint held_latency[int];
@@ -118,8 +121,15 @@ class blm_txn_scoreboard;
     seen.push_back(entry);
   endfunction
 
+  // Tell the model when the checker overran, because an overrun puts the read tables in doubt
+  function void feed_overruns();
+    for (int d = 0; d < NumDir; d++) model.overrun_at[d].delete();
+    foreach (seen[k]) if (seen[k].ev.code == EV_CHECK_OVERRUN) model.overrun_at[seen[k].ev.dir].push_back(seen[k].at);
+  endfunction
+
   // Close the epoch at a reset or flush. Events of flits shown just before it may be cut off.
   function void on_reset(string why, longint now);
+    feed_overruns();
     model.run_epoch(now, why == "flush");
     foreach (model.expects[key]) begin
       if (model.expects[key].shown_at > now - 128 && model.expects[key].seen == 0) model.expects[key].min_count = 0;
@@ -251,6 +261,7 @@ class blm_txn_scoreboard;
       $display("transactions: %0d framer and checker events not compared (+check_txn not given)", seen.size());
       return;
     end
+    feed_overruns();
     model.run_epoch(now);
     match_events();
   endfunction
@@ -286,6 +297,7 @@ class blm_txn_scoreboard;
         blm_txn_range range = model.counters[d][k];
         apb.transfer(0, RegStatsDir + RegStatsStride * d + FirstCounter + 4 * k, '0, '0, data, slverr);
         if (slverr) fail($sformatf("%s dir %0d read completes with pslverr", names[k], d));
+        dut_counters[d][k] = data;
         if (k == TXC_UNCHECKED) range.hi += PayloadDwords * allowed_overruns[d];
         line = {line, $sformatf("  %10d  %7d to %-7d", data, range.lo, range.hi)};
         if (k == TXC_UNVERIFIABLE) begin

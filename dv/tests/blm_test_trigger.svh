@@ -10,9 +10,11 @@ class blm_test_trigger_events extends blm_test_trigger_base;
     super.new("trigger_events", vif);
   endfunction
 
-  // Make `count` later new flits of direction d bad at the tap, `spacing` apart
-  function void tap_errors(int d, int count, int spacing);
+  // Make `count` later new flits of direction d bad at the tap, `spacing` apart, starting at an odd
+  // sequence number when asked
+  function void tap_errors(int d, int count, int spacing, bit odd = 0);
     int next = env.partners[d].tx_next_abs + 8;
+    if (odd && next % 2 == 0) next++;
     for (int k = 0; k < count; k++) env.channels[d].force_error(SEG_TAP, ERR_TWO, next + spacing * k);
   endfunction
 
@@ -71,7 +73,7 @@ class blm_test_trigger_events extends blm_test_trigger_base;
     arm_trigger();
     resume_all();
     tap_errors(0, 2, 20);
-    tap_errors(1, 6, 12);
+    tap_errors(1, 6, 12, 1);
     run_phase("three states", 160);
     if (expected_pulses.size() != 1) fail("the stimulus did not complete the three-state sequence");
     expect_irq("three states", 1, 0);
@@ -284,12 +286,12 @@ class blm_test_trigger_txn extends blm_test_trigger_base;
       fail($sformatf("%s: no presentation completes the trigger (%0d pulses)", what, pulses.size()));
       return null;
     end
-    $display("%s: completed by dir %0d flit %0d, half %0d of the beat shown at %0d with %0d headers, %0d %s",
-             what, beat.dir, beat.seq, beat.half, beat.shown_at, beat.headers.size(), matched_before,
+    $display("%s: completed by dir %0d flit %0d, part %0d of the beat shown at %0d with %0d headers, %0d %s",
+             what, beat.dir, beat.seq, beat.part, beat.shown_at, beat.headers.size(), matched_before,
              "matching presentations before it");
     if (first != beat) begin
-      $display("%s: a split intake can complete it as early as dir %0d flit %0d, half %0d of the beat shown at %0d",
-               what, first.dir, first.seq, first.half, first.shown_at);
+      $display("%s: a split intake can complete it as early as dir %0d flit %0d, part %0d of the beat shown at %0d",
+               what, first.dir, first.seq, first.part, first.shown_at);
     end
     if (pulses.size() != 1) begin
       fail($sformatf("%s: %0d pulses of lmon_host_trigger, expected 1", what, pulses.size()));
@@ -310,8 +312,8 @@ class blm_test_trigger_txn extends blm_test_trigger_base;
       foreach (beats[k].headers[h]) items.push_back(blm_trig_item::of_header(beats[k].dir, beats[k].headers[h]));
       if (trig.match_bits(items) == 0) continue;
       limit--;
-      $display("  matching presentation: dir %0d flit %0d half %0d shown at %0d, %0d headers, match bits %02h",
-               beats[k].dir, beats[k].seq, beats[k].half, beats[k].shown_at, beats[k].headers.size(),
+      $display("  matching presentation: dir %0d flit %0d part %0d shown at %0d, %0d headers, match bits %02h",
+               beats[k].dir, beats[k].seq, beats[k].part, beats[k].shown_at, beats[k].headers.size(),
                trig.match_bits(items));
       foreach (beats[k].headers[h]) $display("    header %08h", beats[k].headers[h]);
     end
@@ -385,36 +387,41 @@ class blm_test_trigger_txn extends blm_test_trigger_base;
     finish_traffic();
   endtask
 
-  // Four matching writes at the start of a flit take slots 2 to 9 of beat 0, so the checker
-  // presents three of them in one cycle and the fourth in a later one. That is two occurrences,
-  // and the fifth write completes a count of three. A count per header or per beat fires early
-  // or late.
+  // One more matching write than a presentation holds, at the start of a flit, all in beat 0. The
+  // checker presents them in two cycles, which is two occurrences, and a write in a later flit
+  // completes a count of three. A count per header or per beat fires early or late.
   task one_occurrence();
     longint since;
     int matched_before;
+    int writes = CheckSlots + 1;
+    int spans = (writes + CheckSlots - 1) / CheckSlots;
+    logic [31:0] burst[$];
     blm_trig_beat beat;
+    repeat (writes) burst.push_back(WriteA);
+    $display("one occurrence a cycle: %0d writes of beat 0 span %0d presentations of %0d headers", writes, spans,
+             CheckSlots);
     pause_all();
     clear_trigger();
     set_comparator(0, TRIG_TXN, 0, 4, WriteA, 32'hFFFF_FFFF);
-    set_state(0, 8'h01, 0, 0, 1, 3);
+    set_state(0, 8'h01, 0, 0, 1, spans + 1);
     arm_trigger();
     since = env.now;
     resume_all();
 
-    // Place four writes in one beat
-    place_writes(0, '{WriteA, WriteA, WriteA, WriteA});
+    // Place the writes in one beat
+    place_writes(0, burst);
     wait_placed(0);
     run_flits(0, 30);
     if (completing_beat(since, matched_before, 1) != null) begin
-      fail("one occurrence a cycle: the model completes the trigger on the four writes of one beat");
+      fail("one occurrence a cycle: the model completes the trigger on the writes of one beat");
     end
-    $display("one occurrence a cycle: four writes of one beat give %0d occurrences in the model", trig.count);
-    if (trig.count != 2) begin
-      fail($sformatf("one occurrence a cycle: the four writes span %0d presentations, expected 2", trig.count));
+    $display("one occurrence a cycle: %0d writes of one beat give %0d occurrences in the model", writes, trig.count);
+    if (trig.count != spans) begin
+      fail($sformatf("one occurrence a cycle: the writes span %0d presentations, expected %0d", trig.count, spans));
     end
-    if (pulses.size() != 0) fail($sformatf("one occurrence a cycle: pulse at %0d after four writes of one beat", pulses[0]));
+    if (pulses.size() != 0) fail($sformatf("one occurrence a cycle: pulse at %0d after the writes of one beat", pulses[0]));
 
-    // Complete the count with a fifth write
+    // Complete the count with one more write
     place_writes(0, '{WriteA});
     wait_placed(0);
     run_flits(0, 30);

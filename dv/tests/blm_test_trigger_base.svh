@@ -1,10 +1,10 @@
 // Trigger and capture test helpers
 
-// Transaction headers of one checker presentation (slots 0 to 7 or 8 to 15 of a beat), in stream order
+// Transaction headers of one checker presentation (the next CheckSlots headers of a beat), in stream order
 class blm_trig_beat;
   int dir;
   int seq;
-  int half;
+  int part;
   longint shown_at;
   logic [31:0] headers[$];
 
@@ -31,7 +31,9 @@ class blm_test_trigger_base extends blm_test_model_base;
   int cap_first;
   longint trig_armed_at;
 
-  // Framing of the rebuilt streams into header beats
+  // Framing of the rebuilt streams into header beats. The checker presents the headers of a beat
+  // in groups of CheckSlots, counted from the beat's first header.
+  localparam int Presentations = FrameSlots / CheckSlots;
   bit frame_on;
   blm_trig_beat beats[$];
   logic [7:0] flit_bytes[NumDir][FlitBytes];
@@ -89,6 +91,7 @@ class blm_test_trigger_base extends blm_test_model_base;
   // Frame the delivered stream as the specification's framer does, one header beat per stream beat
   function void frame_beat(int d, stream_t beat);
     blm_trig_beat found;
+    int in_beat[BeatsPerFlit];
     logic [5:0] start;
     int owed;
     if (beat.valid !== 1'b1) return;
@@ -110,14 +113,16 @@ class blm_test_trigger_base extends blm_test_model_base;
     end
     framer_in_step[d] = 1;
     owed = 0;
+    in_beat = '{default: 0};
 
-    // Each header belongs to the beat that holds its last byte, in the half of its slot
-    for (int b = 0; b < 2 * BeatsPerFlit; b++) begin
+    // Each header belongs to the beat that holds its last byte, in the presentation of its rank
+    // among the headers of that beat
+    for (int b = 0; b < Presentations * BeatsPerFlit; b++) begin
       found = new();
       found.dir = d;
       found.seq = beat.seq;
-      found.half = b % 2;
-      found.shown_at = beat_at[d][b / 2];
+      found.part = b % Presentations;
+      found.shown_at = beat_at[d][b / Presentations];
       beats.push_back(found);
     end
     for (int k = start; k < PayloadDwords; k++) begin
@@ -127,7 +132,9 @@ class blm_test_trigger_base extends blm_test_model_base;
       for (int b = 0; b < 4; b++) dword[31-8*b-:8] = flit_bytes[d][PayloadFirst+4*k+b];
       if (dword == NopDwordInt) continue;
       last = PayloadFirst + 4 * k + 3;
-      found = beats[beats.size() - 2 * BeatsPerFlit + 2 * (last / BeatBytes) + (last % BeatBytes) / (BeatBytes / 2)];
+      found = beats[beats.size() - Presentations * BeatsPerFlit + Presentations * (last / BeatBytes)
+                    + in_beat[last / BeatBytes] / CheckSlots];
+      in_beat[last / BeatBytes]++;
       found.headers.push_back(dword);
       if (dword[31:30] inside {TXN_READ, TXN_COMPLETION}) found.split = 1;
       owed = dword[31:30] inside {TXN_WRITE, TXN_COMPLETION} ? dword[29:24] + 1 : 0;

@@ -69,6 +69,13 @@ class blm_test_txn_base extends blm_test_directed_base;
                                                    code.name(), at_least));
   endfunction
 
+  // Count the events of one code and direction that the framer and checker presented
+  function int presented(event_code_e code, int d);
+    int found = 0;
+    foreach (env.txn_sb.seen[k]) if (env.txn_sb.seen[k].ev.code == code && env.txn_sb.seen[k].ev.dir == d) found++;
+    return found;
+  endfunction
+
   function void expect_clean();
     event_code_e codes[] = '{EV_FRAMING_ERROR, EV_CHECK_OVERRUN, EV_CREDIT_OVERFLOW, EV_TAG_REUSE,
                              EV_UNEXPECTED_COMPLETION, EV_LENGTH_ERROR, EV_COMPLETION_TIMEOUT};
@@ -190,7 +197,14 @@ class blm_test_txn_credit extends blm_test_txn_base;
 
   virtual task check();
     super.check();
-    for (int d = 0; d < NumDir; d++) expect_broken(d, BREAK_CREDIT, EV_CREDIT_OVERFLOW, 2);
+
+    // An overflow that must wait for the other direction is unverifiable when the checker's
+    // queue is not empty, so only some of them are certain to be reported
+    for (int d = 0; d < NumDir; d++) begin
+      expect_broken(d, BREAK_CREDIT, EV_CREDIT_OVERFLOW, 0);
+      $display("%s: dir %0d presented %0d EV_CREDIT_OVERFLOW", name, d, presented(EV_CREDIT_OVERFLOW, d));
+      if (presented(EV_CREDIT_OVERFLOW, d) == 0) fail($sformatf("dir %0d reported none of its credit overflows", d));
+    end
   endtask
 
 endclass
@@ -434,7 +448,9 @@ class blm_test_txn_review_s3 extends blm_test_txn_base;
     cfg.initial_credit[CLASS_NONPOSTED] = 128;
   endfunction
 
-  // Lose a flit of each direction before the far ends, and start each held run with a posted write
+  // Lose a flit of each direction before the far ends, and plan a tag reuse and a short
+  // completion in held flits of both. A reuse in a held flit may pass, because the completion
+  // of the older read can be checked first, but a length error never can.
   virtual task traffic();
     int lost[NumDir];
     for (int round = 1; round <= 3; round++) begin
@@ -444,9 +460,10 @@ class blm_test_txn_review_s3 extends blm_test_txn_base;
         env.channels[d].force_error(SEG_TX_RETIMER, ERR_TWO, lost[d]);
         env.partners[d].plan_flit(lost[d] + 6).reuse = 1;
         env.partners[d].plan_flit(lost[d] + 6).reads = 1;
+        env.partners[d].plan_flit(lost[d] + 8).short_completion = 1;
       end
-      $display("[%0d] %s: flits %0d and %0d lost before both far ends, tag reuses planned in held flits", env.now, name,
-               lost[0] % SeqMod, lost[1] % SeqMod);
+      $display("[%0d] %s: flits %0d and %0d lost before both far ends, tag reuses and short completions planned in held flits",
+               env.now, name, lost[0] % SeqMod, lost[1] % SeqMod);
     end
   endtask
 
@@ -456,7 +473,8 @@ class blm_test_txn_review_s3 extends blm_test_txn_base;
       expect_no_gaps(d);
       expect_complete(d);
       if (env.partners[1-d].naks_sent[NAK_SELECTIVE] == 0) fail($sformatf("the far end of dir %0d sent no selective NAK", d));
-      expect_broken(d, BREAK_TAG_REUSE, EV_TAG_REUSE, 1);
+      expect_broken(d, BREAK_TAG_REUSE, EV_TAG_REUSE, 0);
+      expect_broken(d, BREAK_SHORT, EV_LENGTH_ERROR, 6);
     end
     if (env.txn_sb.held_latency.size() == 0) fail("no violation was reported from a held flit");
   endtask
@@ -477,47 +495,65 @@ class blm_test_txn_review_r5 extends blm_test_txn_base;
     cfg.far_delay[1] = 200;
     cfg.initial_credit[CLASS_NONPOSTED] = 160;
     cfg.long_percent = 0;
+    cfg.weight_read = 40;
+    cfg.weight_write = 40;
+    cfg.initial_credit[CLASS_COMPLETION] = 8192;
     max_cycles = 150_000;
   endfunction
 
-  // Odd flits carry a wrong start and even flits a short completion, because the framer takes the
-  // start of the flit after a mismatch without comparing it
+  // Every held flit carries a completion half the length of its read. A wrong start would serve
+  // as well for the framer, but its gap flag puts both read tables in doubt for eight ticks, which
+  // hides the length errors of the flits after it. Direction 0 keeps its answers back first, so
+  // that every held flit has completions to carry.
   virtual task traffic();
     int lost;
-    wait_sent(0, 200);
+    longint waited = 0;
+    engine(1).read_len = 12;
+    wait_sent(0, 150);
+    engine(0).hold_answers = 1;
+    while (engine(0).owed_tag.size() < 180 && waited++ < 20_000) @(stepped);
+    $display("[%0d] %s: dir 0 owes %0d completions", env.now, name, engine(0).owed_tag.size());
+    engine(0).hold_answers = 0;
     lost = env.partners[0].tx_next_abs + 4;
-    for (int k = 1; k <= 32; k++) begin
-      blm_txn_plan plan = env.partners[0].plan_flit(lost + k);
-      if (k % 2 == 1) begin
-        plan.wrong_start = 1;
-      end else begin
-        plan.short_completion = 1;
-      end
-    end
+    for (int k = 1; k <= 32; k++) env.partners[0].plan_flit(lost + k).short_completion = 1;
     hold32(0, lost);
     $display("[%0d] %s: replay of %0d shown, 32 held flits follow", env.now, name, lost % SeqMod);
+    engine(1).read_len = 0;
   endtask
+
+  // Check that the model requires a report from every held flit
+  function bit model_requires(int rank);
+    foreach (env.txn_sb.model.expects[key]) begin
+      blm_txn_expect entry = env.txn_sb.model.expects[key];
+      if (entry.held && entry.min_count > 0 && env.txn_sb.held_rank_of(entry.dir, entry.seq, entry.ts_lo) == rank) return 1;
+    end
+    return 0;
+  endfunction
 
   virtual task check();
     longint worst = 0;
     int late = 0;
+    int beyond_estimate = 0;
     super.check();
     if (hold_max[0] != 32) fail($sformatf("the far receiver held %0d flits, the case needs 32", hold_max[0]));
     for (int k = 1; k <= 32; k++) begin
+      if (!model_requires(k)) fail($sformatf("the model requires no violation report from held flit E+%0d", k));
       if (!env.txn_sb.held_latency.exists(k)) begin
         fail($sformatf("no violation of held flit E+%0d was reported", k));
         continue;
       end
       if (env.txn_sb.held_latency[k] > worst) worst = env.txn_sb.held_latency[k];
       if (env.txn_sb.held_latency[k] > cfg.latency_limit) late++;
-      $display("review R5: held flit E+%0d reported %0d cycles after the replay's last beat (37 + 4k = %0d)", k,
+      if (env.txn_sb.held_latency[k] > 37 + 4 * k) beyond_estimate++;
+      $display("review R5: held flit E+%0d reported %0d cycles after the replay's last beat (about 37 + 4k = %0d)", k,
                env.txn_sb.held_latency[k], 37 + 4 * k);
-      if (env.txn_sb.held_latency[k] > cfg.latency_limit + 4 * k) begin
-        fail($sformatf("held flit E+%0d reported %0d cycles after the replay, beyond 64 + 4k", k, env.txn_sb.held_latency[k]));
-      end
     end
-    $display("review R5: worst %0d cycles from the replay's last beat, %0d of 32 held flits beyond %0d cycles", worst, late,
-             cfg.latency_limit);
+    $display("review R5: worst %0d cycles from the replay's last beat, %0d of 32 held flits beyond %0d cycles, %0d beyond 37 + 4k",
+             worst, late, cfg.latency_limit, beyond_estimate);
+    if (late > 0) begin
+      fail($sformatf("%0d of 32 held flits reported beyond the required %0d cycles, worst %0d", late, cfg.latency_limit,
+                     worst));
+    end
   endtask
 
 endclass
@@ -526,17 +562,20 @@ endclass
 // flit-shown violations
 class blm_test_txn_review_r6 extends blm_test_txn_base;
 
-  longint expiry_at;
+  int reuse_flit;
 
   function new(virtual blm_tb_if vif);
     super.new("txn_review_r6", vif);
   endfunction
 
+  // Posted credits are scarce, so that an overdraft shows at once
   virtual function void configure();
     super.configure();
-    cfg.new_flits = 2500;
+    cfg.new_flits = 3500;
     cfg.weight_read = 0;
     cfg.weight_write = 100;
+    cfg.initial_credit[CLASS_POSTED] = 80;
+    cfg.credit_step = 8;
     cfg.initial_credit[CLASS_NONPOSTED] = 512;
     cfg.initial_credit[CLASS_COMPLETION] = 4096;
     max_cycles = 200_000;
@@ -545,6 +584,7 @@ class blm_test_txn_review_r6 extends blm_test_txn_base;
   virtual task traffic();
     int first;
     longint seen_at;
+    longint reuse_at;
 
     set_cpl_tick(1500);
 
@@ -554,11 +594,14 @@ class blm_test_txn_review_r6 extends blm_test_txn_base;
     env.partners[0].plan_flit(first).reads = PayloadDwords;
     env.partners[0].plan_flit(first + 1).reads = PayloadDwords;
     env.partners[0].plan_flit(first + 1).reuse = 1;
+    reuse_flit = (first + 1) % SeqMod;
+    reuse_at = env.now;
     $display("[%0d] %s: flits %0d and %0d carry 59 reads, the second on busy tags", env.now, name, first % SeqMod,
-             (first + 1) % SeqMod);
+             reuse_flit);
 
-    // Four flits of reads from direction 0 that are never answered
-    wait_sent(0, 600);
+    // Four flits of reads from direction 0 that are never answered. A reuse that could not be
+    // parked puts the table in doubt for eight ticks, so they are sent after that.
+    while (env.now < reuse_at + 9 * 1500) @(stepped);
     first = env.partners[0].tx_next_abs + 2;
     for (int k = 0; k < 4; k++) begin
       env.partners[0].plan_flit(first + k).reads = PayloadDwords;
@@ -567,30 +610,109 @@ class blm_test_txn_review_r6 extends blm_test_txn_base;
     seen_at = env.now;
     $display("[%0d] %s: 236 reads of dir 0 will never be answered", env.now, name);
 
-    // Break the framing of every fourth flit of the same direction while the reads expire, 3 to
-    // 4 ticks later. Losses in direction 1 would hide completions and leave the timeouts open.
+    // Let both partners overdraw their posted credits while the reads expire, 3 to 4 ticks later.
+    // A framing error or a gap would put the read tables in doubt and hide the timeouts.
     while (env.now < seen_at + 3 * 1500 - 200) @(stepped);
-    for (int k = 0; k < 1600 / 18; k++) begin
-      engine(0).break_rule(BREAK_START);
-      wait_cycles(36);
+    for (int k = 0; k < 1600 / 150; k++) begin
+      for (int d = 0; d < NumDir; d++) engine(d).overdraw(CLASS_POSTED, 200);
+      wait_cycles(150);
     end
-    expiry_at = seen_at;
+    $display("[%0d] %s: both partners overdrew their posted credits every 150 cycles around the timeouts", env.now, name);
   endtask
 
   virtual task body();
+    env.merger_loss_allowed = 1;
     super.body();
     env.run_cycles(4 * env.txn_sb.model.cpl_tick + 1000);
   endtask
 
+  // Every violation that a counter holds and no presented event carries must sit in an event the
+  // merger lost, and every event the merger lost must carry at least one of them
+  function void check_merger_losses();
+    event_code_e codes[5] = '{EV_CREDIT_OVERFLOW, EV_TAG_REUSE, EV_UNEXPECTED_COMPLETION, EV_LENGTH_ERROR,
+                               EV_COMPLETION_TIMEOUT};
+    txn_counter_e counters[5] = '{TXC_CREDIT, TXC_TAG_REUSE, TXC_UNEXPECTED, TXC_LENGTH, TXC_TIMEOUT};
+    longint merger_lost = env.event_lost - env.event_lost_at_log;
+    longint missing_total = 0;
+    int missing_kinds = 0;
+    foreach (codes[c]) begin
+      for (int d = 0; d < NumDir; d++) begin
+        longint shown = 0;
+        longint missing;
+        foreach (env.txn_sb.seen[k]) begin
+          if (env.txn_sb.seen[k].ev.code == codes[c] && env.txn_sb.seen[k].ev.dir == d) shown += env.txn_sb.seen[k].ev.count;
+        end
+        missing = env.txn_sb.dut_counters[d][counters[c]] - shown;
+        if (missing < 0) fail($sformatf("%s dir %0d: events carry %0d, the counter only %0d", codes[c].name(), d, shown,
+                                        env.txn_sb.dut_counters[d][counters[c]]));
+        if (missing > 0) begin
+          missing_total += missing;
+          missing_kinds++;
+          $display("review R6: %s dir %0d: counter %0d, presented events carry %0d", codes[c].name(), d,
+                   env.txn_sb.dut_counters[d][counters[c]], shown);
+        end
+      end
+    end
+    $display("review R6: %0d events lost in the merger queues, %0d counted violations in no presented event", merger_lost,
+             missing_total);
+    if (merger_lost < missing_kinds || merger_lost > missing_total) begin
+      fail($sformatf("%0d events lost in the merger cannot hold the %0d counted violations of %0d kinds that no event shows",
+                     merger_lost, missing_total, missing_kinds));
+    end
+  endfunction
+
   virtual task check();
+    longint reuses;
+    longint unverifiable;
+    longint timeouts_from;
+    longint timeouts_to;
+    int beside = 0;
     super.check();
-    expect_broken(0, BREAK_TAG_REUSE, EV_TAG_REUSE, 1);
-    expect_broken(0, BREAK_START, EV_FRAMING_ERROR, 10);
+
+    // Reuses that wait behind two parked checks put the table in doubt, which may hide them all
+    expect_broken(0, BREAK_TAG_REUSE, EV_TAG_REUSE, 0);
+    for (int d = 0; d < NumDir; d++) expect_broken(d, BREAK_CREDIT, EV_CREDIT_OVERFLOW, 0);
     if (engine(0).abandoned_count < 200) fail($sformatf("dir 0 abandoned only %0d reads", engine(0).abandoned_count));
     if (engine(0).breaks_made[BREAK_TAG_REUSE] < PayloadDwords) begin
       fail($sformatf("only %0d reads reused a tag, the flit needs %0d", engine(0).breaks_made[BREAK_TAG_REUSE], PayloadDwords));
     end
     if (predicted(EV_COMPLETION_TIMEOUT) < 200) fail($sformatf("the model predicts only %0d timeouts", predicted(EV_COMPLETION_TIMEOUT)));
+
+    // Every reuse of the flit is counted, as a violation or as unverifiable
+    reuses = env.txn_sb.dut_counters[0][TXC_TAG_REUSE];
+    unverifiable = env.txn_sb.dut_counters[0][TXC_UNVERIFIABLE];
+    $display("review R6: flit %0d with %0d reuses: TAG_REUSES dir 0 reads %0d, UNVERIFIABLE dir 0 reads %0d", reuse_flit,
+             engine(0).breaks_made[BREAK_TAG_REUSE], reuses, unverifiable);
+    if (reuses + unverifiable < engine(0).breaks_made[BREAK_TAG_REUSE]) begin
+      fail($sformatf("%0d reuses, but only %0d counted as reuses or unverifiable checks",
+                     engine(0).breaks_made[BREAK_TAG_REUSE], reuses + unverifiable));
+    end
+    $display("review R6: COMPLETION_TIMEOUTS dir 0 reads %0d for %0d abandoned reads, %0d timeout events presented",
+             env.txn_sb.dut_counters[0][TXC_TIMEOUT], engine(0).abandoned_count,
+             env.sb.events_seen.exists(EV_COMPLETION_TIMEOUT) ? env.sb.events_seen[EV_COMPLETION_TIMEOUT] : 0);
+    if (env.txn_sb.dut_counters[0][TXC_TIMEOUT] < engine(0).abandoned_count) begin
+      fail($sformatf("%0d reads abandoned, COMPLETION_TIMEOUTS dir 0 reads %0d", engine(0).abandoned_count,
+                     env.txn_sb.dut_counters[0][TXC_TIMEOUT]));
+    end
+
+    // Flit-shown events must meet the timeouts in the merger
+    timeouts_from = -1;
+    timeouts_to = -1;
+    foreach (env.txn_sb.seen[k]) begin
+      if (env.txn_sb.seen[k].ev.code != EV_COMPLETION_TIMEOUT) continue;
+      if (timeouts_from < 0) timeouts_from = env.txn_sb.seen[k].at;
+      timeouts_to = env.txn_sb.seen[k].at;
+    end
+    foreach (env.txn_sb.seen[k]) begin
+      if (env.txn_sb.seen[k].ev.code != EV_COMPLETION_TIMEOUT && env.txn_sb.seen[k].at >= timeouts_from
+          && env.txn_sb.seen[k].at <= timeouts_to) begin
+        beside++;
+      end
+    end
+    $display("review R6: timeouts presented from %0d to %0d, with %0d flit-shown framer and checker events among them",
+             timeouts_from, timeouts_to, beside);
+    if (beside == 0) fail("no flit-shown violation was presented while the timeouts were");
+    check_merger_losses();
   endtask
 
 endclass

@@ -28,6 +28,7 @@ package blm_tests_pkg;
   `include "blm_test_trigger.svh"
   `include "blm_test_trigger_list.svh"
   `include "blm_test_directed_list.svh"
+  `include "blm_test_cover.svh"
 
   function automatic blm_test_base make_test(string name, virtual blm_tb_if vif);
     case (name)
@@ -61,6 +62,7 @@ package blm_tests_pkg;
       end
       default: begin
         blm_test_base test = make_trigcap_test(name, vif);
+        if (test == null) test = make_cover_test(name, vif);
         return test != null ? test : make_directed_test(name, vif);
       end
     endcase
