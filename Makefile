@@ -57,16 +57,18 @@ build_list = $(word 2,$(subst :, ,$(1)))
 .PHONY: ci lint test elab synth model check-tools clean
 
 ci:
-	@echo "ci: lint, test, elab and mutants"
+	@echo "ci: lint, test, elab, coverage, formal (all but the longest proof) and mutants"
 	$(MAKE) --no-print-directory lint
 	$(MAKE) --no-print-directory test
 	$(MAKE) --no-print-directory elab
+	$(MAKE) --no-print-directory coverage
+	$(MAKE) --no-print-directory formal FORMAL_PROOFS='$(FORMAL_CI_PROOFS)'
 	$(MAKE) --no-print-directory mutants
 	@echo "ci: passed"
 
 check-tools:
 	@missing=""; \
-	for tool in verilator slang eqy yosys $(sort $(SIM_TOOL) $(ELAB_TOOL) $(SYNTH_TOOL)) python3; do \
+	for tool in verilator verilator_coverage slang eqy yosys $(sort $(SIM_TOOL) $(ELAB_TOOL) $(SYNTH_TOOL)) python3; do \
 	  if command -v $$tool > /dev/null; then echo "found $$tool"; else missing="$$missing $$tool"; fi; \
 	done; \
 	if [ -n "$$missing" ]; then echo "check-tools: not on PATH:$$missing"; exit 1; fi
@@ -145,6 +147,10 @@ FORMAL_PROOFS := \
   dv/formal/blm_stream_rebuild_progress.sby:cover \
   dv/formal/blm_replay_match.sby:bmc \
   dv/formal/blm_replay_match.sby:cover
+
+# The uniqueness proof takes most of an hour, so CI runs every proof but this one
+FORMAL_LONG := dv/formal/blm_stream_rebuild_unique.sby:bmc
+FORMAL_CI_PROOFS := $(filter-out $(FORMAL_LONG),$(FORMAL_PROOFS))
 
 # Run every proof at once and fail unless each one passed. ABC hangs with a long TMPDIR, so the
 # proofs get /tmp.
