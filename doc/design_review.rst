@@ -47,7 +47,7 @@ of the README until it has one.
        at two headers per cycle, against 9.06 cycles per flit arriving.
      - high
      - The framer finds every header of a beat each cycle, and the checker
-       takes eight headers per cycle (see S5).
+       takes four headers per cycle per direction (see S5).
      - ``tb_txn_dense_reads``, ``tb_txn_dense_writes``, ``tb_txn_traffic``
    * - R5
      - Held flit E+k is checked 37 + 4k cycles after the replay, beyond 64
@@ -147,7 +147,10 @@ of the README until it has one.
      - One-dword writes at full rate carry 29.5 headers per flit, so a checker
        taking two headers per cycle leaves 11 per flit unchecked.
      - high
-     - The checker takes eight headers per cycle per direction.
+     - The checker takes the next four headers of a beat per cycle and
+       direction, which covers 29.5 headers per flit. Bursts of one-dword
+       reads, at most 256 before their completions, are absorbed by pausing
+       the rebuilder's release.
      - ``tb_txn_dense_reads``, ``tb_txn_dense_writes``
    * - S6
      - The outstanding-read table holds only state and age, so a completion

@@ -177,6 +177,8 @@ Alignment is lost when:
   reached while confirmed (``ALIGN_CFG.UNCORR_LIMIT``, 0 disables the rule);
 * ``CTRL.ENABLE`` is cleared. This loss is not reported as ``EV_ALIGN_LOST``
   and is not counted, and beats are dropped until the bit is set again.
+  Ordered-set beats are still watched while the bit is clear, so after an
+  ordered set the first data beat that arrives with the bit set acquires.
 
 The partial flit is discarded. Whole flits already in the gearbox continue to
 the decoder. A ``sod`` beat that causes the loss acquires again at once. An
@@ -673,7 +675,8 @@ gaps, although their go-back copies are still on the way.
 While a direction's state is lost, the far end's acknowledgements of that
 direction are ignored except the one that places it, so no lost gap is
 declared for flits the monitor did not see during a long outage. An
-acknowledgement whose flit arrived before the state was lost still counts, and
+acknowledgement whose flit arrived before the state was lost, or in the same
+cycle as the flit that lost it, still counts, and
 the lost gaps up to it are still declared after the loss. The realign
 gap covers them instead. Because the placing ``ack`` can lag the far end, flits
 beyond it that arrived while the state was lost are declared lost later.
@@ -725,6 +728,22 @@ In the rebuilt stream, bytes 242 to 249 carry the arrival time, most
 significant byte first, byte 250 carries the status in bits 2:0, and bytes
 251 to 255 are zero, in place of the CRC and FEC bytes. No other byte of a
 delivered flit differs from what its transmitter sent.
+
+The rebuilder publishes ``rebuild_check_mark``, a lower bound on the arrival
+time of every flit it has not released. The stored flits are split into an
+older and a newer epoch in arrival order, and each epoch is bounded by the
+arrival time of its first flit. The mark follows ``now`` minus
+``RebuildMarkLag`` (48 cycles) until it reaches the bound of the older epoch,
+and stays there. The older epoch ends when none of its slots is bound, no flit
+is parked and no release is in progress. The newer epoch then becomes the
+older one, and the mark moves at once to its bound or to ``now`` minus the
+lag, whichever is lower. A flit reaches its decision fewer than 48 cycles
+after its arrival, so a flit still in the pipeline is never below the mark.
+The mark is 0 until ``now`` has passed the lag.
+
+The mark keeps bits 31:0 of the time, which are the bits the checker
+compares. Bits 63:32 are taken from ``now``, so the full value is exact while
+a hold lasts less than 2^31 cycles (about 5 s at 425 MHz).
 
 Transactions
 ------------
@@ -936,9 +955,16 @@ Taking headers
 ~~~~~~~~~~~~~~
 
 A beat with headers, a flit end or a gap flag enters a queue of eight beats per
-direction. The checker takes the headers of slots 0 to 7 and of slots 8 to 15
-as two separate presentations of up to eight headers, skips a half without
-headers, and checks one presentation per direction per cycle. A flit's headers
+direction. The checker presents the headers of the beat at the head of the
+queue four at a time in slot order. A presentation holds the next four headers
+of the beat that have not been presented yet, or all that are left, and never
+holds headers of two beats. A beat with n headers is therefore presented in
+ceil(n/4) presentations (one for a beat with a flit end or gap flag and no
+headers), and its headers share a presentation exactly when they fall in the
+same group of four counted from its first header. For example, the eight
+one-dword writes of a beat with headers in every other slot are presented as
+the headers in slots 0, 2, 4 and 6 and then those in slots 8, 10, 12 and 14.
+The checker checks one presentation per direction per cycle. A flit's headers
 are taken in stream order and a flit's last presentation is taken only after
 the events of the flit before it are out.
 
@@ -950,18 +976,21 @@ The tables are split into banks, and one presentation can use each bank once:
   written once per cycle.
 
 A presentation is served in slot order up to the first header that needs a
-port that an earlier header or a decided parked check already uses. The rest
-of the presentation follows in the next cycle. The two directions take turns at
-priority, one cycle each, and the direction without priority also stays off
-every data bank that the other direction's headers may use in that cycle.
-Reads and completions with consecutive tags are therefore each checked at up
-to four per cycle and direction.
+port that an earlier header or a parked check ready to be decided already
+uses. A ready parked check keeps its ports in a cycle where its decision is
+held back. The rest of the presentation follows in the next cycle. The two
+directions take turns at priority, one cycle each, and the direction without
+priority also stays off every data bank that the other direction's headers
+may use in that cycle. Reads and completions with consecutive tags are
+therefore each checked at up to four per cycle and direction.
 
 The checker asks its rebuilder to pause only while four or more beats wait in
-the queue or three flits have headers in the checker. A rebuilder with three
-or fewer free hold slots releases anyway. Pauses are kept this rare because a
-rebuilder that holds keeps its mark at the start of the hold until the hold
-drains, which stops the decisions of the other direction.
+the queue or three flits have headers in the checker. A rebuilder releases
+anyway while three or fewer of its hold slots are free, or while the newest
+flit it has seen is three or fewer positions from the end of its hold window,
+so a pause never costs a flit. Pauses are kept this rare because a rebuilder
+that holds keeps its mark at the start of the hold until the hold drains,
+which stops the decisions of the other direction.
 
 The headers of a beat that finds the queue full are counted as unchecked, and
 the flit reports them in one ``EV_CHECK_OVERRUN`` whose count is the number of
@@ -998,8 +1027,9 @@ Checks
      - ``EV_COMPLETION_TIMEOUT``, one per read, with the read's flit sequence
 
 The consumed count of a class is kept modulo 2^16 and exceeds a limit when
-``(used - limit) mod 2^16`` lies between 1 and 32767. A limit comes into force
-at the arrival time of the flit that carries its credit update, and for each
+``(used - limit) mod 2^16`` lies between 1 and 32767. A limit applies to the
+transactions that arrived after the flit that carries its credit update. A
+transaction whose flit arrived in the same cycle does not see it. For each
 class and direction the checker keeps the two newest limits. When both arrived
 before a transaction, the higher one is in force, because a replayed update is
 delivered with its late arrival time. Limits only grow, so when both kept
@@ -1010,14 +1040,23 @@ and no limit is known, so a check before the first credit update of its class
 is unverifiable. The checker assumes that the link starts after the monitor's
 reset.
 
-A read that enters its table is outstanding with age 0. Every ``CPL_TICK``
-cycles the age of each outstanding read grows by one, and a read at age 3 that
-sees another tick times out and leaves the table. A read therefore times out
-between three and four ticks after the checker takes it, which is at least
-RebuildMarkLag cycles after its arrival. Timeouts are reported one per
-cycle on ``check_timer_event``, with the read's direction, the sequence number
-of the read's flit, a count of 1 and the time of the tick. ``CPL_TICK`` set to
-0 stops aging. A completion that matches an outstanding read removes it.
+A read that enters its table is outstanding. The checker counts ticks every
+``CPL_TICK`` cycles, and a read has timed out at the fourth tick after it was
+taken, which is between three and four ticks after the checker
+takes it and at least RebuildMarkLag cycles after its arrival. Each table is
+swept one row of eight tags per cycle, and a read found timed out leaves the
+table. The sweep finds a timeout within 32 cycles of its tick, and waits at a
+row with timeouts while those of the row before are still to be reported. A
+burst of n timeouts in one table therefore takes about n cycles more, or 2n
+while the other table reports timeouts too, and a timeout report also waits
+while lanes or parked checks use its data bank.
+Timeouts are reported one per cycle on ``check_timer_event``, with the read's
+direction, the sequence number of the read's flit, a count of 1 and the time
+of the last tick. ``CPL_TICK`` set to 0 stops aging, and a value from 1 to 255
+ages as 256, so that the sweep reaches every read within four ticks. A
+completion that matches an outstanding read removes it, also when the read has
+timed out and the sweep has not reached it yet. A new read on a tag whose
+timeout is still to be reported cancels that report.
 
 Order between the directions
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1033,8 +1072,9 @@ A check passes at once when the state already known satisfies it. A read
 whose tag is free and a completion that finds its read pass at once, and a
 credit check within the newest limit that arrived before the transaction
 passes at once. An apparent failure is decided at once when the other
-direction's watermark has passed the transaction's arrival time and the other
-direction holds no older parked check. Otherwise it is parked.
+direction's watermark of the cycle before has passed the transaction's arrival
+time and the other direction holds no older parked check. Otherwise it is
+parked. A parked check is decided on the current watermark.
 
 The headers of a flit are usually checked before its last beat brings its
 arrival time. Until then a credit check uses the newest limit whose own
@@ -1091,7 +1131,9 @@ know.
        both tables are in doubt
    * - Flush
      - Queues, tables and parked checks are cleared, the limits are forgotten,
-       every count becomes a lower bound, and both tables are in doubt
+       every count becomes a lower bound, and both tables are in doubt. The
+       checker clears its state in the cycle after the flush request and
+       shows no headers or events in that cycle
    * - A tag check that could not be parked
      - Its table is in doubt
 
@@ -1291,6 +1333,11 @@ without being counted.
      - timer
      - 2
 
+Only the queues of the aligners, rebuilders, checkers and timers merge
+repeats. The CRC checker, the tracker, the matchers, the framers and the
+trigger present at most one event per flit, so no repeat reaches their queues
+within one flit time, and those queues have no merge logic.
+
 A queue keeps bits 31:0 of an event's ``ts``, and the merger takes bits 63:32
 from the current time as the event leaves, one less when bits 31:0 of the
 current time are below the stored ones. The timestamp on ``lmon_host_event``
@@ -1305,7 +1352,7 @@ Trigger and filter
 The trigger compares what the monitor observes with eight comparators and
 steps a four-state sequencer on their matches. In one cycle it sees at most
 one flit record (from either direction's matcher), the transaction headers
-that the protocol checker takes in that cycle (up to eight per direction) and
+that the protocol checker takes in that cycle (up to four per direction) and
 the one event presented on ``lmon_host_event``. Every transaction header is
 compared.
 
@@ -1417,9 +1464,9 @@ trigger instead of moving on.
 
 A transaction header is an item of the cycle in which the protocol checker
 takes it, which need not be the cycle of its framer beat. The checker takes a
-beat's headers as two presentations (slots 0 to 7 and slots 8 to 15), and a
-presentation whose headers need a busy table port is taken over several
-cycles, as described under "Taking headers". Several matching headers of one
+beat's headers in presentations of up to four, and a presentation whose
+headers need a busy table port is taken over several cycles, as described
+under "Taking headers". Several matching headers of one
 beat therefore add one occurrence for every cycle in which at least one of
 them is taken, which is between one and the number of matching headers. Two
 headers of one beat satisfy an ALL condition together only when the checker
@@ -1631,7 +1678,7 @@ address, so the map spans 4 KiB. Every register is one aligned 32-bit word.
 Transfers complete with zero wait states: once the block is out of reset,
 ``pready`` is high in every access phase. The register file holds the link,
 matcher and checker configuration, the alignment status, the interrupt
-registers, a 16-entry log of merged events and the shadow copies of the
+registers, an 8-entry log of merged events and the shadow copies of the
 statistics counters. It passes transfers to the TRIGGER, CAPTURE and
 CAPTURE_WINDOW blocks on to the trigger and the capture ring, which answer
 them with the same timing and the same rules.
@@ -2145,13 +2192,13 @@ Event log
 ~~~~~~~~~
 
 Every event that leaves the merger on ``lmon_host_event`` is also written into
-the event log, a FIFO of 16 entries, at the end of the cycle in which it is
+the event log, a FIFO of 8 entries, at the end of the cycle in which it is
 presented. You read the oldest entry through EVLOG_EVENT, EVLOG_TS_LO and
 EVLOG_TS_HI in any order, because the entry does not change until you remove
 it with a write to EVLOG_POP. Reading an empty log returns 0. A pop of an
 empty log does nothing.
 
-When the log holds 16 entries, a new event is counted in EVENT_LOST and sets
+When the log holds 8 entries, a new event is counted in EVENT_LOST and sets
 IRQ_STATUS.EVENT_LOST. A pop that completes at the same clock edge makes room
 first, so that event is logged.
 
@@ -2169,10 +2216,10 @@ first, so that event is logged.
    * - 0x020
      - EVLOG_STATUS
      - COUNT
-     - 4:0
+     - 3:0
      - RO
      - 0
-     - Entries in the log, 0 to 16
+     - Entries in the log, 0 to 8
 
 .. list-table:: EVLOG_EVENT
    :header-rows: 1
@@ -3724,6 +3771,13 @@ made because a concrete case failed under the plan's rule.
      - A timer replay of a flit that was bad at the tap alone often reaches the
        monitor just as the far end's ``ack`` of it. Without the wait the flit is
        declared lost and its good copy dropped as a late replay.
+   * - The check mark keeps 32 bits of time, and each epoch counts down the
+       cycles until the mark reaches its bound
+     - With 64-bit times and both epochs compared with ``now`` minus the lag
+       every cycle, the mark took about 1,100 of the rebuilder's 7,350 cells.
+       The checker compares only bits 31:0. Because a flit is decided within
+       the lag, a 6-bit count per epoch replaces the comparisons, and the
+       mark then costs about 430 cells.
    * - A go-back NAK pairs with every replay in its range, up to the highest
        sequence sent when it arrived
      - Retiring it at the first replay, or at the far end's ACK, classifies the
@@ -3754,11 +3808,38 @@ made because a concrete case failed under the plan's rule.
        only the ``start`` is wrong. The next flit then shows a second framing
        error, and the checker reports violations of transactions that were
        never sent.
-   * - The checker takes eight headers per cycle per direction
-     - One-dword posted writes carry 29.5 headers per flit, and one-dword
-       reads 59. Two headers per cycle leave 11 headers of every flit
-       unchecked at full rate, and a single dense flit overruns a 32-entry
-       queue.
+   * - The checker takes four headers per cycle per direction
+     - A flit arrives every 9.06 cycles at x4 and 24 Gb/s. One-dword posted
+       writes and one-dword completions carry 29.5 headers per flit, which is
+       3.3 per cycle. Reads are bounded by their completions in the other
+       direction, which carry at least two dwords, so sustained reads are also
+       at most 29.5 per flit. A burst of one-dword reads at 59 per flit holds
+       at most 256 reads (the tag space). Taken at four per cycle, it lags its
+       arrival by about 25 cycles, which the rebuilder's pause absorbs with
+       under three flits held. The four data banks of a table already limit
+       the reads, or the completions, of one direction to four per cycle.
+       Back-to-back credit updates at 59 per flit carry nothing new, and they
+       are the one legal pattern that can overrun the queue. Their lost
+       headers are counted and reported as stated above.
+   * - A presentation holds the next four headers of its beat in slot order
+     - Fixed quarters of four slots wasted lanes. One-dword posted writes put
+       a header in every other slot, so a beat of eight headers took four
+       cycles at two headers a cycle, and legal traffic overran the queue.
+   * - The rebuilder releases despite the pause when three or fewer hold slots
+       or window positions are left
+     - A paused rebuilder kept holding until new flits fell outside its window
+       and were declared lost, although the link had delivered them.
+   * - A credit limit applies only to transactions that arrived after its
+       update, not to one of the same cycle
+     - The flits of the two directions can arrive in the same cycle, and the
+       rule did not say which one comes first. The transaction-level
+       reference model makes the same choice.
+   * - Timeouts are found by a sweep of one row of eight tags per cycle, and
+       each read keeps the tick count of its entry modulo eight
+     - A 2-bit age per tag that every tick advances, and a search of 256 tags
+       for the next timeout to report, took about 10,000 cells for the two
+       tables. The sweep needs a tick period of at least 256 cycles to reach
+       every read before its count wraps.
    * - The outstanding-read table keeps each read's length and flit sequence
      - Every length code is legal, so a length error can only come from
        comparing a completion with its read, and each timeout must be reported
@@ -3780,9 +3861,12 @@ made because a concrete case failed under the plan's rule.
    * - The valid bits are split into eight banks and the data into four, and a
        presentation is served in slot order up to the first header whose bank
        is taken
-     - A table read and written by eight headers of each direction in one
-       cycle needs sixteen 256-way decoders and lookups per table. Banks give
-       each header one 32-way lookup. One-dword reads come at 59 a flit, in
+     - A table read and written by four headers of each direction in one
+       cycle needs eight 256-way decoders and lookups per table. Banks give
+       each header one 32-way lookup, and the bank's port serves its first
+       header whether or not that header is served, so the lookups that find
+       apparent failures need no 256-way lookups of their own (about 3,000
+       cells for the two tables). One-dword reads come at 59 a flit, in
        bursts of at most 256, and completions at 29.5 a flit. Reads and
        completions with consecutive tags are taken at four a cycle, and the
        pause holds back at most two flits during a burst in the unit test.
@@ -3798,6 +3882,24 @@ made because a concrete case failed under the plan's rule.
        flops, more than the area line of the register file and events allows
        for the whole merger. Only the checkers present several events for one
        flit, so the other sources keep one or two entries.
+   * - Merge logic sits only in the queues of sources that can repeat an
+       event within one flit time
+     - The merge logic of all 16 queues took about 1,300 of the merger's
+       4,650 cells in synthesis of the merger alone. Leaving it out of the
+       seven queues whose sources present at most one event per flit saved
+       about 540 cells. The merger's bound checker asserts that no repeat
+       ever reaches those queues.
+   * - The event log holds 8 entries
+     - Each entry keeps 89 bits in flops, and halving the log from 16 entries
+       saved 1,028 cells in synthesis of the register file alone. The log is
+       a convenience for software. Every event also leaves on
+       ``lmon_host_event``, the statistics counters count the causes of the
+       events, and an event that finds the log full is counted in EVENT_LOST
+       and sets IRQ_STATUS.EVENT_LOST, so nothing is dropped silently. Eight
+       entries keep the first events of a fault in order with their
+       timestamps. A sustained burst overruns a log of any depth, because the
+       merger can present an event every cycle and you need four transfers to
+       read and pop one entry.
    * - Full records are written into four spare slots of the capture ring and
        enter the ring through a slot map when their flit record keeps them, so
        the ring holds 124 full records instead of 128

@@ -50,9 +50,11 @@ Environment
        specification's rules, and compares the framer's and checker's events
        and counters with the result. Where the specification allows a range
        (a timeout between three and four ticks, checks after a gap, a full
-       parked queue) the range is checked, and every check that is not
-       reported must be counted unverifiable. The transaction tests always
-       compare, and any other test does so with ``+check_txn``
+       parked queue, a completion checked before an earlier tag reuse) the
+       range is checked, and every check that is not reported must be
+       counted unverifiable. A tag check that certainly finds its table in
+       doubt must not be reported. The transaction tests always compare, and
+       any other test does so with ``+check_txn``
    * - Reference code package
      - GF(2^8) arithmetic, FEC encoding and decoding, CRC-64, flit status and
        content signature, checked against reedsolo and galois on stored
@@ -80,7 +82,8 @@ Tests
    * - ``regs_evlog_ts``
      - The register file alone, with event timestamps above 2^32, which no
        simulation of the whole block reaches: both timestamp words of every
-       event log entry
+       event log entry. It then presents three events more than the log
+       holds and reads the full log, EVENT_LOST and the interrupt
    * - ``ref_code``
      - The reference code package against the stored reedsolo, galois and
        CRC vectors
@@ -198,7 +201,9 @@ Tests
    * - ``tb_txn_credit_*``
      - Each partner overdraws the posted, non-posted or completion class
        while its credits are scarce. ``EV_CREDIT_OVERFLOW`` against the limit
-       in force at each transaction's arrival
+       in force at each transaction's arrival. An overflow that must wait
+       for the other direction may be counted unverifiable instead, but each
+       direction must report at least one
    * - ``tb_txn_tag_reuse``, ``tb_txn_unexpected_completion``
      - Reads on a tag that is still outstanding, and completions that no read
        asked for, from both partners
@@ -221,23 +226,32 @@ Tests
        No header unchecked and no overrun
    * - ``tb_txn_review_s3``
      - Second review S3: both directions hold flits behind a lost flit at the
-       same time, with a tag reuse in a held flit. No deadlock, and the later
-       violation is still reported
+       same time, with a tag reuse and a short completion in held flits of
+       both. No deadlock, and every length error is reported. A reuse may
+       pass, because the completion of the older read can be checked first
    * - ``tb_txn_review_s6``
      - Second review S6: a read of 16 dwords answered with 8, and a read
        never answered
    * - ``tb_txn_review_r11``
      - Design review R11: posted writes that overdraw their credits in flits
        held behind a lost flit, while the other direction raises the limit.
-       Each overflow is reported or counted unverifiable, never passed
+       A held flit is checked after the other direction's watermark has
+       passed it, so its first overflow is reported at once. The others are
+       reported or counted unverifiable, never passed
    * - ``tb_txn_review_r5``
-     - Design review R5: a violation in held flit E+k for k from 1 to 32. The
-       test prints each figure from the replay's last beat and fails a figure
-       above 64 + 4k cycles
+     - Design review R5: a completion half the length of its read in every
+       held flit E+1 to E+32. The test prints each reporting latency from the
+       replay's last beat beside the specification's estimate of about
+       37 + 4k cycles, and fails when a held flit reports nothing or reports
+       later than the required 64 cycles
    * - ``tb_txn_review_r6``
-     - Design review R6: a flit of 59 tag reuses, then 236 reads that time
-       out at one tick while every fourth flit of the same direction carries
-       a framing error. Every occurrence is counted and no event is lost
+     - Design review R6: a flit of 59 tag reuses, each counted as a reuse or
+       as unverifiable. Eight ticks later 236 reads time out at one tick
+       while both partners overdraw their posted credits, so credit overflows
+       of both directions meet the timeouts in the merger. Every timeout is
+       reported and counted. Events may be lost in full merger queues, but
+       EVENT_LOST must count them on top of the log's losses, and every
+       counted violation that no presented event carries must fit in them
    * - ``tb_trigger_events``
      - Event comparators on code, direction, sequence and count. A three-state
        sequence across both directions with ANY, ALL and a count of 0, a state
@@ -252,9 +266,10 @@ Tests
        code outside the table never match
    * - ``tb_trigger_txn``
      - Each transaction field, then design review R13: two ANDed comparators
-       matching two different writes of one beat fire, the same writes in
-       separate flits do not. Four matching writes at the start of a flit
-       span both presentations of its first beat and add two occurrences
+       matching two different writes of one checker presentation fire, the
+       same writes in separate flits do not. Five matching writes at the
+       start of a flit, one more than a checker presentation holds, take two
+       presentations and add two occurrences
    * - ``tb_capture_header``
      - Header-only records byte for byte in a wrapped ring. Post-trigger
        lengths of CAP_POST, of the rows that CAP_PRE leaves, and of none. The
@@ -284,24 +299,67 @@ by source position over every instance of a module. A line is counted when a
 statement on it runs, and a branch is one arm of an ``if``, a ``case`` or a
 conditional operator, as Verilator instruments them. Only files under
 ``rtl/`` are counted, less the exclusions in ``dv/coverage/exclusions.txt``,
-each of which gives its reason. The target prints the figures of every RTL
-file and the hits of every cover point bin, and leaves the merged data and
-the annotated sources in ``$(BUILD_DIR)/coverage``.
+each of which gives its reason. The target prints the lines and branches of
+every RTL module and their total, the hits of every cover point bin, and the
+time it spent building and running. It leaves the merged data and the
+annotated sources in ``$(BUILD_DIR)/coverage``.
 
-The target fails when a build fails, when a test that is not marked
-``known`` fails, when no test writes data, when lines or branches fall below
-90%, or when a bin of the cover points below is never hit. A known failure
-does not fail the target, but its data is not counted. Note that a test with
-``init=`` starts from zero in Verilator rather than from a random state.
+The target fails when any of the following happens:
 
-``make coverage JOBS=4`` on the shared eight-core build machine gave the
-figures below. It failed the target, because seven tests that are not marked
-``known`` failed in Verilator and five bins were never hit. Three of those
-tests (``tb_regs_reset_values``, ``tb_review_r9_outage`` and
-``tb_bad_burst``) passed in the simulator on a tree a few minutes older, so
-their failures may come from Verilator. The throughput
-and correction tests are left to ``make test``, because their 200,000 and
-112,000 flits ran 16 minutes and over 30 minutes in Verilator.
+* A build fails, or a test that is not marked ``known`` fails.
+* A test passes without writing coverage data, or no test writes any.
+* No RTL line or branch is measured, or lines or branches fall below 90%.
+* An exclusion matches no point, which means that it is out of date.
+* A cover point reports no data, or one of its bins is never hit.
+
+A known failure does not fail the target, but its data is not counted.
+
+Note that Verilator simulates two states and draws its own random numbers.
+A test with ``init=`` starts from zero rather than from a random state, a
+value that the testbench leaves at X reads as 0, and a seed gives other
+stimulus than it does in the simulator. A test can therefore fail in one
+tool only, and such a failure must be traced like any other, because the
+other tool's stimulus may simply never reach the case.
+
+Three tests reach bins that no other test reaches. They run in ``make test``
+as well.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and checks
+     - Bins
+   * - ``tb_align_loss``
+     - Direction 0 cuts a flit short with the start-of-data marker of the
+       next one, then sends eight flits that are uncorrectable at the tap
+       (two equal errors in one interleave) and pauses until the last
+       verdict. Then both directions pause, ``CTRL.ENABLE`` is cleared, each
+       direction sends 20 flits, direction 1 sends ordered sets, and the bit
+       is set again. Direction 0 resumes at a marker and direction 1 without
+       one. Two ``EV_ALIGN_LOST`` must be reported, STATUS must show both
+       directions unaligned while the bit is clear and aligned 100 cycles
+       after they resume, and no flit or beat counter may move meanwhile
+     - Alignment lost on a marker inside a flit, on a run of uncorrectable
+       flits, and on ``CTRL.ENABLE`` cleared
+   * - ``tb_reserved_flits``
+     - Idle flits of a quiet link are given each reserved ``ftype`` or the
+       reserved NAK kind at the tap, sealed so that they stay good. Each one
+       must give one ``EV_FLIT_RESERVED`` and count in TRACK_RESERVED, and
+       nothing else may change
+     - Reserved tracker class
+   * - ``tb_two_interleaves``
+     - 24 flits per direction carry one symbol error in each of two
+       interleaves, at the tap in direction 0 and before the retimer in
+       direction 1. CRC_CORRECTED and CRC_SYMBOLS must count 24 flits and 48
+       symbols, and every flit must be delivered
+     - Two corrected symbols in one flit
+
+``make coverage JOBS=3`` gave the figures below and passed the target. It
+ran on the shared eight-core build machine with little else running (a load
+average of 2 to 6). The same target took 20 minutes while other builds kept
+the load average between 33 and 47. The throughput and correction tests are left to ``make test``, because their
+200,000 and 112,000 flits ran 16 minutes and over 30 minutes in Verilator.
 
 .. list-table::
    :header-rows: 1
@@ -309,25 +367,21 @@ and correction tests are left to ``make test``, because their 200,000 and
    * - Figure
      - Result
    * - Tests passed and counted
-     - 51 of 59
+     - 62 of 62
    * - Lines
-     - 3,585 of 3,675 (97.6%)
+     - 3,707 of 3,765 (98.5%)
    * - Branches
-     - 1,009 of 1,086 (92.9%)
-   * - Files below 90% of branches
-     - ``blm_rebuild_decide`` (73.5%), ``blm_check_queue`` (73.8%),
-       ``blm_timestamp`` (75.0%), ``blm_txn_frame`` (82.9%),
-       ``blm_rebuild_arrival`` (83.3%), ``blm_check_report`` (85.7%) and
-       ``blm_proto_check`` (89.1%)
+     - 1,034 of 1,099 (94.1%)
+   * - Modules below 90% of branches
+     - ``blm_rebuild_decide`` (73.5%), ``blm_timestamp`` (75.0%),
+       ``blm_txn_frame`` (82.9%), ``blm_rebuild_arrival`` (83.3%),
+       ``blm_check_report`` (85.7%), ``blm_proto_check`` (86.4%) and
+       ``blm_check_queue`` (87.5%)
    * - Cover point bins hit
-     - 47 of 52
-   * - Bins never hit
-     - Two corrected symbols (the channel corrupts one interleave or all
-       three), the reserved tracker class, and a loss of alignment on a
-       marker inside a flit, on a run of uncorrectable flits, or on enable
-       being cleared
+     - 52 of 52
    * - Run time
-     - 13 minutes, of which 8.5 to build
+     - 8 minutes, of which 254 s to build and 230 s for the tests. The
+       tests took 689 s in all, and the longest (``tb_mixed_s11``) 66 s
 
 Cover points
 ------------
