@@ -10,6 +10,11 @@ tests of their own. Every test is self-checking, runs on a fixed seed with the
 bound checkers compiled in, and has a line in ``dv/tests.list``. ``make test``
 runs them all.
 
+The transaction model follows the protocol checker's rules as the
+specification states them. While the checker was reworked to four headers a
+cycle, the model's writer saw a few lines of the checker's bound assertions
+and of its header queue. No expected value is taken from them.
+
 Environment
 -----------
 
