@@ -100,7 +100,7 @@ module blm_apb_regs
   localparam int unsigned IrqProtocol = 11;
 
   // Event log
-  localparam int unsigned LogDepth = 8;
+  localparam int unsigned LogDepth = 4;
   localparam int unsigned LogPtrW = $clog2(LogDepth);
   localparam int unsigned LogFillW = LogPtrW + 1;
   localparam int unsigned LostW = $clog2(Sources + 2);

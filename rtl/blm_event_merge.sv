@@ -72,9 +72,12 @@ module blm_event_merge
     localparam int unsigned Depth = SourceDepth[s];
     localparam int unsigned PtrW = (Depth > 1) ? $clog2(Depth) : 1;
     localparam logic [PtrW-1:0] LastRow = PtrW'(Depth - 1);
+    localparam int unsigned Rows = 1 << PtrW;
 
-    entry_t               row_q        [Depth];
-    logic   [ CountW-1:0] count_q      [Depth];
+    // Give every pointer value a row, the ones past the depth reading 0, so no select runs off
+    // the end of the array
+    entry_t               row_q        [Rows];
+    logic   [ CountW-1:0] count_q      [Rows];
     logic   [   PtrW-1:0] write_ptr_q;
     logic   [   PtrW-1:0] read_ptr_q;
     logic   [   PtrW-1:0] tail_ptr;
@@ -195,6 +198,11 @@ module blm_event_merge
 
     assign fill[s] = FillW'(fill_q);
     assign queue_busy[s] = fill_q != '0;
+    for (genvar i = Depth; i < Rows; i++) begin : g_spare
+      assign row_q[i]   = '0;
+      assign count_q[i] = '0;
+    end
+
     assign head_entry[s] = row_q[read_ptr_q];
     assign head_count[s] = count_q[read_ptr_q];
   end

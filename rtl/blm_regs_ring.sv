@@ -34,7 +34,6 @@ module blm_regs_ring #(
   // and read through that output
   logic [Counters-1:0][ LowW-1:0] low_n_q;
   logic [Counters-1:0]            carry_n_q;
-  logic [Counters-1:0]            saturated_n_q;
   logic [    IndexW:0]            clear_left_q;
   logic [Counters-1:0][HighW-1:0] ring_q;
 
@@ -46,7 +45,6 @@ module blm_regs_ring #(
   logic [  IndexW-1:0]            shadow_phase_q;
   logic [Counters-1:0][ LowW-1:0] shadow_low_q;
   logic [Counters-1:0]            shadow_carry_q;
-  logic [Counters-1:0]            shadow_saturated_q;
   logic [    IndexW:0]            shadow_clear_left_q;
   logic [Counters-1:0][HighW-1:0] shadow_ring_n_q;
 
@@ -57,13 +55,13 @@ module blm_regs_ring #(
   logic [    LowW-1:0]            read_low_n;
   logic                           read_carry_n;
   logic                           read_cleared;
-  logic                           read_saturated_n;
   logic [  IndexW-1:0]            read_index_q;
   logic [  IndexW-1:0]            read_position_q;
   logic                           read_cleared_q;
   logic [     HighW:0]            read_sum_high;
 
-  // Turn the ring while a carry or a clear waits to reach the high parts
+  // Turn the ring while a carry or a clear waits to reach the high parts. A saturated counter keeps
+  // its carry, so the ring then turns until the next clear.
   assign turn = (~carry_n_q != '0) || (clear_left_q != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -107,7 +105,7 @@ module blm_regs_ring #(
     logic [LowW-1:0] count_n_q;
 
     assign low_sum = {1'b0, ~low_n_q[k]} + (LowW + 1)'(stat_ring_step[k]);
-    assign low_en  = stat_ring_clear || !rst_n || ((stat_ring_step[k] != '0) && saturated_n_q[k]);
+    assign low_en  = stat_ring_clear || !rst_n || (stat_ring_step[k] != '0);
 
     blm_clock_gate u_low_gate (
         .clk    (clk),
@@ -126,7 +124,9 @@ module blm_regs_ring #(
 
     assign low_n_q[k] = count_n_q;
 
-    // A clear wins over a carry and a service in the same cycle
+    // A clear wins over a carry and a service in the same cycle. A carry that finds the high part
+    // at all ones stays, and the high part with its carry then reads as a saturated counter, so
+    // the counter needs no flag of its own and its low part may go on counting.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         carry_n_q[k] <= 1'b1;
@@ -134,19 +134,8 @@ module blm_regs_ring #(
         carry_n_q[k] <= 1'b1;
       end else if (low_en && low_sum[LowW]) begin
         carry_n_q[k] <= 1'b0;
-      end else if (service[k]) begin
+      end else if (service[k] && !service_sum[HighW]) begin
         carry_n_q[k] <= 1'b1;
-      end
-    end
-
-    // Stop the counter once a carry leaves its high part
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        saturated_n_q[k] <= 1'b1;
-      end else if (stat_ring_clear) begin
-        saturated_n_q[k] <= 1'b1;
-      end else if (service[k] && service_sum[HighW]) begin
-        saturated_n_q[k] <= 1'b0;
       end
     end
   end
@@ -165,7 +154,7 @@ module blm_regs_ring #(
     if (!rst_n) begin
       ring_q[0] <= '0;
     end else begin
-      ring_q[0] <= service_sum[HighW-1:0];
+      ring_q[0] <= service_sum[HighW] ? '1 : service_sum[HighW-1:0];
     end
   end
 
@@ -192,13 +181,11 @@ module blm_regs_ring #(
       shadow_phase_q <= '0;
       shadow_low_q <= '0;
       shadow_carry_q <= '0;
-      shadow_saturated_q <= '0;
       shadow_clear_left_q <= '0;
     end else begin
       shadow_phase_q <= phase_q;
       shadow_low_q <= ~low_n_q;
       shadow_carry_q <= ~carry_n_q;
-      shadow_saturated_q <= ~saturated_n_q;
       shadow_clear_left_q <= clear_left_q;
     end
   end
@@ -238,18 +225,16 @@ module blm_regs_ring #(
   // Select the shadow fields through the inverted outputs, reading 0 past the last counter, and
   // put the polarity right once after the selection
   always_comb begin
-    read_stored = '0;
-    read_low_n = '1;
+    read_stored  = '0;
+    read_low_n   = '1;
     read_carry_n = 1'b1;
-    read_saturated_n = 1'b1;
     for (int unsigned k = 0; k < Counters; k++) begin
       if (read_position_q == IndexW'(k)) begin
         read_stored = ~shadow_ring_n_q[k];
       end
       if (read_index_q == IndexW'(k)) begin
-        read_low_n = ~shadow_low_q[k];
+        read_low_n   = ~shadow_low_q[k];
         read_carry_n = !shadow_carry_q[k];
-        read_saturated_n = !shadow_saturated_q[k];
       end
     end
   end
@@ -259,7 +244,6 @@ module blm_regs_ring #(
   // Add the carry still on its way to the high part, and saturate
   assign read_sum_high = {1'b0, read_cleared_q ? '0 : read_high} + (HighW + 1)'(!read_carry_n);
 
-  assign ring_stat_value = (!read_saturated_n || read_sum_high[HighW]) ? '1
-      : {read_sum_high[HighW-1:0], ~read_low_n};
+  assign ring_stat_value = read_sum_high[HighW] ? '1 : {read_sum_high[HighW-1:0], ~read_low_n};
 
 endmodule

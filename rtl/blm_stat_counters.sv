@@ -24,8 +24,13 @@ module blm_stat_counters
     output logic                       stat_regs_hit
 );
 
+  // Counter widths, each the smallest that cannot saturate within half a second at the worst rate
+  // of its ring: one a cycle, one a flit (eight cycles) or several a cycle
   localparam int unsigned WideW = 48;
-  localparam int unsigned NarrowW = 32;
+  localparam int unsigned CycleW = 28;
+  localparam int unsigned FlitW = 25;
+  localparam int unsigned MultiW = 32;
+  localparam int unsigned WordW = 32;
   localparam int unsigned StepW = 6;
 
   // Counters of one direction
@@ -71,54 +76,55 @@ module blm_stat_counters
   localparam int unsigned CntCheckTimeout = 38;
   localparam int unsigned CntCheckUnverifiable = 39;
 
-  // Each counter lives in a ring of its kind: 48-bit counters, 32-bit counters that step by one
-  // (a ring per direction), and 32-bit counters that step by more
+  // Each counter lives in the ring of its width: 48-bit flit totals, counters that move at most
+  // once a cycle, counters that move at most once a flit, and counters that step by more than one
   typedef enum logic [1:0] {
-    RING_WIDE   = 2'd0,
-    RING_SINGLE = 2'd1,
-    RING_MULTI  = 2'd2
+    RING_WIDE  = 2'd0,
+    RING_CYCLE = 2'd1,
+    RING_FLIT  = 2'd2,
+    RING_MULTI = 2'd3
   } ring_e;
 
   localparam ring_e CounterRing[DirCounters] = '{
       RING_WIDE,
-      RING_SINGLE,
-      RING_SINGLE,
-      RING_SINGLE,
-      RING_SINGLE,
+      RING_CYCLE,
+      RING_CYCLE,
+      RING_CYCLE,
+      RING_CYCLE,
       RING_WIDE,
-      RING_SINGLE,
-      RING_SINGLE,
-      RING_SINGLE,
-      RING_SINGLE,
+      RING_FLIT,
+      RING_FLIT,
+      RING_FLIT,
+      RING_FLIT,
       RING_MULTI,
       RING_WIDE,
       RING_WIDE,
-      RING_SINGLE,
-      RING_SINGLE,
-      RING_SINGLE,
-      RING_SINGLE,
-      RING_SINGLE,
-      RING_SINGLE,
+      RING_FLIT,
+      RING_FLIT,
+      RING_FLIT,
+      RING_FLIT,
+      RING_FLIT,
+      RING_FLIT,
       RING_WIDE,
-      RING_SINGLE,
-      RING_SINGLE,
-      RING_SINGLE,
-      RING_SINGLE,
-      RING_SINGLE,
-      RING_SINGLE,
-      RING_SINGLE,
-      RING_SINGLE,
-      RING_SINGLE,
-      RING_SINGLE,
-      RING_SINGLE,
+      RING_FLIT,
+      RING_CYCLE,
+      RING_CYCLE,
+      RING_FLIT,
+      RING_FLIT,
+      RING_FLIT,
+      RING_FLIT,
+      RING_FLIT,
+      RING_FLIT,
+      RING_FLIT,
+      RING_FLIT,
       RING_MULTI,
-      RING_SINGLE,
-      RING_MULTI,
-      RING_MULTI,
+      RING_FLIT,
       RING_MULTI,
       RING_MULTI,
       RING_MULTI,
-      RING_SINGLE,
+      RING_MULTI,
+      RING_MULTI,
+      RING_CYCLE,
       RING_MULTI
   };
 
@@ -176,15 +182,17 @@ module blm_stat_counters
   endfunction
 
   localparam int unsigned WidePerDir = ring_rank(RING_WIDE, DirCounters);
-  localparam int unsigned SinglePerDir = ring_rank(RING_SINGLE, DirCounters);
+  localparam int unsigned CyclePerDir = ring_rank(RING_CYCLE, DirCounters);
+  localparam int unsigned FlitPerDir = ring_rank(RING_FLIT, DirCounters);
   localparam int unsigned MultiPerDir = ring_rank(RING_MULTI, DirCounters);
   localparam int unsigned WideCounters = NumDir * WidePerDir;
+  localparam int unsigned CycleCounters = NumDir * CyclePerDir;
+  localparam int unsigned FlitCounters = NumDir * FlitPerDir;
   localparam int unsigned MultiCounters = NumDir * MultiPerDir + 1;
   localparam int unsigned LostIndex = MultiCounters - 1;
+  localparam int unsigned LargerRing = (FlitCounters > MultiCounters) ? FlitCounters : MultiCounters;
   localparam int unsigned IndexW = $clog2(
-      SinglePerDir > MultiCounters ?
-      (SinglePerDir > WideCounters ? SinglePerDir : WideCounters)
-      : (MultiCounters > WideCounters ? MultiCounters : WideCounters)
+      (LargerRing > CycleCounters) ? LargerRing : CycleCounters
   );
 
   // Blocks of 0x100 bytes, selected by paddr[11:8]
@@ -194,30 +202,32 @@ module blm_stat_counters
   localparam logic [5:0] WordSnapshotTimeHi = 6'h01;
   localparam logic [5:0] WordEventLost = 6'h02;
 
-  logic  [       NumDir-1:0][ DirCounters-1:0][StepW-1:0] step;
-  logic  [ WideCounters-1:0]                              wide_step;
-  logic  [       NumDir-1:0][SinglePerDir-1:0]            single_step;
-  logic  [MultiCounters-1:0][       StepW-1:0]            multi_step;
-  logic  [       IndexW-1:0]                              read_index;
-  ring_e                                                  read_ring;
-  dir_t                                                   read_dir;
-  logic                                                   read_upper;
-  logic                                                   read_time;
-  logic                                                   read_wide_q;
-  logic  [       NumDir-1:0]                              read_single_q;
-  logic                                                   read_multi_q;
-  logic                                                   read_upper_q;
-  logic                                                   read_time_q;
-  logic                                                   read_hit_q;
-  logic  [      NarrowW-1:0]                              wide_word;
-  logic  [      NarrowW-1:0]                              time_word;
-  logic  [        WideW-1:0]                              wide_value;
-  logic  [       NumDir-1:0][     NarrowW-1:0]            single_value;
-  logic  [      NarrowW-1:0]                              multi_value;
-  logic                                                   shadow_clk;
-  ts_t                                                    snapshot_time_n_q;
-  logic  [              3:0]                              block;
-  logic  [              5:0]                              offset;
+  logic  [       NumDir-1:0][DirCounters-1:0][StepW-1:0] step;
+  logic  [ WideCounters-1:0]                             wide_step;
+  logic  [CycleCounters-1:0]                             cycle_step;
+  logic  [ FlitCounters-1:0]                             flit_step;
+  logic  [MultiCounters-1:0][      StepW-1:0]            multi_step;
+  logic  [       IndexW-1:0]                             read_index;
+  ring_e                                                 read_ring;
+  logic                                                  read_upper;
+  logic                                                  read_time;
+  logic                                                  read_wide_q;
+  logic                                                  read_cycle_q;
+  logic                                                  read_flit_q;
+  logic                                                  read_multi_q;
+  logic                                                  read_upper_q;
+  logic                                                  read_time_q;
+  logic                                                  read_hit_q;
+  logic  [        WordW-1:0]                             wide_word;
+  logic  [        WordW-1:0]                             time_word;
+  logic  [        WideW-1:0]                             wide_value;
+  logic  [       CycleW-1:0]                             cycle_value;
+  logic  [        FlitW-1:0]                             flit_value;
+  logic  [       MultiW-1:0]                             multi_value;
+  logic                                                  shadow_clk;
+  ts_t                                                   snapshot_time_n_q;
+  logic  [              3:0]                             block;
+  logic  [              5:0]                             offset;
 
   // Route each stat field to its counter
   for (genvar d = 0; d < NumDir; d++) begin : g_dir
@@ -267,8 +277,10 @@ module blm_stat_counters
     for (genvar c = 0; c < DirCounters; c++) begin : g_counter
       if (CounterRing[c] == RING_WIDE) begin : g_wide
         assign wide_step[d*WidePerDir+ring_rank(RING_WIDE, c)] = step[d][c][0];
-      end else if (CounterRing[c] == RING_SINGLE) begin : g_single
-        assign single_step[d][ring_rank(RING_SINGLE, c)] = step[d][c][0];
+      end else if (CounterRing[c] == RING_CYCLE) begin : g_cycle
+        assign cycle_step[d*CyclePerDir+ring_rank(RING_CYCLE, c)] = step[d][c][0];
+      end else if (CounterRing[c] == RING_FLIT) begin : g_flit
+        assign flit_step[d*FlitPerDir+ring_rank(RING_FLIT, c)] = step[d][c][0];
       end else begin : g_multi
         assign multi_step[d*MultiPerDir+ring_rank(RING_MULTI, c)] = step[d][c];
       end
@@ -292,27 +304,39 @@ module blm_stat_counters
       .ring_stat_value   (wide_value)
   );
 
-  // Keep one ring of single-step counters per direction, so each turn is short
-  for (genvar d = 0; d < NumDir; d++) begin : g_single
-    blm_regs_ring #(
-        .Counters(SinglePerDir),
-        .Width   (NarrowW),
-        .StepW   (1)
-    ) u_single_ring (
-        .clk               (clk),
-        .rst_n             (rst_n),
-        .stat_ring_step    (single_step[d]),
-        .stat_ring_clear   (regs_stat_clear),
-        .stat_ring_snapshot(regs_stat_snapshot),
-        .stat_ring_sample  (regs_stat_sample),
-        .stat_ring_index   (read_index[$clog2(SinglePerDir)-1:0]),
-        .ring_stat_value   (single_value[d])
-    );
-  end
+  blm_regs_ring #(
+      .Counters(CycleCounters),
+      .Width   (CycleW),
+      .StepW   (1)
+  ) u_cycle_ring (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .stat_ring_step    (cycle_step),
+      .stat_ring_clear   (regs_stat_clear),
+      .stat_ring_snapshot(regs_stat_snapshot),
+      .stat_ring_sample  (regs_stat_sample),
+      .stat_ring_index   (read_index[$clog2(CycleCounters)-1:0]),
+      .ring_stat_value   (cycle_value)
+  );
+
+  blm_regs_ring #(
+      .Counters(FlitCounters),
+      .Width   (FlitW),
+      .StepW   (1)
+  ) u_flit_ring (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .stat_ring_step    (flit_step),
+      .stat_ring_clear   (regs_stat_clear),
+      .stat_ring_snapshot(regs_stat_snapshot),
+      .stat_ring_sample  (regs_stat_sample),
+      .stat_ring_index   (read_index),
+      .ring_stat_value   (flit_value)
+  );
 
   blm_regs_ring #(
       .Counters(MultiCounters),
-      .Width   (NarrowW),
+      .Width   (MultiW),
       .StepW   (StepW)
   ) u_multi_ring (
       .clk               (clk),
@@ -348,7 +372,6 @@ module blm_stat_counters
   always_comb begin
     stat_regs_hit = 1'b0;
     read_ring = RING_WIDE;
-    read_dir = 1'b0;
     read_index = '0;
     read_upper = 1'b0;
     read_time = 1'b0;
@@ -359,11 +382,11 @@ module blm_stat_counters
             || (CounterRing[c] == RING_WIDE && offset == CounterWord[c] + 6'd1))) begin
           stat_regs_hit = 1'b1;
           read_ring = CounterRing[c];
-          read_dir = dir_t'(d);
           read_upper = offset != CounterWord[c];
           case (CounterRing[c])
             RING_WIDE: read_index = IndexW'(d * WidePerDir + ring_rank(RING_WIDE, c));
-            RING_SINGLE: read_index = IndexW'(ring_rank(RING_SINGLE, c));
+            RING_CYCLE: read_index = IndexW'(d * CyclePerDir + ring_rank(RING_CYCLE, c));
+            RING_FLIT: read_index = IndexW'(d * FlitPerDir + ring_rank(RING_FLIT, c));
             default: read_index = IndexW'(d * MultiPerDir + ring_rank(RING_MULTI, c));
           endcase
         end
@@ -394,18 +417,17 @@ module blm_stat_counters
   // Keep the decoded read for the access phase, in which the rings give the value
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_wide_q   <= 1'b0;
-      read_single_q <= '0;
-      read_multi_q  <= 1'b0;
-      read_upper_q  <= 1'b0;
-      read_time_q   <= 1'b0;
-      read_hit_q    <= 1'b0;
+      read_wide_q  <= 1'b0;
+      read_cycle_q <= 1'b0;
+      read_flit_q  <= 1'b0;
+      read_multi_q <= 1'b0;
+      read_upper_q <= 1'b0;
+      read_time_q  <= 1'b0;
+      read_hit_q   <= 1'b0;
     end else if (regs_stat_sample) begin
-      read_wide_q <= stat_regs_hit && !read_time && (read_ring == RING_WIDE);
-      for (int unsigned d = 0; d < NumDir; d++) begin
-        read_single_q[d] <= stat_regs_hit && !read_time && (read_ring == RING_SINGLE)
-            && (read_dir == dir_t'(d));
-      end
+      read_wide_q  <= stat_regs_hit && !read_time && (read_ring == RING_WIDE);
+      read_cycle_q <= stat_regs_hit && !read_time && (read_ring == RING_CYCLE);
+      read_flit_q  <= stat_regs_hit && !read_time && (read_ring == RING_FLIT);
       read_multi_q <= stat_regs_hit && !read_time && (read_ring == RING_MULTI);
       read_upper_q <= read_upper;
       read_time_q  <= read_time;
@@ -414,16 +436,11 @@ module blm_stat_counters
   end
 
   // Combine the one selected source, every other one reading 0
-  assign wide_word = read_upper_q ? NarrowW'(wide_value[WideW-1:NarrowW]) : wide_value[NarrowW-1:0];
-  assign time_word = read_upper_q ? ~snapshot_time_n_q[TsW-1:NarrowW]
-      : ~snapshot_time_n_q[NarrowW-1:0];
+  assign wide_word = read_upper_q ? WordW'(wide_value[WideW-1:WordW]) : wide_value[WordW-1:0];
+  assign time_word = read_upper_q ? ~snapshot_time_n_q[TsW-1:WordW] : ~snapshot_time_n_q[WordW-1:0];
 
-  always_comb begin
-    stat_regs_rdata = ({NarrowW{read_wide_q}} & wide_word) | ({NarrowW{read_multi_q}} & multi_value)
-        | ({NarrowW{read_time_q}} & time_word);
-    for (int unsigned d = 0; d < NumDir; d++) begin
-      stat_regs_rdata = stat_regs_rdata | ({NarrowW{read_single_q[d]}} & single_value[d]);
-    end
-  end
+  assign stat_regs_rdata = ({WordW{read_wide_q}} & wide_word)
+      | ({WordW{read_cycle_q}} & WordW'(cycle_value)) | ({WordW{read_flit_q}} & WordW'(flit_value))
+      | ({WordW{read_multi_q}} & multi_value) | ({WordW{read_time_q}} & time_word);
 
 endmodule

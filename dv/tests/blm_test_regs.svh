@@ -506,9 +506,9 @@ class blm_test_regs_snapshot extends blm_test_directed_base;
     $display("regs_snapshot: %0d snapshots under traffic checked against the model within %0d cycles (%0d for delivered flits)",
              snapshots_taken, lag_limit, delivered_lag_limit);
 
-    // The symbol counter moves by at most 3 a cycle, so a 32-bit counter needs at least 2^32 / 3 cycles
-    $display("regs_snapshot: saturation not reached; the fastest 32-bit counter needs at least %0d cycles, this test ran %0d",
-             (longint'(1) << 32) / 3, env.cycle);
+    // The 25-bit counters move at most once a flit, so the first of them saturates after 2^25 flits
+    $display("regs_snapshot: saturation not reached; a 25-bit counter needs at least %0d cycles, this test ran %0d",
+             (longint'(1) << 25) * 8, env.cycle);
   endtask
 
 endclass

@@ -20,13 +20,11 @@ module blm_regs_ring_assert #(
     input logic [Counters-1:0]            service,
     input logic [Counters-1:0][ LowW-1:0] low_n_q,
     input logic [Counters-1:0]            carry_n_q,
-    input logic [Counters-1:0]            saturated_n_q,
     input logic [    IndexW:0]            clear_left_q,
     input logic [Counters-1:0][HighW-1:0] ring_q,
     input logic [  IndexW-1:0]            shadow_phase_q,
     input logic [Counters-1:0][ LowW-1:0] shadow_low_q,
     input logic [Counters-1:0]            shadow_carry_q,
-    input logic [Counters-1:0]            shadow_saturated_q,
     input logic [    IndexW:0]            shadow_clear_left_q,
     input logic [Counters-1:0][HighW-1:0] shadow_ring_n_q
 );
@@ -35,17 +33,18 @@ module blm_regs_ring_assert #(
   logic [Counters-1:0][Width-1:0] shadow_value;
   logic [Counters-1:0][Width-1:0] expected_value;
   logic [Counters-1:0]            low_wrap;
+  logic [Counters-1:0]            high_full;
   logic [   Width-1:0]            selected_shadow;
 
   // Rebuild a counter from the high part at its ring position and its own low part
-  function automatic logic [Width-1:0] counter_value(
-      input logic [HighW-1:0] stored, input logic position_odd, input logic cleared,
-      input logic carry, input logic saturated, input logic [LowW-1:0] low);
+  function automatic logic [Width-1:0] counter_value(input logic [HighW-1:0] stored,
+                                                     input logic position_odd, input logic cleared,
+                                                     input logic carry, input logic [LowW-1:0] low);
     logic [HighW-1:0] high;
     logic [  HighW:0] sum;
     high = position_odd ? ~stored : stored;
     sum  = {1'b0, cleared ? '0 : high} + (HighW + 1)'(carry);
-    if (saturated || sum[HighW]) return '1;
+    if (sum[HighW]) return '1;
     return {sum[HighW-1:0], low};
   endfunction
 
@@ -73,7 +72,6 @@ module blm_regs_ring_assert #(
           live_position, int'(clear_left_q)
         ),
         !carry_n_q[k],
-        !saturated_n_q[k],
         ~low_n_q[k]
       );
       shadow_value[k] = counter_value(
@@ -83,13 +81,13 @@ module blm_regs_ring_assert #(
           shadow_position, int'(shadow_clear_left_q)
         ),
         shadow_carry_q[k],
-        shadow_saturated_q[k],
         shadow_low_q[k]
       );
       sum = {1'b0, live_value[k]} + (Width + 1)'(stat_ring_step[k]);
       expected_value[k] = sum[Width] ? '1 : sum[Width-1:0];
-      low_wrap[k] = saturated_n_q[k] && (({1'b0, ~low_n_q[k]} + (LowW + 1)'(stat_ring_step[k]))
-          >> LowW) != '0;
+      low_wrap[k] = (({1'b0, ~low_n_q[k]} + (LowW + 1)'(stat_ring_step[k])) >> LowW) != '0;
+      high_full[k] = !clear_waits(live_position, int'(clear_left_q)) &&
+          (((live_position % 2 == 1) ? ~ring_q[live_position] : ring_q[live_position]) == '1);
     end
 
     selected_shadow = '0;
@@ -132,9 +130,11 @@ module blm_regs_ring_assert #(
     assert property ($past(rst_n) && $past(stat_ring_clear) |-> live_value[k] == '0)
     else $error("blm_regs_ring: counter %0d reads %0d after a clear", k, live_value[k]);
 
-    // The low part's width must keep a second carry away until the first reaches the ring
+    // The low part's width must keep a second carry away until the first reaches the ring, unless
+    // the counter is saturated
     a_one_carry :
-    assert property (!carry_n_q[k] && !service[k] && !stat_ring_clear |-> !low_wrap[k])
+    assert property (!carry_n_q[k] && !service[k] && !stat_ring_clear && !high_full[k]
+        |-> !low_wrap[k])
     else $error("blm_regs_ring: counter %0d wraps again before its carry was taken", k);
 
     // Check the shadow against the counter at the snapshot
@@ -215,13 +215,11 @@ bind blm_regs_ring blm_regs_ring_assert #(
     .service            (service),
     .low_n_q            (low_n_q),
     .carry_n_q          (carry_n_q),
-    .saturated_n_q      (saturated_n_q),
     .clear_left_q       (clear_left_q),
     .ring_q             (ring_q),
     .shadow_phase_q     (shadow_phase_q),
     .shadow_low_q       (shadow_low_q),
     .shadow_carry_q     (shadow_carry_q),
-    .shadow_saturated_q (shadow_saturated_q),
     .shadow_clear_left_q(shadow_clear_left_q),
     .shadow_ring_n_q    (shadow_ring_n_q)
 );

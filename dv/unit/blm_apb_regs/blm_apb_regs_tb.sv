@@ -14,10 +14,10 @@ module blm_apb_regs_tb;
   localparam logic [11:0] AddrCtrl = 12'h004;
   localparam logic [11:0] AddrIrqStatus = 12'h014;
   localparam logic [11:0] AddrEventLost = 12'h608;
-  localparam int unsigned Events = 6;
+  localparam int unsigned Events = 4;
 
   // Log depth of the specification, and the events presented to a full log
-  localparam int unsigned LogDepth = 8;
+  localparam int unsigned LogDepth = 4;
   localparam int unsigned Overflow = 3;
 
   logic                 clk;
