@@ -86,26 +86,22 @@ module blm_trigger_match
     return placed;
   endfunction
 
-  // Settings as written
+  // Settings, kept only in compiled form. An item bit that is set fails the compare where
+  // reject1 is set, and a clear one where reject0 is set.
   logic [Comparators-1:0][SelW-1:0] sel_q;
-  logic [Comparators-1:0][    31:0] value_q;
-  logic [Comparators-1:0][    31:0] mask_q;
-
-  // Compiled reject masks. An item bit that is set fails the compare where reject1 is set, and a
-  // clear one where reject0 is set.
   logic [Comparators-1:0][    31:0] reject1_q;
   logic [Comparators-1:0][    31:0] reject0_q;
   logic [Comparators-1:0]           never_q;
 
-  // Read the addressed comparator
+  // Read the addressed comparator back from its masks. Placing a field is its own inverse.
   logic [       SelW-1:0]           sel_now;
   logic [           31:0]           value_now;
   logic [           31:0]           mask_now;
   logic [           31:0]           byte_mask;
 
   assign sel_now   = sel_q[cmp_index];
-  assign value_now = value_q[cmp_index];
-  assign mask_now  = mask_q[cmp_index];
+  assign value_now = place(reject0_q[cmp_index], sel_now[1:0], sel_now[7:4]);
+  assign mask_now  = place(reject1_q[cmp_index] | reject0_q[cmp_index], sel_now[1:0], sel_now[7:4]);
 
   always_comb begin
     case (cmp_word)
@@ -115,7 +111,7 @@ module blm_trigger_match
     endcase
   end
 
-  // Merge the write into the settings
+  // Merge the write. A new select opens the mask over its whole field.
   logic [SelW-1:0] sel_next;
   logic [    31:0] value_next;
   logic [    31:0] mask_next;
@@ -131,7 +127,9 @@ module blm_trigger_match
     case (cmp_word)
       WordSel: begin
         if (cmp_wstrb[0]) begin
-          sel_next = cmp_wdata[SelW-1:0];
+          sel_next   = cmp_wdata[SelW-1:0];
+          value_next = '0;
+          mask_next  = '1;
         end
       end
       WordValue: value_next = (value_now & ~byte_mask) | (cmp_wdata & byte_mask);
@@ -153,8 +151,7 @@ module blm_trigger_match
   assign source_next = sel_next[1:0];
   assign field_next = sel_next[7:4];
   assign width_mask = field_width_mask(source_next, field_next);
-  assign never = !(|width_mask) || (sel_next[3:2] == DirNone) ||
-      |(value_next & mask_next & ~width_mask);
+  assign never = !(|width_mask) || (sel_next[3:2] == DirNone);
   assign care_placed = place(mask_next & width_mask, source_next, field_next);
   assign value_placed = place(value_next, source_next, field_next);
   assign reject1_next = care_placed & ~value_placed;
@@ -166,8 +163,6 @@ module blm_trigger_match
   for (genvar c = 0; c < Comparators; c++) begin : g_store
     logic            store_clk;
     logic [SelW-1:0] sel_store_q;
-    logic [    31:0] value_store_q;
-    logic [    31:0] mask_store_q;
     logic [    31:0] reject1_store_q;
     logic [    31:0] reject0_store_q;
     logic            never_store_q;
@@ -183,15 +178,11 @@ module blm_trigger_match
     always_ff @(posedge store_clk or negedge rst_n) begin
       if (!rst_n) begin
         sel_store_q     <= '0;
-        value_store_q   <= '0;
-        mask_store_q    <= '0;
         reject1_store_q <= '0;
         reject0_store_q <= '0;
         never_store_q   <= 1'b0;
       end else begin
         sel_store_q     <= sel_next;
-        value_store_q   <= value_next;
-        mask_store_q    <= mask_next;
         reject1_store_q <= reject1_next;
         reject0_store_q <= reject0_next;
         never_store_q   <= never;
@@ -199,8 +190,6 @@ module blm_trigger_match
     end
 
     assign sel_q[c]     = sel_store_q;
-    assign value_q[c]   = value_store_q;
-    assign mask_q[c]    = mask_store_q;
     assign reject1_q[c] = reject1_store_q;
     assign reject0_q[c] = reject0_store_q;
     assign never_q[c]   = never_store_q;
@@ -294,7 +283,7 @@ module blm_trigger_match
     for (genvar s = 0; s < Slots; s++) begin : g_slot
       if (s == 0) begin : g_shared
         assign slot_valid[s] = is_txn ? (txn_valid[s] && dir_ok[0]) : single_valid;
-        assign slot_item[s] = {txn_header[s][31:SingleW], single_value};
+        assign slot_item[s]  = {txn_header[s][31:SingleW], single_value};
       end else begin : g_txn_only
         assign slot_valid[s] = is_txn && txn_valid[s] && dir_ok[s/CheckSlots];
         assign slot_item[s]  = txn_header[s];

@@ -159,6 +159,30 @@ class blm_trig_model;
     return {16'(count), 12'h000, fired, armed, 2'(state)};
   endfunction
 
+  // Width of a listed field, 0 for a field that the table does not list
+  static function int field_width(int source, int code);
+    int record_width[8] = '{3, 10, 10, 2, 1, 3, 2, 6};
+    int txn_width[5] = '{2, 6, 8, 16, 32};
+    int event_width[3] = '{6, 10, 8};
+    case (source)
+      0: return (code < 8) ? record_width[code] : 0;
+      1: return (code < 5) ? txn_width[code] : 0;
+      2: return (code < 3) ? event_width[code] : 0;
+      default: return 0;
+    endcase
+  endfunction
+
+  // Keep a comparator setting written select first: the field's bits of the mask, and the value
+  // bits under the mask
+  function void set_comparator(int k, logic [7:0] select, logic [31:0] written_value,
+                               logic [31:0] written_mask);
+    int width = field_width(select[1:0], select[7:4]);
+    logic [31:0] ones = (width >= 32) ? 32'hFFFF_FFFF : ((32'd1 << width) - 32'd1);
+    sel[k] = select;
+    mask[k] = written_mask & ones;
+    value[k] = written_value & mask[k];
+  endfunction
+
   // Build a comparator select word
   static function logic [31:0] select(trig_source_e source, int dir, int code);
     return {24'h0, 4'(code), 2'(dir), 2'(source)};

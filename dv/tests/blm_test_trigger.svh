@@ -236,9 +236,11 @@ class blm_test_trigger_flit_fields extends blm_test_capture_base;
     env.channels[1].force_mask(SEG_TAP, header_error, env.partners[1].tx_next_abs + 20);
     field_phase("status corrected, dir 1", 1, 5, 32'(FLIT_CORRECTED), 32'h7, 1, 1, 40);
 
-    // A value above the field's width, a field code outside the table, SOURCE 3 and DIR 3 never
-    // match, even with a mask of zero
-    field_phase("seq with a value bit above its width", 2, 1, 32'h400, 32'h7FF, 1, 0, 40, 0);
+    // A value bit above the field's width is not kept, so the comparator matches on the field
+    field_phase("seq with a value bit above its width", 2, 1,
+                32'h400 | 32'((env.partners[0].tx_next_abs + 20) % SeqMod), 32'h7FF, 1, 0, 40);
+
+    // A field code outside the table, SOURCE 3 and DIR 3 never match, even with a mask of zero
     field_phase("field code 9", 2, 9, 32'h0, 32'h0, 1, 0, 40, 0);
     field_phase("SOURCE 3", 2, 0, 32'h0, 32'h0, 1, 0, 40, 0, trig_source_e'(3));
     field_phase("DIR 3", 3, 0, 32'h0, 32'h0, 1, 0, 40, 0);

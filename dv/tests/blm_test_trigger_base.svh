@@ -149,15 +149,13 @@ class blm_test_trigger_base extends blm_test_model_base;
 
   task set_comparator(int k, trig_source_e source, int dir, int code, logic [31:0] value, logic [31:0] mask);
     logic [11:0] base = RegCmpSel0 + 12'(16 * k);
-    trig.sel[k] = 8'(blm_trig_model::select(source, dir, code));
-    trig.value[k] = value;
-    trig.mask[k] = mask;
+    trig.set_comparator(k, 8'(blm_trig_model::select(source, dir, code)), value, mask);
     expect_write(base, blm_trig_model::select(source, dir, code));
     expect_write(base + 12'h4, value);
     expect_write(base + 12'h8, mask);
     expect_read(base, blm_trig_model::select(source, dir, code), $sformatf("CMP_SEL_%0d", k));
-    expect_read(base + 12'h4, value, $sformatf("CMP_VALUE_%0d", k));
-    expect_read(base + 12'h8, mask, $sformatf("CMP_MASK_%0d", k));
+    expect_read(base + 12'h4, trig.value[k], $sformatf("CMP_VALUE_%0d", k));
+    expect_read(base + 12'h8, trig.mask[k], $sformatf("CMP_MASK_%0d", k));
   endtask
 
   task set_state(int s, logic [7:0] comparators, bit all, int next, bit fire, int count);

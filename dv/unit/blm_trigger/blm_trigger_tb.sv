@@ -104,6 +104,24 @@ module blm_trigger_tb;
     return 1;
   endfunction
 
+  // Width of a listed field, 0 for a field that the table does not list
+  function automatic int unsigned field_width(input int unsigned source, input int unsigned field);
+    int unsigned record_width[8] = '{3, 10, 10, 2, 1, 3, 2, 6};
+    int unsigned txn_width[5] = '{2, 6, 8, 16, 32};
+    int unsigned event_width[3] = '{6, 10, 8};
+    case (source)
+      0: return (field < 8) ? record_width[field] : 0;
+      1: return (field < 5) ? txn_width[field] : 0;
+      2: return (field < 3) ? event_width[field] : 0;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic logic [31:0] width_ones(input logic [7:0] sel);
+    int unsigned width = field_width(sel[1:0], sel[7:4]);
+    return (width >= 32) ? 32'hFFFF_FFFF : ((32'd1 << width) - 32'd1);
+  endfunction
+
   function automatic bit dir_ok(input int unsigned k, input dir_t dir);
     return (cfg_sel[k][3:2] == 2'd2) || (cfg_sel[k][3:2] == 2'(dir));
   endfunction
@@ -355,26 +373,27 @@ module blm_trigger_tb;
       cfg_sel[k] = {
         4'(field), 2'($urandom_range(0, 3) == 0 ? 3 : $urandom_range(0, 2)), 2'(source)
       };
-      cfg_value[k] = value;
-      cfg_mask[k] = mask;
-      // Write in a random order, so that compiling never depends on it
+
+      // Keep what the comparator keeps: the field's bits, and value bits under the mask
+      cfg_mask[k]  = mask & width_ones(cfg_sel[k]);
+      cfg_value[k] = value & cfg_mask[k];
+
+      // Write the select first, then value and mask in either order, whole or by halves
+      reg_write(cmp_addr(k, 0), cfg_sel[k]);
       case ($urandom_range(
           0, 2
       ))
         0: begin
-          reg_write(cmp_addr(k, 0), cfg_sel[k]);
-          reg_write(cmp_addr(k, 1), cfg_value[k]);
-          reg_write(cmp_addr(k, 2), cfg_mask[k]);
+          reg_write(cmp_addr(k, 1), value);
+          reg_write(cmp_addr(k, 2), mask);
         end
         1: begin
-          reg_write(cmp_addr(k, 2), cfg_mask[k]);
-          reg_write(cmp_addr(k, 0), cfg_sel[k]);
-          reg_write_split(cmp_addr(k, 1), cfg_value[k]);
+          reg_write(cmp_addr(k, 2), mask);
+          reg_write_split(cmp_addr(k, 1), value);
         end
         default: begin
-          reg_write_split(cmp_addr(k, 1), cfg_value[k]);
-          reg_write(cmp_addr(k, 0), cfg_sel[k]);
-          reg_write_split(cmp_addr(k, 2), cfg_mask[k]);
+          reg_write_split(cmp_addr(k, 2), mask);
+          reg_write_split(cmp_addr(k, 1), value);
         end
       endcase
     end
@@ -395,7 +414,7 @@ module blm_trigger_tb;
     end
   endtask
 
-  // Read every register back as written
+  // Read every register back as the comparators keep it
   task automatic check_readback();
     for (int unsigned k = 0; k < Comparators; k++) begin
       expect_read(cmp_addr(k, 0), 32'(cfg_sel[k]), 0);
@@ -451,6 +470,35 @@ module blm_trigger_tb;
       $error("filter output %p", trig_cap_filter);
       errors++;
     end
+
+    // Check what a comparator keeps of its value and mask
+    $display("comparator readback");
+    reg_write(cmp_addr(0, 0), {4'd2, 2'd2, 2'd1});
+    expect_read(cmp_addr(0, 1), 32'h0000_0000, 0);
+    expect_read(cmp_addr(0, 2), 32'h0000_00FF, 0);
+    reg_write(cmp_addr(0, 1), 32'h1234_56A5);
+    expect_read(cmp_addr(0, 1), 32'h0000_00A5, 0);
+    reg_write(cmp_addr(0, 2), 32'hFFFF_FF0F);
+    expect_read(cmp_addr(0, 1), 32'h0000_0005, 0);
+    expect_read(cmp_addr(0, 2), 32'h0000_000F, 0);
+    reg_write(cmp_addr(0, 2), 32'h0000_00FF);
+    expect_read(cmp_addr(0, 1), 32'h0000_0005, 0);
+    expect_read(cmp_addr(0, 2), 32'h0000_00FF, 0);
+    reg_write(cmp_addr(0, 0), {4'd4, 2'd0, 2'd1});
+    expect_read(cmp_addr(0, 1), 32'h0000_0000, 0);
+    expect_read(cmp_addr(0, 2), 32'hFFFF_FFFF, 0);
+    reg_write(cmp_addr(0, 1), 32'hC0DE_0001);
+    expect_read(cmp_addr(0, 1), 32'hC0DE_0001, 0);
+    reg_write(cmp_addr(0, 0), {4'd0, 2'd1, 2'd0});
+    expect_read(cmp_addr(0, 1), 32'h0000_0000, 0);
+    expect_read(cmp_addr(0, 2), 32'h0000_0007, 0);
+    reg_write(cmp_addr(0, 0), {4'd9, 2'd0, 2'd2});
+    expect_read(cmp_addr(0, 2), 32'h0000_0000, 0);
+
+    // Return comparator 0 to its reset setting
+    reg_write(cmp_addr(0, 0), 32'h0);
+    reg_write(cmp_addr(0, 2), 32'h0);
+    check_readback();
 
     case (test_name)
       "random": begin
