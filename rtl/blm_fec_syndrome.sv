@@ -8,25 +8,54 @@ module blm_fec_syndrome
     output logic       [Interleaves-1:0][7:0] weighted
 );
 
-  // Byte j belongs to phase j mod 3 of the beat and weighs alpha to the number of later bytes of that phase
-  logic [BeatBytes-1:0][7:0] product;
+  localparam logic [8:0] PrimitivePoly = 9'h11D;
 
-  for (genvar byte_index = 0; byte_index < BeatBytes; byte_index++) begin : g_weight
-    blm_gf_const_mul #(
-        .EXPONENT((BeatBytes - 1 - byte_index) / Interleaves)
-    ) u_weight (
-        .value  (data[8*byte_index+:8]),
-        .product(product[byte_index])
-    );
-  end
+  // Phase p holds bytes p, p+3, p+6 and so on, and byte j weighs alpha^((63 - j) / 3)
+  localparam int unsigned PhaseBytes[Interleaves] = '{22, 21, 21};
+
+  // Horner chains of this many bytes keep the adder depth within the cycle
+  localparam int unsigned ChainBytes = 8;
+
+  function automatic logic [7:0] times_alpha(input logic [7:0] value);
+    return {value[6:0], 1'b0} ^ (PrimitivePoly[7:0] & {8{value[7]}});
+  endfunction
+
+  function automatic logic [7:0] times_alpha_power(input logic [7:0] value,
+                                                   input int unsigned exponent);
+    logic [7:0] product = value;
+    for (int unsigned step = 0; step < exponent; step++) begin
+      product = times_alpha(product);
+    end
+    return product;
+  endfunction
 
   // Sum each phase
   always_comb begin
-    parity   = '0;
-    weighted = '0;
-    for (int unsigned byte_index = 0; byte_index < BeatBytes; byte_index++) begin
-      parity[byte_index%Interleaves] ^= data[8*byte_index+:8];
-      weighted[byte_index%Interleaves] ^= product[byte_index];
+    for (int unsigned phase = 0; phase < Interleaves; phase++) begin
+      logic [7:0] chain;
+      logic [7:0] total;
+      int unsigned chain_length;
+
+      parity[phase] = '0;
+      total = '0;
+      chain = '0;
+      chain_length = 0;
+
+      // Fold the bytes in from the highest weight down, closing a chain every ChainBytes bytes
+      for (int unsigned position = 0; position < PhaseBytes[phase]; position++) begin
+        logic [7:0] symbol;
+        symbol = data[8*(3*position+phase)+:8];
+        parity[phase] ^= symbol;
+        chain = times_alpha(chain) ^ symbol;
+        chain_length++;
+        if (chain_length == ChainBytes || position == PhaseBytes[phase] - 1) begin
+          total = times_alpha_power(total, chain_length) ^ chain;
+          chain = '0;
+          chain_length = 0;
+        end
+      end
+
+      weighted[phase] = total;
     end
   end
 
