@@ -1,7 +1,7 @@
 # Synthesis script for gatesyn
 
 # Read the key=value words
-set settings [dict create dont_use {} reset {} threads 1 hierarchy across]
+set settings [dict create dont_use {} reset {} threads 1 hierarchy across defines {}]
 foreach word $argv {
   if {![regexp {^([a-z_]+)=(.*)$} $word -> key value]} {
     error "synth.tcl: expected key=value, got '$word'"
@@ -54,13 +54,18 @@ set_thread_count [dict get $settings threads]
 # Design and constraints
 puts "synth: $top from [llength $sources] sources"
 # Module borders: across lets logic move between units (smallest total), in_place keeps each
-# unit's logic inside its own border (true per-unit figures)
+# unit's logic inside its own border (true per-unit figures), flat keeps none for the layout
 switch -- [dict get $settings hierarchy] {
   across {set_keep_hierarchy -all -across}
   in_place {set_keep_hierarchy -all -in_place}
-  default {error "synth.tcl: hierarchy= takes across or in_place"}
+  flat {}
+  default {error "synth.tcl: hierarchy= takes across, in_place or flat"}
 }
-read_rtl -top $top {*}$sources
+set define_options {}
+foreach define [dict get $settings defines] {
+  lappend define_options -define $define
+}
+read_rtl -top $top {*}$define_options {*}$sources
 if {[dict get $settings reset] ne ""} {
   set_reset_inputs [dict get $settings reset]
 }

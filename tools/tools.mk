@@ -2,7 +2,7 @@
 
 # Simulator (Poppy)
 SIM_TOOL := poppy
-export SIM_COMMAND := poppy sim --timescale 1ns/1ps --cache {cache} {filelists} --top {top} --seed {seed} {init} {plusargs}
+export SIM_COMMAND := poppy sim --threads 1 --timescale 1ns/1ps --cache {cache} {filelists} --top {top} --seed {seed} {init} {plusargs}
 export SIM_FILELIST := -f {file}
 export SIM_RANDOM_INIT := --two-state=random:{seed} --two-state-module {module}
 export SIM_ERROR_PATTERN := ^(ERROR|FATAL):
@@ -29,3 +29,23 @@ synth_command = gatesyn $(SYNTH_SCRIPT) top=$(1) out=$(2) sdc=$(SDC) \
   && test -n "$$estimate" \
   && sed -i "/^worst setup slack/a layout estimate: $$estimate" $(2)/synth_report.txt
 
+
+# Layout synthesis (gatesyn): one unit, flat, with the layout's constraints and defines
+pnr_synth_command = gatesyn $(SYNTH_SCRIPT) top=$(1) out=$(2) sdc=$(PNR_SDC) \
+  filelists="$(RTL_FILELIST)" libs="$(SYNTH_LIBS)" dont_use="$(DONT_USE_CELLS)" \
+  reset=$(SYNTH_RESET) hierarchy=flat defines="$(PNR_DEFINES)" threads=$(PNR_CORES) \
+  > $(2)/synth.log 2>&1
+
+# Router (laypnr), which the stock flow runs in place of openroad
+PNR_TOOL := laypnr
+PNR_FLOW_TOOLS = OPENROAD_EXE=$(shell command -v laypnr)
+
+# Equivalence checker (eqcheck) on a routed netlist, with the reference written by gatesyn
+EQUIV_TOOL := eqcheck
+equiv_command = tools/equivalence.sh $(1) $(2) $(3) $(4) $(RTL_FILELIST) "$(PNR_DEFINES)" "$(SYNTH_LIBS)"
+
+# Gate-level test (Poppy) of the synthesized netlist with the platform's cell models, at zero
+# delay with the timing checks off
+GLS_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+gls_command = tools/gate_sim.sh $(1) $(2) $(3) $(4) "$(GLS_CELL_DIR)" $(MACRO_SIM_FILELIST) \
+  $(GLS_FILELIST) dv/tb/blm_tb.f
