@@ -128,6 +128,74 @@ synth:
 	done
 	@cat $(SYNTH_DIR)/synth_report.txt
 
+# Layout of each unit at the reduced sizes, outside CI. Each unit is synthesized flat and taken
+# through the stock flow from one config and one set of constraints.
+PNR_UNITS ?= blm_lane_align blm_fec_dec blm_crc_chk blm_link_track blm_replay_match blm_capture
+PNR_CONFIG := pnr/config.mk
+PNR_SDC := pnr/blm_unit.sdc
+PNR_DEFINES := BLM_REDUCED
+PNR_CORNERS := WC BC
+PNR_DIR := $(BUILD_DIR)/pnr
+PNR_CORES ?= 3
+
+# The flow is a make of its own, so this build's variables are kept out of it
+.PHONY: pnr
+pnr:
+	@if [ -z "$${FLOW_HOME:-}" ]; then echo "pnr: FLOW_HOME is not set"; exit 1; fi
+	@failed=""; \
+	for unit in $(PNR_UNITS); do \
+	  unit_dir=$(abspath $(PNR_DIR))/$$unit; \
+	  results=$$unit_dir/flow/results/asap7/$$unit/base; \
+	  rm -rf $$unit_dir; \
+	  mkdir -p $$unit_dir/synth $$results; \
+	  echo "pnr: $$unit synthesis at $(PNR_DEFINES), log in $$unit_dir/synth/synth.log"; \
+	  if ! $(call pnr_synth_command,$$unit,$$unit_dir/synth); then \
+	    echo "pnr: $$unit synthesis failed"; failed="$$failed $$unit"; continue; \
+	  fi; \
+	  cp -p $$unit_dir/synth/$$unit.v $$results/1_2_yosys.v; \
+	  cp -p $(PNR_SDC) $$results/1_2_yosys.sdc; \
+	  echo "pnr: $$unit layout, log in $$unit_dir/flow.log"; \
+	  if ! env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -f $$FLOW_HOME/Makefile \
+	      DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) DESIGN_NAME=$$unit \
+	      SYNTH_NETLIST_FILES=$$unit_dir/synth/$$unit.v WORK_HOME=$$unit_dir/flow \
+	      $(PNR_FLOW_TOOLS) NUM_CORES=$(PNR_CORES) \
+	      -o $$results/1_2_yosys.v -o $$results/1_2_yosys.sdc > $$unit_dir/flow.log 2>&1; then \
+	    echo "pnr: $$unit flow failed"; tail -n 20 $$unit_dir/flow.log; failed="$$failed $$unit"; continue; \
+	  fi; \
+	  python3 pnr/check_layout.py --reports $$unit_dir/flow/reports/asap7/$$unit/base \
+	    --corners $(PNR_CORNERS) --summary $$unit_dir/layout_summary.txt || failed="$$failed $$unit"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "pnr: failed:$$failed"; exit 1; fi
+	@echo "pnr: passed"
+
+# Equivalence of each routed netlist of make pnr with its RTL
+.PHONY: pnr-equiv
+pnr-equiv:
+	@failed=""; \
+	for unit in $(PNR_UNITS); do \
+	  unit_dir=$(PNR_DIR)/$$unit; \
+	  netlist=$$unit_dir/flow/results/asap7/$$unit/base/6_final.v; \
+	  if [ ! -f $$netlist ]; then \
+	    echo "pnr-equiv: $$unit has no routed netlist, run make pnr first"; failed="$$failed $$unit"; continue; \
+	  fi; \
+	  $(call equiv_command,$$unit,$$netlist,$$unit_dir/synth/stages,$(PNR_DIR)/equiv/$$unit) \
+	    || failed="$$failed $$unit"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "pnr-equiv: failed:$$failed"; exit 1; fi
+	@echo "pnr-equiv: passed"
+
+# Gate-level test of the netlist that make synth wrote, outside CI. It runs one top-level test
+# from unknown register contents and checks that every control output is known after reset.
+GLS_TEST ?= smoke
+GLS_SEED ?= 1
+GLS_FILELIST := dv/gls/blm_gls.f
+GLS_DIR := $(BUILD_DIR)/gls
+
+.PHONY: gls
+gls:
+	@if [ -z "$${FLOW_HOME:-}" ]; then echo "gls: FLOW_HOME is not set"; exit 1; fi
+	@$(call gls_command,$(SYNTH_DIR)/blm_lmon.v,$(GLS_DIR),$(GLS_TEST),$(GLS_SEED))
+
 # Proofs at the proof sizes, each a SymbiYosys file and one of its tasks. A cover task passes only
 # when every cover point of its harness is reached.
 FORMAL_DIR := $(BUILD_DIR)/formal

@@ -1,0 +1,3 @@
+// Gate-level test: the package and the output check, between the netlist and the testbench
+rtl/blm_pkg.sv
+dv/gls/blm_gls_known.sv
