@@ -18,10 +18,14 @@ module blm_hold_banks
     input  ts_t                      rebuild_banks_meta_ts,
     input  flit_status_e             rebuild_banks_meta_status,
     input  logic                     rebuild_banks_read,
+    input  logic                     rebuild_banks_read_meta,
     input  logic         [SlotW-1:0] rebuild_banks_read_slot,
     input  beat_idx_t                rebuild_banks_read_idx,
+    output logic                     banks_rebuild_free,
     output logic                     banks_rebuild_grant,
     output beat_data_t               banks_rebuild_data,
+    output ts_t                      banks_rebuild_read_ts,
+    output flit_status_e             banks_rebuild_read_status,
     output ts_t                      banks_rebuild_meta_ts
 );
 
@@ -137,6 +141,11 @@ module blm_hold_banks
   logic         [     RowW-1:0] read_lo_row;
   logic         [     RowW-1:0] read_hi_row;
 
+  // Arrival time read ahead of beat 0
+  logic                         meta_bypass;
+  logic                         meta_bypass_q;
+  ts_t                          row_ts;
+
   assign write_group = rebuild_banks_write_slot[SlotW-1:3];
   assign pend_group = pend_slot_q[SlotW-1:3];
   assign read_group = rebuild_banks_read_slot[SlotW-1:3];
@@ -146,7 +155,9 @@ module blm_hold_banks
   // Place the arriving beat, row 7 and the release read
   assign write_place = place_beat(rebuild_banks_write_slot[2:0], rebuild_banks_write_idx);
   assign pend_place = place_beat(pend_slot_q[2:0], 2'd3);
-  assign read_place = place_beat(rebuild_banks_read_slot[2:0], rebuild_banks_read_idx);
+  assign read_place = place_beat(
+      rebuild_banks_read_slot[2:0], rebuild_banks_read_meta ? 2'd3 : rebuild_banks_read_idx
+  );
 
   // Write row 7 once its timestamp is latched, in a cycle that writes no high row of a beat
   assign write_hi = rebuild_banks_write && (rebuild_banks_write_idx != 2'd3);
@@ -160,13 +171,16 @@ module blm_hold_banks
   ) : '0;
   assign write_hi_index = write_hi ? write_place.hi_row : pend_place.hi_row;
 
-  // Grant the release read when both banks are free of writes
+  // Grant the release read when its banks are free of writes. A metadata read takes row 7 alone,
+  // and takes the arrival time from the row still waiting here when it names that slot.
+  assign meta_bypass = rebuild_banks_read_meta && pend_valid_q && pend_meta_q &&
+      (pend_slot_q == rebuild_banks_read_slot);
   assign bank_written = write_lo_bank | write_hi_bank;
-  assign read_lo_bank = bank_onehot(read_place.lo_bank);
+  assign read_lo_bank = rebuild_banks_read_meta ? '0 : bank_onehot(read_place.lo_bank);
   assign read_hi_bank = bank_onehot(read_place.hi_bank);
-  assign banks_rebuild_grant = rebuild_banks_read &&
-      ((bank_written & (read_lo_bank | read_hi_bank)) == '0);
-  assign bank_read = banks_rebuild_grant ? (read_lo_bank | read_hi_bank) : '0;
+  assign banks_rebuild_free = meta_bypass || ((bank_written & (read_lo_bank | read_hi_bank)) == '0);
+  assign banks_rebuild_grant = rebuild_banks_read && banks_rebuild_free;
+  assign bank_read = (banks_rebuild_grant && !meta_bypass) ? (read_lo_bank | read_hi_bank) : '0;
 
   // Build row 7 with the timestamp most significant byte first and the status after it
   always_comb begin
@@ -268,6 +282,25 @@ module blm_hold_banks
       ({RowW{hi_select_q[1]}} & bank_rdata[BANK_HI1]) |
       ({RowW{hi_select_q[2]}} & bank_rdata[BANK_SHARED]);
   assign banks_rebuild_data = {read_hi_row, read_lo_row};
+
+  // Give the arrival time and status of a metadata read one cycle after its grant
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      meta_bypass_q <= 1'b0;
+    end else begin
+      meta_bypass_q <= meta_bypass;
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < TsBytes; b++) begin
+      row_ts[TsW-1-8*b-:8] = read_hi_row[8*(KeepBytes+b)+:8];
+    end
+  end
+
+  assign banks_rebuild_read_ts = meta_bypass_q ? pend_ts_q : row_ts;
+  assign banks_rebuild_read_status = meta_bypass_q ? pend_status_q :
+      flit_status_e'(read_hi_row[8*(KeepBytes+TsBytes)+:$bits(flit_status_e)]);
 
   // Lend the latched timestamp to the decision, which comes before the next flit's record
   assign banks_rebuild_meta_ts = pend_ts_q;

@@ -16,7 +16,6 @@ module blm_hold_slots
     input  logic                           rebuild_slots_hold,
     input  logic                           rebuild_slots_bind,
     input  logic                           rebuild_slots_free,
-    input  logic                           rebuild_slots_corrected,
     input  logic [     TagW-1:0]           rebuild_slots_tag,
     input  logic [    SlotW-1:0]           rebuild_slots_release_slot,
     input  logic                           rebuild_slots_releasing,
@@ -29,7 +28,6 @@ module blm_hold_slots
     output logic [    SlotW-1:0]           slots_rebuild_spare_slot,
     output logic [HoldSlots-1:0]           slots_rebuild_match,
     output logic [    SlotW-1:0]           slots_rebuild_match_slot,
-    output logic                           slots_rebuild_look_corrected,
     output logic [HoldSlots-1:0]           slots_rebuild_bound,
     output logic [HoldSlots-1:0][TagW-1:0] slots_rebuild_tags
 );
@@ -53,7 +51,6 @@ module blm_hold_slots
   logic     [HoldSlots-1:0] free_q;
   logic     [HoldSlots-1:0] bound_q;
   tag_t     [HoldSlots-1:0] tag_q;
-  logic     [HoldSlots-1:0] corrected_q;
   logic     [HoldSlots-1:0] take;
   logic     [HoldSlots-1:0] spare_onehot;
   logic     [HoldSlots-1:0] decide_onehot;
@@ -63,7 +60,6 @@ module blm_hold_slots
   slot_id_t                 spare_slot_q;
   logic                     spare_valid_d;
   slot_id_t                 spare_slot_d;
-  logic                     look_corrected_q;
 
   // Decode each slot number once
   assign spare_onehot = decode_slot(spare_slot_q);
@@ -109,7 +105,6 @@ module blm_hold_slots
     always_ff @(posedge clk) begin
       if (rebuild_slots_hold && decide_onehot[slot]) begin
         tag_q[slot] <= rebuild_slots_tag;
-        corrected_q[slot] <= rebuild_slots_corrected;
       end
     end
 
@@ -126,13 +121,6 @@ module blm_hold_slots
       end
     end
   end
-
-  // Keep the status of the slot found, beside the slot number that the release registers
-  always_ff @(posedge clk) begin
-    look_corrected_q <= |(corrected_q & slots_rebuild_match);
-  end
-
-  assign slots_rebuild_look_corrected = look_corrected_q;
 
   // Keep the lowest free slot ready for the next beat 0. A slot taken in this cycle is still
   // offered in the next one, which is safe because beats 0 of a direction come four cycles apart.

@@ -294,6 +294,7 @@ package blm_pkg;
 
   // Framed headers of one stream beat, in stream order
   localparam int unsigned FrameSlots = 16;
+  localparam int unsigned FramePlaces = 4;
   localparam int unsigned CheckSlots = 4;
   typedef logic [31:0] dword_t;
 

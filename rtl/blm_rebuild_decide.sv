@@ -42,7 +42,6 @@ module blm_rebuild_decide
     output logic decide_rebuild_record_hit,
     output logic decide_rebuild_flit_here,
     output seq_t decide_rebuild_flit_seq,
-    output logic decide_rebuild_flit_corrected,
     output logic decide_rebuild_flit_behind,
     output logic decide_rebuild_flit_late_zone,
     output logic decide_rebuild_flit_in_map,
@@ -101,7 +100,6 @@ module blm_rebuild_decide
   seq_class_e record_class_q;
   logic record_seed_q;
   logic record_known_q;
-  logic record_corrected_q;
   logic record_hit;
   logic record_hit_q;
   logic record_ahead_ovf_q;
@@ -115,7 +113,6 @@ module blm_rebuild_decide
   logic flit_here;
   seq_t flit_seq;
   logic flit_payload;
-  logic flit_corrected;
   logic flit_behind;
   logic flit_late_zone;
   logic flit_in_map;
@@ -175,7 +172,6 @@ module blm_rebuild_decide
       record_class_q <= track_flit.seq_class;
       record_seed_q <= track_flit.seed;
       record_known_q <= track_rebuild_known[Dir];
-      record_corrected_q <= track_flit.status == FLIT_CORRECTED;
     end
   end
 
@@ -216,7 +212,6 @@ module blm_rebuild_decide
   assign flit_here = record_s2_q;
   assign flit_seq = record_seq_q;
   assign flit_payload = (record_class_q == SEQ_NEW) || (record_class_q == SEQ_REPEAT);
-  assign flit_corrected = record_corrected_q;
   assign place_flags = advance_s1_q ? step_flags_q : stay_flags_q;
   assign flit_behind = place_flags[3];
   assign flit_late_zone = place_flags[2];
@@ -353,9 +348,11 @@ module blm_rebuild_decide
 
   assign duplicate = (decide == ACT_DUPLICATE) || (unpark == ACT_DUPLICATE);
 
-  // Only the record's class, seed, status, sequence and direction are read
+  // Only the record's class, seed, sequence and direction are read
   logic unused_record;
-  assign unused_record = ^{track_flit.signature, track_flit.hdr, track_flit.ts, track_flit.unsent};
+  assign unused_record = ^{
+    track_flit.signature, track_flit.hdr, track_flit.ts, track_flit.unsent, track_flit.status
+  };
 
   // Drive the outputs
   assign decide_rebuild_record_here = record_here;
@@ -364,7 +361,6 @@ module blm_rebuild_decide
   assign decide_rebuild_record_hit = record_hit_q;
   assign decide_rebuild_flit_here = flit_here;
   assign decide_rebuild_flit_seq = flit_seq;
-  assign decide_rebuild_flit_corrected = flit_corrected;
   assign decide_rebuild_flit_behind = flit_behind;
   assign decide_rebuild_flit_late_zone = flit_late_zone;
   assign decide_rebuild_flit_in_map = flit_in_map;

@@ -8,8 +8,6 @@ module blm_rebuild_release
     localparam int unsigned SlotW = GroupW + 3,
     localparam int unsigned MapEntries = 2 ** $clog2(HoldWindow + 1),
     localparam int unsigned TagW = $clog2(MapEntries),
-    localparam int unsigned ParkDepth = 2,
-    localparam int unsigned ParkW = $clog2(ParkDepth + 1),
     localparam int unsigned RunW = SeqW + 1
 ) (
     input logic clk,
@@ -18,7 +16,7 @@ module blm_rebuild_release
     input ts_t now,
     input beat_t crc_down_beat,
     input track_flit_t track_flit,
-    input logic check_rebuild_pause,
+    input logic rebuild_release_go,
     input logic rebuild_release_port_busy,
     input logic rebuild_release_find_hit,
     input logic [SlotW-1:0] rebuild_release_port_slot,
@@ -29,9 +27,6 @@ module blm_rebuild_release
     input logic rebuild_release_seed,
     input logic rebuild_release_realign,
     input logic rebuild_release_scan_step,
-    input logic rebuild_release_ovf_active,
-    input logic [ParkW-1:0] rebuild_release_park_count,
-    input logic rebuild_release_look_corrected,
     input logic rebuild_release_write,
     input logic [SlotW-1:0] rebuild_release_write_slot,
     input logic rebuild_release_record_here,
@@ -67,8 +62,11 @@ module blm_rebuild_release
   logic look_valid_q;
   slot_id_t look_slot_q;
   logic look_stale_q;
-  logic release_paused;
   logic release_start_ok;
+  logic meta_read;
+  logic beat_read;
+  logic beat_grant;
+  logic read_free;
   logic release_read;
   slot_id_t release_read_slot;
   beat_idx_t release_read_idx;
@@ -83,13 +81,17 @@ module blm_rebuild_release
   seq_t release_seq_q;
   logic release_corrected_q;
   logic release_orphan_q;
+  logic release_meta_q;
+  logic ts_load_q;
+  ts_t read_ts;
+  flit_status_e read_status;
+  ts_t release_ts_q;
   logic out_valid_q;
   stream_kind_e out_kind_q;
   beat_idx_t out_idx_q;
   seq_t out_seq_q;
   logic [RunW-1:0] out_count_q;
   gap_reason_e out_reason_q;
-  logic out_corrected_q;
   logic gap_shown;
   ts_t stream_ts;
   ts_t record_ts;
@@ -118,47 +120,67 @@ module blm_rebuild_release
     end
   end
 
-  // Pause for the checker unless a flit waits
-  assign release_paused = check_rebuild_pause && !rebuild_release_ovf_active && (rebuild_release_park_count == '0);
+  // Start a release whatever the ready, because the first read only fetches the arrival time
   assign release_start_ok = !release_active_q && look_valid_q && !look_stale_q && rebuild_release_seeded &&
-      !rebuild_release_scan_active && !rebuild_release_realign_pending && !rebuild_release_seed && !rebuild_release_realign &&
-      !release_paused;
-
-  assign release_read = release_active_q || release_start_ok;
-  assign release_read_slot = release_active_q ? release_slot_q : look_slot_q;
-  assign release_read_idx = release_active_q ? release_idx_q : 2'd0;
-  // Commit to the release even when a bank write holds beat 0 back, so that a lost grant never
-  // costs a new lookup of E. Beat 0 is then read in a later cycle.
+      !rebuild_release_scan_active && !rebuild_release_realign_pending && !rebuild_release_seed && !rebuild_release_realign;
   assign release_start = release_start_ok;
-  assign release_done = release_active_q && release_grant && (release_idx_q == 2'd3);
+
+  // Read the metadata row first, then one beat a cycle while the framer is ready. The read's place
+  // and the end of the flit come from flops alone, to keep the start decision off the slot table.
+  assign meta_read = !release_active_q || release_meta_q;
+  assign beat_read = release_active_q && !release_meta_q && rebuild_release_go;
+  assign release_read = release_active_q ? (release_meta_q || rebuild_release_go) : release_start_ok;
+  assign release_read_slot = release_active_q ? release_slot_q : look_slot_q;
+  assign release_read_idx = release_idx_q;
+  assign beat_grant = beat_read && read_free;
+  assign release_done = beat_grant && (release_idx_q == 2'd3);
   assign release_advance = release_done && !release_orphan_q && !rebuild_release_realign;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       release_active_q <= 1'b0;
+      release_meta_q <= 1'b0;
       release_slot_q <= '0;
       release_idx_q <= '0;
       release_seq_q <= '0;
-      release_corrected_q <= 1'b0;
       release_orphan_q <= 1'b0;
     end else if (flush) begin
       release_active_q <= 1'b0;
+      release_meta_q <= 1'b0;
       release_orphan_q <= 1'b0;
     end else if (release_start) begin
       release_active_q <= 1'b1;
+      release_meta_q <= !release_grant;
       release_slot_q <= look_slot_q;
-      release_idx_q <= release_grant ? 2'd1 : 2'd0;
+      release_idx_q <= '0;
       release_seq_q <= rebuild_release_expect;
-      release_corrected_q <= rebuild_release_look_corrected;
       release_orphan_q <= 1'b0;
     end else if (release_active_q) begin
-      if (release_grant) begin
+      if (release_meta_q) begin
+        release_meta_q <= !release_grant;
+      end else if (release_grant) begin
         release_idx_q <= release_idx_q + 1'b1;
         release_active_q <= release_idx_q != 2'd3;
       end
       if (rebuild_release_realign) begin
         release_orphan_q <= 1'b1;
       end
+    end
+  end
+
+  // Keep the arrival time and status for every beat of the flit
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ts_load_q <= 1'b0;
+    end else begin
+      ts_load_q <= meta_read && release_grant && !flush;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ts_load_q) begin
+      release_ts_q <= read_ts;
+      release_corrected_q <= read_status == FLIT_CORRECTED;
     end
   end
 
@@ -174,10 +196,14 @@ module blm_rebuild_release
       .rebuild_banks_meta_ts    (track_flit.ts),
       .rebuild_banks_meta_status(track_flit.status),
       .rebuild_banks_read       (release_read),
+      .rebuild_banks_read_meta  (meta_read),
       .rebuild_banks_read_slot  (release_read_slot),
       .rebuild_banks_read_idx   (release_read_idx),
+      .banks_rebuild_free       (read_free),
       .banks_rebuild_grant      (release_grant),
       .banks_rebuild_data       (banks_data),
+      .banks_rebuild_read_ts    (read_ts),
+      .banks_rebuild_read_status(read_status),
       .banks_rebuild_meta_ts    (record_ts)
   );
 
@@ -190,40 +216,35 @@ module blm_rebuild_release
       out_seq_q <= '0;
       out_count_q <= '0;
       out_reason_q <= GAP_NONE;
-      out_corrected_q <= 1'b0;
     end else if (flush) begin
       out_valid_q <= 1'b0;
     end else begin
-      out_valid_q <= release_grant || rebuild_release_gap_emit;
-      if (release_grant) begin
+      out_valid_q <= beat_grant || rebuild_release_gap_emit;
+      if (beat_grant) begin
         out_kind_q <= STREAM_FLIT;
-        out_idx_q <= release_read_idx;
-        out_seq_q <= release_active_q ? release_seq_q : rebuild_release_expect;
+        out_idx_q <= release_idx_q;
+        out_seq_q <= release_seq_q;
         out_count_q <= '0;
         out_reason_q <= GAP_NONE;
-        out_corrected_q <= release_active_q ? release_corrected_q : rebuild_release_look_corrected;
       end else if (rebuild_release_gap_emit) begin
         out_kind_q <= STREAM_GAP;
         out_idx_q <= '0;
         out_seq_q <= rebuild_release_emit_run ? rebuild_release_run_start : rebuild_release_realign_seq;
         out_count_q <= rebuild_release_emit_run ? RunW'(rebuild_release_run_length) : '0;
         out_reason_q <= rebuild_release_emit_run ? rebuild_release_run_reason : GAP_REALIGN;
-        out_corrected_q <= 1'b0;
       end
     end
   end
 
   assign gap_shown = out_valid_q && (out_kind_q == STREAM_GAP);
 
-  // Pick the stream timestamp
+  // Show the arrival time on every beat, or the time a marker is shown
   always_comb begin
     stream_ts = '0;
     if (gap_shown) begin
       stream_ts = now;
-    end else if (out_valid_q && out_idx_q == 2'd3) begin
-      for (int b = 0; b < TsW / 8; b++) begin
-        stream_ts[TsW-1-8*b-:8] = banks_data[8*(CrcFirst-3*BeatBytes+b)+:8];
-      end
+    end else if (out_valid_q) begin
+      stream_ts = release_ts_q;
     end
   end
 
@@ -234,7 +255,7 @@ module blm_rebuild_release
           seq: out_seq_q,
           count: out_count_q,
           reason: out_reason_q,
-          status: out_corrected_q ? FLIT_CORRECTED : FLIT_CLEAN,
+          status: (out_valid_q && !gap_shown && release_corrected_q) ? FLIT_CORRECTED : FLIT_CLEAN,
           ts: stream_ts,
           data: banks_data
       };
@@ -254,7 +275,7 @@ module blm_rebuild_release
   assign release_rebuild_start = release_start;
   assign release_rebuild_done = release_done;
   assign release_rebuild_advance = release_advance;
-  assign release_rebuild_grant = release_grant;
+  assign release_rebuild_grant = beat_grant;
   assign release_rebuild_record_ts = record_ts;
   assign release_rebuild_gap_shown = gap_shown;
   assign release_rebuild_out_seq = out_seq_q;

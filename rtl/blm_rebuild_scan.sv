@@ -27,6 +27,7 @@ module blm_rebuild_scan
     input logic rebuild_scan_park_in_reach,
     input logic rebuild_scan_port_busy,
     input logic rebuild_scan_record_s1,
+    input logic rebuild_scan_go,
     input logic [HoldSlots-1:0] rebuild_scan_bound,
     output logic scan_rebuild_nak_covers,
     output seq_t scan_rebuild_ovf_seq,
@@ -209,10 +210,10 @@ module blm_rebuild_scan
   assign scan_jump = scan_step && (rebuild_scan_bound == '0) && (rebuild_scan_park_count == '0) && jump_far;
 
   // End the run and show its marker. The marker waits while a decision is due next cycle, because
-  // its event would meet a late replay.
+  // its event would meet a late replay, and while the framer is not ready.
   assign run_end = scan_active_q && !scan_step && !rebuild_scan_port_busy &&
       (!scan_ready || scan_reason_q != step_reason || run_full);
-  assign emit_ok = !rebuild_scan_record_s1;
+  assign emit_ok = !rebuild_scan_record_s1 && rebuild_scan_go;
   assign emit_run = run_end && emit_ok;
   assign emit_realign = realign_pending_q && !scan_active_q && !rebuild_scan_releasing && emit_ok;
   assign gap_emit = emit_run || emit_realign;

@@ -17,7 +17,7 @@ module blm_stream_rebuild
     input  seq_t          [NumDir-1:0] track_rebuild_highest,
     input  logic          [NumDir-1:0] track_rebuild_place,
     input  logic          [NumDir-1:0] track_rebuild_far,
-    input  logic                       check_rebuild_pause,
+    input  logic                       frame_rebuild_ready,
     output stream_t                    rebuild_host_stream,
     output rebuild_stat_t              rebuild_regs_stat,
     output event_t                     rebuild_event,
@@ -67,7 +67,6 @@ module blm_stream_rebuild
   logic record_hit_q;
   logic flit_here;
   seq_t flit_seq;
-  logic flit_corrected;
   logic flit_behind;
   logic flit_late_zone;
   logic flit_in_map;
@@ -130,7 +129,6 @@ module blm_stream_rebuild
   slot_id_t spare_slot;
   logic [HoldSlots-1:0] port_match;
   slot_id_t port_slot;
-  logic look_corrected;
   logic [HoldSlots-1:0] slot_bound;
   tag_t [HoldSlots-1:0] slot_tag;
   logic seeded_q;
@@ -143,7 +141,7 @@ module blm_stream_rebuild
   logic [HeldW-1:0] held_count;
   seq_t held_span;
   logic hold_room_low;
-  logic release_pause;
+  logic release_go;
   logic held_add_q;
   logic [1:0] held_sub_q;
   late_index_t late_index;
@@ -243,7 +241,6 @@ module blm_stream_rebuild
       .decide_rebuild_record_hit     (record_hit_q),
       .decide_rebuild_flit_here      (flit_here),
       .decide_rebuild_flit_seq       (flit_seq),
-      .decide_rebuild_flit_corrected (flit_corrected),
       .decide_rebuild_flit_behind    (flit_behind),
       .decide_rebuild_flit_late_zone (flit_late_zone),
       .decide_rebuild_flit_in_map    (flit_in_map),
@@ -294,6 +291,7 @@ module blm_stream_rebuild
       .rebuild_scan_park_in_reach  (park_in_reach),
       .rebuild_scan_port_busy      (port_busy),
       .rebuild_scan_record_s1      (record_s1_q),
+      .rebuild_scan_go             (release_go),
       .rebuild_scan_bound          (slot_bound),
       .scan_rebuild_nak_covers     (nak_covers),
       .scan_rebuild_ovf_seq        (ovf_seq_q),
@@ -318,12 +316,12 @@ module blm_stream_rebuild
       .scan_rebuild_place_target   (place_target)
   );
 
-  // Release despite the checker's pause once fewer than about two flits of hold slots or window
-  // positions are left, so the pause never costs a flit
+  // Release without the framer's ready once three or fewer hold slots or window positions are
+  // left, or while a flit beyond the window waits, so the ready never costs a flit
   assign held_span = track_rebuild_highest[Dir] - expect_q;
   assign hold_room_low = (held_count_q >= HeldW'(HoldSlots - 3)) ||
       (!held_span[SeqW-1] && held_span >= seq_t'(HoldWindow - 3));
-  assign release_pause = check_rebuild_pause && !hold_room_low;
+  assign release_go = frame_rebuild_ready || hold_room_low || ovf_active || (park_count_q != '0);
 
   // Release and stream output
   blm_rebuild_release u_release (
@@ -333,7 +331,7 @@ module blm_stream_rebuild
       .now                            (now),
       .crc_down_beat                  (crc_down_beat),
       .track_flit                     (track_flit),
-      .check_rebuild_pause            (release_pause),
+      .rebuild_release_go             (release_go),
       .rebuild_release_port_busy      (port_busy),
       .rebuild_release_find_hit       (find_hit),
       .rebuild_release_port_slot      (port_slot),
@@ -344,9 +342,6 @@ module blm_stream_rebuild
       .rebuild_release_seed           (seed_now),
       .rebuild_release_realign        (realign_now),
       .rebuild_release_scan_step      (scan_step),
-      .rebuild_release_ovf_active     (ovf_active),
-      .rebuild_release_park_count     (park_count_q),
-      .rebuild_release_look_corrected (look_corrected),
       .rebuild_release_write          (beat_write),
       .rebuild_release_write_slot     (beat_slot),
       .rebuild_release_record_here    (record_here),
@@ -443,7 +438,6 @@ module blm_stream_rebuild
       .rebuild_slots_hold          (flit_stores),
       .rebuild_slots_bind          (bind_en),
       .rebuild_slots_free          (flit_frees || park_frees),
-      .rebuild_slots_corrected     (flit_corrected),
       .rebuild_slots_tag           (port_tag),
       .rebuild_slots_release_slot  (release_slot_q),
       .rebuild_slots_releasing     (release_active_q),
@@ -456,7 +450,6 @@ module blm_stream_rebuild
       .slots_rebuild_spare_slot    (spare_slot),
       .slots_rebuild_match         (port_match),
       .slots_rebuild_match_slot    (port_slot),
-      .slots_rebuild_look_corrected(look_corrected),
       .slots_rebuild_bound         (slot_bound),
       .slots_rebuild_tags          (slot_tag)
   );

@@ -9,7 +9,10 @@ module blm_txn_frame
     input  logic        rst_n,
     input  logic        flush,
     input  stream_t     rebuild_frame_stream,
+    input  logic        check_frame_take,
+    output logic        frame_rebuild_ready,
     output frame_beat_t frame_check_beat,
+    output logic        frame_check_evict,
     output frame_stat_t frame_regs_stat,
     output event_t      frame_event
 );
@@ -23,6 +26,9 @@ module blm_txn_frame
   localparam int unsigned CountW = $clog2(FrameSlots + 1);
   localparam int unsigned AfterBits = HalfSlots * (HalfSlots - 1) / 2;
   localparam int unsigned StartW = 6;
+  localparam int unsigned SkidDepth = FramePlaces - 2;
+  localparam int unsigned SkidW = $clog2(SkidDepth + 1);
+  localparam int unsigned HeldW = $clog2(FramePlaces + 1);
   localparam int unsigned LeadBytes = 4 - PayloadFirst % 4;
   localparam int unsigned FirstSlot = (PayloadFirst + LeadBytes) / 4;
   localparam int unsigned LastSlots = PayloadDwords + FirstSlot - (BeatsPerFlit - 1) * FrameSlots;
@@ -30,6 +36,9 @@ module blm_txn_frame
 
   if (FrameSlots * 4 != BeatBytes || LastSlots > FrameSlots) begin : g_bad_grid
     $error("blm_txn_frame: the slot grid does not fit the beat");
+  end
+  if (SkidDepth != 2) begin : g_bad_skid
+    $error("blm_txn_frame: the skid holds two beats, not %0d", SkidDepth);
   end
 
   typedef logic [PosW-1:0] pos_t;
@@ -64,9 +73,24 @@ module blm_txn_frame
     return row * (2 * HalfSlots - row - 1) / 2 + slot - row - 1;
   endfunction
 
-  // Input beat
-  logic                                         beat_in;
+  // Input beat and skid
   logic                                         marker_in;
+  stream_t                                      source;
+  logic        [      SkidW-1:0]                skid_count_q;
+  logic        [      SkidW-1:0]                skid_count_d;
+  logic                                         skid_any;
+  logic                                         skid_full;
+  logic                                         skid_push;
+  logic                                         skid_pop;
+  logic                                         skid_head_load;
+  logic                                         skid_tail_load;
+  logic                                         skid_head_clk;
+  logic                                         skid_tail_clk;
+  stream_t                                      skid_head_q;
+  stream_t                                      skid_tail_q;
+  logic                                         s1_load;
+  logic                                         s1_free;
+  logic                                         s1_move;
   logic                                         s1_clk;
   logic        [LeadBytes*8-1:0]                lead_bytes_q;
   dword_t      [ FrameSlots-1:0]                slot_word;
@@ -76,14 +100,13 @@ module blm_txn_frame
   pos_t        [  HalfSlots-1:0]                low_exit;
   logic        [  HalfSlots-1:0][HalfSlots-1:0] high_found;
   pos_t        [  HalfSlots-1:0]                high_exit;
-  logic                                         flit_ts_clk;
-  ts_t                                          flit_ts_q;
 
   // Chain tables of the beat
   logic                                         s1_valid_q;
   logic                                         s1_marker_q;
   beat_idx_t                                    s1_idx_q;
   seq_t                                         s1_seq_q;
+  ts_t                                          s1_ts_q;
   logic        [     StartW-1:0]                s1_start_q;
   dword_t      [ FrameSlots-1:0]                s1_word_q;
   logic        [  AfterBits-1:0]                s1_low_after_q;
@@ -122,7 +145,13 @@ module blm_txn_frame
   // Output
   logic                                         s2_clk;
   logic                                         s2_show;
+  logic                                         s2_leave;
+  logic                                         s2_valid_d;
   logic                                         s2_valid_q;
+  logic                                         s2_new_q;
+  ts_t                                          s2_ts_q;
+  logic        [      HeldW-1:0]                held_next;
+  logic                                         ready_q;
   logic                                         s2_flit_end_q;
   logic                                         s2_gap_q;
   logic                                         s2_error_q;
@@ -138,8 +167,61 @@ module blm_txn_frame
   // Chain tables, built as the beat arrives
   //--------------------------------------------------------------------------------------------
 
-  assign beat_in   = rebuild_frame_stream.valid && rebuild_frame_stream.kind == STREAM_FLIT;
-  assign marker_in = rebuild_frame_stream.valid && rebuild_frame_stream.kind == STREAM_GAP;
+  assign marker_in = source.valid && source.kind == STREAM_GAP;
+
+  // Move the pipeline. The output leaves when the checker takes it or on an eviction, the first
+  // stage moves on behind it, and the skid refills the first stage before the stream does.
+  assign s2_leave = s2_valid_q && (check_frame_take || frame_check_evict);
+  assign s1_move = s1_valid_q && (!s2_valid_q || s2_leave);
+  assign s1_free = !s1_valid_q || s1_move;
+  assign source = skid_any ? skid_head_q : rebuild_frame_stream;
+  assign s1_load = source.valid && s1_free;
+
+  // Queue stream beats that the first stage cannot take, head first
+  assign skid_any = skid_count_q != '0;
+  assign skid_full = skid_count_q == SkidW'(SkidDepth);
+  assign skid_pop = skid_any && s1_free;
+  assign skid_push = rebuild_frame_stream.valid && (skid_any || !s1_free);
+  assign skid_count_d = skid_count_q + SkidW'(skid_push) - SkidW'(skid_pop);
+  assign skid_head_load = (skid_push && (!skid_any || (!skid_full && skid_pop))) ||
+      (skid_full && skid_pop);
+  assign skid_tail_load = skid_push && ((!skid_full && skid_any && !skid_pop) || skid_full);
+
+  // Evict the output when the stream brings a beat into a full framer. Only a release that went
+  // ahead without the ready can do that.
+  assign frame_check_evict = skid_full && rebuild_frame_stream.valid && !flush;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skid_count_q <= '0;
+    end else if (flush) begin
+      skid_count_q <= '0;
+    end else begin
+      skid_count_q <= skid_count_d;
+    end
+  end
+
+  blm_clock_gate u_skid_head_gate (
+      .clk    (clk),
+      .en     (skid_head_load),
+      .test_en(1'b0),
+      .gclk   (skid_head_clk)
+  );
+
+  blm_clock_gate u_skid_tail_gate (
+      .clk    (clk),
+      .en     (skid_tail_load),
+      .test_en(1'b0),
+      .gclk   (skid_tail_clk)
+  );
+
+  always_ff @(posedge skid_head_clk) begin
+    skid_head_q <= skid_full ? skid_tail_q : rebuild_frame_stream;
+  end
+
+  always_ff @(posedge skid_tail_clk) begin
+    skid_tail_q <= rebuild_frame_stream;
+  end
 
   // Cut the beat into slots, first byte most significant
   always_comb begin
@@ -148,7 +230,7 @@ module blm_txn_frame
         if (4 * slot + part < LeadBytes) begin
           slot_word[slot][31-8*part-:8] = lead_bytes_q[8*part+:8];
         end else begin
-          slot_word[slot][31-8*part-:8] = rebuild_frame_stream.data[8*(4*slot+part-LeadBytes)+:8];
+          slot_word[slot][31-8*part-:8] = source.data[8*(4*slot+part-LeadBytes)+:8];
         end
       end
       slot_next[slot] = pos_t'(slot + 1) + data_dwords(slot_word[slot][31:24]);
@@ -156,7 +238,7 @@ module blm_txn_frame
   end
 
   // Follow the header chains of both halves from every entry slot
-  assign beat_limit = (rebuild_frame_stream.idx == 2'(BeatsPerFlit - 1)) ? pos_t'(LastSlots) :
+  assign beat_limit = (source.idx == 2'(BeatsPerFlit - 1)) ? pos_t'(LastSlots) :
       pos_t'(FrameSlots);
 
   blm_txn_frame_chain #(
@@ -189,25 +271,26 @@ module blm_txn_frame
     end else if (flush) begin
       s1_valid_q  <= 1'b0;
       s1_marker_q <= 1'b0;
-    end else begin
-      s1_valid_q  <= rebuild_frame_stream.valid;
+    end else if (s1_free) begin
+      s1_valid_q  <= source.valid;
       s1_marker_q <= marker_in;
     end
   end
 
-  // Register the beat and its tables on a clock gated by the stream's valid. A marker's zero
-  // data lands here too, which is harmless because markers come only between flits.
+  // Register the beat and its tables on a clock gated by the load. A marker's zero data lands
+  // here too, which is harmless because markers come only between flits.
   blm_clock_gate u_s1_gate (
       .clk    (clk),
-      .en     (rebuild_frame_stream.valid),
+      .en     (s1_load),
       .test_en(1'b0),
       .gclk   (s1_clk)
   );
 
   always_ff @(posedge s1_clk) begin
-    s1_idx_q   <= rebuild_frame_stream.idx;
-    s1_seq_q   <= rebuild_frame_stream.seq;
-    s1_start_q <= hdr_from_beat(rebuild_frame_stream.data).start;
+    s1_idx_q   <= source.idx;
+    s1_seq_q   <= source.seq;
+    s1_ts_q    <= source.ts;
+    s1_start_q <= hdr_from_beat(source.data).start;
     s1_word_q  <= slot_word;
     for (int row = 0; row < HalfSlots; row++) begin
       for (int slot = row + 1; slot < HalfSlots; slot++) begin
@@ -222,19 +305,7 @@ module blm_txn_frame
     end
 
     // Keep the tail of the beat for the dword that straddles into the next
-    lead_bytes_q <= rebuild_frame_stream.data[8*(BeatBytes-LeadBytes)+:8*LeadBytes];
-  end
-
-  // Hold the arrival time, which comes with beat 3 only
-  blm_clock_gate u_flit_ts_gate (
-      .clk    (clk),
-      .en     (beat_in && rebuild_frame_stream.idx == 2'(BeatsPerFlit - 1)),
-      .test_en(1'b0),
-      .gclk   (flit_ts_clk)
-  );
-
-  always_ff @(posedge flit_ts_clk) begin
-    flit_ts_q <= rebuild_frame_stream.ts;
+    lead_bytes_q <= source.data[8*(BeatBytes-LeadBytes)+:8*LeadBytes];
   end
 
   //--------------------------------------------------------------------------------------------
@@ -332,10 +403,10 @@ module blm_txn_frame
       mode_q   <= FRAME_BLIND;
       error_q  <= 1'b0;
       remain_q <= '0;
-    end else if (s1_valid_q && s1_marker_q) begin
+    end else if (s1_move && s1_marker_q) begin
       mode_q  <= FRAME_BLIND;
       error_q <= 1'b0;
-    end else if (s1_beat) begin
+    end else if (s1_move) begin
       remain_q <= remain_next;
       if (s1_first) begin
         mode_q  <= mode;
@@ -348,10 +419,13 @@ module blm_txn_frame
   // Output
   //--------------------------------------------------------------------------------------------
 
-  // Pass the flags on
+  // Hold the output until it leaves, and take the first stage behind it
+  assign s2_valid_d = s1_move || (s2_valid_q && !s2_leave);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s2_valid_q <= 1'b0;
+      s2_new_q <= 1'b0;
       s2_flit_end_q <= 1'b0;
       s2_gap_q <= 1'b0;
       s2_error_q <= 1'b0;
@@ -359,18 +433,22 @@ module blm_txn_frame
       s2_count_q <= 1'b0;
     end else if (flush) begin
       s2_valid_q <= 1'b0;
+      s2_new_q <= 1'b0;
       s2_flit_end_q <= 1'b0;
       s2_gap_q <= 1'b0;
       s2_error_q <= 1'b0;
       s2_emit_q <= 1'b0;
       s2_count_q <= 1'b0;
     end else begin
-      s2_valid_q <= s1_valid_q;
-      s2_flit_end_q <= s1_last;
-      s2_gap_q <= (s1_valid_q && s1_marker_q) || mismatch;
-      s2_error_q <= s1_last && flit_error;
-      s2_emit_q <= s1_beat && mode == FRAME_EMIT;
-      s2_count_q <= s1_beat && mode == FRAME_COUNT;
+      s2_valid_q <= s2_valid_d;
+      s2_new_q <= s1_move;
+      if (s1_move) begin
+        s2_flit_end_q <= s1_last;
+        s2_gap_q <= s1_marker_q || mismatch;
+        s2_error_q <= s1_last && flit_error;
+        s2_emit_q <= s1_beat && mode == FRAME_EMIT;
+        s2_count_q <= s1_beat && mode == FRAME_COUNT;
+      end
     end
   end
 
@@ -378,40 +456,58 @@ module blm_txn_frame
   // nor the output needs an inverter per bit
   blm_clock_gate u_s2_gate (
       .clk    (clk),
-      .en     (s1_valid_q),
+      .en     (s1_move),
       .test_en(1'b0),
       .gclk   (s2_clk)
   );
 
   always_ff @(posedge s2_clk) begin
     s2_seq_q <= s1_seq_q;
+    s2_ts_q <= s1_ts_q;
     s2_found_q <= found & ~nop;
     s2_word_n_q <= ~s1_word_q;
   end
 
   // Show nothing in a flush cycle, so what leaves matches what is counted
-  assign s2_show = !flush;
+  assign s2_show = s2_valid_q && !flush;
 
   assign frame_check_beat = '{
-          valid: s2_valid_q && s2_show,
+          valid: s2_show,
           flit_end: s2_flit_end_q && s2_show,
           gap: s2_gap_q && s2_show,
           seq: s2_seq_q,
-          ts: s2_flit_end_q ? flit_ts_q : '0,
+          ts: s2_ts_q,
           hdr_valid: (s2_emit_q && s2_show) ? s2_found_q : '0,
           hdr: ~s2_word_n_q
       };
 
+  // Raise the ready when the beats held after this cycle, one that may be on its way and one
+  // more all fit in the framer
+  assign held_next = HeldW'(skid_count_d) + HeldW'(s1_free ? source.valid : s1_valid_q) +
+      HeldW'(s2_valid_d);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q <= 1'b1;
+    end else if (flush) begin
+      ready_q <= 1'b1;
+    end else begin
+      ready_q <= (held_next + HeldW'(ready_q)) < HeldW'(FramePlaces);
+    end
+  end
+
+  assign frame_rebuild_ready = ready_q;
+
   // Report a framing error with its flit's arrival time
   always_comb begin
     frame_event = '0;
-    if (s2_error_q && s2_show) begin
+    if (s2_new_q && s2_error_q && s2_show) begin
       frame_event.valid = 1'b1;
       frame_event.code = EV_FRAMING_ERROR;
       frame_event.dir = Dir;
       frame_event.seq = s2_seq_q;
       frame_event.count = 8'd1;
-      frame_event.ts = flit_ts_q;
+      frame_event.ts = s2_ts_q;
     end
   end
 
@@ -419,7 +515,7 @@ module blm_txn_frame
   // Statistics
   //--------------------------------------------------------------------------------------------
 
-  // Count what left a cycle earlier
+  // Count what was first shown a cycle earlier
   always_comb begin
     found_count = '0;
     for (int slot = 0; slot < FrameSlots; slot++) begin
@@ -433,9 +529,9 @@ module blm_txn_frame
     end else if (flush) begin
       stat_q <= '0;
     end else begin
-      stat_q.headers <= s2_emit_q ? found_count : '0;
-      stat_q.skipped <= s2_count_q ? found_count : '0;
-      stat_q.framing_error <= s2_error_q;
+      stat_q.headers <= (s2_new_q && s2_emit_q) ? found_count : '0;
+      stat_q.skipped <= (s2_new_q && s2_count_q) ? found_count : '0;
+      stat_q.framing_error <= s2_new_q && s2_error_q;
     end
   end
 
@@ -443,8 +539,6 @@ module blm_txn_frame
 
   // The stream's gap length, reason and status are not needed to frame
   logic unused_inputs;
-  assign unused_inputs = ^{
-    rebuild_frame_stream.count, rebuild_frame_stream.reason, rebuild_frame_stream.status
-  };
+  assign unused_inputs = ^{source.count, source.reason, source.status};
 
 endmodule

@@ -101,7 +101,7 @@ module blm_stream_rebuild_bench
       .track_rebuild_highest(track_rebuild_highest),
       .track_rebuild_place  (track_rebuild_place),
       .track_rebuild_far    (track_rebuild_far),
-      .check_rebuild_pause  (choose.pause),
+      .frame_rebuild_ready  (!choose.pause),
       .rebuild_host_stream  (rebuild_host_stream),
       .rebuild_regs_stat    (rebuild_regs_stat),
       .rebuild_event        (rebuild_event),

@@ -18,6 +18,8 @@ module blm_hold_banks_assert
     input beat_idx_t                 rebuild_banks_write_idx,
     input logic                      rebuild_banks_meta,
     input logic                      rebuild_banks_read,
+    input logic                      rebuild_banks_read_meta,
+    input logic                      meta_bypass,
     input logic                      banks_rebuild_grant,
     input logic                      pend_valid_q,
     input logic                      pend_meta_q,
@@ -53,12 +55,17 @@ module blm_hold_banks_assert
   a_read_apart :
   assert property ((bank_read & bank_written) == '0);
   a_read_pair :
-  assert property (banks_rebuild_grant |-> $countones(bank_read) == 2);
+  assert property (banks_rebuild_grant && !rebuild_banks_read_meta |-> $countones(bank_read) == 2);
+  a_read_meta_row :
+  assert property (banks_rebuild_grant && rebuild_banks_read_meta |->
+                   $countones(bank_read) == (meta_bypass ? 0 : 1));
   a_grant_asked :
   assert property (banks_rebuild_grant |-> rebuild_banks_read);
 
   c_pend_waits :
   cover property (pend_valid_q && pend_meta_q && !pend_write);
+  c_meta_bypass :
+  cover property (banks_rebuild_grant && meta_bypass);
   c_read_blocked :
   cover property (rebuild_banks_read && !banks_rebuild_grant);
 

@@ -57,6 +57,7 @@ module blm_stream_rebuild_assert
     input logic                                   park_candidate,
     input logic                                   gap_shown,
     input logic                                   gap_emit,
+    input logic                                   release_go,
     input logic                                   scan_step,
     input logic                                   scan_jump,
     input seq_t                                   jump_target,
@@ -417,6 +418,10 @@ module blm_stream_rebuild_assert
   ));
 
   // One stream item and one event per cycle, and stream order within a flit
+  // Read a beat or show a marker only with the framer's ready, or when room must be made
+  a_stream_needs_go :
+  assert property (rebuild_host_stream.valid |-> $past(release_go));
+
   a_gap_alone :
   assert property (gap_emit |-> !release_active_q && !release_grant);
   a_event_alone :

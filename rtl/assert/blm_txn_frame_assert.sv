@@ -13,7 +13,16 @@ module blm_txn_frame_assert
     input logic              rst_n,
     input logic              flush,
     input stream_t           rebuild_frame_stream,
+    input logic              check_frame_take,
+    input logic              frame_rebuild_ready,
     input frame_beat_t       frame_check_beat,
+    input logic              frame_check_evict,
+    input logic              skid_any,
+    input logic              skid_full,
+    input logic              s1_valid_q,
+    input logic              s1_free,
+    input logic              s2_valid_q,
+    input logic              s2_new_q,
     input frame_stat_t       frame_regs_stat,
     input event_t            frame_event,
     input logic        [6:0] remain_q,
@@ -57,7 +66,8 @@ module blm_txn_frame_assert
   a_marker_between :
   assert property (marker_in && !flush |-> between_q);
 
-  // Every beat and marker leaves exactly two cycles later unless a flush meets it
+  // A beat or marker that finds the first stage free and the output leaving is shown two cycles
+  // later unless a flush meets it
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flush_q  <= 1'b0;
@@ -74,21 +84,39 @@ module blm_txn_frame_assert
 
   assign quiet = !flush && !flush_q && !flush_qq && live_qq;
 
-  a_fixed_latency :
-  assert property (quiet |-> frame_check_beat.valid == $past(rebuild_frame_stream.valid, 2));
-  a_flit_end_latency :
-  assert property (quiet |-> frame_check_beat.flit_end == $past(
+  a_two_cycles :
+  assert property (quiet && $past(
+      rebuild_frame_stream.valid && !skid_any && s1_free, 2
+  ) && $past(
+      !s2_valid_q || check_frame_take
+  ) |-> frame_check_beat.valid && s2_new_q && frame_check_beat.seq == $past(
+      rebuild_frame_stream.seq, 2
+  ) && frame_check_beat.ts == $past(
+      rebuild_frame_stream.ts, 2
+  ) && frame_check_beat.flit_end == $past(
       beat_in && rebuild_frame_stream.idx == 2'(BeatsPerFlit - 1), 2
   ));
   a_gap_marker :
-  assert property (quiet && $past(
-      marker_in, 2
-  ) |-> frame_check_beat.gap && frame_check_beat.seq == $past(
-      rebuild_frame_stream.seq, 2
-  ));
-  a_flit_end_ts :
-  assert property (quiet && frame_check_beat.flit_end |-> frame_check_beat.ts == $past(
-      rebuild_frame_stream.ts, 2
+  assert property (quiet && s2_new_q && $past(
+      marker_in && !skid_any && s1_free, 2
+  ) |-> frame_check_beat.gap);
+
+  // Hold the output until it is taken or evicted
+  a_held :
+  assert property (frame_check_beat.valid && !check_frame_take && !frame_check_evict ##1 !flush |->
+                   frame_check_beat === $past(frame_check_beat) && !s2_new_q);
+
+  // Evict only a full framer, and only when the stream brings another beat
+  a_evict_full :
+  assert property (frame_check_evict |-> frame_check_beat.valid && s1_valid_q && skid_full &&
+                   rebuild_frame_stream.valid);
+  a_skid_behind_stages :
+  assert property (skid_any |-> s1_valid_q && s2_valid_q);
+
+  // Evict only behind a beat that came without the ready, in this cycle or the one before
+  a_evict_unready :
+  assert property (frame_check_evict |-> !$past(frame_rebuild_ready) || !$past(
+      frame_rebuild_ready, 2
   ));
 
   // Headers leave only with a framed beat
@@ -96,9 +124,9 @@ module blm_txn_frame_assert
   assert property (frame_check_beat.hdr_valid != '0 |-> frame_check_beat.valid &&
                    !frame_check_beat.gap);
 
-  // A framing error is shown with its flit's last beat
+  // A framing error is shown with its flit's last beat when that is first presented
   a_event_flit_end :
-  assert property (frame_event.valid |-> frame_check_beat.flit_end &&
+  assert property (frame_event.valid |-> frame_check_beat.flit_end && s2_new_q &&
                    frame_event.code == EV_FRAMING_ERROR && frame_event.dir == Dir &&
                    frame_event.seq == frame_check_beat.seq &&
                    frame_event.ts == frame_check_beat.ts && frame_event.count == 8'd1);
@@ -107,9 +135,11 @@ module blm_txn_frame_assert
   a_stat_headers :
   assert property ($past(
       rst_n
-  ) |-> frame_regs_stat.headers == 5'($countones(
+  ) |-> frame_regs_stat.headers == 5'($past(
+      s2_new_q
+  ) ? $countones(
       $past(frame_check_beat.hdr_valid)
-  )));
+  ) : 0));
   a_stat_error :
   assert property ($past(rst_n) |-> frame_regs_stat.framing_error == $past(frame_event.valid));
   a_stat_exclusive :
@@ -125,6 +155,10 @@ module blm_txn_frame_assert
   cover property (frame_regs_stat.skipped != '0);
   c_full_beat :
   cover property (frame_check_beat.hdr_valid == '1);
+  c_evict :
+  cover property (frame_check_evict);
+  c_held :
+  cover property (frame_check_beat.valid && !check_frame_take);
   c_back_to_back :
   cover property (beat_in && rebuild_frame_stream.idx == '0 && $past(
       beat_in && rebuild_frame_stream.idx == 2'(BeatsPerFlit - 1)

@@ -13,7 +13,10 @@ module blm_txn_frame_tb;
   logic            rst_n = 1'b0;
   logic            flush = 1'b0;
   stream_t         stream = '0;
+  logic            take = 1'b1;
+  logic            ready;
   frame_beat_t     beat;
+  logic            evict;
   frame_stat_t     stat;
   event_t          frame_event;
 
@@ -24,9 +27,18 @@ module blm_txn_frame_tb;
   int unsigned     seen_headers = 0;
   int unsigned     seen_skipped = 0;
   int unsigned     seen_errors = 0;
-  frame_expect     out_expect            [longint unsigned];
+  frame_expect     held                  [$];
+  longint unsigned held_arrival          [$];
+  bit              head_shown = 1'b0;
+  longint unsigned last_leave = 0;
+  bit              ready_model = 1'b1;
+  frame_expect     arriving = null;
   frame_expect     stat_expect           [longint unsigned];
   frame_model      model;
+  frame_knobs      knobs;
+  int unsigned     taken = 0;
+  int unsigned     evicted = 0;
+  int unsigned     forced = 0;
   bit              last_was_end = 1'b0;
   int unsigned     sent_transactions = 0;
   cover_e          release_case = COV_COUNT;
@@ -42,7 +54,10 @@ module blm_txn_frame_tb;
       .rst_n               (rst_n),
       .flush               (flush),
       .rebuild_frame_stream(stream),
+      .check_frame_take    (take),
+      .frame_rebuild_ready (ready),
       .frame_check_beat    (beat),
+      .frame_check_evict   (evict),
       .frame_regs_stat     (stat),
       .frame_event         (frame_event)
   );
@@ -65,72 +80,135 @@ module blm_txn_frame_tb;
   // Checks, in the middle of each cycle
   //--------------------------------------------------------------------------------------------
 
+  // Compare the output with the head of the framer's contents. The head is shown at the later of
+  // two cycles after its arrival and one cycle after the item before it left, and stays until it
+  // is taken or evicted.
   function automatic void check_output();
-    frame_expect expected;
-    expected = out_expect.exists(cycle) ? out_expect[cycle] : null;
-    out_expect.delete(cycle);
+    frame_expect     expected;
+    longint unsigned due;
+    bit              show;
+    bit              arrives;
+    bit              expect_evict;
+
     checks++;
 
-    // Beat or marker
-    if (expected == null) begin
-      if (beat.valid || beat.hdr_valid != '0 || beat.flit_end || beat.gap) begin
-        fail("output with no beat or marker two cycles earlier");
-      end
-      if (frame_event.valid) fail("event with no beat two cycles earlier");
+    // A flush shows nothing and discards what is held
+    if (flush) begin
+      if (beat.valid || frame_event.valid || evict) fail("output in a flush cycle");
+      if (ready !== ready_model) fail($sformatf("ready %0b, expected %0b", ready, ready_model));
+      discard();
       return;
-    end
-    if (!beat.valid) begin
-      fail($sformatf("no output for the beat of flit %0d", expected.seq));
-      return;
-    end
-    if (beat.seq != expected.seq) fail($sformatf("seq %0d, expected %0d", beat.seq, expected.seq));
-    if (beat.gap != expected.gap) fail($sformatf("gap %0b, expected %0b", beat.gap, expected.gap));
-    if (beat.flit_end != expected.flit_end) begin
-      fail($sformatf("flit_end %0b, expected %0b", beat.flit_end, expected.flit_end));
-    end
-    if (beat.ts != (expected.flit_end ? expected.ts : '0)) begin
-      fail($sformatf("ts %0h, expected %0h", beat.ts, expected.flit_end ? expected.ts : '0));
-    end
-    if (beat.hdr_valid != expected.hdr_valid) begin
-      fail($sformatf(
-           "flit %0d: hdr_valid %04h, expected %04h",
-           expected.seq,
-           beat.hdr_valid,
-           expected.hdr_valid
-           ));
-    end
-    for (int slot = 0; slot < FrameSlots; slot++) begin
-      if (expected.hdr_valid[slot] && beat.hdr[slot] != expected.hdr[slot]) begin
-        fail($sformatf(
-             "flit %0d slot %0d: header %08h, expected %08h",
-             expected.seq,
-             slot,
-             beat.hdr[slot],
-             expected.hdr[slot]
-             ));
-      end
     end
 
-    // Framing error
-    if (frame_event.valid != expected.error) begin
-      fail($sformatf(
-           "flit %0d: event %0b, expected %0b", expected.seq, frame_event.valid, expected.error));
-    end else if (frame_event.valid) begin
-      if (frame_event.code != EV_FRAMING_ERROR || frame_event.dir != Dir ||
-          frame_event.seq != expected.seq || frame_event.ts != expected.ts ||
-          frame_event.count != 8'd1) begin
+    expected = null;
+    show = 1'b0;
+    if (held.size() > 0) begin
+      expected = held[0];
+      due = held_arrival[0] + Latency;
+      if (last_leave + 1 > due) due = last_leave + 1;
+      show = head_shown || cycle >= due;
+      if (!head_shown && show && cycle != due) fail($sformatf("flit %0d shown late", expected.seq));
+    end
+
+    // Beat or marker
+    if (!show) begin
+      if (beat.valid || beat.hdr_valid != '0 || beat.flit_end || beat.gap) begin
+        fail("output with nothing due");
+      end
+      if (frame_event.valid) fail("event with nothing due");
+    end else if (!beat.valid) begin
+      fail($sformatf("no output for the beat of flit %0d", expected.seq));
+    end else begin
+      if (beat.seq != expected.seq) begin
+        fail($sformatf("seq %0d, expected %0d", beat.seq, expected.seq));
+      end
+      if (beat.gap != expected.gap) begin
+        fail($sformatf("gap %0b, expected %0b", beat.gap, expected.gap));
+      end
+      if (beat.flit_end != expected.flit_end) begin
+        fail($sformatf("flit_end %0b, expected %0b", beat.flit_end, expected.flit_end));
+      end
+      if (beat.ts != expected.ts) fail($sformatf("ts %0h, expected %0h", beat.ts, expected.ts));
+      if (beat.hdr_valid != expected.hdr_valid) begin
         fail($sformatf(
-             "event code %0h dir %0d seq %0d ts %0h count %0d, expected flit %0d ts %0h",
-             frame_event.code,
-             frame_event.dir,
-             frame_event.seq,
-             frame_event.ts,
-             frame_event.count,
+             "flit %0d: hdr_valid %04h, expected %04h",
              expected.seq,
-             expected.ts
+             beat.hdr_valid,
+             expected.hdr_valid
              ));
       end
+      for (int slot = 0; slot < FrameSlots; slot++) begin
+        if (expected.hdr_valid[slot] && beat.hdr[slot] != expected.hdr[slot]) begin
+          fail($sformatf(
+               "flit %0d slot %0d: header %08h, expected %08h",
+               expected.seq,
+               slot,
+               beat.hdr[slot],
+               expected.hdr[slot]
+               ));
+        end
+      end
+
+      // Framing error, with the first showing of beat 3 only
+      if (frame_event.valid != (expected.error && !head_shown)) begin
+        fail($sformatf(
+             "flit %0d: event %0b, expected %0b",
+             expected.seq,
+             frame_event.valid,
+             expected.error && !head_shown
+             ));
+      end else if (frame_event.valid) begin
+        if (frame_event.code != EV_FRAMING_ERROR || frame_event.dir != Dir ||
+            frame_event.seq != expected.seq || frame_event.ts != expected.ts ||
+            frame_event.count != 8'd1) begin
+          fail($sformatf(
+               "event code %0h dir %0d seq %0d ts %0h count %0d, expected flit %0d ts %0h",
+               frame_event.code,
+               frame_event.dir,
+               frame_event.seq,
+               frame_event.ts,
+               frame_event.count,
+               expected.seq,
+               expected.ts
+               ));
+        end
+      end
+      if (!head_shown) stat_expect[cycle+1] = expected;
+      if (head_shown) model.reached[COV_HELD]++;
+      head_shown = 1'b1;
     end
+
+    // The registered ready follows the places held and the item that may be on its way
+    if (ready !== ready_model) fail($sformatf("ready %0b, expected %0b", ready, ready_model));
+
+    // An item that arrives while three are held evicts the output
+    arrives = stream.valid && !flush;
+    expect_evict = arrives && held.size() == Places;
+    if (evict !== expect_evict) fail($sformatf("evict %0b, expected %0b", evict, expect_evict));
+
+    // Leave, then arrive
+    if (show && (take || evict)) begin
+      if (evict && !take) begin
+        evicted++;
+        model.reached[COV_EVICT]++;
+      end else begin
+        taken++;
+      end
+      void'(held.pop_front());
+      void'(held_arrival.pop_front());
+      head_shown = 1'b0;
+      last_leave = cycle;
+    end
+    if (arrives) begin
+      if (arriving == null) fail("an item arrived with no expectation");
+      else begin
+        arriving.ts = stream.ts;
+        held.push_back(arriving);
+        held_arrival.push_back(cycle);
+      end
+    end
+    if (held.size() > Places) fail($sformatf("%0d items held", held.size()));
+    ready_model = (held.size() + ready_model) < Places;
   endfunction
 
   function automatic void check_stat();
@@ -160,7 +238,7 @@ module blm_txn_frame_tb;
   endfunction
 
   always @(negedge clk) begin
-    if (checking) begin
+    if (checking && rst_n) begin
       check_output();
       check_stat();
     end
@@ -174,22 +252,31 @@ module blm_txn_frame_tb;
     @(posedge clk);
     #1;
     release_case = COV_COUNT;
+    take = $urandom_range(99) < knobs.take_percent;
   endtask
 
-  // Present one item for this cycle and expect its output two cycles on
+  // Present one item when the framer is ready, or now on a forced release
   task automatic drive(stream_t item, frame_expect expected);
+    bit force_now;
+    force_now = $urandom_range(99) < knobs.force_percent;
+    while (!ready && !force_now) begin
+      next_cycle();
+      last_was_end = 1'b0;
+    end
+    if (!ready) begin
+      forced++;
+      model.reached[COV_FORCED]++;
+    end
     if (item.valid && item.kind == STREAM_FLIT && item.idx == '0 && last_was_end) begin
       model.reached[COV_BACK_TO_BACK]++;
     end
     last_was_end = item.valid && item.kind == STREAM_FLIT && item.idx == 2'(BeatsPerFlit - 1);
     if (item.valid && release_case != COV_COUNT) model.reached[release_case]++;
-    stream = item;
-    if (expected != null) begin
-      out_expect[cycle+Latency] = expected;
-      stat_expect[cycle+StatLatency] = expected;
-    end
+    stream   = item;
+    arriving = expected;
     next_cycle();
-    stream = '0;
+    stream   = '0;
+    arriving = null;
   endtask
 
   task automatic idle(int unsigned cycles);
@@ -197,12 +284,20 @@ module blm_txn_frame_tb;
     repeat (cycles) next_cycle();
   endtask
 
+  // Drop what the framer holds, which a flush or a reset discards
+  function automatic void discard();
+    longint unsigned keys[$];
+    held.delete();
+    held_arrival.delete();
+    head_shown = 1'b0;
+    last_leave = cycle;
+    ready_model = 1'b1;
+    foreach (stat_expect[due]) if (due > cycle) keys.push_back(due);
+    foreach (keys[i]) stat_expect.delete(keys[i]);
+  endfunction
+
   // Flush for one cycle, sometimes with a beat that must be ignored
   task automatic flush_now(stream_t ignored);
-    for (longint unsigned due = cycle; due < cycle + Latency + 1; due++) begin
-      out_expect.delete(due);
-      stat_expect.delete(due + 1);
-    end
     flush  = 1'b1;
     stream = ignored;
     model.restart();
@@ -216,18 +311,15 @@ module blm_txn_frame_tb;
 
   // Reset for a few cycles and drive again in the first cycle after it
   task automatic reset_now(int unsigned cycles);
-    longint unsigned keys[$];
     rst_n  = 1'b0;
     stream = '0;
-    foreach (out_expect[due]) if (due >= cycle) keys.push_back(due);
-    foreach (keys[i]) out_expect.delete(keys[i]);
-    keys.delete();
-    foreach (stat_expect[due]) if (due >= cycle) keys.push_back(due);
-    foreach (keys[i]) stat_expect.delete(keys[i]);
+    discard();
+    stat_expect.delete();
     model.restart();
     model.reached[COV_RESET]++;
     repeat (cycles) next_cycle();
     rst_n = 1'b1;
+    discard();
     last_was_end = 1'b0;
     release_case = COV_AFTER_RESET;
   endtask
@@ -323,7 +415,6 @@ module blm_txn_frame_tb;
   //--------------------------------------------------------------------------------------------
 
   function automatic frame_knobs pick_test(string name);
-    frame_knobs knobs;
     knobs = new();
     if (!$value$plusargs("flits=%d", knobs.flits)) knobs.flits = 3000;
     case (name)
@@ -395,18 +486,31 @@ module blm_txn_frame_tb;
         knobs.must_reach[COV_MISMATCH] = 1'b1;
       end
 
+      // Heavy backpressure, with releases that go ahead without the ready
+      "backpressure": begin
+        knobs.gap_percent = 3;
+        knobs.bad_start_percent = 2;
+        knobs.spacing_percent = 5;
+        knobs.flit_pause_percent = 5;
+        knobs.take_percent = 30;
+        knobs.force_percent = 25;
+        knobs.must_reach[COV_HELD] = 1'b1;
+        knobs.must_reach[COV_FORCED] = 1'b1;
+        knobs.must_reach[COV_EVICT] = 1'b1;
+        knobs.must_reach[COV_MARKER] = 1'b1;
+      end
+
       default: $fatal(1, "unknown test %s", name);
     endcase
     return knobs;
   endfunction
 
   initial begin
-    frame_knobs knobs;
     string      name;
     cover_e     item;
 
     if (!$value$plusargs("test=%s", name)) name = "random";
-    knobs = pick_test(name);
+    void'(pick_test(name));
     model = new();
     model.restart();
     $display("[frame] test %s, %0d flits", name, knobs.flits);
@@ -418,10 +522,13 @@ module blm_txn_frame_tb;
     next_cycle();
 
     run_traffic(knobs);
-    idle(StatLatency + 2);
+    for (int unsigned wait_cycles = 0; held.size() != 0 && wait_cycles < DrainLimit; wait_cycles++) begin
+      next_cycle();
+    end
+    idle(2);
 
     // Every expected output must have been seen
-    if (out_expect.size() != 0) fail($sformatf("%0d outputs never seen", out_expect.size()));
+    if (held.size() != 0) fail($sformatf("%0d outputs never seen", held.size()));
     if (stat_expect.size() != 0) fail($sformatf("%0d statistics never seen", stat_expect.size()));
     if (knobs.flush_percent == 0 && knobs.reset_percent == 0) begin
       if (seen_headers != model.emitted || seen_skipped != model.skipped ||
@@ -449,6 +556,8 @@ module blm_txn_frame_tb;
              model.markers, sent_transactions);
     $display("[frame] framer counted %0d headers, %0d skipped, %0d framing errors", seen_headers,
              seen_skipped, seen_errors);
+    $display("[frame] %0d items taken, %0d evicted, %0d driven without the ready", taken, evicted,
+             forced);
     for (int c = 0; c < COV_COUNT; c++) begin
       item = cover_e'(c);
       $display("[frame] reached %s %0d times", item.name(), model.reached[c]);

@@ -8,7 +8,8 @@ package blm_txn_frame_tb_pkg;
 
   localparam int unsigned ClockPeriod = 10;
   localparam int unsigned Latency = 2;
-  localparam int unsigned StatLatency = Latency + 1;
+  localparam int unsigned Places = 4;
+  localparam int unsigned DrainLimit = 1000;
   localparam int unsigned SlotShift = 2;
   localparam int unsigned MaxData = 64;
   localparam int unsigned NoStart = 63;
@@ -41,6 +42,9 @@ package blm_txn_frame_tb_pkg;
     COV_RESET,
     COV_AFTER_FLUSH,
     COV_AFTER_RESET,
+    COV_HELD,
+    COV_FORCED,
+    COV_EVICT,
     COV_COUNT
   } cover_e;
 
@@ -60,6 +64,8 @@ package blm_txn_frame_tb_pkg;
     int unsigned flit_pause_percent = 30;
     int unsigned flush_percent = 0;
     int unsigned reset_percent = 0;
+    int unsigned take_percent = 70;
+    int unsigned force_percent = 3;
     bit          must_reach[COV_COUNT];
   endclass
 
@@ -96,7 +102,7 @@ package blm_txn_frame_tb_pkg;
       item.idx = beat_idx_t'(idx);
       item.seq = seq;
       item.status = corrected ? FLIT_CORRECTED : FLIT_CLEAN;
-      item.ts = (idx == BeatsPerFlit - 1) ? ts : '0;
+      item.ts = ts;
       for (int unsigned position = 0; position < BeatBytes; position++) begin
         item.data[8*position+:8] = flit_byte(BeatBytes * idx + position);
       end
