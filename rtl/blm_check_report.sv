@@ -4,183 +4,152 @@ module blm_check_report
   import blm_pkg::*;
   import blm_check_pkg::*;
 #(
-    parameter blm_pkg::dir_t Dir = 1'b0
+    parameter blm_pkg::dir_t Dir = 1'b0,
+    parameter int unsigned Sources = 3
 ) (
-    input  logic   clk,
-    input  logic   rst_n,
-    input  logic   flush,
-    input  ts_t    now,
-    input  logic   flit_done,
-    input  seq_t   flit_seq,
-    input  stamp_t flit_stamp,
-    input  count_t flit_overrun,
-    input  logic   [3:0] credit_fail,
-    input  logic   [3:0] reuse_fail,
-    input  logic   [3:0] unexpected_fail,
-    input  logic   [3:0] length_fail,
-    input  logic   park_event_valid,
-    input  event_code_e park_event_code,
-    input  seq_t   park_event_seq,
-    input  stamp_t park_event_stamp,
-    input  logic   length_event_valid,
-    input  seq_t   length_event_seq,
-    input  stamp_t length_event_stamp,
-    input  logic   [1:0] length_pending,
-    output logic   summary_busy,
-    output logic   park_ready,
-    output event_t check_event
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic                      clear,
+    input  ts_t                       now,
+    input  logic                      flit_end,
+    input  wire_seq_t                 flit_seq,
+    input  stamp_t                    flit_stamp,
+    input  logic        [        4:0] add_unchecked,
+    input  logic        [        2:0] add_credit,
+    input  logic        [        2:0] add_reuse,
+    input  logic        [        2:0] add_unexpected,
+    input  logic        [        2:0] add_length,
+    input  logic        [        1:0] ends_in_flight,
+    input  late_event_t [Sources-1:0] late_event,
+    output logic        [Sources-1:0] late_taken,
+    output logic                      room,
+    output event_t                    check_event
 );
 
   localparam int unsigned Codes = 5;
-
-  localparam event_code_e [Codes-1:0] SummaryCode = '{
-      EV_LENGTH_ERROR,
-      EV_UNEXPECTED_COMPLETION,
-      EV_TAG_REUSE,
-      EV_CREDIT_OVERFLOW,
-      EV_CHECK_OVERRUN
-  };
-
-  count_t [Codes-1:1] total_q;
-  count_t [Codes-1:0] total_now;
-  count_t [Codes-1:0] summary_count_q;
-  logic   [Codes-1:0] summary_pending_q;
-  seq_t               summary_seq_q;
-  stamp_t             summary_stamp_q;
-  logic   [Codes-1:0] summary_take;
+  localparam int unsigned DepthW = $clog2(ReportDepth + 1);
 
   typedef struct packed {
-    event_code_e code;
-    seq_t        seq;
-    stamp_t      stamp;
-  } park_event_t;
+    wire_seq_t                seq;
+    stamp_t                   stamp;
+    count_t [Codes-1:0]       count;
+  } report_t;
 
-  localparam int unsigned ParkEvents = 4;
-  localparam int unsigned ParkPtrW = $clog2(ParkEvents);
+  localparam event_code_e CodeOrder[Codes] = '{
+      EV_CHECK_OVERRUN,
+      EV_CREDIT_OVERFLOW,
+      EV_TAG_REUSE,
+      EV_UNEXPECTED_COMPLETION,
+      EV_LENGTH_ERROR
+  };
 
-  park_event_t [ParkEvents-1:0] park_fifo_q;
-  logic        [  ParkPtrW-1:0] park_read_q;
-  logic        [  ParkPtrW-1:0] park_write_q;
-  logic        [    ParkPtrW:0] park_count_q;
-  logic                         park_valid;
-  park_event_t                  park_head;
-  logic        [           1:0] park_pushes;
+  count_t  [Codes-1:0]             acc_q;
+  count_t  [Codes-1:0]             acc_next;
+  report_t [ReportDepth-1:0]       queue_q;
+  logic    [DepthW-1:0]            count_q;
+  logic                            late_any;
+  logic    [$clog2(Codes)-1:0]     head_code;
+  logic                            head_any;
 
-  function automatic count_t add_saturate(input count_t total, input logic [3:0] more);
-    logic [CountW:0] sum;
-    sum = {1'b0, total} + (CountW + 1)'(more);
-    return sum[CountW] ? '1 : sum[CountW-1:0];
+  function automatic count_t add_saturate(input count_t base, input logic [7:0] amount);
+    logic [8:0] total;
+    total = 9'(base) + 9'(amount);
+    return total[8] ? 8'hFF : total[7:0];
   endfunction
 
-  // Count this flit's violations so far
+  // Collect the violations of the current flit
   always_comb begin
-    total_now[0] = flit_overrun;
-    total_now[1] = add_saturate(total_q[1], credit_fail);
-    total_now[2] = add_saturate(total_q[2], reuse_fail);
-    total_now[3] = add_saturate(total_q[3], unexpected_fail);
-    total_now[4] = add_saturate(total_q[4], length_fail);
+    acc_next[0] = add_saturate(acc_q[0], 8'(add_unchecked));
+    acc_next[1] = add_saturate(acc_q[1], 8'(add_credit));
+    acc_next[2] = add_saturate(acc_q[2], 8'(add_reuse));
+    acc_next[3] = add_saturate(acc_q[3], 8'(add_unexpected));
+    acc_next[4] = add_saturate(acc_q[4], 8'(add_length));
   end
 
-  // Send the lowest pending code of the summary
+  assign room = (DepthW + 1)'(count_q) + (DepthW + 1)'(ends_in_flight) < (DepthW + 1)'(ReportDepth);
+
+  // Pick what leaves: late events first, then the head flit's codes in order
   always_comb begin
-    summary_take = '0;
+    late_any = 1'b0;
+    late_taken = '0;
+    for (int source = Sources - 1; source >= 0; source--) begin
+      if (late_event[source].valid) begin
+        late_any = 1'b1;
+        late_taken = Sources'(1) << source;
+      end
+    end
+    head_any = 1'b0;
+    head_code = '0;
     for (int code = Codes - 1; code >= 0; code--) begin
-      if (summary_pending_q[code]) begin
-        summary_take = '0;
-        summary_take[code] = 1'b1;
+      if (count_q != '0 && queue_q[0].count[code] != '0) begin
+        head_any = 1'b1;
+        head_code = ($clog2(Codes))'(code);
       end
-    end
-    if (park_valid) begin
-      summary_take = '0;
     end
   end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      total_q <= '0;
-      summary_count_q <= '0;
-      summary_pending_q <= '0;
-      summary_seq_q <= '0;
-      summary_stamp_q <= '0;
-    end else if (flush) begin
-      total_q <= '0;
-      summary_pending_q <= '0;
-    end else if (flit_done) begin
-      total_q <= '0;
-      summary_count_q <= total_now;
-      for (int code = 0; code < Codes; code++) begin
-        summary_pending_q[code] <= total_now[code] != '0;
-      end
-      summary_seq_q   <= flit_seq;
-      summary_stamp_q <= flit_stamp;
-    end else begin
-      total_q <= total_now[Codes-1:1];
-      summary_pending_q <= summary_pending_q & ~summary_take;
-    end
-  end
-
-  assign summary_busy = |summary_pending_q;
-
-  // Queue the events of parked checks, which go out ahead of the summaries. A length event comes
-  // from a decision two cycles older than a decision event of the same cycle, so it goes first.
-  assign park_valid = park_count_q != '0;
-  assign park_head = park_fifo_q[park_read_q];
-  assign park_pushes = 2'(length_event_valid) + 2'(park_event_valid);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      park_fifo_q  <= '0;
-      park_read_q  <= '0;
-      park_write_q <= '0;
-      park_count_q <= '0;
-    end else if (flush) begin
-      park_read_q  <= '0;
-      park_write_q <= '0;
-      park_count_q <= '0;
-    end else begin
-      if (length_event_valid) begin
-        park_fifo_q[park_write_q] <= '{
-            code: EV_LENGTH_ERROR,
-            seq: length_event_seq,
-            stamp: length_event_stamp
-        };
-      end
-      if (park_event_valid) begin
-        park_fifo_q[park_write_q+ParkPtrW'(length_event_valid)] <= '{
-            code: park_event_code,
-            seq: park_event_seq,
-            stamp: park_event_stamp
-        };
-      end
-      park_write_q <= park_write_q + ParkPtrW'(park_pushes);
-      park_read_q  <= park_read_q + ParkPtrW'(park_valid);
-      park_count_q <= park_count_q + (ParkPtrW + 1)'(park_pushes) - (ParkPtrW + 1)'(park_valid);
-    end
-  end
-
-  // Take a new decision only while its event and those still owed by earlier decisions fit
-  assign park_ready = park_count_q + (ParkPtrW + 1)'(length_pending) <
-      (ParkPtrW + 1)'(ParkEvents - 1);
 
   always_comb begin
     check_event = '0;
-    check_event.dir = Dir;
-    if (park_valid) begin
-      check_event.valid = 1'b1;
-      check_event.code = park_head.code;
-      check_event.seq = park_head.seq;
-      check_event.count = 8'd1;
-      check_event.ts = stamp_to_ts(park_head.stamp, now);
-    end else if (|summary_take) begin
-      check_event.valid = 1'b1;
-      check_event.seq = summary_seq_q;
-      check_event.ts = stamp_to_ts(summary_stamp_q, now);
-      for (int code = 0; code < Codes; code++) begin
-        if (summary_take[code]) begin
-          check_event.code  = SummaryCode[code];
-          check_event.count = summary_count_q[code];
+    if (late_any) begin
+      for (int source = 0; source < Sources; source++) begin
+        if (late_taken[source]) begin
+          check_event = '{valid: 1'b1, code: late_event[source].code, dir: Dir,
+                          seq: seq_t'(late_event[source].seq), count: 8'd1,
+                          ts: stamp_to_ts(late_event[source].stamp, now)};
         end
       end
+    end else if (head_any) begin
+      check_event = '{valid: 1'b1, code: CodeOrder[head_code], dir: Dir,
+                      seq: seq_t'(queue_q[0].seq), count: queue_q[0].count[head_code],
+                      ts: stamp_to_ts(queue_q[0].stamp, now)};
+    end
+    if (clear) check_event = '0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_q <= '0;
+      queue_q <= '0;
+      count_q <= '0;
+    end else if (clear) begin
+      acc_q <= '0;
+      queue_q <= '0;
+      count_q <= '0;
+    end else begin
+      report_t [ReportDepth-1:0] queue;
+      logic [DepthW-1:0] count;
+      queue = queue_q;
+      count = count_q;
+
+      // Retire the code shown, and the head once it has nothing left
+      if (!late_any && count != '0) begin
+        if (head_any) queue[0].count[head_code] = '0;
+        if (!head_any || queue[0].count == '0) begin
+          for (int index = 0; index < ReportDepth - 1; index++) queue[index] = queue[index+1];
+          queue[ReportDepth-1] = '0;
+          count = count - 1'b1;
+        end
+      end
+
+      // Queue a flit with violations; a full queue adds it to the flit queued last
+      if (flit_end) begin
+        acc_q <= '0;
+        if (acc_next != '0) begin
+          if (count < DepthW'(ReportDepth)) begin
+            queue[count] = '{seq: flit_seq, stamp: flit_stamp, count: acc_next};
+            count = count + 1'b1;
+          end else begin
+            for (int code = 0; code < Codes; code++) begin
+              queue[ReportDepth-1].count[code] =
+                  add_saturate(queue[ReportDepth-1].count[code], acc_next[code]);
+            end
+          end
+        end
+      end else begin
+        acc_q <= acc_next;
+      end
+      queue_q <= queue;
+      count_q <= count;
     end
   end
 

@@ -1,764 +1,1056 @@
-// Protocol checker outstanding-read tables of both directions
+// Protocol checker outstanding-read table of one direction
 
 module blm_check_tags
   import blm_pkg::*;
   import blm_check_pkg::*;
-(
-    input  logic                                  clk,
-    input  logic                                  rst_n,
-    input  logic                                  flush,
-    input  logic                                  tick,
-    input  ts_t                                   tick_ts,
-    input  batch_t        [NumDir-1:0]            batch,
-    input  seq_t          [NumDir-1:0]            batch_seq,
-    input  logic          [NumDir-1:0]            decidable,
-    input  logic          [NumDir-1:0]            park_room,
-    input  logic          [NumDir-1:0]            wait_done,
-    input  logic          [NumDir-1:0][Lanes-1:0] park_taken,
-    input  logic          [NumDir-1:0]            doubt,
-    input  logic          [NumDir-1:0]            park_decide,
-    input  logic          [NumDir-1:0]            park_ready,
-    input  park_entry_t   [NumDir-1:0]            park_head,
-    output logic          [NumDir-1:0][Lanes-1:0] lane_served,
-    output check_result_e [NumDir-1:0][Lanes-1:0] lane_result,
-    output check_result_e [NumDir-1:0]            park_result,
-    output logic          [NumDir-1:0][      2:0] length_fail,
-    output logic          [NumDir-1:0][      2:0] length_doubt,
-    output logic          [NumDir-1:0]            park_length_valid,
-    output logic          [NumDir-1:0]            park_length_fail,
-    output logic          [NumDir-1:0]            park_length_doubt,
-    output logic          [NumDir-1:0]            timeout_stat,
-    output logic          [NumDir-1:0]            timeout_doubt,
-    output event_t                                check_timer_event
+#(
+    parameter blm_pkg::dir_t Dir = 1'b0
+) (
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic                            clear,
+    input  logic                            tag_en,
+    input  logic                            doubt,
+    input  logic          [      AgeW-1:0]  tick_count,
+    input  stamp_t                          tick_stamp,
+    input  lane_hdr_t     [     Lanes-1:0]  read_lane,
+    input  lane_mark_t                      read_mark,
+    input  lane_hdr_t     [     Lanes-1:0]  cpl_lane,
+    input  lane_mark_t                      cpl_mark,
+    input  logic          [  TagBanks-1:0]  bank_valid,
+    input  logic          [  TagBanks-1:0]  bank_cpl,
+    input  lane_t         [  TagBanks-1:0]  bank_lane,
+    input  stamp_t                          read_watermark,
+    input  stamp_t                          read_watermark_next,
+    input  stamp_t                          cpl_watermark,
+    input  logic                            record_taken,
+    input  logic                            timer_taken,
+    output logic          [  TagBanks-1:0]  service_reserve,
+    output check_result_e [     Lanes-1:0]  read_result,
+    output check_result_e [     Lanes-1:0]  cpl_result,
+    output check_result_e [     Lanes-1:0]  cpl_length_result,
+    output logic                            read_doubt,
+    output late_event_t                     record_event,
+    output logic          [    NumDir-1:0]  record_unverifiable,
+    output late_event_t                     timer_event,
+    output logic          [   RepeatW-1:0]  timer_repeat,
+    output logic          [    NumDir-1:0]  timer_unverifiable
 );
 
-  localparam int unsigned Tags = TagEntries;
-  localparam int unsigned Banks = 8;
-  localparam int unsigned BankW = $clog2(Banks);
-  localparam int unsigned Rows = Tags / Banks;
-  localparam int unsigned RowW = $clog2(Rows);
-  localparam int unsigned DataBanks = 4;
-  localparam int unsigned DataBankW = $clog2(DataBanks);
-  localparam int unsigned DataRows = Tags / DataBanks;
-  // A table is in doubt for eight aging ticks after a gap, a flush or a check of it that could
-  // not be parked. A read entered or missed in that time has timed out by the end of it.
-  localparam int unsigned DoubtTicks = 8;
-  localparam int unsigned DoubtW = $clog2(DoubtTicks + 1);
+  localparam dir_t CplDir = ~Dir;
+  localparam int unsigned PlaceW = $clog2(WatchPlaces);
+  localparam int unsigned TimerCountW = $clog2(TimerDepth + 1);
+  localparam int unsigned EarlyCountW = $clog2(EarlyDepth + 1);
 
+  typedef enum logic [2:0] {
+    SERVICE_DEFER = 3'd0,
+    SERVICE_RECORD = 3'd1,
+    SERVICE_TIMEOUT = 3'd2,
+    SERVICE_EARLY = 3'd3,
+    SERVICE_FREE = 3'd4
+  } service_kind_e;
 
-  // A read keeps the tick count of its entry modulo eight. It has timed out once four ticks have
-  // passed, and the sweep must find it before the count wraps, within four ticks.
-  localparam int unsigned EpochW = 3;
-  localparam int unsigned ExpireAge = 4;
-
-  typedef logic [BankW-1:0] bank_t;
-  typedef logic [RowW-1:0] row_t;
-  typedef logic [DataBankW-1:0] data_bank_t;
-  typedef logic [EpochW-1:0] epoch_t;
-  typedef logic [TagW-1:DataBankW] data_row_t;
-
-  typedef enum logic [1:0] {
-    LOOK_BATCH = 2'd0,
-    LOOK_PARK = 2'd1,
-    LOOK_TIMEOUT = 2'd2
-  } look_source_e;
-
-  // One port per bank and kind: reads of the table's own direction, completions of the other
   typedef struct packed {
-    logic active;
-    row_t row;
-  } bank_port_t;
+    logic              valid;
+    service_kind_e     kind;
+    logic              bank_use;
+    tag_t              tag;
+    logic [PlaceW-1:0] place;
+    tag_data_t         data;
+    logic              event_out;
+  } service_t;
 
-  // Table state, indexed by the direction of the reads
-  logic         [NumDir-1:0][     Tags-1:0] valid_q;
-  epoch_t       [NumDir-1:0][     Tags-1:0] epoch_q;
-  epoch_t                                   tick_count_q;
-  epoch_t                                   tick_count_next;
-  logic         [NumDir-1:0][   DoubtW-1:0] doubt_q;
-  logic         [NumDir-1:0]                in_doubt;
-  logic                                     report_turn_q;
+  // What a bank does in the check stage
+  typedef enum logic [2:0] {
+    SRAM_NONE = 3'd0,
+    SRAM_WRITE = 3'd1,
+    SRAM_COMPARE = 3'd2,
+    SRAM_EARLY = 3'd3,
+    SRAM_SERVICE = 3'd4
+  } sram_use_e;
 
-  // Lane decode, indexed by the direction of the batch
-  logic         [NumDir-1:0][    Lanes-1:0] is_read;
-  logic         [NumDir-1:0][    Lanes-1:0] is_completion;
-  tag_t         [NumDir-1:0][    Lanes-1:0] lane_tag;
-  logic         [NumDir-1:0][    Lanes-1:0] lane_found;
-  logic         [NumDir-1:0][    Lanes-1:0] lane_set;
-  logic         [NumDir-1:0][    Lanes-1:0] lane_hit;
-  logic         [NumDir-1:0][    Lanes-1:0] lane_apparent;
+  typedef struct packed {
+    logic      valid;
+    sram_use_e access;
+    row_t      row;
+    lane_t     lane;
+    logic      cpl;
+    logic [5:0] len_m1;
+    logic [FoldW-1:0] fold;
+    logic      record_compare;
+    logic      record_fail;
+    logic      reported;
+  } s2_bank_t;
 
-  // Bank ports, indexed by table
-  bank_port_t   [NumDir-1:0][    Banks-1:0] read_port;
-  bank_port_t   [NumDir-1:0][    Banks-1:0] completion_port;
-  logic         [NumDir-1:0][    Banks-1:0] read_update;
-  logic         [NumDir-1:0][    Banks-1:0] completion_update;
-  row_t         [NumDir-1:0][    Banks-1:0] look_read_row;
-  row_t         [NumDir-1:0][    Banks-1:0] look_completion_row;
-  logic         [NumDir-1:0][    Banks-1:0] read_port_found;
-  logic         [NumDir-1:0][    Banks-1:0] completion_port_found;
+  tag_state_e  [  TagBanks-1:0][TagRows-1:0]    state_q;
+  age_t        [  TagBanks-1:0][TagRows-1:0]    age_q;
+  row_t        [  TagBanks-1:0]                 port_row;
+  tag_state_e  [  TagBanks-1:0]                 port_state;
+  age_t        [  TagBanks-1:0]                 port_age;
+  logic        [  TagBanks-1:0]                 service_here;
+  logic                                         read_passed;
+  logic                                         cpl_passed;
+  logic        [WatchPlaces-1:0]                read_before;
+  logic        [WatchPlaces-1:0]                cpl_after;
+  tag_state_e                                   service_state;
+  age_t                                         service_age;
+  watch_t      [WatchPlaces-1:0]                watch_q;
+  logic        [WatchPlaces-1:0]                deciding_q;
+  logic                                         older_q;
+  service_t                                     service_res_q;
+  service_t                                     service_exec_q;
+  service_t                                     service_s2_q;
+  service_t                                     service_next;
+  logic                                         defer_valid_q;
+  tag_t                                         defer_tag_q;
+  tag_data_t                                    defer_data_q;
+  row_t                                         sweep_row_q;
+  late_event_t                                  record_event_q;
+  late_event_t [TimerDepth-1:0]                 timer_fifo_q;
+  logic        [TimerDepth-1:0][RepeatW-1:0]    timer_repeat_q;
+  logic        [TimerCountW-1:0]                timer_count_q;
 
-  logic         [NumDir-1:0][DataBanks-1:0] write_claim;
-  logic         [NumDir-1:0][DataBanks-1:0] look_claim;
-  logic                                     priority_q;
-  logic         [NumDir-1:0]                flash_clear;
-  logic         [NumDir-1:0]                park_read;
-  logic         [NumDir-1:0]                reserve_read;
-  logic         [NumDir-1:0]                reserve_completion;
-  logic         [NumDir-1:0]                park_completion;
-  logic         [NumDir-1:0]                park_hit;
-  row_t         [NumDir-1:0]                sweep_row_q;
-  logic         [NumDir-1:0][    Banks-1:0] sweep_found;
-  logic         [NumDir-1:0]                sweep_take;
-  logic         [NumDir-1:0][    Banks-1:0] pend_mask_q;
-  row_t         [NumDir-1:0]                pend_row_q;
-  logic         [NumDir-1:0][    Banks-1:0] pend_drop;
-  bank_t        [NumDir-1:0]                pend_bank;
+  // Check stage per bank
+  logic        [  TagBanks-1:0]                 bank_we;
+  tag_state_e  [  TagBanks-1:0]                 bank_state_next;
+  age_t        [  TagBanks-1:0]                 bank_age_next;
+  row_t        [  TagBanks-1:0]                 bank_row;
+  logic        [  TagBanks-1:0]                 sram_ce;
+  logic        [  TagBanks-1:0]                 sram_we;
+  row_t        [  TagBanks-1:0]                 sram_row;
+  tag_data_t   [  TagBanks-1:0]                 sram_wdata;
+  tag_data_t   [  TagBanks-1:0]                 sram_rdata;
+  s2_bank_t    [  TagBanks-1:0]                 s2_bank_d;
+  s2_bank_t    [  TagBanks-1:0]                 s2_bank_q;
+  lane_mark_t                                   s2_read_mark_q;
+  logic                                         s2_doubt_cause;
 
-  // Data banks of each table: one write or one lookup per bank and cycle
-  logic         [NumDir-1:0][DataBanks-1:0] bank_ce;
-  logic         [NumDir-1:0][DataBanks-1:0] bank_we;
-  data_row_t    [NumDir-1:0][DataBanks-1:0] bank_row;
-  tag_data_t    [NumDir-1:0][DataBanks-1:0] bank_wdata;
-  tag_data_t    [NumDir-1:0][DataBanks-1:0] bank_rdata;
-  look_source_e [NumDir-1:0][DataBanks-1:0] bank_source;
-  tag_data_t    [NumDir-1:0][DataBanks-1:0] bank_expect;
-  logic         [NumDir-1:0]                timeout_want;
-  tag_t         [NumDir-1:0]                timeout_tag;
-  logic         [NumDir-1:0]                timeout_grant;
+  // Watch updates of the check stage
+  watch_t      [WatchPlaces-1:0]                watch_d;
+  logic                                         record_made;
+  logic        [PlaceW-1:0]                     record_place;
+  logic                                         defer_load;
+  tag_data_t                                    defer_load_data;
+  tag_t                                         defer_load_tag;
+  logic                                         doubt_cause;
+  tag_t        [  TagBanks-1:0]                 check_tag;
+  logic        [  TagBanks-1:0]                 early_push;
+  logic        [  TagBanks-1:0]                 early_freed;
 
-  // Access stage, a cycle after arbitration
-  logic         [NumDir-1:0][DataBanks-1:0] access_ce_q;
-  logic         [NumDir-1:0][DataBanks-1:0] access_we_q;
-  data_row_t    [NumDir-1:0][DataBanks-1:0] access_row_q;
-  tag_data_t    [NumDir-1:0][DataBanks-1:0] access_wdata_q;
-  look_source_e [NumDir-1:0][DataBanks-1:0] access_source_q;
-  tag_data_t    [NumDir-1:0][DataBanks-1:0] access_expect_q;
+  // Early completions without a record, in arrival order
+  early_wait_t [ EarlyDepth-1:0]                early_q;
+  logic        [EarlyCountW-1:0]                early_count_q;
+  logic                                         early_head_freed;
+  logic                                         early_ready;
+  logic                                         early_issue;
+  logic                                         early_pop;
+  logic                                         early_cancel;
+  logic                                         early_report;
+  logic        [EarlyMerge-1:0]                 early_merge;
+  logic        [   RepeatW-1:0]                 early_repeat;
+  late_event_t                                  timer_queue_event;
 
-  // Lookup stage
-  logic         [NumDir-1:0][DataBanks-1:0] look_valid_q;
-  look_source_e [NumDir-1:0][DataBanks-1:0] look_source_q;
-  tag_data_t    [NumDir-1:0][DataBanks-1:0] look_expect_q;
-  event_t                                   timer_event;
+  // Sweep
+  tag_state_e  [  TagBanks-1:0]                 sweep_state;
+  age_t        [  TagBanks-1:0]                 sweep_age;
+  logic        [  TagBanks-1:0]                 sweep_found;
+  logic                                         sweep_issue;
+  logic                                         sweep_advance;
+  logic        [WatchPlaces-1:0]                decide_ready;
+  logic                                         decide_issue;
+  logic        [PlaceW-1:0]                     decide_place;
+  logic                                         record_busy;
+  logic        [TimerCountW:0]                  timer_pending;
+  logic                                         timer_push_service;
+  logic                                         timer_push_lane;
+  late_event_t                                  timer_lane_event;
+  late_event_t                                  timer_service_event;
+  logic                                         timer_lane_unverifiable;
+  logic                                         timer_service_unverifiable;
+  dir_t                                         timer_service_dir;
 
-  function automatic tag_data_t header_data(input logic [5:0] len_m1, input logic [15:0] requester,
-                                            input seq_t seq);
-    return '{len_m1: len_m1, requester: fold_requester(requester), seq: WireSeqW'(seq)};
+  function automatic tag_t tag_of(input lane_hdr_t item);
+    return item.hdr[23:16];
   endfunction
 
-  // Decode the headers of both batches
+  function automatic tag_data_t data_of(input lane_hdr_t item, input wire_seq_t seq);
+    return '{len_m1: item.hdr[29:24], fold: fold_requester(item.hdr[15:0]), seq: seq};
+  endfunction
+
+  function automatic check_result_e gate(input check_result_e result);
+    if (!tag_en) return CHECK_PASS;
+    if (result == CHECK_FAIL && doubt) return CHECK_UNVERIFIABLE;
+    return result;
+  endfunction
+
+  function automatic logic watch_match(input watch_t item, input tag_t tag);
+    return item.valid && item.tag == tag;
+  endfunction
+
+  //--------------------------------------------------------------------------------------------
+  // Check stage
+  //--------------------------------------------------------------------------------------------
+
+  // Each bank reads the state of one row: its reserved service access or its header
   always_comb begin
-    for (int dir = 0; dir < NumDir; dir++) begin
-      for (int lane = 0; lane < Lanes; lane++) begin
-        logic [1:0] ttype;
-        logic present;
-        ttype = batch[dir].hdr[lane][31:30];
-        present = batch[dir].valid && batch[dir].hdr_valid[lane];
-        is_read[dir][lane] = present && (ttype == TXN_READ);
-        is_completion[dir][lane] = present && (ttype == TXN_COMPLETION);
-        lane_tag[dir][lane] = batch[dir].hdr[lane][23:16];
-      end
+    for (int bank = 0; bank < TagBanks; bank++) begin
+      tag_t tag;
+      tag = bank_cpl[bank] ? tag_of(cpl_lane[bank_lane[bank]]) : tag_of(read_lane[bank_lane[bank]]);
+      service_here[bank] = service_exec_q.valid && service_exec_q.bank_use &&
+          service_exec_q.tag[BankW-1:0] == BankW'(bank);
+      port_row[bank] = service_here[bank] ? service_exec_q.tag[BankW+:RowW] : tag[BankW+:RowW];
+      port_state[bank] = state_q[bank][port_row[bank]];
+      port_age[bank] = age_q[bank][port_row[bank]];
+    end
+    service_state = port_state[service_exec_q.tag[BankW-1:0]];
+    service_age = port_age[service_exec_q.tag[BankW-1:0]];
+  end
+
+  // Compare arrival times once per direction
+  always_comb begin
+    read_passed = stamp_lt(read_mark.stamp, cpl_watermark);
+    cpl_passed = stamp_lt(cpl_mark.stamp, read_watermark);
+    for (int place = 0; place < WatchPlaces; place++) begin
+      read_before[place] = stamp_lt(read_mark.stamp, watch_q[place].stamp);
+      cpl_after[place] = stamp_lt(watch_q[place].stamp, cpl_mark.stamp);
     end
   end
 
   always_comb begin
-    for (int dir = 0; dir < NumDir; dir++) begin
-      park_read[dir] = park_decide[dir] && park_head[dir].kind == PARK_READ;
-      park_completion[dir] = park_decide[dir] && park_head[dir].kind == PARK_COMPLETION;
-      reserve_read[dir] = park_ready[dir] && park_head[dir].kind == PARK_READ;
-      reserve_completion[dir] = park_ready[dir] && park_head[dir].kind == PARK_COMPLETION;
-    end
-  end
+    logic want_any;
+    logic [WatchPlaces-1:0] free_place;
+    logic [PlaceW-1:0] open_place;
+    logic open_found;
 
-  // Data banks that each direction's reads may write and its completions may read this cycle,
-  // taken over all its headers whether served or not
-  always_comb begin
-    for (int dir = 0; dir < NumDir; dir++) begin
-      write_claim[dir] = '0;
-      look_claim[dir]  = '0;
-      for (int lane = 0; lane < Lanes; lane++) begin
-        if (is_read[dir][lane]) begin
-          write_claim[dir][lane_tag[dir][lane][DataBankW-1:0]] = 1'b1;
-        end
-        if (is_completion[dir][lane]) begin
-          look_claim[dir][lane_tag[dir][lane][DataBankW-1:0]] = 1'b1;
-        end
-      end
-    end
-  end
+    watch_d = watch_q;
+    record_made = 1'b0;
+    record_place = '0;
+    doubt_cause = 1'b0;
+    read_result = '{default: CHECK_PASS};
+    cpl_result = '{default: CHECK_PASS};
 
-  // Give each bank's lookup port to the parked check that is ready to be decided on the bank, or
-  // else to the first lane that uses it. A later lane of the same bank is never served in this cycle, so its lookup is
-  // not needed.
-  always_comb begin
-    look_read_row = '0;
-    look_completion_row = '0;
-    for (int table_dir = 0; table_dir < NumDir; table_dir++) begin
-      int unsigned reader;
-      reader = 1 - table_dir;
-      for (int lane = Lanes - 1; lane >= 0; lane--) begin
-        if (is_read[table_dir][lane]) begin
-          look_read_row[table_dir][lane_tag[table_dir][lane][BankW-1:0]] =
-              lane_tag[table_dir][lane][TagW-1:BankW];
-        end
-        if (is_completion[reader][lane]) begin
-          look_completion_row[table_dir][lane_tag[reader][lane][BankW-1:0]] =
-              lane_tag[reader][lane][TagW-1:BankW];
-        end
-      end
-      if (reserve_read[table_dir]) begin
-        look_read_row[table_dir][park_head[table_dir].tag[BankW-1:0]] =
-            park_head[table_dir].tag[TagW-1:BankW];
-      end
-      if (reserve_completion[reader]) begin
-        look_completion_row[table_dir][park_head[reader].tag[BankW-1:0]] =
-            park_head[reader].tag[TagW-1:BankW];
+    // Find a place for a new record: a free one, else the older answered one
+    open_found = 1'b0;
+    open_place = '0;
+    for (int place = WatchPlaces - 1; place >= 0; place--) begin
+      free_place[place] = !watch_q[place].valid;
+      if (free_place[place]) begin
+        open_found = 1'b1;
+        open_place = PlaceW'(place);
       end
     end
-  end
-
-  // Find the apparent failures that cannot be decided yet. One found in a table in doubt would be
-  // unverifiable anyway and need not wait.
-  always_comb begin
-    for (int dir = 0; dir < NumDir; dir++) begin
-      for (int lane = 0; lane < Lanes; lane++) begin
-        logic busy;
-        busy = is_read[dir][lane] ? read_port_found[dir][lane_tag[dir][lane][BankW-1:0]] :
-            completion_port_found[1-dir][lane_tag[dir][lane][BankW-1:0]];
-        lane_apparent[dir][lane] = !decidable[dir] &&
-            ((is_read[dir][lane] && busy && !in_doubt[dir]) ||
-             (is_completion[dir][lane] && !busy && !in_doubt[1-dir] && !flash_clear[1-dir]));
+    if (!open_found) begin
+      for (int place = 0; place < WatchPlaces; place++) begin
+        if (watch_q[place].kind == WATCH_ANSWERED && !deciding_q[place] &&
+            !(decide_issue && decide_place == PlaceW'(place)) &&
+            (!open_found || PlaceW'(place) == PlaceW'(older_q))) begin
+          open_found = 1'b1;
+          open_place = PlaceW'(place);
+        end
       end
     end
-  end
 
-  // Serve the lanes in order up to the first one whose port an earlier lane or a parked check
-  // ready to be decided already uses; the rest of the batch waits a cycle. A ready parked check
-  // keeps its banks even in a cycle where its decision is held back, which keeps the decision
-  // itself off the service path. The direction without priority this cycle
-  // also keeps off every data bank the other one may use, so neither service depends on the
-  // other's.
-  always_comb begin
-    for (int dir = 0; dir < NumDir; dir++) begin
-      logic [Banks-1:0] read_used;
-      logic [Banks-1:0] completion_used;
-      logic [DataBanks-1:0] write_used;
-      logic [DataBanks-1:0] look_used;
-      logic yield;
-      logic blocked;
-      logic parkable;
-      yield = priority_q != dir[0];
-      read_used = '0;
-      completion_used = '0;
-      write_used = yield ? look_claim[1-dir] : '0;
-      look_used = yield ? write_claim[1-dir] : '0;
-      if (reserve_read[dir]) begin
-        read_used[park_head[dir].tag[BankW-1:0]] = 1'b1;
-        write_used[park_head[dir].tag[DataBankW-1:0]] = 1'b1;
-      end
-      if (reserve_completion[1-dir]) begin
-        write_used[park_head[1-dir].tag[DataBankW-1:0]] = 1'b1;
-      end
-      if (reserve_completion[dir]) begin
-        completion_used[park_head[dir].tag[BankW-1:0]] = 1'b1;
-        look_used[park_head[dir].tag[DataBankW-1:0]]   = 1'b1;
-      end
-      if (reserve_read[1-dir]) begin
-        look_used[park_head[1-dir].tag[DataBankW-1:0]] = 1'b1;
-      end
-      blocked  = 1'b0;
-      parkable = park_room[dir];
-      for (int lane = 0; lane < Lanes; lane++) begin
-        bank_t bank;
-        data_bank_t data_bank;
-        bank = lane_tag[dir][lane][BankW-1:0];
-        data_bank = lane_tag[dir][lane][DataBankW-1:0];
-        if ((is_read[dir][lane] && (read_used[bank] || write_used[data_bank])) ||
-            (is_completion[dir][lane] && (completion_used[bank] || look_used[data_bank]))) begin
-          blocked = 1'b1;
-        end
+    // Early and reuse records go ahead of answered ones within a cycle
+    want_any = 1'b0;
+    for (int bank = 0; bank < TagBanks; bank++) begin
+      check_tag[bank] = bank_cpl[bank] ? tag_of(cpl_lane[bank_lane[bank]]) :
+          tag_of(read_lane[bank_lane[bank]]);
+      early_push[bank] = 1'b0;
+      early_freed[bank] = 1'b0;
+      bank_we[bank] = 1'b0;
+      bank_state_next[bank] = TAG_FREE;
+      bank_age_next[bank] = '0;
+      bank_row[bank] = '0;
+      sram_ce[bank] = 1'b0;
+      sram_we[bank] = 1'b0;
+      sram_row[bank] = '0;
+      sram_wdata[bank] = '0;
+      s2_bank_d[bank] = '0;
+    end
 
-        // Stop at a second apparent failure, which could not be parked, and let it wait until
-        // it can be decided at once or parked
-        if (lane_apparent[dir][lane] && !wait_done[dir]) begin
-          if (!parkable) begin
-            blocked = 1'b1;
+    for (int pass = 0; pass < 2; pass++) begin
+      for (int bank = 0; bank < TagBanks; bank++) begin
+        if (bank_valid[bank] && (pass == 0 || !want_any)) begin
+          lane_hdr_t item;
+          tag_t tag;
+          tag_state_e state;
+          age_t age;
+          logic [WatchPlaces-1:0] early_hit;
+          logic [WatchPlaces-1:0] answered_hit;
+          logic [WatchPlaces-1:0] reuse_hit;
+          logic cpl;
+          logic may_record;
+          cpl = bank_cpl[bank];
+          item = cpl ? cpl_lane[bank_lane[bank]] : read_lane[bank_lane[bank]];
+          tag = tag_of(item);
+          state = port_state[bank];
+          age = port_age[bank];
+          for (int place = 0; place < WatchPlaces; place++) begin
+            early_hit[place] = watch_match(watch_q[place], tag) &&
+                watch_q[place].kind == WATCH_EARLY && !watch_q[place].settled;
+            answered_hit[place] = watch_match(watch_q[place], tag) &&
+                watch_q[place].kind == WATCH_ANSWERED;
+            reuse_hit[place] = watch_match(watch_q[place], tag) &&
+                watch_q[place].kind == WATCH_REUSE && !watch_q[place].settled &&
+                !watch_q[place].cancelled;
           end
-          parkable = 1'b0;
-        end
-        lane_served[dir][lane] = !blocked;
-        if (is_read[dir][lane]) begin
-          read_used[bank] = 1'b1;
-          write_used[data_bank] = 1'b1;
-        end
-        if (is_completion[dir][lane]) begin
-          completion_used[bank] = 1'b1;
-          look_used[data_bank]  = 1'b1;
-        end
-      end
-    end
-  end
+          may_record = !record_made && open_found;
 
-  // A gap in one direction may hide completions of the other direction's reads
-  always_comb begin
-    for (int table_dir = 0; table_dir < NumDir; table_dir++) begin
-      flash_clear[table_dir] = batch[1-table_dir].valid && batch[1-table_dir].gap;
-    end
-  end
+          // The first pass settles early and reuse records, the second answered ones
+          if (pass == 0) begin
+            bank_row[bank] = port_row[bank];
+            sram_row[bank] = port_row[bank];
+            s2_bank_d[bank].valid = 1'b1;
+            s2_bank_d[bank].row = port_row[bank];
+            s2_bank_d[bank].lane = bank_lane[bank];
+            s2_bank_d[bank].cpl = cpl;
+            s2_bank_d[bank].len_m1 = item.hdr[29:24];
+            s2_bank_d[bank].fold = fold_requester(item.hdr[15:0]);
+            if (!cpl) begin
+              // A read of this table
+              unique case (state)
+                TAG_READ: begin
+                  if (reuse_hit != '0) begin
+                    read_result[bank_lane[bank]] = gate(CHECK_UNVERIFIABLE);
+                    for (int place = 0; place < WatchPlaces; place++) begin
+                      if (reuse_hit[place]) watch_d[place].data = data_of(item, cpl ? cpl_mark.seq : read_mark.seq);
+                    end
+                  end else if (read_passed) begin
+                    read_result[bank_lane[bank]] = gate(CHECK_FAIL);
+                    bank_we[bank] = 1'b1;
+                    bank_state_next[bank] = TAG_READ;
+                    bank_age_next[bank] = tick_count;
+                    sram_ce[bank] = 1'b1;
+                    sram_we[bank] = 1'b1;
+                    sram_wdata[bank] = data_of(item, cpl ? cpl_mark.seq : read_mark.seq);
+                  end else if (may_record) begin
+                    record_made = 1'b1;
+                    record_place = open_place;
+                    watch_d[open_place] = '{
+                        valid: 1'b1,
+                        kind: WATCH_REUSE,
+                        tag: tag,
+                        stamp: read_mark.stamp,
+                        data: data_of(item, cpl ? cpl_mark.seq : read_mark.seq),
+                        settled: 1'b0,
+                        length_fail: 1'b0,
+                        cancelled: 1'b0
+                    };
+                  end else begin
+                    read_result[bank_lane[bank]] = gate(CHECK_UNVERIFIABLE);
+                    doubt_cause = 1'b1;
+                    bank_we[bank] = 1'b1;
+                    bank_state_next[bank] = TAG_READ;
+                    bank_age_next[bank] = tick_count;
+                    sram_ce[bank] = 1'b1;
+                    sram_we[bank] = 1'b1;
+                    sram_wdata[bank] = data_of(item, cpl ? cpl_mark.seq : read_mark.seq);
+                  end
+                end
+                TAG_EARLY: begin
+                  if (early_hit != '0) begin
+                    for (int place = 0; place < WatchPlaces; place++) begin
+                      if (early_hit[place]) begin
+                        if (read_before[place]) begin
+                          watch_d[place].kind = WATCH_ANSWERED;
+                          watch_d[place].length_fail =
+                              watch_q[place].data.len_m1 != item.hdr[29:24] ||
+                              watch_q[place].data.fold != fold_requester(item.hdr[15:0]);
+                          bank_we[bank] = 1'b1;
+                          bank_state_next[bank] = TAG_FREE;
+                        end else begin
+                          watch_d[place].settled = 1'b1;
+                          bank_we[bank] = 1'b1;
+                          bank_state_next[bank] = TAG_READ;
+                          bank_age_next[bank] = tick_count;
+                          sram_ce[bank] = 1'b1;
+                          sram_we[bank] = 1'b1;
+                          sram_wdata[bank] = data_of(item, cpl ? cpl_mark.seq : read_mark.seq);
+                        end
+                      end
+                    end
+                  end else begin
+                    // Decide on the stored arrival time when the data comes back
+                    bank_we[bank] = 1'b1;
+                    bank_state_next[bank] = TAG_FREE;
+                    sram_ce[bank] = 1'b1;
+                    s2_bank_d[bank].access = SRAM_EARLY;
+                    early_freed[bank] = 1'b1;
 
-  // Route the served lanes and parked checks to the bank ports
-  always_comb begin
-    read_port = '0;
-    completion_port = '0;
-    for (int table_dir = 0; table_dir < NumDir; table_dir++) begin
-      int unsigned reader;
-      reader = 1 - table_dir;
-      for (int lane = 0; lane < Lanes; lane++) begin
-        if (is_read[table_dir][lane] && lane_served[table_dir][lane]) begin
-          read_port[table_dir][lane_tag[table_dir][lane][BankW-1:0]] = '{
-              active: 1'b1,
-              row: lane_tag[table_dir][lane][TagW-1:BankW]
-          };
-        end
-        if (is_completion[reader][lane] && lane_served[reader][lane]) begin
-          completion_port[table_dir][lane_tag[reader][lane][BankW-1:0]] = '{
-              active: 1'b1,
-              row: lane_tag[reader][lane][TagW-1:BankW]
-          };
-        end
-      end
-      if (park_read[table_dir]) begin
-        read_port[table_dir][park_head[table_dir].tag[BankW-1:0]] = '{
-            active: 1'b1,
-            row: park_head[table_dir].tag[TagW-1:BankW]
-        };
-      end
-      if (park_completion[reader]) begin
-        completion_port[table_dir][park_head[reader].tag[BankW-1:0]] = '{
-            active: 1'b1,
-            row: park_head[reader].tag[TagW-1:BankW]
-        };
-      end
-    end
-  end
-
-  // Mark the ports that set or clear their entry
-  always_comb begin
-    read_update = '0;
-    completion_update = '0;
-    for (int table_dir = 0; table_dir < NumDir; table_dir++) begin
-      int unsigned reader;
-      reader = 1 - table_dir;
-      for (int lane = 0; lane < Lanes; lane++) begin
-        if (lane_set[table_dir][lane] && lane_served[table_dir][lane]) begin
-          read_update[table_dir][lane_tag[table_dir][lane][BankW-1:0]] = 1'b1;
-        end
-        if (lane_hit[reader][lane]) begin
-          completion_update[table_dir][lane_tag[reader][lane][BankW-1:0]] = 1'b1;
-        end
-      end
-      if (park_read[table_dir]) begin
-        read_update[table_dir][park_head[table_dir].tag[BankW-1:0]] = 1'b1;
-      end
-      if (park_hit[reader]) begin
-        completion_update[table_dir][park_head[reader].tag[BankW-1:0]] = 1'b1;
-      end
-    end
-  end
-
-  // Look up each port's entry
-  always_comb begin
-    for (int table_dir = 0; table_dir < NumDir; table_dir++) begin
-      for (int bank = 0; bank < Banks; bank++) begin
-        read_port_found[table_dir][bank] = valid_q[table_dir][{
-          look_read_row[table_dir][bank], bank_t'(bank)
-        }];
-        completion_port_found[table_dir][bank] =
-            valid_q[table_dir][{look_completion_row[table_dir][bank], bank_t'(bank)}] &&
-            !flash_clear[table_dir];
-      end
-    end
-  end
-
-  // Check reads against their own table and completions against the opposite one
-  always_comb begin
-    for (int dir = 0; dir < NumDir; dir++) begin
-      for (int lane = 0; lane < Lanes; lane++) begin
-        bank_t bank;
-        bank = lane_tag[dir][lane][BankW-1:0];
-        lane_found[dir][lane] = is_read[dir][lane] ? read_port_found[dir][bank] :
-            completion_port_found[1-dir][bank];
-        lane_hit[dir][lane] = is_completion[dir][lane] && lane_served[dir][lane] &&
-            lane_found[dir][lane];
-        lane_result[dir][lane] = CHECK_PASS;
-        if (!lane_served[dir][lane]) begin
-          lane_result[dir][lane] = CHECK_PASS;
-        end else if (is_read[dir][lane] && lane_found[dir][lane]) begin
-          if (!decidable[dir]) begin
-            lane_result[dir][lane] = CHECK_PARK;
-          end else begin
-            lane_result[dir][lane] = in_doubt[dir] ? CHECK_UNVERIFIABLE : CHECK_FAIL;
+                    // The early queue has reported this completion already
+                    s2_bank_d[bank].reported = service_res_q.valid &&
+                        service_res_q.kind == SERVICE_FREE && service_res_q.tag == tag;
+                    for (int index = 0; index < EarlyDepth; index++) begin
+                      if (early_q[index].valid && early_q[index].reported &&
+                          early_q[index].tag == tag) begin
+                        s2_bank_d[bank].reported = 1'b1;
+                      end
+                    end
+                  end
+                end
+                default: begin
+                  logic answered_later;
+                  answered_later = 1'b0;
+                  for (int place = 0; place < WatchPlaces; place++) begin
+                    if (answered_hit[place] && read_before[place]) begin
+                      answered_later = 1'b1;
+                    end
+                  end
+                  if (answered_later) begin
+                    read_result[bank_lane[bank]] = gate(CHECK_FAIL);
+                  end else begin
+                    bank_we[bank] = 1'b1;
+                    bank_state_next[bank] = TAG_READ;
+                    bank_age_next[bank] = tick_count;
+                    sram_ce[bank] = 1'b1;
+                    sram_we[bank] = 1'b1;
+                    sram_wdata[bank] = data_of(item, cpl ? cpl_mark.seq : read_mark.seq);
+                  end
+                end
+              endcase
+            end else begin
+              // A completion of the other direction
+              unique case (state)
+                TAG_READ: begin
+                  if (reuse_hit != '0) begin
+                    for (int place = 0; place < WatchPlaces; place++) begin
+                      if (reuse_hit[place]) begin
+                        if (cpl_after[place]) begin
+                          watch_d[place].settled = 1'b1;
+                          s2_bank_d[bank].record_compare = 1'b1;
+                          s2_bank_d[bank].record_fail =
+                              watch_q[place].data.len_m1 != item.hdr[29:24] ||
+                              watch_q[place].data.fold != fold_requester(item.hdr[15:0]);
+                          bank_we[bank] = 1'b1;
+                          bank_state_next[bank] = TAG_FREE;
+                        end else begin
+                          watch_d[place].cancelled = 1'b1;
+                          bank_we[bank] = 1'b1;
+                          bank_state_next[bank] = TAG_READ;
+                          bank_age_next[bank] = tick_count;
+                          sram_ce[bank] = 1'b1;
+                          s2_bank_d[bank].access = SRAM_COMPARE;
+                        end
+                      end
+                    end
+                  end else begin
+                    bank_we[bank] = 1'b1;
+                    bank_state_next[bank] = TAG_FREE;
+                    sram_ce[bank] = 1'b1;
+                    s2_bank_d[bank].access = SRAM_COMPARE;
+                  end
+                end
+                TAG_EARLY: begin
+                  cpl_result[bank_lane[bank]] = cpl_passed ?
+                      gate(CHECK_FAIL) : gate(CHECK_UNVERIFIABLE);
+                end
+                default: begin
+                  if (cpl_passed) begin
+                    cpl_result[bank_lane[bank]] = gate(CHECK_FAIL);
+                  end else begin
+                    bank_we[bank] = 1'b1;
+                    bank_state_next[bank] = TAG_EARLY;
+                    bank_age_next[bank] = coarse_of(cpl_mark.stamp);
+                    sram_ce[bank] = 1'b1;
+                    sram_we[bank] = 1'b1;
+                    sram_wdata[bank] = '{
+                        len_m1: item.hdr[29:24],
+                        fold: cpl_mark.stamp[ShortStampW-1:0],
+                        seq: cpl_mark.seq
+                    };
+                    if (may_record) begin
+                      record_made = 1'b1;
+                      record_place = open_place;
+                      watch_d[open_place] = '{
+                          valid: 1'b1,
+                          kind: WATCH_EARLY,
+                          tag: tag,
+                          stamp: cpl_mark.stamp,
+                          data: data_of(item, cpl ? cpl_mark.seq : read_mark.seq),
+                          settled: 1'b0,
+                          length_fail: 1'b0,
+                          cancelled: 1'b0
+                      };
+                    end else begin
+                      early_push[bank] = 1'b1;
+                    end
+                  end
+                end
+              endcase
+            end
+          end else if (cpl && state == TAG_READ && reuse_hit == '0 && !cpl_passed && may_record) begin
+            // An answered record takes what place is left
+            record_made = 1'b1;
+            record_place = open_place;
+            watch_d[open_place] = '{
+                valid: 1'b1,
+                kind: WATCH_ANSWERED,
+                tag: tag,
+                stamp: cpl_mark.stamp,
+                data: data_of(item, cpl ? cpl_mark.seq : read_mark.seq),
+                settled: 1'b0,
+                length_fail: 1'b0,
+                cancelled: 1'b0
+            };
           end
-        end else if (is_completion[dir][lane] && !lane_found[dir][lane]) begin
-          if (!decidable[dir]) begin
-            lane_result[dir][lane] = CHECK_PARK;
-          end else begin
-            lane_result[dir][lane] = in_doubt[1-dir] ? CHECK_UNVERIFIABLE : CHECK_FAIL;
+        end
+      end
+      if (pass == 0) want_any = record_made;
+    end
+
+    // A service access takes its reserved bank
+    if (service_exec_q.valid && service_exec_q.bank_use) begin
+      int bank;
+      tag_t tag;
+      tag = service_exec_q.tag;
+      bank = int'(tag[BankW-1:0]);
+      bank_row[bank] = port_row[bank];
+      sram_row[bank] = port_row[bank];
+      s2_bank_d[bank] = '0;
+      unique case (service_exec_q.kind)
+        SERVICE_DEFER: begin
+          sram_ce[bank] = 1'b1;
+          sram_we[bank] = 1'b1;
+          sram_wdata[bank] = service_exec_q.data;
+          bank_we[bank] = 1'b1;
+          bank_state_next[bank] = TAG_READ;
+          bank_age_next[bank] = tick_count;
+        end
+        SERVICE_RECORD: begin
+          if (watch_q[service_exec_q.place].kind == WATCH_REUSE) begin
+            if (!watch_q[service_exec_q.place].settled) begin
+              sram_ce[bank] = 1'b1;
+              sram_we[bank] = 1'b1;
+              sram_wdata[bank] = watch_q[service_exec_q.place].data;
+            end
+            if (!watch_q[service_exec_q.place].settled && !watch_q[service_exec_q.place].cancelled) begin
+              bank_we[bank] = 1'b1;
+              bank_state_next[bank] = TAG_READ;
+              bank_age_next[bank] = tick_count;
+            end
+          end else if (service_state == TAG_EARLY && !watch_q[service_exec_q.place].settled) begin
+            bank_we[bank] = 1'b1;
+            bank_state_next[bank] = TAG_FREE;
           end
         end
-      end
+        SERVICE_FREE: begin
+          if (service_state == TAG_EARLY) begin
+            bank_we[bank] = 1'b1;
+            bank_state_next[bank] = TAG_FREE;
+          end
+        end
+        SERVICE_TIMEOUT: begin
+          if (service_state == TAG_READ && (tick_count - service_age) >= AgeW'(4)) begin
+            bank_we[bank] = 1'b1;
+            bank_state_next[bank] = TAG_FREE;
+            sram_ce[bank] = 1'b1;
+            s2_bank_d[bank].valid = 1'b1;
+            s2_bank_d[bank].access = SRAM_SERVICE;
+          end
+        end
+        default: begin
+          if (service_state == TAG_EARLY) begin
+            bank_we[bank] = 1'b1;
+            bank_state_next[bank] = TAG_FREE;
+            sram_ce[bank] = 1'b1;
+            s2_bank_d[bank].valid = 1'b1;
+            s2_bank_d[bank].access = SRAM_SERVICE;
+          end
+        end
+      endcase
     end
   end
 
-  // A read enters its table unless it was parked. One that could not be parked is unverifiable
-  // and still enters, because the newer read is outstanding whatever became of the older one.
-  always_comb begin
-    for (int dir = 0; dir < NumDir; dir++) begin
-      for (int lane = 0; lane < Lanes; lane++) begin
-        lane_set[dir][lane] = is_read[dir][lane] &&
-            !(lane_result[dir][lane] == CHECK_PARK && park_taken[dir][lane]);
+  assign read_doubt = doubt_cause || s2_doubt_cause;
+
+  //--------------------------------------------------------------------------------------------
+  // Tag state and data
+  //--------------------------------------------------------------------------------------------
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= '0;
+      age_q <= '0;
+    end else begin
+      if (clear) begin
+        state_q <= '0;
       end
-    end
-  end
-
-  // Decide the parked checks at the head of each queue
-  always_comb begin
-    for (int dir = 0; dir < NumDir; dir++) begin
-      bank_t bank;
-      bank = park_head[dir].tag[BankW-1:0];
-      park_hit[dir] = park_completion[dir] && completion_port_found[1-dir][bank];
-      park_result[dir] = CHECK_PASS;
-      if (park_read[dir] && read_port_found[dir][bank]) begin
-        park_result[dir] = in_doubt[dir] ? CHECK_UNVERIFIABLE : CHECK_FAIL;
-      end else if (park_completion[dir] && !park_hit[dir]) begin
-        park_result[dir] = in_doubt[1-dir] ? CHECK_UNVERIFIABLE : CHECK_FAIL;
-      end
-    end
-  end
-
-  // Sweep each table one row of eight tags per cycle and take the reads that have timed out. A
-  // row with timeouts waits while the row taken before it still has timeouts to report. A read set
-  // or cleared in this cycle, or a table cleared by a gap, has not timed out.
-  assign tick_count_next = tick ? tick_count_q + 1'b1 : tick_count_q;
-
-  always_comb begin
-    for (int table_dir = 0; table_dir < NumDir; table_dir++) begin
-      for (int bank = 0; bank < Banks; bank++) begin
-        tag_t   tag;
-        epoch_t age;
-        logic   set_here;
-        logic   clear_here;
-        tag = {sweep_row_q[table_dir], bank_t'(bank)};
-        age = tick_count_q - epoch_q[table_dir][tag];
-        set_here = read_port[table_dir][bank].active && read_update[table_dir][bank] &&
-            read_port[table_dir][bank].row == sweep_row_q[table_dir];
-        clear_here = completion_port[table_dir][bank].active &&
-            completion_update[table_dir][bank] &&
-            completion_port[table_dir][bank].row == sweep_row_q[table_dir];
-        sweep_found[table_dir][bank] = valid_q[table_dir][tag] && age >= epoch_t'(ExpireAge) &&
-            !set_here && !clear_here && !flash_clear[table_dir];
-      end
-      sweep_take[table_dir] = (pend_mask_q[table_dir] == '0) || (sweep_found[table_dir] == '0);
-    end
-  end
-
-  // Report the lowest pending timeout of each table. A new read on its tag cancels it.
-  always_comb begin
-    for (int table_dir = 0; table_dir < NumDir; table_dir++) begin
-      pend_bank[table_dir] = '0;
-      for (int bank = Banks - 1; bank >= 0; bank--) begin
-        if (pend_mask_q[table_dir][bank]) begin
-          pend_bank[table_dir] = bank_t'(bank);
+      for (int bank = 0; bank < TagBanks; bank++) begin
+        if (bank_we[bank] && !clear) begin
+          state_q[bank][bank_row[bank]] <= bank_state_next[bank];
+          age_q[bank][bank_row[bank]] <= bank_age_next[bank];
         end
       end
-      for (int bank = 0; bank < Banks; bank++) begin
-        pend_drop[table_dir][bank] = read_port[table_dir][bank].active &&
-            read_update[table_dir][bank] &&
-            read_port[table_dir][bank].row == pend_row_q[table_dir];
-      end
-      timeout_tag[table_dir] = {pend_row_q[table_dir], pend_bank[table_dir]};
-      timeout_want[table_dir] = pend_mask_q[table_dir][pend_bank[table_dir]] &&
-          !pend_drop[table_dir][pend_bank[table_dir]];
     end
+  end
+
+  for (genvar bank = 0; bank < TagBanks; bank++) begin : g_bank
+    blm_ram_sp #(
+        .DEPTH(TagRows),
+        .WIDTH(TagDataW),
+        .MACRO(1'b1)
+    ) u_data (
+        .clk  (clk),
+        .ce   (sram_ce[bank]),
+        .we   (sram_we[bank]),
+        .addr (sram_row[bank]),
+        .wdata(sram_wdata[bank]),
+        .rdata(sram_rdata[bank])
+    );
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sweep_row_q  <= '0;
-      pend_mask_q  <= '0;
-      pend_row_q   <= '0;
-      tick_count_q <= '0;
-    end else if (flush) begin
-      sweep_row_q  <= '0;
-      pend_mask_q  <= '0;
-      tick_count_q <= '0;
+      s2_bank_q <= '0;
     end else begin
-      tick_count_q <= tick_count_next;
-      for (int table_dir = 0; table_dir < NumDir; table_dir++) begin
-        logic [Banks-1:0] left;
-        left = pend_mask_q[table_dir] & ~pend_drop[table_dir];
-        if (timeout_grant[table_dir]) begin
-          left[pend_bank[table_dir]] = 1'b0;
-        end
-        if (sweep_take[table_dir]) begin
-          sweep_row_q[table_dir] <= sweep_row_q[table_dir] + 1'b1;
-          if (sweep_found[table_dir] != '0) begin
-            pend_mask_q[table_dir] <= sweep_found[table_dir];
-            pend_row_q[table_dir]  <= sweep_row_q[table_dir];
-          end else begin
-            pend_mask_q[table_dir] <= left;
-          end
-        end else begin
-          pend_mask_q[table_dir] <= left;
-        end
-      end
-    end
-  end
-
-  // Give each data bank to a parked check, then to the read written there, then to the
-  // completion looked up there, then to a timeout report. Service already keeps the batch's
-  // writes and lookups apart.
-  always_comb begin
-    for (int table_dir = 0; table_dir < NumDir; table_dir++) begin
-      int unsigned reader;
-      reader = 1 - table_dir;
-      bank_ce[table_dir] = '0;
-      bank_we[table_dir] = '0;
-      bank_row[table_dir] = '0;
-      bank_wdata[table_dir] = '0;
-      bank_source[table_dir] = '{default: LOOK_BATCH};
-      bank_expect[table_dir] = '0;
-      timeout_grant[table_dir] = 1'b0;
-      for (int bank = 0; bank < DataBanks; bank++) begin
-        if (park_read[table_dir] && park_head[table_dir].tag[DataBankW-1:0] == data_bank_t'(bank)) begin
-          bank_ce[table_dir][bank] = 1'b1;
-          bank_we[table_dir][bank] = 1'b1;
-          bank_row[table_dir][bank] = park_head[table_dir].tag[TagW-1:DataBankW];
-          bank_wdata[table_dir][bank] = park_head[table_dir].data;
-        end else if (park_hit[reader] && park_head[reader].tag[DataBankW-1:0] == data_bank_t'(bank)) begin
-          bank_ce[table_dir][bank] = 1'b1;
-          bank_source[table_dir][bank] = LOOK_PARK;
-          bank_row[table_dir][bank] = park_head[reader].tag[TagW-1:DataBankW];
-          bank_expect[table_dir][bank] = park_head[reader].data;
-        end
-        for (int lane = 0; lane < Lanes; lane++) begin
-          if (lane_set[table_dir][lane] && lane_served[table_dir][lane] &&
-              lane_tag[table_dir][lane][DataBankW-1:0] == data_bank_t'(bank)) begin
-            bank_ce[table_dir][bank] = 1'b1;
-            bank_we[table_dir][bank] = 1'b1;
-            bank_row[table_dir][bank] = lane_tag[table_dir][lane][TagW-1:DataBankW];
-            bank_wdata[table_dir][bank] = header_data(
-              batch[table_dir].hdr[lane][29:24],
-              batch[table_dir].hdr[lane][15:0],
-              batch_seq[table_dir]
-            );
-          end
-        end
-        for (int lane = 0; lane < Lanes; lane++) begin
-          if (lane_hit[reader][lane] && lane_tag[reader][lane][DataBankW-1:0] == data_bank_t'(bank) &&
-              !bank_ce[table_dir][bank]) begin
-            bank_ce[table_dir][bank] = 1'b1;
-            bank_source[table_dir][bank] = LOOK_BATCH;
-            bank_row[table_dir][bank] = lane_tag[reader][lane][TagW-1:DataBankW];
-            bank_expect[table_dir][bank] =
-                header_data(batch[reader].hdr[lane][29:24], batch[reader].hdr[lane][15:0], '0);
-          end
-        end
-        if (!bank_ce[table_dir][bank] && timeout_want[table_dir] &&
-            timeout_tag[table_dir][DataBankW-1:0] == data_bank_t'(bank) &&
-            (report_turn_q == table_dir[0] || !timeout_want[1-table_dir])) begin
-          bank_ce[table_dir][bank] = 1'b1;
-          bank_source[table_dir][bank] = LOOK_TIMEOUT;
-          bank_row[table_dir][bank] = timeout_tag[table_dir][TagW-1:DataBankW];
-          timeout_grant[table_dir] = 1'b1;
-        end
-      end
-    end
-  end
-
-  // Update the tables. A read enters with the tick count it will have after this cycle.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_q <= '0;
-      epoch_q <= '0;
-    end else if (flush) begin
-      valid_q <= '0;
-    end else begin
-      for (int table_dir = 0; table_dir < NumDir; table_dir++) begin
-        for (int tag = 0; tag < Tags; tag++) begin
-          bank_port_t set_port;
-          bank_port_t clear_port;
-          logic set;
-          logic clear;
-          logic expire;
-          set_port = read_port[table_dir][tag%Banks];
-          clear_port = completion_port[table_dir][tag%Banks];
-          set = set_port.active && read_update[table_dir][tag % Banks] &&
-              set_port.row == row_t'(tag / Banks);
-          clear = clear_port.active && completion_update[table_dir][tag % Banks] &&
-              clear_port.row == row_t'(tag / Banks);
-          expire = sweep_take[table_dir] && sweep_found[table_dir][tag % Banks] &&
-              sweep_row_q[table_dir] == row_t'(tag / Banks);
-          if (set) begin
-            valid_q[table_dir][tag] <= 1'b1;
-            epoch_q[table_dir][tag] <= tick_count_next;
-          end else if (clear || flash_clear[table_dir] || expire) begin
-            valid_q[table_dir][tag] <= 1'b0;
-          end
-        end
-      end
-    end
-  end
-
-  // Keep each table's doubt window
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      doubt_q <= '0;
-    end else begin
-      for (int table_dir = 0; table_dir < NumDir; table_dir++) begin
-        if (flush || (|flash_clear) || doubt[table_dir]) begin
-          doubt_q[table_dir] <= DoubtW'(DoubtTicks);
-        end else if (tick && doubt_q[table_dir] != '0) begin
-          doubt_q[table_dir] <= doubt_q[table_dir] - 1'b1;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int table_dir = 0; table_dir < NumDir; table_dir++) begin
-      in_doubt[table_dir] = doubt_q[table_dir] != '0;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      report_turn_q <= 1'b0;
-      priority_q <= 1'b0;
-    end else begin
-      priority_q <= !priority_q;
-      if (!flush && (|timeout_grant)) begin
-        report_turn_q <= !report_turn_q;
-      end
-    end
-  end
-
-  // Per-tag data in four 64-entry macros per table, one per low tag pair
-  for (genvar table_dir = 0; table_dir < NumDir; table_dir++) begin : g_table
-    for (genvar bank = 0; bank < DataBanks; bank++) begin : g_bank
-      blm_ram_sp #(
-          .DEPTH(DataRows),
-          .WIDTH(TagDataW),
-          .MACRO(1'b1)
-      ) u_data (
-          .clk  (clk),
-          .ce   (access_ce_q[table_dir][bank]),
-          .we   (access_we_q[table_dir][bank]),
-          .addr (access_row_q[table_dir][bank]),
-          .wdata(access_wdata_q[table_dir][bank]),
-          .rdata(bank_rdata[table_dir][bank])
-      );
-    end
-  end
-
-  // Register each bank's access, which the macro takes a cycle later. A lookup that follows a
-  // write of the same tag in the next cycle still finds it, because the accesses keep their order.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      access_ce_q <= '0;
-      access_we_q <= '0;
-      access_row_q <= '0;
-      access_source_q <= '{default: '{default: LOOK_BATCH}};
-    end else if (flush) begin
-      access_ce_q <= '0;
-    end else begin
-      access_ce_q <= bank_ce;
-      access_we_q <= bank_we;
-      access_row_q <= bank_row;
-      access_source_q <= bank_source;
+      s2_bank_q <= clear ? '0 : s2_bank_d;
     end
   end
 
   always_ff @(posedge clk) begin
-    access_wdata_q  <= bank_wdata;
-    access_expect_q <= bank_expect;
+    s2_read_mark_q <= read_mark;
   end
 
-  // Register what each lookup is for
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      look_valid_q  <= '0;
-      look_source_q <= '{default: '{default: LOOK_BATCH}};
-      look_expect_q <= '0;
-    end else if (flush) begin
-      look_valid_q <= '0;
-    end else begin
-      look_valid_q  <= access_ce_q & ~access_we_q;
-      look_source_q <= access_source_q;
-      look_expect_q <= access_expect_q;
-    end
-  end
-
-  // Compare each completion with its read
+  // Compare completions with their reads, and report what early completions show
   always_comb begin
-    for (int dir = 0; dir < NumDir; dir++) begin
-      int unsigned table_dir;
-      table_dir = 1 - dir;
-      length_fail[dir] = '0;
-      length_doubt[dir] = '0;
-      park_length_valid[dir] = 1'b0;
-      park_length_fail[dir] = 1'b0;
-      park_length_doubt[dir] = 1'b0;
-      for (int bank = 0; bank < DataBanks; bank++) begin
-        logic differs;
-        differs = bank_rdata[table_dir][bank].len_m1 != look_expect_q[table_dir][bank].len_m1 ||
-            bank_rdata[table_dir][bank].requester != look_expect_q[table_dir][bank].requester;
-        if (look_valid_q[table_dir][bank] && look_source_q[table_dir][bank] == LOOK_BATCH) begin
-          length_fail[dir] += 3'(differs && !in_doubt[table_dir]);
-          length_doubt[dir] += 3'(differs && in_doubt[table_dir]);
-        end
-        if (look_valid_q[table_dir][bank] && look_source_q[table_dir][bank] == LOOK_PARK) begin
-          park_length_valid[dir] = 1'b1;
-          park_length_fail[dir]  = differs && !in_doubt[table_dir];
-          park_length_doubt[dir] = differs && in_doubt[table_dir];
+    cpl_length_result = '{default: CHECK_PASS};
+    defer_load = 1'b0;
+    defer_load_tag = '0;
+    defer_load_data = '0;
+    s2_doubt_cause = 1'b0;
+    timer_push_lane = 1'b0;
+    timer_lane_event = '0;
+    timer_lane_unverifiable = 1'b0;
+    for (int bank = TagBanks - 1; bank >= 0; bank--) begin
+      tag_data_t stored;
+      logic [ShortStampW-1:0] diff;
+      logic read_first;
+      stored = sram_rdata[bank];
+      diff = '0;
+      read_first = 1'b0;
+      if (s2_bank_q[bank].valid && s2_bank_q[bank].cpl) begin
+        if (s2_bank_q[bank].record_compare) begin
+          cpl_length_result[s2_bank_q[bank].lane] =
+              s2_bank_q[bank].record_fail ? gate(CHECK_FAIL) : CHECK_PASS;
+        end else if (s2_bank_q[bank].access == SRAM_COMPARE) begin
+          cpl_length_result[s2_bank_q[bank].lane] =
+              (stored.len_m1 != s2_bank_q[bank].len_m1 || stored.fold != s2_bank_q[bank].fold) ?
+              gate(CHECK_FAIL) : CHECK_PASS;
         end
       end
-    end
-  end
-
-  // Report timed-out reads one per cycle, each with the sequence of its own flit
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      timer_event   <= '0;
-      timeout_stat  <= '0;
-      timeout_doubt <= '0;
-    end else if (flush) begin
-      timer_event   <= '0;
-      timeout_stat  <= '0;
-      timeout_doubt <= '0;
-    end else begin
-      timer_event   <= '0;
-      timeout_stat  <= '0;
-      timeout_doubt <= '0;
-      for (int table_dir = 0; table_dir < NumDir; table_dir++) begin
-        for (int bank = 0; bank < DataBanks; bank++) begin
-          if (look_valid_q[table_dir][bank] && look_source_q[table_dir][bank] == LOOK_TIMEOUT &&
-              in_doubt[table_dir]) begin
-            timeout_doubt[table_dir] <= 1'b1;
-          end else if (look_valid_q[table_dir][bank] &&
-                       look_source_q[table_dir][bank] == LOOK_TIMEOUT) begin
-            timer_event.valid <= 1'b1;
-            timer_event.code <= EV_COMPLETION_TIMEOUT;
-            timer_event.dir <= dir_t'(table_dir);
-            timer_event.seq <= seq_t'(bank_rdata[table_dir][bank].seq);
-            timer_event.count <= 8'd1;
-            timer_event.ts <= tick_ts;
-            timeout_stat[table_dir] <= 1'b1;
+      if (s2_bank_q[bank].valid && !s2_bank_q[bank].cpl && s2_bank_q[bank].access == SRAM_EARLY) begin
+        diff = s2_read_mark_q.stamp[ShortStampW-1:0] - stored.fold;
+        read_first = diff[ShortStampW-1];
+        if (!read_first) begin
+          // The read came after the completion: report it and make the read outstanding
+          if (!defer_load && !defer_valid_q) begin
+            defer_load = 1'b1;
+            defer_load_tag = {s2_bank_q[bank].row, BankW'(bank)};
+            defer_load_data = '{len_m1: s2_bank_q[bank].len_m1, fold: s2_bank_q[bank].fold,
+                                seq: s2_read_mark_q.seq};
+          end else begin
+            s2_doubt_cause = 1'b1;
           end
         end
+        if (tag_en && !s2_bank_q[bank].reported &&
+            (!read_first || stored.len_m1 != s2_bank_q[bank].len_m1)) begin
+          timer_push_lane = 1'b1;
+          timer_lane_unverifiable = doubt;
+          timer_lane_event = '{
+              valid: !doubt,
+              code: read_first ? EV_LENGTH_ERROR : EV_UNEXPECTED_COMPLETION,
+              dir: CplDir,
+              seq: stored.seq,
+              stamp: short_to_stamp(stored.fold, s2_read_mark_q.stamp)
+          };
+        end
       end
     end
   end
 
-  assign check_timer_event = timer_event;
+  //--------------------------------------------------------------------------------------------
+  // Watch records
+  //--------------------------------------------------------------------------------------------
+
+  always_comb begin
+    for (int place = 0; place < WatchPlaces; place++) begin
+      watch_t item;
+      item = watch_q[place];
+      unique case (item.kind)
+        WATCH_EARLY: decide_ready[place] = item.settled || stamp_lt(item.stamp, read_watermark);
+        WATCH_ANSWERED: decide_ready[place] = stamp_lt(item.stamp, read_watermark);
+        default: decide_ready[place] = item.settled || item.cancelled ||
+            stamp_lt(item.stamp, cpl_watermark);
+      endcase
+      decide_ready[place] = decide_ready[place] && item.valid && !deciding_q[place];
+    end
+  end
+
+  assign record_busy = record_event_q.valid ||
+      (service_res_q.valid && service_res_q.event_out) ||
+      (service_exec_q.valid && service_exec_q.event_out);
+
+  always_comb begin
+    decide_issue = 1'b0;
+    decide_place = '0;
+    for (int place = WatchPlaces - 1; place >= 0; place--) begin
+      if (decide_ready[place]) begin
+        decide_issue = 1'b1;
+        decide_place = PlaceW'(place);
+      end
+    end
+    if (record_busy || defer_valid_q) decide_issue = 1'b0;
+  end
+
+  // Record events leave in the exec cycle of their service
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watch_q <= '0;
+      deciding_q <= '0;
+      older_q <= 1'b0;
+      record_event_q <= '0;
+      record_unverifiable <= '0;
+    end else if (clear) begin
+      watch_q <= '0;
+      deciding_q <= '0;
+      older_q <= 1'b0;
+      record_event_q <= '0;
+      record_unverifiable <= '0;
+    end else begin
+      watch_t [WatchPlaces-1:0] next;
+      logic [WatchPlaces-1:0] deciding;
+      next = watch_d;
+      deciding = deciding_q;
+      record_unverifiable <= '0;
+      if (record_taken) record_event_q.valid <= 1'b0;
+      if (record_made) older_q <= !record_place[0];
+      if (decide_issue) deciding[decide_place] = 1'b1;
+
+      // Decide a record: report what it shows and free its place
+      if (service_exec_q.valid && service_exec_q.kind == SERVICE_RECORD) begin
+        watch_t item;
+        late_event_t shown;
+        item = watch_q[service_exec_q.place];
+        shown = '0;
+        unique case (item.kind)
+          WATCH_EARLY: begin
+            if (item.settled || service_state == TAG_EARLY) begin
+              shown = '{valid: 1'b1, code: EV_UNEXPECTED_COMPLETION, dir: CplDir,
+                        seq: item.data.seq, stamp: item.stamp};
+            end
+          end
+          WATCH_ANSWERED: begin
+            if (item.length_fail) begin
+              shown = '{valid: 1'b1, code: EV_LENGTH_ERROR, dir: CplDir, seq: item.data.seq,
+                        stamp: item.stamp};
+            end
+          end
+          default: begin
+            if (!item.cancelled) begin
+              shown = '{valid: 1'b1, code: EV_TAG_REUSE, dir: Dir, seq: item.data.seq,
+                        stamp: item.stamp};
+            end
+          end
+        endcase
+        if (shown.valid && tag_en) begin
+          if (doubt) record_unverifiable[shown.dir] <= 1'b1;
+          else record_event_q <= shown;
+        end
+        next[service_exec_q.place].valid = 1'b0;
+        deciding[service_exec_q.place] = 1'b0;
+      end
+      watch_q <= next;
+      deciding_q <= deciding;
+    end
+  end
+
+  assign record_event = record_event_q;
+
+  //--------------------------------------------------------------------------------------------
+  // Sweep and service
+  //--------------------------------------------------------------------------------------------
+
+  always_comb begin
+    sweep_found = '0;
+    for (int bank = 0; bank < TagBanks; bank++) begin
+      tag_t tag;
+      logic listed;
+      logic in_flight;
+      tag = {sweep_row_q, BankW'(bank)};
+      sweep_state[bank] = state_q[bank][sweep_row_q];
+      sweep_age[bank] = age_q[bank][sweep_row_q];
+      listed = 1'b0;
+      for (int place = 0; place < WatchPlaces; place++) begin
+        if (watch_match(watch_q[place], tag)) listed = 1'b1;
+      end
+      for (int index = 0; index < EarlyDepth; index++) begin
+        if (early_q[index].valid && early_q[index].tag == tag) listed = 1'b1;
+      end
+      in_flight = (service_res_q.valid && service_res_q.tag == tag) ||
+          (service_exec_q.valid && service_exec_q.tag == tag);
+      sweep_found[bank] = !in_flight &&
+          ((sweep_state[bank] == TAG_READ && (tick_count - sweep_age[bank]) >= AgeW'(4)) ||
+           (sweep_state[bank] == TAG_EARLY && !listed &&
+            coarse_after(coarse_of(read_watermark), sweep_age[bank])));
+    end
+  end
+
+  assign timer_pending = (TimerCountW + 1)'(timer_count_q) +
+      (TimerCountW + 1)'(service_res_q.valid && service_res_q.kind inside {SERVICE_TIMEOUT, SERVICE_EARLY}) +
+      (TimerCountW + 1)'(service_exec_q.valid && service_exec_q.kind inside {SERVICE_TIMEOUT, SERVICE_EARLY}) +
+      (TimerCountW + 1)'(service_s2_q.valid);
+
+  always_comb begin
+    watch_t decided;
+    decided = watch_q[decide_place];
+    service_next = '0;
+    sweep_issue = 1'b0;
+    early_issue = 1'b0;
+    if (defer_valid_q) begin
+      service_next = '{valid: 1'b1, kind: SERVICE_DEFER, bank_use: 1'b1, tag: defer_tag_q,
+                       place: '0, data: defer_data_q, event_out: 1'b0};
+    end else if (decide_issue) begin
+      service_next = '{
+          valid: 1'b1,
+          kind: SERVICE_RECORD,
+          bank_use: (decided.kind == WATCH_REUSE && !decided.settled) ||
+              (decided.kind == WATCH_EARLY && !decided.settled),
+          tag: decided.tag,
+          place: decide_place,
+          data: decided.data,
+          event_out: 1'b1
+      };
+    end else if (early_ready && timer_pending < (TimerCountW + 1)'(TimerDepth - 1)) begin
+      service_next = '{valid: 1'b1, kind: SERVICE_FREE, bank_use: 1'b1, tag: early_q[0].tag,
+                       place: '0, data: '0, event_out: 1'b0};
+      early_issue = 1'b1;
+    end else if (sweep_found != '0 && timer_pending < (TimerCountW + 1)'(TimerDepth - 1)) begin
+      for (int bank = TagBanks - 1; bank >= 0; bank--) begin
+        if (sweep_found[bank]) begin
+          service_next = '{
+              valid: 1'b1,
+              kind: (sweep_state[bank] == TAG_READ) ? SERVICE_TIMEOUT : SERVICE_EARLY,
+              bank_use: 1'b1,
+              tag: {sweep_row_q, BankW'(bank)},
+              place: '0,
+              data: '0,
+              event_out: 1'b0
+          };
+        end
+      end
+      sweep_issue = 1'b1;
+    end
+  end
+
+  // Stay on a row while it holds more than the one action issued
+  assign sweep_advance = (sweep_found == '0) ||
+      (sweep_issue && $countones(sweep_found) == 1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      service_res_q <= '0;
+      service_exec_q <= '0;
+      service_s2_q <= '0;
+      sweep_row_q <= '0;
+      defer_valid_q <= 1'b0;
+      defer_tag_q <= '0;
+      defer_data_q <= '0;
+    end else if (clear) begin
+      service_res_q <= '0;
+      service_exec_q <= '0;
+      service_s2_q <= '0;
+      sweep_row_q <= '0;
+      defer_valid_q <= 1'b0;
+    end else begin
+      service_res_q <= service_next;
+      service_exec_q <= early_cancel ? '0 : service_res_q;
+      service_s2_q <= '0;
+      if (service_exec_q.valid && service_exec_q.kind inside {SERVICE_TIMEOUT, SERVICE_EARLY} &&
+          s2_bank_d[service_exec_q.tag[BankW-1:0]].access == SRAM_SERVICE) begin
+        service_s2_q <= service_exec_q;
+      end
+      if (sweep_advance) sweep_row_q <= sweep_row_q + 1'b1;
+      if (service_next.valid && service_next.kind == SERVICE_DEFER) defer_valid_q <= 1'b0;
+      if (defer_load) begin
+        defer_valid_q <= 1'b1;
+        defer_tag_q <= defer_load_tag;
+        defer_data_q <= defer_load_data;
+      end
+    end
+  end
+
+  //--------------------------------------------------------------------------------------------
+  // Early completions without a record
+  //--------------------------------------------------------------------------------------------
+
+  // Find a read that answers the head in this cycle
+  always_comb begin
+    early_head_freed = 1'b0;
+    for (int bank = 0; bank < TagBanks; bank++) begin
+      if (early_freed[bank] && check_tag[bank] == early_q[0].tag) early_head_freed = 1'b1;
+    end
+  end
+
+  // Decide the head ahead of the sweep: report at issue and free the entry in the exec cycle. The
+  // bound W[T] takes in the next cycle already covers every read from the check stage on, so the
+  // head is decided a cycle early. An unverifiable count waits for a cycle in which no other timer
+  // outcome of the table is counted, because the count is one bit per direction.
+  assign early_ready = early_q[0].valid && !early_head_freed &&
+      stamp_lt(early_q[0].stamp, read_watermark_next) &&
+      !(doubt && (timer_push_lane || service_s2_q.valid));
+  assign early_pop = early_issue || (early_count_q != '0 && !early_q[0].valid);
+  assign early_report = early_issue && !early_q[0].reported;
+
+  // Report the entries of the same flit behind the head with it, as one event with a count. Their
+  // entries are freed later, one a cycle, and stay listed until then.
+  always_comb begin
+    logic run;
+    run = !doubt;
+    early_merge = '0;
+    early_repeat = RepeatW'(1);
+    for (int index = 1; index < EarlyMerge; index++) begin
+      logic freed;
+      freed = 1'b0;
+      for (int bank = 0; bank < TagBanks; bank++) begin
+        if (early_freed[bank] && check_tag[bank] == early_q[index].tag) freed = 1'b1;
+      end
+      run = run && early_q[index].valid && !early_q[index].reported && !freed &&
+          early_q[index].seq == early_q[0].seq && early_q[index].stamp == early_q[0].stamp;
+      if (run && early_report) begin
+        early_merge[index] = 1'b1;
+        early_repeat = early_repeat + 1'b1;
+      end
+    end
+  end
+
+  // Drop the free of an entry that a read answered after the report; its own report is held back
+  assign early_cancel = service_res_q.valid && service_res_q.kind == SERVICE_FREE &&
+      bank_we[service_res_q.tag[BankW-1:0]] &&
+      bank_row[service_res_q.tag[BankW-1:0]] == service_res_q.tag[BankW+:RowW];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      early_q <= '0;
+      early_count_q <= '0;
+    end else if (clear) begin
+      early_q <= '0;
+      early_count_q <= '0;
+    end else begin
+      early_wait_t [EarlyDepth-1:0] queue;
+      logic [EarlyCountW-1:0] count;
+      queue = early_q;
+      count = early_count_q;
+
+      // Mark what the head's event reports, then remove the head once issued or answered
+      for (int index = 1; index < EarlyMerge; index++) begin
+        if (early_merge[index]) queue[index].reported = 1'b1;
+      end
+      if (early_pop) begin
+        for (int index = 0; index < EarlyDepth - 1; index++) queue[index] = queue[index+1];
+        queue[EarlyDepth-1] = '0;
+        count = count - 1'b1;
+      end
+
+      // Forget completions that a read has answered
+      for (int index = 0; index < EarlyDepth; index++) begin
+        for (int bank = 0; bank < TagBanks; bank++) begin
+          if (early_freed[bank] && queue[index].tag == check_tag[bank]) queue[index].valid = 1'b0;
+        end
+      end
+
+      // Append new ones in bank order; when full, the sweep decides them
+      for (int bank = 0; bank < TagBanks; bank++) begin
+        if (early_push[bank] && count < EarlyCountW'(EarlyDepth)) begin
+          queue[count] = '{valid: 1'b1, tag: check_tag[bank], stamp: cpl_mark.stamp,
+                           seq: cpl_mark.seq, reported: 1'b0};
+          count = count + 1'b1;
+        end
+      end
+      early_q <= queue;
+      early_count_q <= count;
+    end
+  end
+
+  assign service_reserve = (service_res_q.valid && service_res_q.bank_use) ?
+      (TagBanks'(1) << service_res_q.tag[BankW-1:0]) : '0;
+
+  // Timer events of the sweep
+  always_comb begin
+    tag_data_t stored;
+    stored = sram_rdata[service_s2_q.tag[BankW-1:0]];
+    timer_push_service = service_s2_q.valid && tag_en;
+    timer_service_unverifiable = doubt;
+    timer_service_event = '0;
+    timer_service_dir = (service_s2_q.kind == SERVICE_TIMEOUT) ? Dir : CplDir;
+    if (service_s2_q.kind == SERVICE_TIMEOUT) begin
+      timer_service_event = '{valid: !doubt, code: EV_COMPLETION_TIMEOUT, dir: Dir,
+                              seq: stored.seq, stamp: tick_stamp};
+    end else begin
+      timer_service_event = '{valid: !doubt, code: EV_UNEXPECTED_COMPLETION, dir: CplDir,
+                              seq: stored.seq, stamp: short_to_stamp(stored.fold, read_watermark)};
+    end
+  end
+
+  // Timer queue: the sweep keeps a place free for the check stage
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      timer_fifo_q <= '0;
+      timer_repeat_q <= '0;
+      timer_count_q <= '0;
+      timer_unverifiable <= '0;
+    end else if (clear) begin
+      timer_fifo_q <= '0;
+      timer_repeat_q <= '0;
+      timer_count_q <= '0;
+      timer_unverifiable <= '0;
+    end else begin
+      late_event_t [TimerDepth-1:0] fifo;
+      logic [TimerDepth-1:0][RepeatW-1:0] repeats;
+      logic [TimerCountW-1:0] count;
+      fifo = timer_fifo_q;
+      repeats = timer_repeat_q;
+      count = timer_count_q;
+      if (timer_taken && count != '0) begin
+        for (int index = 0; index < TimerDepth - 1; index++) begin
+          fifo[index] = fifo[index+1];
+          repeats[index] = repeats[index+1];
+        end
+        fifo[TimerDepth-1] = '0;
+        repeats[TimerDepth-1] = '0;
+        count = count - 1'b1;
+      end
+      if (early_report && tag_en && !doubt && count < TimerCountW'(TimerDepth)) begin
+        fifo[count] = timer_queue_event;
+        repeats[count] = early_repeat;
+        count = count + 1'b1;
+      end
+      if (timer_push_service && timer_service_event.valid && count < TimerCountW'(TimerDepth)) begin
+        fifo[count] = timer_service_event;
+        repeats[count] = RepeatW'(1);
+        count = count + 1'b1;
+      end
+      if (timer_push_lane && timer_lane_event.valid && count < TimerCountW'(TimerDepth)) begin
+        fifo[count] = timer_lane_event;
+        repeats[count] = RepeatW'(1);
+        count = count + 1'b1;
+      end
+      timer_fifo_q <= fifo;
+      timer_repeat_q <= repeats;
+      timer_count_q <= count;
+      timer_unverifiable <= '0;
+      if (timer_push_service && timer_service_unverifiable) begin
+        timer_unverifiable[timer_service_dir] <= 1'b1;
+      end
+      if (timer_push_lane && timer_lane_unverifiable) timer_unverifiable[CplDir] <= 1'b1;
+      if (s2_doubt_cause) timer_unverifiable[Dir] <= 1'b1;
+      if (early_report && tag_en && doubt) timer_unverifiable[CplDir] <= 1'b1;
+    end
+  end
+
+  assign timer_queue_event = '{valid: 1'b1, code: EV_UNEXPECTED_COMPLETION, dir: CplDir,
+                               seq: early_q[0].seq, stamp: early_q[0].stamp};
+
+  assign timer_event = timer_fifo_q[0];
+  assign timer_repeat = timer_repeat_q[0];
 
 endmodule

@@ -10,3 +10,7 @@ lint_off -rule UNUSEDPARAM -file "*rtl/blm_check_pkg.sv"
 
 // The bound checker samples rst_n on clk, which nothing is built from
 lint_off -rule SYNCASYNCNET -file "*rtl/blm_sync.sv"
+
+// The checker's units pass packed records and times whole, and each reads only the fields it needs
+lint_off -rule UNUSEDSIGNAL -file "*rtl/blm_check_*.sv"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/blm_proto_check.sv"

@@ -22,10 +22,9 @@ rtl/blm_stream_rebuild.sv
 rtl/blm_txn_frame_chain.sv
 rtl/blm_txn_frame.sv
 rtl/blm_check_pkg.sv
-rtl/blm_check_queue.sv
+rtl/blm_check_take.sv
 rtl/blm_check_credit.sv
 rtl/blm_check_tags.sv
-rtl/blm_check_park.sv
 rtl/blm_check_report.sv
 rtl/blm_proto_check.sv
 rtl/blm_regs_ring.sv

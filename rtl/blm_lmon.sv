@@ -93,10 +93,12 @@ module blm_lmon
   ts_t            [      NumDir-1:0] rebuild_check_mark;
 
   frame_beat_t    [      NumDir-1:0] frame_check_beat;
+  logic           [      NumDir-1:0] frame_check_evict;
+  logic           [      NumDir-1:0] frame_rebuild_ready;
   frame_stat_t    [      NumDir-1:0] frame_regs_stat;
   event_t         [      NumDir-1:0] frame_event;
 
-  logic           [      NumDir-1:0] check_rebuild_pause;
+  logic           [      NumDir-1:0] check_frame_take;
   txn_slots_t     [      NumDir-1:0] check_trig_txn;
   check_stat_t    [      NumDir-1:0] check_regs_stat;
   event_t         [      NumDir-1:0] check_event;
@@ -250,7 +252,7 @@ module blm_lmon
         .track_rebuild_highest(track_rebuild_highest),
         .track_rebuild_place  (track_rebuild_place),
         .track_rebuild_far    (track_rebuild_far),
-        .check_rebuild_pause  (check_rebuild_pause[d]),
+        .frame_rebuild_ready  (frame_rebuild_ready[d]),
         .rebuild_host_stream  (rebuild_host_stream[d]),
         .rebuild_regs_stat    (rebuild_regs_stat[d]),
         .rebuild_event        (rebuild_event[d]),
@@ -264,7 +266,10 @@ module blm_lmon
         .rst_n               (rst_sync_n),
         .flush               (regs_all_flush),
         .rebuild_frame_stream(rebuild_host_stream[d]),
+        .check_frame_take    (check_frame_take[d]),
+        .frame_rebuild_ready (frame_rebuild_ready[d]),
         .frame_check_beat    (frame_check_beat[d]),
+        .frame_check_evict   (frame_check_evict[d]),
         .frame_regs_stat     (frame_regs_stat[d]),
         .frame_event         (frame_event[d])
     );
@@ -290,8 +295,9 @@ module blm_lmon
       .cfg_check          (regs_all_cfg_check),
       .now                (now_q),
       .frame_check_beat   (frame_check_beat),
+      .frame_check_evict  (frame_check_evict),
       .rebuild_check_mark (rebuild_check_mark),
-      .check_rebuild_pause(check_rebuild_pause),
+      .check_frame_take   (check_frame_take),
       .check_trig_txn     (check_trig_txn),
       .check_regs_stat    (check_regs_stat),
       .check_event        (check_event),
@@ -349,7 +355,7 @@ module blm_lmon
       .Sources      (EventSources),
       .TimeoutSource(TimeoutSources),
       .SourceMerge  (MergeSources),
-      .SourceDepth  ('{1, 1, 1, 2, 2, 2, 2, 2, 1, 1, 4, 4, 1, 1, 1, 2})
+      .SourceDepth  ('{1, 1, 1, 2, 2, 2, 2, 2, 1, 1, 4, 4, 1, 1, 1, 4})
   ) u_event_merge (
       .clk             (clk),
       .rst_n           (rst_sync_n),

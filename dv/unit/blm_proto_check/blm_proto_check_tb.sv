@@ -6,7 +6,7 @@ module blm_proto_check_tb;
 
   import blm_pkg::*;
 
-  localparam int unsigned FramerLag = 3;
+  localparam int unsigned FramerPlaces = 3;
   localparam int unsigned PipelineLag = 30;
   localparam int unsigned PayloadSlots = 59;
   localparam int unsigned LatencyLimit = 62;
@@ -51,7 +51,8 @@ module blm_proto_check_tb;
   ts_t now;
   frame_beat_t [NumDir-1:0] beat;
   ts_t [NumDir-1:0] mark;
-  logic [NumDir-1:0] pause;
+  logic [NumDir-1:0] evict;
+  logic [NumDir-1:0] take;
   txn_slots_t [NumDir-1:0] trig_txn;
   check_stat_t [NumDir-1:0] stat;
   event_t [NumDir-1:0] check_event;
@@ -66,8 +67,9 @@ module blm_proto_check_tb;
       .cfg_check          (cfg),
       .now                (now),
       .frame_check_beat   (beat),
+      .frame_check_evict  (evict),
       .rebuild_check_mark (mark),
-      .check_rebuild_pause(pause),
+      .check_frame_take   (take),
       .check_trig_txn     (trig_txn),
       .check_regs_stat    (stat),
       .check_event        (check_event),
@@ -86,12 +88,15 @@ module blm_proto_check_tb;
   int                 sent_headers          [NumDir];
 
   int                 expected              [string];
+  int                 optional              [string];
+  int                 uncertain;
   int                 reported              [string];
   int                 expected_unverifiable;
   longint             stat_total            [NumDir] [string];
   longint             shown_headers         [NumDir];
   int                 overrun_events        [string];
   longint             max_latency;
+  longint             max_timer_latency;
   int                 max_waiting           [NumDir];
   longint             max_latency_held;
   int                 errors;
@@ -99,10 +104,13 @@ module blm_proto_check_tb;
 
   // Driver state
   int                 next_flit             [NumDir];
-  longint             busy_until            [NumDir];
-  bit                 ignore_pause;
+  int                 hold_room;
   int                 beat_space;
-  frame_beat_t        sched                 [NumDir] [longint];
+  frame_beat_t        pending               [NumDir] [  $];
+  frame_beat_t        release_beats         [NumDir] [  $];
+  int                 space_left            [NumDir];
+  bit                 push_now              [NumDir];
+  longint             evicted_headers       [NumDir];
   longint             cycle;
 
   // Generator state
@@ -258,7 +266,26 @@ module blm_proto_check_tb;
         table_entry[dir][tag].len_m1 = txn.word[29:24];
         table_entry[dir][tag].requester = txn.word[15:0];
         table_entry[dir][tag].seq = txn.seq;
+        table_entry[dir][tag].arrival = txn.arrival;
       end else if (ttype == TXN_COMPLETION) begin
+        // A read three to four aging periods old may have timed out before its completion
+        if (table_entry[1-dir][tag].valid &&
+            txn.arrival - table_entry[1-dir][tag].arrival > 3 * CplTick - 64) begin
+          string name;
+          bit certain;
+          certain = txn.arrival - table_entry[1-dir][tag].arrival > 4 * CplTick + 64;
+          if (certain) begin
+            expect_event(1 - dir, EV_COMPLETION_TIMEOUT, table_entry[1-dir][tag].seq);
+            expect_event(dir, EV_UNEXPECTED_COMPLETION, txn.seq);
+            table_entry[1-dir][tag].valid = 0;
+            continue;
+          end
+          uncertain++;
+          name = key(1 - dir, EV_COMPLETION_TIMEOUT, table_entry[1-dir][tag].seq);
+          optional[name] = optional.exists(name) ? optional[name] + 1 : 1;
+          name = key(dir, EV_UNEXPECTED_COMPLETION, txn.seq);
+          optional[name] = optional.exists(name) ? optional[name] + 1 : 1;
+        end
         if (!table_entry[1-dir][tag].valid) begin
           expect_event(dir, EV_UNEXPECTED_COMPLETION, txn.seq);
         end else begin
@@ -516,20 +543,20 @@ module blm_proto_check_tb;
   endfunction
 
   //------------------------------------------------------------------------------------------
-  // Driver: a rebuilder that honors the pause, and a framer three cycles behind it
+  // Driver: a rebuilder that follows the framer's ready, and a framer that holds its output beat
+  // until the checker takes it. A rebuilder short of hold room releases anyway, and the framer
+  // then evicts its output beat.
   //------------------------------------------------------------------------------------------
 
-  function automatic void schedule_flit(input int dir, input flit_s flit, input longint start);
-    longint when;
-    when = start + FramerLag;
+  function automatic void load_flit(input int dir, input flit_s flit);
     if (flit.gap_before) begin
       frame_beat_t marker;
       marker = '0;
       marker.valid = 1'b1;
       marker.gap = 1'b1;
       marker.seq = seq_t'(flit.seq);
-      sched[dir][when] = marker;
-      when++;
+      marker.ts = ts_t'(cycle);
+      release_beats[dir].push_back(marker);
     end
     for (int index = 0; index < 4; index++) begin
       frame_beat_t item;
@@ -537,19 +564,31 @@ module blm_proto_check_tb;
       item.valid = 1'b1;
       item.flit_end = (index == 3);
       item.seq = seq_t'(flit.seq);
-      item.ts = (index == 3) ? ts_t'(flit.arrival) : '0;
+      item.ts = ts_t'(flit.arrival);
       item.hdr_valid = flit.mask[index];
       item.hdr = flit.hdr[index];
-      sched[dir][when] = item;
-      when += 1 + ((beat_space > 0) ? $urandom_range(beat_space) : 0);
+      release_beats[dir].push_back(item);
     end
-    busy_until[dir] = when - FramerLag;
   endfunction
 
-  // Lowest arrival time of a flit that has arrived and is not yet released, never above now - 48
+  // Flits that have arrived and are not yet wholly released
+  function automatic int waiting_flits(input int dir);
+    int waiting;
+    waiting = 0;
+    for (int index = next_flit[dir]; index < flits[dir].size(); index++) begin
+      if (flits[dir][index].release_at <= cycle) waiting++;
+    end
+    return waiting + ((release_beats[dir].size() != 0) ? 1 : 0);
+  endfunction
+
+  // The mark stays at the arrival of every flit not yet wholly released, and never above now - 48
   function automatic ts_t rebuild_mark(input int dir, input longint at);
     longint value;
     value = (at >= RebuildMarkLag) ? at - RebuildMarkLag : 0;
+    if (release_beats[dir].size() != 0 && !release_beats[dir][$].gap &&
+        longint'(release_beats[dir][$].ts) < value) begin
+      value = longint'(release_beats[dir][$].ts);
+    end
     for (int index = next_flit[dir]; index < flits[dir].size(); index++) begin
       if (flits[dir][index].arrival <= at && flits[dir][index].arrival < value) begin
         value = flits[dir][index].arrival;
@@ -563,50 +602,78 @@ module blm_proto_check_tb;
     rst_n = 1'b0;
     flush = 1'b0;
     beat  = '0;
+    evict = '0;
     repeat (4) @(posedge clk);
     #0.5 rst_n = 1'b1;
   endtask
 
-  // Run the schedule until every flit is delivered and the tail has drained
+  // Run until every flit is delivered and the tail has drained
   task automatic run_traffic(input longint tail);
     longint idle;
     idle = 0;
     while (idle < tail) begin
       @(negedge clk);
-      for (int dir = 0; dir < NumDir; dir++) begin
-        int waiting;
-        waiting = 0;
-        for (int index = next_flit[dir]; index < flits[dir].size(); index++) begin
-          if (flits[dir][index].release_at <= cycle) waiting++;
-        end
-        if (waiting > max_waiting[dir]) max_waiting[dir] = waiting;
-        if (next_flit[dir] < flits[dir].size() && cycle >= busy_until[dir] &&
-            flits[dir][next_flit[dir]].release_at <= cycle && (ignore_pause || !pause[dir])) begin
-          schedule_flit(dir, flits[dir][next_flit[dir]], cycle);
-          next_flit[dir]++;
-        end
-      end
       if (next_flit[0] >= flits[0].size() && next_flit[1] >= flits[1].size() &&
-          sched[0].size() == 0 && sched[1].size() == 0) begin
+          release_beats[0].size() == 0 && release_beats[1].size() == 0 &&
+          pending[0].size() == 0 && pending[1].size() == 0) begin
         idle++;
       end
     end
   endtask
 
-  // Drive the inputs and collect the outputs every cycle
   always @(posedge clk) begin
     cycle <= cycle + 1;
   end
 
+  // Choose this cycle's release and eviction, and show the framer's output
   always @(negedge clk) begin
     now <= ts_t'(cycle);
     for (int dir = 0; dir < NumDir; dir++) begin
+      int waiting;
+      bit forced;
       mark[dir] <= rebuild_mark(dir, cycle);
-      if (sched[dir].exists(cycle + 1)) begin
-        beat[dir] <= sched[dir][cycle+1];
-        sched[dir].delete(cycle + 1);
-      end else begin
-        beat[dir] <= '0;
+      waiting = waiting_flits(dir);
+      if (waiting > max_waiting[dir]) max_waiting[dir] = waiting;
+      if (release_beats[dir].size() == 0 && next_flit[dir] < flits[dir].size() &&
+          flits[dir][next_flit[dir]].release_at <= cycle) begin
+        load_flit(dir, flits[dir][next_flit[dir]]);
+        next_flit[dir]++;
+      end
+      forced = waiting > hold_room;
+      push_now[dir] = 0;
+      if (release_beats[dir].size() != 0 && (space_left[dir] == 0 || forced) &&
+          (pending[dir].size() < FramerPlaces || forced)) begin
+        push_now[dir] = 1;
+      end
+      evict[dir] <= push_now[dir] && pending[dir].size() >= FramerPlaces;
+      beat[dir] <= (pending[dir].size() != 0) ? pending[dir][0] : '0;
+    end
+  end
+
+  // Move the framer: the output leaves on a take or an eviction, and the released beat enters
+  always @(posedge clk) begin
+    for (int dir = 0; dir < NumDir; dir++) begin
+      if (pending[dir].size() != 0 && (take[dir] || evict[dir])) begin
+        if (evict[dir] && !take[dir]) evicted_headers[dir]++;
+        void'(pending[dir].pop_front());
+      end
+      if (push_now[dir]) begin
+        pending[dir].push_back(release_beats[dir].pop_front());
+        space_left[dir] = (beat_space > 0) ? $urandom_range(beat_space) : 0;
+      end else if (space_left[dir] > 0) begin
+        space_left[dir]--;
+      end
+      if (!rst_n || flush) begin
+        pending[dir].delete();
+      end
+    end
+  end
+
+  // Check the handshake
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int dir = 0; dir < NumDir; dir++) begin
+        if (take[dir]) check(beat[dir].valid, $sformatf("dir %0d take without a beat", dir));
       end
     end
   end
@@ -620,6 +687,7 @@ module blm_proto_check_tb;
           longint latency;
           string  name;
           name = key(item.dir, item.code, item.seq);
+          if ($test$plusargs("verbose")) $display("%0d: port %0d %s ts %0d count %0d", cycle, dir, name, item.ts, item.count);
           if (reported.exists(name)) reported[name] += item.count;
           else reported[name] = item.count;
           if (item.code == EV_CHECK_OVERRUN) begin
@@ -642,8 +710,13 @@ module blm_proto_check_tb;
       if (timer_event.valid) begin
         string name;
         name = key(timer_event.dir, timer_event.code, timer_event.seq);
+        if ($test$plusargs("verbose")) $display("%0d: timer %s ts %0d count %0d", cycle, name, timer_event.ts, timer_event.count);
         if (reported.exists(name)) reported[name] += timer_event.count;
         else reported[name] = timer_event.count;
+        if (timer_event.code == EV_UNEXPECTED_COMPLETION &&
+            longint'(now) - longint'(timer_event.ts) > max_timer_latency) begin
+          max_timer_latency = longint'(now) - longint'(timer_event.ts);
+        end
       end
     end
   end
@@ -674,18 +747,24 @@ module blm_proto_check_tb;
     missed = 0;
     foreach (expected[name]) begin
       int got;
+      int allowed;
       got = reported.exists(name) ? reported[name] : 0;
+      allowed = expected[name] + (optional.exists(name) ? optional[name] : 0);
       if (strict)
-        check(got == expected[name], $sformatf(
+        check(got >= expected[name] && got <= allowed, $sformatf(
               "%s: %0d reported, %0d expected", name, got, expected[name]));
       else
-        check(got <= expected[name], $sformatf(
+        check(got <= allowed, $sformatf(
               "%s: %0d reported, %0d expected", name, got, expected[name]));
-      if (got < expected[name]) missed += expected[name] - got;
+      if (got < expected[name]) begin
+        missed += expected[name] - got;
+        if ($test$plusargs("verbose")) $display("missed %0d of %s", expected[name] - got, name);
+      end
     end
     foreach (reported[name]) begin
       if (!expected.exists(name) && name.substr(2, 17) != "EV_CHECK_OVERRUN") begin
-        check(0, $sformatf("%s: %0d reported, none expected", name, reported[name]));
+        check(optional.exists(name) && reported[name] <= optional[name], $sformatf(
+              "%s: %0d reported, none expected", name, reported[name]));
       end
     end
     if (strict) begin
@@ -733,8 +812,9 @@ module blm_proto_check_tb;
             "%s: %0d overrun events for one flit", name, overrun_events[name]));
     end
     $display(
-        "[check] %0d expected events, %0d reported, %0d unverifiable (model %0d), latency max %0d cycles",
-        expected.size(), reported.size(), unverifiable_total(), expected_unverifiable, max_latency);
+        "[check] %0d expected events, %0d reported, %0d unverifiable (model %0d), %0d uncertain, latency max %0d cycles",
+        expected.size(), reported.size(), unverifiable_total(), expected_unverifiable, uncertain,
+        max_latency);
   endfunction
 
   // Flits that are not held report within the latency budget, less the merger's two cycles
@@ -873,10 +953,10 @@ module blm_proto_check_tb;
     compare(0);
     check(reported.size() == 0, "dense traffic reported a violation");
 
-    // The pause may hold flits back, but never near the rebuilder's 40 slots
+    // The checker may hold flits back in the hold memory, but never near its 40 slots
     $display("[dense] at most %0d and %0d flits waited for release", max_waiting[0],
              max_waiting[1]);
-    check(max_waiting[0] <= 24 && max_waiting[1] <= 24, "the pause held back too many flits");
+    check(max_waiting[0] <= 24 && max_waiting[1] <= 24, "the checker held back too many flits");
   endtask
 
   // Direction 0 holds a run while direction 1 answers its reads. Its held write overdraws the
@@ -959,7 +1039,7 @@ module blm_proto_check_tb;
       end
       t += 10;
     end
-    ignore_pause = 1;
+    hold_room = 2;
     run_model();
     run_traffic(2 * CplTick);
     compare(0, 1);
@@ -984,13 +1064,15 @@ module blm_proto_check_tb;
     for (int dir = 0; dir < NumDir; dir++) begin
       flits[dir].delete();
       next_flit[dir]  = 0;
-      busy_until[dir] = 0;
-      sched[dir].delete();
+      release_beats[dir].delete();
+      pending[dir].delete();
     end
     @(negedge clk);
     beat = '0;
     txns.delete();
     expected.delete();
+    optional.delete();
+    uncertain = 0;
     reported.delete();
     overrun_events.delete();
     expected_unverifiable = 0;
@@ -1015,15 +1097,216 @@ module blm_proto_check_tb;
     compare(1);
   endtask
 
+  // A reuse whose direction lags: the completion of the older read arrives after the reuse but
+  // reaches the checker first. The reuse must still be reported.
+  task automatic test_race();
+    longint t;
+    opening_credit(100);
+    t = 300;
+    directed_flit(0, t, '{header(TXN_READ, 1, 7, 16'h0707)});
+    directed_flit(0, t + 200, '{header(TXN_READ, 1, 7, 16'h0707)}, t + 400);
+    directed_flit(1, t + 211, '{header(TXN_COMPLETION, 1, 7, 16'h0707)});
+    directed_flit(0, t + 600, '{header(TXN_WRITE, 0, 0, 0)});
+    directed_flit(1, t + 611, '{header(TXN_WRITE, 0, 0, 0)});
+    run_model();
+    require_kinds('{EV_TAG_REUSE});
+    run_traffic(6 * CplTick);
+    compare(1);
+  endtask
+
+  // Direction 1 holds its credit updates while direction 0 keeps writing. The first write
+  // beyond the opening limit waits for an update that arrived before it. When the hold drains,
+  // the newest updates are more than 2^15 credits past that write's count, which must not turn
+  // it into an overflow.
+  task automatic test_wrap();
+    longint t;
+    longint hold_end;
+    int consumed_total;
+    opening_credit(100, 100);
+    t = 300;
+    hold_end = 300 + 600 * 10 + 200;
+    directed_flit(1, t, '{credit_word(0, 16'd200)}, hold_end);
+    consumed_total = 0;
+    t = 310;
+    for (int index = 0; index < 600; index++) begin
+      if (index % 40 == 0) begin
+        directed_flit(1, t - 5, '{credit_word(0, 16'(consumed_total + 4000))}, hold_end);
+      end
+      open_new(0, t, t + PipelineLag);
+      while (room(0) > 0) begin
+        place(0, header(TXN_WRITE, 63, 0, 0));
+        consumed_total += 65;
+      end
+      close_flit(0);
+      t += 10;
+    end
+    run_model();
+    check(expected.size() == 0, "the wrap case expects no violation");
+    check(consumed_total > 33000, "the writes never passed 2^15 credits");
+    run_traffic(6 * CplTick);
+    compare(0);
+    check(sum_reported(0, EV_CREDIT_OVERFLOW) == 0, "a credit overflow was reported");
+  endtask
+
+  // One-dword reads in direction 0 with their one-dword completions in direction 1 need more
+  // than the table's four accesses a cycle. With rate set the run lasts long enough to fill the
+  // hold memory, and the overruns must be counted and reported exactly. Without it the mix stays
+  // just under both rates and nothing is left unchecked.
+  task automatic test_table(input bit over);
+    longint t;
+    int reads_per_flit;
+    int next_read;
+    int next_answer;
+    opening_credit(100, 30000, 30000);
+    reads_per_flit = over ? 29 : 16;
+    next_read = 0;
+    next_answer = 0;
+    t = 300;
+    for (int index = 0; index < (over ? 120 : 80); index++) begin
+      open_new(0, t, t + PipelineLag);
+      for (int read = 0; read < reads_per_flit && next_read - next_answer < 200; read++) begin
+        place(0, header(TXN_READ, 0, next_read % 256, 16'h0100));
+        next_read++;
+      end
+      if (!over) begin
+        for (int write = 0; write < 13; write++) place(0, header(TXN_WRITE, 0, 0, 0));
+      end
+      close_flit(0);
+      open_new(1, t + 1, t + 1 + PipelineLag);
+      for (int answer = 0; answer < reads_per_flit && next_answer < next_read - 2 * reads_per_flit;
+           answer++) begin
+        place(1, header(TXN_COMPLETION, 0, next_answer % 256, 16'h0100));
+        next_answer++;
+      end
+      if (!over) begin
+        for (int write = 0; write < 13; write++) place(1, header(TXN_WRITE, 0, 0, 0));
+      end
+      close_flit(1);
+      t += 10;
+    end
+    while (next_answer < next_read) begin
+      open_new(1, t + 1, t + 1 + PipelineLag);
+      for (int answer = 0; answer < 29 && next_answer < next_read; answer++) begin
+        place(1, header(TXN_COMPLETION, 0, next_answer % 256, 16'h0100));
+        next_answer++;
+      end
+      close_flit(1);
+      t += 10;
+    end
+    if (over) hold_room = 8;
+    run_model();
+    run_traffic(6 * CplTick);
+    compare(0, over);
+    $display("[table] %0d and %0d headers unchecked, %0d and %0d flits waited at most",
+             stat_total[0]["unchecked"], stat_total[1]["unchecked"], max_waiting[0],
+             max_waiting[1]);
+    if (over) check(stat_total[0]["unchecked"] + stat_total[1]["unchecked"] > 0,
+                    "the table rate was never exceeded");
+  endtask
+
+  // One-dword writes at full rate in direction 0 while direction 1 grants credit in nearly every
+  // flit: every header is checked and nothing overflows
+  task automatic test_credit_stream();
+    longint t;
+    int consumed_total;
+    opening_credit(100, 3000);
+    consumed_total = 0;
+    t = 300;
+    for (int index = 0; index < 300; index++) begin
+      open_new(0, t, t + PipelineLag);
+      for (int write = 0; write < 29; write++) begin
+        place(0, header(TXN_WRITE, 0, 0, 0));
+        consumed_total += 2;
+      end
+      close_flit(0);
+      if (index % 4 != 3) begin
+        directed_flit(1, t + 1, '{credit_word(0, 16'(consumed_total + 3000)),
+                                  header(TXN_WRITE, 0, 0, 0)});
+      end
+      t += 9;
+    end
+    run_model();
+    check(expected.size() == 0, "the credit stream expects no violation");
+    run_traffic(4 * CplTick);
+    compare(1);
+  endtask
+
+  // Twenty completions of one flit that no read asked for: the watch records take two, the early
+  // queue sixteen, and the sweep decides the last two once the read direction's coarse time has
+  // passed them
+  task automatic test_sweep();
+    longint t;
+    logic [31:0] words[$];
+    opening_credit(100);
+    t = 300;
+    for (int answer = 0; answer < 20; answer++) begin
+      words.push_back(header(TXN_COMPLETION, 0, 201 + answer, 16'h0001 + answer));
+    end
+    directed_flit(1, t + 1, words);
+    for (int index = 0; index < 40; index++) begin
+      directed_flit(0, t + 100 + 100 * index, '{header(TXN_WRITE, 0, 0, 0)});
+    end
+    run_model();
+    require_kinds('{EV_UNEXPECTED_COMPLETION});
+    run_traffic(6 * CplTick);
+    compare(1);
+  endtask
+
+  // Fifteen completions in three flits that no read asked for, more than the watch records hold:
+  // the early queue reports every one as soon as the watermark has passed it
+  task automatic test_early_burst();
+    longint t;
+    opening_credit(100);
+    t = 300;
+    for (int index = 0; index < 3; index++) begin
+      logic [31:0] words[$];
+      for (int answer = 0; answer < 5; answer++) begin
+        words.push_back(header(TXN_COMPLETION, 0, 100 + 5 * index + answer, 16'h0001));
+      end
+      directed_flit(1, t + 10 * index + 1, words);
+    end
+    for (int index = 0; index < 40; index++) begin
+      directed_flit(0, t + 10 * index, '{header(TXN_WRITE, 0, 0, 0)});
+    end
+    run_model();
+    require_kinds('{EV_UNEXPECTED_COMPLETION});
+    run_traffic(6 * CplTick);
+    compare(1);
+    $display("[early_burst] unexpected completions reported at most %0d cycles after arrival",
+             max_timer_latency);
+    check(max_timer_latency <= LatencyLimit, $sformatf(
+          "an unexpected completion took %0d cycles from its arrival", max_timer_latency));
+  endtask
+
+  // A read that times out while its table is in doubt after a gap of the other direction is
+  // counted unverifiable, and so is its credit check, because the gap made direction 1's limits
+  // unknown
+  task automatic test_doubt();
+    longint t;
+    opening_credit(100);
+    t = 300;
+    directed_flit(1, t + 1, '{});
+    flits[1][$].gap_before = 1;
+    directed_flit(0, t + 100, '{header(TXN_READ, 0, 77, 16'h0077)});
+    run_model();
+    require_kinds('{EV_COMPLETION_TIMEOUT});
+    expected.delete();
+    expected_unverifiable = 2;
+    run_traffic(6 * CplTick);
+    compare(1);
+  endtask
+
   initial begin
     cycle = 0;
     errors = 0;
     checks = 0;
     txn_order = 0;
     max_latency = 0;
-    ignore_pause = 0;
+    max_timer_latency = 0;
+    hold_room = 30;
     beat_space = 0;
     expected_unverifiable = 0;
+    uncertain = 0;
     cfg = '{
         nak_timeout: 24'h004000,
         cpl_tick: 24'(CplTick),
@@ -1033,7 +1316,8 @@ module blm_proto_check_tb;
     };
     for (int dir = 0; dir < NumDir; dir++) begin
       next_flit[dir] = 0;
-      busy_until[dir] = 0;
+      space_left[dir] = 0;
+      evicted_headers[dir] = 0;
       max_waiting[dir] = 0;
       sent_headers[dir] = 0;
       shown_headers[dir] = 0;
@@ -1052,6 +1336,14 @@ module blm_proto_check_tb;
       "gap": test_gap();
       "overrun": test_overrun();
       "reset": test_reset();
+      "race": test_race();
+      "wrap": test_wrap();
+      "table_rate": test_table(1);
+      "table_mix": test_table(0);
+      "credit_stream": test_credit_stream();
+      "sweep": test_sweep();
+      "early_burst": test_early_burst();
+      "doubt": test_doubt();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     $display("[proto_check] %0d checks, %0d failed, cycle %0d", checks, errors, cycle);
