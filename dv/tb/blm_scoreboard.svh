@@ -44,6 +44,7 @@ class blm_scoreboard;
   int next_beat[NumDir];
   int flit_seq[NumDir];
   flit_status_e flit_status[NumDir];
+  ts_t          flit_ts[NumDir];
   blm_ref_code_pkg::flit_t flit_data[NumDir];
 
   // Stream position for the ground-truth checks
@@ -516,11 +517,12 @@ class blm_scoreboard;
     if (beat.idx == 0) begin
       flit_seq[d] = beat.seq;
       flit_status[d] = beat.status;
+      flit_ts[d] = beat.ts;
     end else if (beat.seq != flit_seq[d] || beat.status != flit_status[d]) begin
       fail($sformatf("dir %0d at %0d: beat %0d of flit %0d shows seq %0d status %0d, beat 0 showed status %0d", d, now,
                      beat.idx, flit_seq[d], beat.seq, beat.status, flit_status[d]));
     end
-    if (beat.idx != 3 && beat.ts != 0) fail($sformatf("dir %0d at %0d: beat %0d of flit %0d has ts %0d", d, now, beat.idx, flit_seq[d], beat.ts));
+    if (beat.ts != flit_ts[d]) fail($sformatf("dir %0d at %0d: beat %0d of flit %0d has ts %0d, beat 0 had %0d", d, now, beat.idx, flit_seq[d], beat.ts, flit_ts[d]));
     flit_data[d][BeatW*beat.idx+:BeatW] = beat.data;
     in_flit[d] = beat.idx != 3;
     next_beat[d] = (beat.idx + 1) % 4;

@@ -12,6 +12,11 @@ class blm_txn_item;
   bit held;
   longint anchor_ts;
   int held_rank;
+  longint beat_shown[4];
+  longint taken_at;
+
+  // Missing flits of a gap marker, 0 when unknown
+  int count;
 endclass
 
 // Transaction header located by the model
@@ -20,9 +25,11 @@ class blm_txn_header;
   int seq;
   longint ts;
   longint shown_at;
-  longint order_ts;
   bit held;
   logic [31:0] dword;
+
+  // Cycle in which the checker takes this header
+  longint take_at;
 endclass
 
 // Loss of transactions in one direction: a gap marker or a framer resynchronization
@@ -30,6 +37,9 @@ class blm_txn_loss;
   longint shown_at;
   longint ts_before;
   longint ts_after;
+
+  // Most credits the lost transactions can have consumed
+  int unsigned credits;
 endclass
 
 // Predicted occurrences of one event, or of one timeout window
@@ -54,6 +64,7 @@ class blm_txn_read;
   int requester;
   longint ts;
   longint shown_at;
+  longint take_at;
   longint expire_lo;
   longint expire_hi;
 
@@ -61,13 +72,6 @@ class blm_txn_read;
   bit replaced;
   int old_len;
   int old_requester;
-
-  // A completion that arrived after this read may have cleared the older read first, so the entry
-  // may be gone already or may still be outstanding
-  bit raced;
-
-  // Index of this read's tag reuse among the apparent failures, or -1
-  int failure_at = -1;
 endclass
 
 // Counter prediction as a range
@@ -105,13 +109,38 @@ class blm_txn_found;
   bit may_unverify;
   int table_dir;
   longint decided_by;
+  string why;
+endclass
+
+// Limits of one class that one direction carried, as the checker keeps them: a base and up to two
+// recent limits, by index among the updates, and how far the updates and losses are taken in
+class blm_txn_limits;
+  bit base_valid;
+  int unsigned base;
+  int recent[$];
+  int order[$];
+  int next;
+  int next_loss;
 endclass
 
 class blm_txn_model;
 
-  // Aging tick period in cycles, and the reporting slack of the checker pipeline
+  // Aging tick period in cycles. An overrun is seen only by its event, which may leave the checker
+  // up to `slack` cycles after the headers it counts.
   longint cpl_tick = 4096;
   longint slack = 64;
+
+  // A read times out three to four ticks after it is taken, and the sweep of its table takes 64
+  // cycles more to reach it
+  localparam int SweepCycles = 64;
+
+  function longint timeout_min();
+    return 3 * cpl_tick;
+  endfunction
+
+  function longint timeout_max();
+    return 4 * cpl_tick + SweepCycles;
+  endfunction
 
   // Stream delay above which a flit counts as held
   longint held_threshold = 40;
@@ -125,6 +154,10 @@ class blm_txn_model;
   blm_txn_item items[NumDir][$];
   bit fresh;
   longint epoch_start;
+
+  // The epoch began with a reset in mid-traffic, which breaks the checker's assumption that the
+  // link starts after it, so its credit counts are left open
+  bit reset_epoch;
 
   // Results
   blm_txn_expect expects[string];
@@ -195,6 +228,22 @@ class blm_txn_model;
     counters[dir][counter].add(low, high);
   endfunction
 
+  // Checks whose outcome the model leaves open, by reason
+  int uncertain_by[string];
+
+  function void judged_uncertain(string why);
+    if (count_time < stats_from - 100) return;
+    if (!uncertain_by.exists(why)) uncertain_by[why] = 0;
+    uncertain_by[why]++;
+    if (debug) $display("txn model: uncertain at %0d: %s", count_time, why);
+  endfunction
+
+  function int uncertain_total();
+    int total = 0;
+    foreach (uncertain_by[why]) total += uncertain_by[why];
+    return total;
+  endfunction
+
   function void count_unverifiable(longint low, longint high);
     if (count_time < stats_from - 100) return;
     if (count_time <= stats_from + 100) low = 0;
@@ -215,6 +264,84 @@ class blm_txn_model;
     return found;
   endfunction
 
+  // Cycles from a beat on the stream port to the framer's report of its headers
+  localparam int FrameDelay = 2;
+
+  // Beats of both directions in stream order, each with its headers, for the take times
+  longint beat_at[NumDir][$];
+  int beat_first[NumDir][$];
+  int beat_count[NumDir][$];
+  blm_txn_item beat_item[NumDir][$];
+  bit beat_last[NumDir][$];
+  blm_txn_header beat_headers[NumDir][$];
+
+  // Direction with priority at the table banks in even cycles
+  int even_priority = 0;
+
+  function void add_beat(int d, blm_txn_item item, longint shown, bit last, blm_txn_header flit_headers[$], int ends[$],
+                         int b);
+    beat_at[d].push_back(shown);
+    beat_first[d].push_back(beat_headers[d].size());
+    beat_item[d].push_back(item);
+    beat_last[d].push_back(last);
+    foreach (ends[k]) if (ends[k] == b) beat_headers[d].push_back(flit_headers[k]);
+    beat_count[d].push_back(beat_headers[d].size() - beat_first[d][$]);
+  endfunction
+
+  function void time_flit(int d, blm_txn_item item, blm_txn_header flit_headers[$], int ends[$]);
+    for (int b = 0; b < 4; b++) add_beat(d, item, item.beat_shown[b], b == 3, flit_headers, ends, b);
+  endfunction
+
+  // Table and bank that a header uses, or -1
+  function int bank_of(int d, blm_txn_header header);
+    if (header.dword[31:30] == TXN_READ) return 4 * d + header.dword[17:16];
+    if (header.dword[31:30] == TXN_COMPLETION) return 4 * (1 - d) + header.dword[17:16];
+    return -1;
+  endfunction
+
+  // Take every beat in the checker, both directions together. The framer shows a beat at its
+  // output two cycles after the stream, or in the cycle after the beat before it is taken. Each
+  // cycle the checker takes up to four headers of each held beat in slot order, up to the first
+  // header that needs a table bank that is already used in that cycle, with the direction that
+  // has priority served first.
+  function void take_beats();
+    int next[NumDir] = '{0, 0};
+    int done[NumDir] = '{0, 0};
+    longint ready[NumDir];
+    longint at;
+    for (int d = 0; d < NumDir; d++) ready[d] = beat_at[d].size() > 0 ? beat_at[d][0] + FrameDelay : 0;
+    at = ready[0] < ready[1] ? ready[0] : ready[1];
+    while (next[0] < beat_at[0].size() || next[1] < beat_at[1].size()) begin
+      bit used[2 * 4] = '{default: 0};
+      longint soonest = 64'h7FFF_FFFF_FFFF_FFFF;
+      for (int turn = 0; turn < NumDir; turn++) begin
+        int d = turn == 0 ? (at % 2 == 0 ? even_priority : 1 - even_priority) : (at % 2 == 0 ? 1 - even_priority : even_priority);
+        int taken = 0;
+        if (next[d] >= beat_at[d].size() || ready[d] > at) continue;
+        while (taken < 4 && done[d] < beat_count[d][next[d]]) begin
+          blm_txn_header header = beat_headers[d][beat_first[d][next[d]] + done[d]];
+          int bank = bank_of(d, header);
+          if (bank >= 0 && used[bank]) break;
+          if (bank >= 0) used[bank] = 1;
+          header.take_at = at;
+          done[d]++;
+          taken++;
+        end
+        if (done[d] == beat_count[d][next[d]]) begin
+          if (beat_last[d][next[d]]) beat_item[d][next[d]].taken_at = at;
+          next[d]++;
+          done[d] = 0;
+          if (next[d] < beat_at[d].size()) begin
+            ready[d] = beat_at[d][next[d]] + FrameDelay;
+            if (ready[d] < at + 1) ready[d] = at + 1;
+          end
+        end
+      end
+      for (int d = 0; d < NumDir; d++) if (next[d] < beat_at[d].size() && ready[d] < soonest) soonest = ready[d];
+      at = soonest > at + 1 ? soonest : at + 1;
+    end
+  endfunction
+
   // The framer starts out of step, and takes the start of a flit without comparing it only then
   function void frame_direction(int d);
     bit in_step = 0;
@@ -223,20 +350,31 @@ class blm_txn_model;
     int expected;
     int skipped;
     longint last_ts = -1;
-    longint order_ts = 0;
     blm_txn_loss loss;
     blm_txn_header header;
+    blm_txn_header flit_headers[$];
+    int ends[$];
 
+    beat_at[d].delete();
+    beat_first[d].delete();
+    beat_count[d].delete();
+    beat_item[d].delete();
+    beat_last[d].delete();
+    beat_headers[d].delete();
     foreach (items[d][k]) begin
       blm_txn_item item = items[d][k];
       count_time = item.shown_at;
+      flit_headers.delete();
+      ends.delete();
 
       if (item.gap) begin
+        add_beat(d, item, item.shown_at, 1, flit_headers, ends, 0);
         in_step = 0;
         loss = new();
         loss.shown_at = item.shown_at;
         loss.ts_before = last_ts;
         loss.ts_after = -1;
+        loss.credits = item.count == 0 ? 32'h8000 : PayloadDwords * item.count;
         losses[d].push_back(loss);
         if (debug) $display("txn model: dir %0d gap marker at %0d shown %0d", d, item.seq, item.shown_at);
         continue;
@@ -245,7 +383,6 @@ class blm_txn_model;
       // Close the open loss at the first flit after it
       if (losses[d].size() > 0 && losses[d][$].ts_after < 0) losses[d][$].ts_after = item.ts;
       last_ts = item.ts;
-      if (item.ts > order_ts) order_ts = item.ts;
 
       pos = -1;
       if (!in_step) begin
@@ -259,7 +396,7 @@ class blm_txn_model;
         if (item.start != expected) begin
           if (debug) $display("txn model: dir %0d flit %0d ts %0d shown %0d start %0d, expected %0d", d, item.seq, item.ts,
                               item.shown_at, item.start, expected);
-          void'(expect_at(EV_FRAMING_ERROR, flit_header(item, order_ts), 1, 1));
+          void'(expect_at(EV_FRAMING_ERROR, flit_header(item), 1, 1));
           count(d, TXC_FRAMING, 1, 1);
           skipped = item.start < PayloadDwords ? headers_from(item, item.start) : 0;
           count(d, TXC_UNCHECKED, skipped, skipped);
@@ -268,6 +405,7 @@ class blm_txn_model;
           loss.shown_at = item.shown_at;
           loss.ts_before = item.ts;
           loss.ts_after = item.ts;
+          loss.credits = PayloadDwords;
           losses[d].push_back(loss);
         end else if (data_left >= PayloadDwords) begin
           data_left -= PayloadDwords;
@@ -276,32 +414,37 @@ class blm_txn_model;
           data_left = 0;
         end
       end
-      if (pos < 0) continue;
+      if (pos < 0) begin
+        time_flit(d, item, flit_headers, ends);
+        continue;
+      end
 
       // Locate every header from pos on
       while (pos < PayloadDwords) begin
         logic [31:0] dword = item.dwords[pos++];
         int take;
         if (dword == NopDwordInt) continue;
-        header = flit_header(item, order_ts);
+        header = flit_header(item);
         header.dword = dword;
         headers[d].push_back(header);
+        flit_headers.push_back(header);
+        ends.push_back((PayloadFirst + 4 * pos - 1) / BeatBytes);
         count(d, TXC_HEADERS, 1, 1);
         data_left = dword[31:30] inside {TXN_WRITE, TXN_COMPLETION} ? dword[29:24] + 1 : 0;
         take = data_left < PayloadDwords - pos ? data_left : PayloadDwords - pos;
         pos += take;
         data_left -= take;
       end
+      time_flit(d, item, flit_headers, ends);
     end
   endfunction
 
-  function blm_txn_header flit_header(blm_txn_item item, longint order_ts);
+  function blm_txn_header flit_header(blm_txn_item item);
     blm_txn_header header = new();
     header.dir = item.dir;
     header.seq = item.seq;
     header.ts = item.ts;
     header.shown_at = item.shown_at;
-    header.order_ts = order_ts;
     header.held = item.held;
     return header;
   endfunction
@@ -310,14 +453,20 @@ class blm_txn_model;
 
   // Credit updates of one direction and class, sorted by arrival
   longint update_ts[NumDir][3][$];
-  longint update_shown[NumDir][3][$];
   int unsigned update_value[NumDir][3][$];
+
+  // The same updates with their own values and the cycles the checker takes them
+  longint update_raw_ts[NumDir][3][$];
+  int unsigned update_raw_value[NumDir][3][$];
+  longint update_take[NumDir][3][$];
 
   function void collect_updates(int d);
     blm_txn_header sorted[$];
     for (int c = 0; c < 3; c++) begin
       update_ts[d][c].delete();
-      update_shown[d][c].delete();
+      update_raw_ts[d][c].delete();
+      update_raw_value[d][c].delete();
+      update_take[d][c].delete();
       update_value[d][c].delete();
     end
     foreach (headers[d][k]) begin
@@ -334,19 +483,16 @@ class blm_txn_model;
         value = update_value[d][cls][$];
       end
       update_ts[d][cls].push_back(sorted[k].ts);
-      update_shown[d][cls].push_back(sorted[k].shown_at);
       update_value[d][cls].push_back(value);
+      update_raw_ts[d][cls].push_back(sorted[k].ts);
+      update_raw_value[d][cls].push_back(sorted[k].dword[15:0]);
+      update_take[d][cls].push_back(sorted[k].take_at);
     end
   endfunction
 
-  // Count the updates of direction d and class cls that arrived after ts and were released by `by`
-  function int updates_after(int d, int cls, longint ts, longint by);
-    int found = 0;
-    for (int k = update_ts[d][cls].size() - 1; k >= 0 && update_ts[d][cls][k] > ts; k--) begin
-      if (update_shown[d][cls][k] <= by) found++;
-    end
-    return found;
-  endfunction
+  // Credit checks judged against a limit near or over 32,767 credits ahead of the count, which a
+  // 16-bit comparison may read as an overflow
+  int wrap_exposed[NumDir];
 
   // Find the newest update of direction d and class cls that arrived before ts
   function int update_before(int d, int cls, longint ts);
@@ -365,167 +511,120 @@ class blm_txn_model;
     return found;
   endfunction
 
-  function void check_credits(int d);
-    int o = 1 - d;
-    int unsigned consumed[3] = '{0, 0, 0};
-    int cls;
-    int cost;
-    int unsigned limit;
-    longint limit_ts;
-    int index;
-    bit known;
-    bit uncertain;
-    bit over;
-    bit history_short;
-    bit history_may_be_short;
-    bit at_once;
-    int lost_so_far;
-    int flit_seq;
-    longint flit_ts;
-    int at_once_in_flit;
-    string flit_key;
-    bit overflow_flits[string];
+  function bit beyond(int unsigned used, int unsigned limit);
+    return 16'(used - limit) != 0 && 16'(used - limit) < 16'h8000;
+  endfunction
 
-    // Find the flits and classes with overflows decided at once first, because the other headers
-    // of the class in such a flit may then be counted unverifiable
-    for (int pass = 0; pass < 2; pass++) begin
-      consumed = '{0, 0, 0};
-      lost_so_far = 0;
-      flit_seq = -1;
-      flit_ts = -1;
-      at_once_in_flit = 0;
-      foreach (headers[d][k]) begin
-        blm_txn_header header = headers[d][k];
-        logic [31:0] dword = header.dword;
-        count_time = header.shown_at;
-        case (dword[31:30])
-          TXN_WRITE: begin
-            cls = CLASS_POSTED;
-            cost = 2 + dword[29:24];
-          end
-          TXN_READ: begin
-            cls = CLASS_NONPOSTED;
-            cost = 1;
-          end
-          TXN_COMPLETION: begin
-            cls = CLASS_COMPLETION;
-            cost = 2 + dword[29:24];
-          end
-          default: continue;
-        endcase
-        consumed[cls] += cost;
+  // Kept limits. A recent limit joins the base when the watermark of the checked direction passes
+  // its arrival, and a third recent limit pushes the older one into the base early.
+  function int unsigned higher(int unsigned a, int unsigned b);
+    return beyond(b, a) ? b : a;
+  endfunction
 
-        // Take the newest limit the other direction showed before this arrival
-        index = update_before(o, cls, header.ts);
-        known = index >= 0;
-        limit = known ? update_value[o][cls][index] : 0;
-        limit_ts = known ? update_ts[o][cls][index] : -1;
+  function void to_base(blm_txn_limits state, int cls, int k);
+    int unsigned value = update_raw_value[1-state_dir][cls][k];
+    state.base = state.base_valid ? higher(state.base, value) : value;
+    state.base_valid = 1;
+  endfunction
 
-        // Count the losses in this direction so far, and decide whether the other one may hide an update
-        while (lost_so_far < losses[d].size() && losses[d][lost_so_far].shown_at <= header.shown_at) lost_so_far++;
-        uncertain = !fresh || lost_so_far > 0 || !known;
-        foreach (losses[o][j]) begin
-          if (losses[o][j].ts_before < header.ts && (losses[o][j].ts_after < 0 || limit_ts < losses[o][j].ts_after)) uncertain = 1;
-        end
+  int state_dir;
 
-        // An overrun acts as a gap, and its event may leave the checker up to `slack` cycles late
-        foreach (overrun_at[d][j]) if (overrun_at[d][j] >= epoch_start && overrun_at[d][j] - 2 * slack <= header.shown_at) uncertain = 1;
-        foreach (overrun_at[o][j]) begin
-          if (overrun_at[o][j] >= epoch_start && overrun_at[o][j] - 2 * slack <= header.shown_at && limit_ts < overrun_at[o][j]) uncertain = 1;
-        end
-        over = known && 16'(consumed[cls] - limit) != 0 && 16'(consumed[cls] - limit) < 16'h8000;
+  // Bring the kept limits of class cls up to the checks of cycle `at`
+  function void keep_limits(blm_txn_limits state, int cls, longint at);
+    int o = 1 - state_dir;
+    forever begin
+      longint upto = state.next < state.order.size() ? update_take[o][cls][state.order[state.next]] : at;
+      if (upto >= at) upto = at;
 
-        // The checker keeps the two newest limits of a class, so a transaction checked after two
-        // newer updates of the other direction were released cannot find the limit in force. A
-        // count within the kept limits is then unverifiable. The checker judges a flit's credit
-        // checks once its last beat is framed, which is taken here as 8 cycles before to 16 cycles
-        // after that beat leaves the rebuilder.
-        history_short = updates_after(o, cls, header.ts, header.shown_at - 8) >= 2;
-        history_may_be_short = updates_after(o, cls, header.ts, header.shown_at + 16) >= 2;
-        at_once = watermark_passes(o, header.ts) + 3 <= header.shown_at - 8
-            && header.ts + RebuildMarkLag + 3 <= header.shown_at - 8;
-        flit_key = $sformatf("%0d/%0d/%0d", header.seq, header.ts, cls);
-        if (pass == 0) begin
-          if (over && at_once && !uncertain) overflow_flits[flit_key] = 1;
-          continue;
-        end
-        if (!over && !uncertain && (history_may_be_short || overflow_flits.exists(flit_key))) begin
-          count_unverifiable(history_short, 1);
-        end
-        if (debug && over && !uncertain) begin
-          $display("txn model: dir %0d seq %0d class %0d consumed %0d over limit %0d of ts %0d, next update at ts %0d", d,
-                   header.seq, cls, 16'(consumed[cls]), limit, limit_ts,
-                   index + 1 < update_ts[o][cls].size() ? update_ts[o][cls][index+1] : -1);
-        end
+      // A loss of the other direction forgets its limits
+      while (state.next_loss < losses[o].size() && losses[o][state.next_loss].shown_at + FrameDelay < upto) begin
+        state.base_valid = 0;
+        state.recent.delete();
+        state.next_loss++;
+      end
 
-        // An overflow is decided at once when the other direction's watermark has passed the
-        // arrival, as for a held flit. The tentative checks of a class in one flit count as
-        // overflows all together when the first exceeds the limit in force, and otherwise only the
-        // last does while the others are unverifiable, with at most seven for one flit. So the
-        // first overflow of a flit is certain and the others may be unverifiable instead. One that
-        // must wait is parked only when the checker's queue is empty, and is unverifiable otherwise.
-        if (header.seq != flit_seq || header.ts != flit_ts) begin
-          flit_seq = header.seq;
-          flit_ts = header.ts;
-          at_once_in_flit = 0;
-        end
-        if (uncertain) begin
-          if (over) void'(expect_at(EV_CREDIT_OVERFLOW, header, 0, 1));
-          if (over) count(d, TXC_CREDIT, 0, 1);
-          count_unverifiable(0, 1);
-        end else if (over && at_once && !history_may_be_short) begin
-          at_once_in_flit++;
-          void'(expect_at(EV_CREDIT_OVERFLOW, header, at_once_in_flit == 1, 1, at_once_in_flit > 1 && at_once_in_flit <= 7));
-          count(d, TXC_CREDIT, at_once_in_flit == 1, 1);
-          if (at_once_in_flit > 1) count_unverifiable(0, 1);
-        end else if (over && at_once) begin
-          void'(expect_at(EV_CREDIT_OVERFLOW, header, 0, 1, 1));
-          count(d, TXC_CREDIT, 0, 1);
-          count_unverifiable(0, 1);
-        end else if (over) begin
-          apparent_failure(EV_CREDIT_OVERFLOW, header, TXC_CREDIT);
-          failure_flex[failure_flex.size() - 1] = 1;
+      // Recent limits whose arrival the watermark of this direction has passed join the base
+      for (int n = state.recent.size() - 1; n >= 0; n--) begin
+        longint lo;
+        longint hi;
+        passes_window(state_dir, update_raw_ts[o][cls][state.recent[n]], lo, hi);
+        if (upto >= hi) begin
+          to_base(state, cls, state.recent[n]);
+          state.recent.delete(n);
         end
       end
+      if (upto == at && (state.next >= state.order.size() || update_take[o][cls][state.order[state.next]] >= at)) break;
+
+      while (state.recent.size() >= 2) to_base(state, cls, state.recent.pop_front());
+      state.recent.push_back(state.order[state.next]);
+      state.next++;
     end
   endfunction
 
-  // An apparent failure waits in a parked queue until the other direction's watermark passes its
-  // arrival, that is until every earlier flit of that direction has left the rebuilder. The queue
-  // depth and the time a check stays parked are left open, so a failure is certain to be reported
-  // only when no earlier certain failure of its direction can still be parked at its decision.
-  // The 128-cycle margin covers the checker's own delays, which the specification does not give.
-  longint park_slack = 128;
+  function blm_txn_limits new_limits(int cls);
+    blm_txn_limits state = new();
+    int o = 1 - state_dir;
+    foreach (update_take[o][cls][k]) state.order.push_back(k);
+    state.order.sort(k) with (update_take[o][cls][k]);
+    return state;
+  endfunction
 
-  // A flush or reset drops parked checks, which may wait while the other direction holds flits
-  longint park_cut = 2000;
+  // Watermarks and records
+
+  // The checker reads the rebuilder's mark five cycles late, so with nothing held the watermark
+  // of a direction passes ts in cycle ts + 54. While the direction drains a stored run, its mark
+  // stays at the epoch of the run, whose end cannot be seen at the ports. It passes ts no sooner
+  // than the last flit that arrived before ts is taken, and is taken to pass within
+  // held_threshold cycles of the drain of the run.
+  localparam int MarkDelay = 5;
+  int take_margin = 0;
+
+  function void passes_window(int d, longint ts, output longint lo, output longint hi);
+    longint base = ts + RebuildMarkLag + MarkDelay + 1;
+    longint drained = watermark_passes(d, ts) + 2;
+    lo = released_before(d, ts) + 2;
+    if (lo < base) lo = base;
+    hi = drained > base ? drained + held_threshold : base;
+    if (hi < lo) hi = lo;
+  endfunction
+
+  // Latest cycle in which the watermark of direction d passes ts
+  function longint passes_at(int d, longint ts);
+    longint lo;
+    longint hi;
+    passes_window(d, ts, lo, hi);
+    return hi;
+  endfunction
+
+  // 2 when the watermark has certainly passed ts at a take in cycle `at`, 0 when it certainly has
+  // not, 1 when it may have
+  function int passed(int d, longint ts, longint at);
+    longint lo;
+    longint hi;
+    passes_window(d, ts, lo, hi);
+    if (at >= hi + take_margin) return 2;
+    if (at < lo - take_margin) return 0;
+    return 1;
+  endfunction
+
+  // Apparent failures that wait for a record, each with its table or credit class
   blm_txn_header failures[$];
   event_code_e failure_codes[$];
   txn_counter_e failure_counters[$];
-
-  // Failures that the specification lets pass, because a later completion may be checked first
-  bit failure_may_pass[$];
-
-  // Table whose doubt hides a failure, or -1 for a credit check
   int failure_table[$];
 
-  // Failures that may be counted unverifiable instead, and still wait in a parked queue
-  bit failure_flex[$];
-
-  // Flits of each direction sorted by arrival, with the latest release among them and before
-  longint arrival_ts[NumDir][$];
-  longint released_by[NumDir][$];
-
-  function void apparent_failure(event_code_e code, blm_txn_header header, txn_counter_e counter, int table_dir = -1);
-    if (debug) $display("txn model: %s dir %0d seq %0d ts %0d shown %0d header %08h", code.name(), header.dir, header.seq,
-                        header.ts, header.shown_at, header.dword);
+  function void apparent_failure(event_code_e code, blm_txn_header header, txn_counter_e counter, int table_dir);
+    if (debug) $display("txn model: %s dir %0d seq %0d ts %0d taken %0d header %08h", code.name(), header.dir, header.seq,
+                        header.ts, header.take_at, header.dword);
     failures.push_back(header);
     failure_codes.push_back(code);
     failure_counters.push_back(counter);
-    failure_may_pass.push_back(0);
     failure_table.push_back(table_dir);
-    failure_flex.push_back(0);
   endfunction
+
+  // Flits of each direction sorted by arrival, with the latest take among them and before
+  longint arrival_ts[NumDir][$];
+  longint released_by[NumDir][$];
 
   function void index_releases();
     blm_txn_item sorted[$];
@@ -538,7 +637,7 @@ class blm_txn_model;
       sorted.sort(x) with (x.ts);
       latest = 0;
       foreach (sorted[k]) begin
-        if (sorted[k].shown_at > latest) latest = sorted[k].shown_at;
+        if (sorted[k].taken_at > latest) latest = sorted[k].taken_at;
         arrival_ts[d].push_back(sorted[k].ts);
         released_by[d].push_back(latest);
       end
@@ -547,7 +646,7 @@ class blm_txn_model;
 
   // When the watermark of direction d passes ts. The rebuilder's mark can stay at the arrival of
   // the first flit of a stored run until the whole run has drained, so the mark is taken to pass
-  // only when every flit that arrived more than held_threshold cycles before has been released.
+  // only when every flit that arrived more than held_threshold cycles before has been taken.
   function longint watermark_passes(int d, longint ts);
     longint at = released_before(d, ts);
     longint later = released_before(d, at - held_threshold);
@@ -558,7 +657,7 @@ class blm_txn_model;
     return at;
   endfunction
 
-  // The latest release among the flits of direction d that arrived before ts
+  // The latest take among the flits of direction d that arrived before ts
   function longint released_before(int d, longint ts);
     int low = 0;
     int high = arrival_ts[d].size() - 1;
@@ -575,62 +674,248 @@ class blm_txn_model;
     return found;
   endfunction
 
+  // Credit checks, one direction in stream order. The outcome follows the table of the
+  // specification at the cycle each header is taken. A check that needs a pending record ends as
+  // the limit in force at its arrival decides, when the record is kept.
+  localparam int RecordPlaces = 2;
+
+  // Consumed counts at the end of the last epoch. A flush keeps them as lower bounds, and a reset
+  // clears them.
+  int unsigned carried[NumDir][3];
+
+  function void check_credits(int d);
+    int o = 1 - d;
+    int unsigned consumed[3] = carried[d];
+    blm_txn_limits limits[3];
+    longint pending_lo[3] = '{-1, -1, -1};
+    longint pending_hi[3] = '{-1, -1, -1};
+    int cls;
+    int cost;
+    int lost_so_far = 0;
+    int unsigned deficit = 0;
+    state_dir = d;
+    for (int c = 0; c < 3; c++) limits[c] = new_limits(c);
+    foreach (headers[d][k]) begin
+      blm_txn_header header = headers[d][k];
+      logic [31:0] dword = header.dword;
+      longint at = header.take_at;
+      int index;
+      bit ideal_known;
+      bit ideal_over;
+      bit lower_bound;
+      bit near_overrun = 0;
+      bit in_force;
+      int unsigned limit;
+      int unsigned best;
+      int w;
+      string outcome;
+
+      count_time = header.shown_at;
+      case (dword[31:30])
+        TXN_WRITE: begin
+          cls = CLASS_POSTED;
+          cost = 2 + dword[29:24];
+        end
+        TXN_READ: begin
+          cls = CLASS_NONPOSTED;
+          cost = 1;
+        end
+        TXN_COMPLETION: begin
+          cls = CLASS_COMPLETION;
+          cost = 2 + dword[29:24];
+        end
+        default: continue;
+      endcase
+      consumed[cls] += cost;
+
+      // Limit in force at the arrival, over every update the other direction delivered
+      index = update_before(o, cls, header.ts);
+      ideal_known = index >= 0;
+      ideal_over = ideal_known && beyond(consumed[cls], update_value[o][cls][index]);
+      foreach (losses[o][j]) begin
+        if (losses[o][j].ts_before < header.ts && (losses[o][j].ts_after < 0 || losses[o][j].ts_after >= header.ts)) ideal_known = 0;
+      end
+
+      // Counts of this direction are lower bounds after its first loss or a flush
+      while (lost_so_far < losses[d].size() && losses[d][lost_so_far].shown_at + FrameDelay < at) begin
+        deficit += losses[d][lost_so_far].credits;
+        lost_so_far++;
+      end
+      lower_bound = !fresh || lost_so_far > 0;
+
+      // The place of an overrun is not seen, only its event
+      foreach (overrun_at[d][j]) if (overrun_at[d][j] >= epoch_start && overrun_at[d][j] - slack <= at) near_overrun = 1;
+      foreach (overrun_at[o][j]) if (overrun_at[o][j] >= epoch_start && overrun_at[o][j] - slack <= at) near_overrun = 1;
+      if (near_overrun || reset_epoch) begin
+        if (ideal_over || reset_epoch) void'(expect_at(EV_CREDIT_OVERFLOW, header, 0, 1));
+        if (ideal_over || reset_epoch) count(d, TXC_CREDIT, 0, 1);
+        count_unverifiable(0, 1);
+        judged_uncertain(reset_epoch ? "credit check after a reset in mid-traffic" : "credit check near an overrun");
+        continue;
+      end
+
+      // Find the highest kept limit in force at the arrival
+      keep_limits(limits[cls], cls, at);
+      in_force = limits[cls].base_valid;
+      limit = limits[cls].base;
+      foreach (limits[cls].recent[n]) begin
+        int m = limits[cls].recent[n];
+        if (update_raw_ts[o][cls][m] >= header.ts) continue;
+        limit = in_force ? higher(limit, update_raw_value[o][cls][m]) : update_raw_value[o][cls][m];
+        in_force = 1;
+      end
+      w = passed(o, header.ts, at);
+
+      // A limit in the base may have arrived after the transaction, and then a count more than 2^15
+      // below it reads as beyond it
+      if (in_force && !beyond(consumed[cls], limit)) begin
+        outcome = "pass";
+      end else if (in_force && w == 2) begin
+        outcome = ideal_over ? "overflow" : "wrap";
+      end else if (!limits[cls].base_valid && limits[cls].recent.size() == 2
+                   && update_raw_ts[o][cls][limits[cls].recent[0]] >= header.ts
+                   && update_raw_ts[o][cls][limits[cls].recent[1]] >= header.ts
+                   && beyond(consumed[cls], beyond(update_raw_value[o][cls][limits[cls].recent[0]],
+                                                   update_raw_value[o][cls][limits[cls].recent[1]])
+                                                ? update_raw_value[o][cls][limits[cls].recent[1]]
+                                                : update_raw_value[o][cls][limits[cls].recent[0]])) begin
+        outcome = ideal_over ? "overflow" : "wrap";
+      end else if (w == 2) begin
+        outcome = "unverifiable";
+      end else if (at >= pending_hi[cls] + take_margin) begin
+        // A pending record decides on the best limit in force at the arrival
+        passes_window(o, header.ts, pending_lo[cls], pending_hi[cls]);
+        if (ideal_known) best = update_value[o][cls][index];
+        if (in_force) best = ideal_known ? higher(limit, best) : limit;
+        if (!ideal_known && !in_force) outcome = "unverifiable";
+        else if (!beyond(consumed[cls], best)) outcome = "pass";
+        else outcome = ideal_over ? "overflow" : "wrap";
+        if (w == 1 && !in_force && outcome != "unverifiable") outcome = "open";
+      end else if (at < pending_lo[cls] - take_margin) begin
+        outcome = "unverifiable";
+      end else begin
+        outcome = "open";
+      end
+
+      // A lower bound near 2^15 below the limit reads as beyond or within depending on the lost
+      // credits and on which of the close limits the checker holds, and the true count is within.
+      // Leave such checks open within the lost credits and 512 credits of the edge.
+      if (lower_bound && outcome inside {"overflow", "pass"} && (ideal_known || in_force)) begin
+        int unsigned judged = ideal_known ? update_value[o][cls][index] : limit;
+        int unsigned distance = 16'(consumed[cls] - judged);
+        if (deficit >= 32'h8000 || (distance + deficit + 512 >= 32'h8000 && distance <= 32'h8000 + 512)) outcome = "wrap";
+      end
+      if (lower_bound && outcome == "pass") outcome = "unverifiable";
+      if (debug && outcome != "pass") begin
+        $display("txn model: credit dir %0d seq %0d ts %0d taken %0d class %0d count %0d: %s", d, header.seq, header.ts, at, cls,
+                 16'(consumed[cls]), outcome);
+      end
+      case (outcome)
+        "overflow": begin
+          void'(expect_at(EV_CREDIT_OVERFLOW, header, 1, 1));
+          count(d, TXC_CREDIT, 1, 1);
+        end
+        "unverifiable": count_unverifiable(1, 1);
+        "wrap": begin
+          wrap_exposed[d]++;
+          void'(expect_at(EV_CREDIT_OVERFLOW, header, 0, 1));
+          count(d, TXC_CREDIT, 0, 1);
+          count_unverifiable(0, 1);
+          judged_uncertain("limit near or over 2^15 ahead of the count");
+        end
+        "open": begin
+          if (ideal_over) void'(expect_at(EV_CREDIT_OVERFLOW, header, 0, 1, 1));
+          if (ideal_over) count(d, TXC_CREDIT, 0, 1);
+          count_unverifiable(0, 1);
+          judged_uncertain("credit check at the watermark or the record margin");
+        end
+        default: ;
+      endcase
+    end
+    carried[d] = consumed;
+  endfunction
+
+  // Tag checks that need a watch record. A table keeps two places for early and reuse records,
+  // so a record that finds both taken is not kept and its check is unverifiable. Records are
+  // placed in the order the checker takes them.
   function void settle_failures();
     int order[$];
-    longint parked_until[NumDir] = '{-1_000_000, -1_000_000};
+    longint live_lo[NumDir][$];
+    longint live_hi[NumDir][$];
     index_releases();
     foreach (failures[k]) order.push_back(k);
-    order.sort(k) with (failures[k].shown_at);
+    order.sort(k) with (failures[k].take_at);
     foreach (order[j]) begin
       blm_txn_header header = failures[order[j]];
-      longint passes_at = watermark_passes(1 - header.dir, header.ts);
-      int doubt = failure_table[order[j]] < 0 ? 0 : doubt_of(failure_table[order[j]], header.shown_at, decided_by(header));
+      int table_dir = failure_table[order[j]];
+      longint at = header.take_at;
+      int w = passed(1 - header.dir, header.ts, at);
+      int sure_live = 0;
+      int maybe_live = 0;
+      int doubt = doubt_of(table_dir, header.shown_at, decided_by(header));
+      string outcome;
+      longint lo;
+      longint hi;
+
+      foreach (live_lo[table_dir][k]) begin
+        if (live_lo[table_dir][k] > at + take_margin) sure_live++;
+        if (live_hi[table_dir][k] > at - take_margin) maybe_live++;
+      end
+      passes_window(1 - header.dir, header.ts, lo, hi);
+      if (w == 2) begin
+        outcome = "report";
+      end else if (maybe_live < RecordPlaces) begin
+        outcome = "report";
+        live_lo[table_dir].push_back(lo);
+        live_hi[table_dir].push_back(hi);
+      end else if (sure_live >= RecordPlaces && w == 0) begin
+        outcome = "unverifiable";
+      end else begin
+        outcome = "open";
+        live_lo[table_dir].push_back(lo);
+        live_hi[table_dir].push_back(hi);
+      end
+
       count_time = header.shown_at;
       if (doubt == 2) begin
-        count_unverifiable(!failure_may_pass[order[j]], 1);
+        count_unverifiable(1, 1);
       end else if (doubt == 1) begin
-        void'(expect_at(failure_codes[order[j]], header, 0, 1, !failure_may_pass[order[j]]));
+        void'(expect_at(failure_codes[order[j]], header, 0, 1, 1));
         count(header.dir, failure_counters[order[j]], 0, 1);
         count_unverifiable(0, 1);
-      end else if (failure_may_pass[order[j]]) begin
-        void'(expect_at(failure_codes[order[j]], header, 0, 1));
-        count(header.dir, failure_counters[order[j]], 0, 1);
-      end else if (header.shown_at > parked_until[header.dir] + park_slack && header.shown_at < cut_at - park_cut) begin
-        void'(expect_at(failure_codes[order[j]], header, !failure_flex[order[j]], 1, failure_flex[order[j]]));
-        count(header.dir, failure_counters[order[j]], !failure_flex[order[j]], 1);
-        if (failure_flex[order[j]]) count_unverifiable(0, 1);
-        // The rebuilder's mark trails the clock by RebuildMarkLag even when nothing is held
-        if (passes_at < header.shown_at) passes_at = header.shown_at;
-        if (passes_at < header.ts + RebuildMarkLag + 16) passes_at = header.ts + RebuildMarkLag + 16;
-        parked_until[header.dir] = passes_at + park_slack;
+        judged_uncertain("table doubt window");
+      end else if (outcome == "report") begin
+        void'(expect_at(failure_codes[order[j]], header, 1, 1));
+        count(header.dir, failure_counters[order[j]], 1, 1);
+      end else if (outcome == "unverifiable") begin
+        count_unverifiable(1, 1);
       end else begin
         void'(expect_at(failure_codes[order[j]], header, 0, 1, 1));
         count(header.dir, failure_counters[order[j]], 0, 1);
         count_unverifiable(0, 1);
+        judged_uncertain("watch record place");
       end
     end
     failures.delete();
     failure_codes.delete();
     failure_counters.delete();
-    failure_may_pass.delete();
     failure_table.delete();
-    failure_flex.delete();
   endfunction
 
-  // Latest cycle in which a parked check of this header can be decided
+  // Latest cycle in which a recorded check of this header is decided
   function longint decided_by(blm_txn_header header);
-    longint at = watermark_passes(1 - header.dir, header.ts);
-    if (at < header.shown_at) at = header.shown_at;
-    if (at < header.ts + RebuildMarkLag + 16) at = header.ts + RebuildMarkLag + 16;
-    return at + park_slack;
+    longint at = passes_at(1 - header.dir, header.ts);
+    if (at < header.take_at) at = header.take_at;
+    return at;
   endfunction
 
   // Outstanding-read tables in doubt. Gap markers, framing errors and overruns of either direction
-  // put both tables in doubt, and so does a flush. A tag check that may not have been parked puts
-  // its own table in doubt. A table stays in doubt for eight ticks after the cause, which is seven
-  // to eight periods of CPL_TICK, so a check decided within seven periods is certain to find the
-  // doubt and one within eight may.
+  // put both tables in doubt, and so does a flush. A table stays in doubt for eight ticks after the
+  // cause, which is seven to eight periods of CPL_TICK, so a check decided within seven periods is
+  // certain to find the doubt and one within eight may. A gap marker or framing error takes effect
+  // when the checker takes its beat, and an overrun is known only within `slack` of its event.
   longint doubt_start[NumDir][$];
+  longint doubt_margin[NumDir][$];
   bit doubt_sure[NumDir][$];
   longint sure_lo[NumDir][$];
   longint sure_hi[NumDir][$];
@@ -640,20 +925,22 @@ class blm_txn_model;
   // Cycles in which the checker presented an overrun of each direction, filled in by the scoreboard
   longint overrun_at[NumDir][$];
 
-  function void add_doubt(int table_dir, longint start, bit sure);
+  function void add_doubt(int table_dir, longint start, longint margin, bit sure);
     doubt_start[table_dir].push_back(start);
+    doubt_margin[table_dir].push_back(margin);
     doubt_sure[table_dir].push_back(sure);
   endfunction
 
   function void collect_doubt();
     for (int t = 0; t < NumDir; t++) begin
       doubt_start[t].delete();
+      doubt_margin[t].delete();
       doubt_sure[t].delete();
-      for (int d = 0; d < NumDir; d++) foreach (losses[d][k]) add_doubt(t, losses[d][k].shown_at, 1);
+      for (int d = 0; d < NumDir; d++) foreach (losses[d][k]) add_doubt(t, losses[d][k].shown_at + FrameDelay, take_margin, 1);
       for (int d = 0; d < NumDir; d++) begin
-        foreach (overrun_at[d][k]) if (overrun_at[d][k] >= epoch_start) add_doubt(t, overrun_at[d][k] - slack, 0);
+        foreach (overrun_at[d][k]) if (overrun_at[d][k] >= epoch_start) add_doubt(t, overrun_at[d][k] - slack, slack, 0);
       end
-      if (!fresh) add_doubt(t, epoch_start, 0);
+      if (!fresh) add_doubt(t, epoch_start, take_margin, 0);
     end
   endfunction
 
@@ -671,8 +958,8 @@ class blm_txn_model;
       foreach (doubt_start[t][k]) order.push_back(k);
       order.sort(k) with (doubt_start[t][k]);
       foreach (order[j]) begin
-        lo = doubt_start[t][order[j]] - slack;
-        hi = doubt_start[t][order[j]] + 8 * cpl_tick + slack;
+        lo = doubt_start[t][order[j]] - doubt_margin[t][order[j]];
+        hi = doubt_start[t][order[j]] + 8 * cpl_tick + doubt_margin[t][order[j]];
         if (maybe_hi[t].size() > 0 && lo <= maybe_hi[t][$]) begin
           if (hi > maybe_hi[t][maybe_hi[t].size() - 1]) maybe_hi[t][maybe_hi[t].size() - 1] = hi;
         end else begin
@@ -680,8 +967,8 @@ class blm_txn_model;
           maybe_hi[t].push_back(hi);
         end
         if (!doubt_sure[t][order[j]]) continue;
-        lo = doubt_start[t][order[j]] + slack;
-        hi = doubt_start[t][order[j]] + 7 * cpl_tick - slack;
+        lo = doubt_start[t][order[j]] + doubt_margin[t][order[j]];
+        hi = doubt_start[t][order[j]] + 7 * cpl_tick - doubt_margin[t][order[j]];
         if (hi < lo) continue;
         if (sure_hi[t].size() > 0 && lo <= sure_hi[t][$]) begin
           if (hi > sure_hi[t][sure_hi[t].size() - 1]) sure_hi[t][sure_hi[t].size() - 1] = hi;
@@ -705,25 +992,15 @@ class blm_txn_model;
     return 0;
   endfunction
 
-  // Tag checks that wait for the other direction. Two can be parked, so a third that waits while
-  // two are parked may not be, and then its table is in doubt.
-  longint waiting_until[NumDir][$];
-
-  function void note_tag_wait(blm_txn_header header, int table_dir);
-    int parked = 0;
-    foreach (waiting_until[header.dir][k]) if (waiting_until[header.dir][k] > header.shown_at) parked++;
-    if (parked >= 2) add_doubt(table_dir, header.shown_at, 0);
-    waiting_until[header.dir].push_back(decided_by(header));
-  endfunction
-
   // Violations found by the tag checks, settled after the pass
   blm_txn_found found[$];
 
   // A violation is required with min_count 1. With flex set, it must be counted unverifiable when
   // it is not reported, and with may_unverify set it may be.
   function void tag_event(event_code_e code, blm_txn_header header, txn_counter_e counter, int min_count, bit flex,
-                          bit may_unverify, int table_dir, longint decided_by = -1);
+                          bit may_unverify, int table_dir, longint decided_by = -1, string why = "tag check slack");
     blm_txn_found entry = new();
+    entry.why = why;
     entry.code = code;
     entry.header = header;
     entry.counter = counter;
@@ -731,7 +1008,7 @@ class blm_txn_model;
     entry.flex = flex;
     entry.may_unverify = may_unverify || flex;
     entry.table_dir = table_dir;
-    entry.decided_by = decided_by < 0 ? header.shown_at + slack : decided_by;
+    entry.decided_by = decided_by < 0 ? this.decided_by(header) : decided_by;
     found.push_back(entry);
   endfunction
 
@@ -742,14 +1019,17 @@ class blm_txn_model;
       count_time = entry.header.shown_at;
       if (doubt == 2) begin
         count_unverifiable(entry.min_count > 0 || entry.flex, 1);
+        if (!(entry.min_count > 0 || entry.flex)) judged_uncertain(entry.why);
       end else if (doubt == 1) begin
         void'(expect_at(entry.code, entry.header, 0, 1, entry.min_count > 0 || entry.flex));
         count(entry.header.dir, entry.counter, 0, 1);
         count_unverifiable(0, 1);
+        judged_uncertain("table doubt window");
       end else begin
         void'(expect_at(entry.code, entry.header, entry.min_count, 1, entry.flex));
         count(entry.header.dir, entry.counter, entry.min_count, 1);
         if (entry.may_unverify) count_unverifiable(0, 1);
+        if (entry.min_count == 0 || entry.may_unverify) judged_uncertain(entry.why);
       end
     end
     found.delete();
@@ -772,6 +1052,7 @@ class blm_txn_model;
         entry.min_count = 0;
         optional = 1;
       end
+      if (optional) judged_uncertain(doubt == 1 ? "table doubt window" : "timeout window");
       if (!predicted.exists(EV_COMPLETION_TIMEOUT)) predicted[EV_COMPLETION_TIMEOUT] = 0;
       predicted[EV_COMPLETION_TIMEOUT] += entry.min_count;
       count(entry.dir, TXC_TIMEOUT, entry.min_count, 1);
@@ -786,7 +1067,7 @@ class blm_txn_model;
     blm_txn_expect entry;
     if (read == null) return;
     if (now < read.expire_lo) return;
-    if (!optional && (now <= read.expire_hi || read.raced)) optional = 1;
+    if (!optional && now <= read.expire_hi) optional = 1;
     entry = new();
     entry.code = EV_COMPLETION_TIMEOUT;
     entry.dir = d;
@@ -803,30 +1084,43 @@ class blm_txn_model;
   // Whether a read may have been answered by a completion that a loss shown by `now` hid
   function bit answer_may_be_lost(int d, blm_txn_read read, longint now);
     foreach (losses[1-d][k]) begin
-      if (losses[1-d][k].shown_at > now + slack) continue;
+      if (losses[1-d][k].shown_at > now + FrameDelay) continue;
       if (losses[1-d][k].ts_after < 0 || losses[1-d][k].ts_after > read.ts) return 1;
     end
-    return !fresh && read.shown_at - epoch_start < 4 * cpl_tick + slack;
-  endfunction
-
-  // Whether direction d showed a loss less than one completion timeout period before now
-  function bit loss_within(int d, longint now);
-    foreach (losses[d][k]) begin
-      if (losses[d][k].shown_at <= now + slack && now - losses[d][k].shown_at <= 4 * cpl_tick + slack) return 1;
-    end
-    return 0;
+    return !fresh && read.take_at - epoch_start < timeout_max();
   endfunction
 
   // Whether a loss shown by `now` may hide a read of direction d that arrived after ts
   function bit read_may_be_lost(int d, longint ts, longint now);
     foreach (losses[d][k]) begin
-      if (losses[d][k].shown_at > now + slack) continue;
+      if (losses[d][k].shown_at > now + FrameDelay) continue;
       if (losses[d][k].ts_after < 0 || losses[d][k].ts_after > ts) return 1;
     end
     return 0;
   endfunction
 
   longint next_expiry;
+
+  // Takes of every read of the epoch in order, because the timer port reports one timeout a cycle
+  longint read_takes[$];
+
+  function void index_reads();
+    read_takes.delete();
+    for (int d = 0; d < NumDir; d++) begin
+      foreach (headers[d][k]) if (headers[d][k].dword[31:30] == TXN_READ) read_takes.push_back(headers[d][k].take_at);
+    end
+    read_takes.sort();
+  endfunction
+
+  // Reads taken within one tick of `at`, an upper bound on the timeouts reported ahead of its own
+  function int reads_near(longint at);
+    int found = 0;
+    foreach (read_takes[k]) begin
+      if (read_takes[k] > at + cpl_tick) break;
+      if (read_takes[k] >= at - cpl_tick) found++;
+    end
+    return found;
+  endfunction
 
   function void expire_all(longint now);
     if (now <= next_expiry) return;
@@ -842,59 +1136,54 @@ class blm_txn_model;
     end
   endfunction
 
-  // Whether a completion may be checked before the tag reuse of an earlier arrival. The other
-  // direction holds back later flits only once the reuse's arrival time is known, which comes
-  // with the framing of its flit's last beat, and only for 48 cycles. A completion flit shown
-  // within race_window cycles of the reuse's flit may have been taken before that.
-  longint race_window = 8;
-
-  function bit completion_first(int read_dir, blm_txn_read read, blm_txn_header completion);
-    longint decide_at = watermark_passes(1 - read_dir, read.ts);
-    if (decide_at < read.ts + RebuildMarkLag + 3) decide_at = read.ts + RebuildMarkLag + 3;
-    if (completion.shown_at <= read.shown_at + race_window) return 1;
-    return decide_at > read.shown_at + 48 && completion.shown_at <= decide_at + race_window;
-  endfunction
-
   function void check_tags(longint epoch_end);
-    int next[NumDir] = '{0, 0};
+    int order[$];
     int d;
     int o;
     int tag;
     blm_txn_header header;
     blm_txn_read read;
     bit either;
-    bit race;
-    int reuse_at;
-    longint since;
+    int cleared[NumDir] = '{0, 0};
+
+    // Apply the headers of both directions in the order of arrival, those of one cycle in stream
+    // order with direction 0 first. A held flit's headers thus come before the other direction's
+    // later arrivals, although the checker takes them after the replay.
+    foreach (headers[0][k]) order.push_back(k);
+    foreach (headers[1][k]) order.push_back(headers[0].size() + k);
+    order.sort(k) with (k < headers[0].size() ? (headers[0][k].ts * 2) * 2 ** 21 + k
+                                              : (headers[1][k - headers[0].size()].ts * 2 + 1) * 2 ** 21 + k);
 
     next_expiry = 64'h7FFF_FFFF_FFFF_FFFF;
-    forever begin
-      if (next[0] >= headers[0].size() && next[1] >= headers[1].size()) break;
-      if (next[1] >= headers[1].size()) d = 0;
-      else if (next[0] >= headers[0].size()) d = 1;
-      else d = headers[0][next[0]].order_ts <= headers[1][next[1]].order_ts ? 0 : 1;
+    foreach (order[n]) begin
+      d = order[n] < headers[0].size() ? 0 : 1;
       o = 1 - d;
-      header = headers[d][next[d]++];
+      header = headers[d][d == 0 ? order[n] : order[n] - headers[0].size()];
       count_time = header.shown_at;
       tag = header.dword[23:16];
-      expire_all(header.shown_at);
+      expire_all(header.take_at);
+
+      // A gap or framing error of one direction clears the table of the other direction's reads
+      // when the checker takes it, and those reads never time out
+      for (int lost_dir = 0; lost_dir < NumDir; lost_dir++) begin
+        while (cleared[lost_dir] < losses[lost_dir].size()
+               && losses[lost_dir][cleared[lost_dir]].shown_at + FrameDelay < header.take_at) begin
+          for (int t = 0; t < 256; t++) table_reads[1-lost_dir][t] = null;
+          cleared[lost_dir]++;
+        end
+      end
 
       case (header.dword[31:30])
         TXN_READ: begin
           read = table_reads[d][tag];
-          reuse_at = -1;
 
-          // A read of this direction lost less than a timeout period ago may hold the same tag
-          if (read == null && loss_within(d, header.shown_at)) count_unverifiable(0, 1);
           if (read != null) begin
-            either = answer_may_be_lost(d, read, header.shown_at) || header.shown_at >= read.expire_lo || read.raced;
+            either = header.take_at >= read.expire_lo;
             if (either) begin
-              tag_event(EV_TAG_REUSE, header, TXC_TAG_REUSE, 0, 0, 1, d, decided_by(header));
-              if (header.shown_at >= read.expire_lo) expire(d, tag, header.shown_at, 1);
+              tag_event(EV_TAG_REUSE, header, TXC_TAG_REUSE, 0, 0, 1, d, decided_by(header), "reuse of a read that may be answered or timed out");
+              if (header.take_at >= read.expire_lo) expire(d, tag, header.take_at, 1);
             end else begin
-              note_tag_wait(header, d);
               apparent_failure(EV_TAG_REUSE, header, TXC_TAG_REUSE, d);
-              reuse_at = failures.size() - 1;
             end
           end
           if (read != null) begin
@@ -903,7 +1192,6 @@ class blm_txn_model;
             read.replaced = 1;
             read.old_len = old.len;
             read.old_requester = old.requester;
-            read.failure_at = reuse_at;
           end else begin
             read = new();
           end
@@ -912,8 +1200,9 @@ class blm_txn_model;
           read.requester = header.dword[15:0];
           read.ts = header.ts;
           read.shown_at = header.shown_at;
-          read.expire_lo = header.ts + 3 * cpl_tick;
-          read.expire_hi = header.shown_at + 4 * cpl_tick + slack;
+          read.take_at = header.take_at;
+          read.expire_lo = header.take_at + timeout_min();
+          read.expire_hi = header.take_at + timeout_max() + reads_near(header.take_at);
           table_reads[d][tag] = read;
           if (read.expire_hi < next_expiry) next_expiry = read.expire_hi;
         end
@@ -923,23 +1212,12 @@ class blm_txn_model;
             $display("txn model: completion dir %0d seq %0d ts %0d shown %0d clears reused tag %0d of read seq %0d ts %0d",
                      d, header.seq, header.ts, header.shown_at, tag, read.seq, read.ts);
           end
-          race = read != null && !read.raced && read.replaced && header.ts >= read.ts && completion_first(o, read, header);
-          if (race && read.failure_at >= 0) failure_may_pass[read.failure_at] = 1;
-          if (race && debug) $display("txn model: completion dir %0d seq %0d may be checked before the tag reuse it follows", d,
-                                      header.seq);
-          if (read != null && read.raced) begin
-            // The entry is either gone, or it is the newer read, which this completion answers
-            tag_event(EV_UNEXPECTED_COMPLETION, header, TXC_UNEXPECTED, 0, 0, 0, o, decided_by(header));
-            if (read.len != header.dword[29:24] || read.requester != header.dword[15:0]) begin
-              tag_event(EV_LENGTH_ERROR, header, TXC_LENGTH, 0, 0, 0, o);
-            end
-            table_reads[o][tag] = null;
-          end else if (read != null) begin
-            if (header.shown_at >= read.expire_lo) begin
-              expire(o, tag, header.shown_at, 1);
-              tag_event(EV_UNEXPECTED_COMPLETION, header, TXC_UNEXPECTED, 0, 0, 0, o, decided_by(header));
+          if (read != null) begin
+            if (header.take_at >= read.expire_lo) begin
+              expire(o, tag, header.take_at, 1);
+              tag_event(EV_UNEXPECTED_COMPLETION, header, TXC_UNEXPECTED, 0, 0, 0, o, decided_by(header), "completion near its read's timeout");
               if (read.len != header.dword[29:24] || read.requester != header.dword[15:0]) begin
-                tag_event(EV_LENGTH_ERROR, header, TXC_LENGTH, 0, 0, 0, o);
+                tag_event(EV_LENGTH_ERROR, header, TXC_LENGTH, 0, 0, 0, o, -1, "completion near its read's timeout");
               end
             end else if (read.len != header.dword[29:24] || read.requester != header.dword[15:0]) begin
               // Either read of a reused tag may be the one compared, and a stale read needs both a
@@ -950,28 +1228,13 @@ class blm_txn_model;
               if (debug) $display("txn model: length error dir %0d seq %0d ts %0d tag %0d: read seq %0d len_m1 %0d req %04h, completion len_m1 %0d req %04h%s",
                                   d, header.seq, header.ts, tag, read.seq, read.len, read.requester, header.dword[29:24],
                                   header.dword[15:0], pick(read.replaced, " (tag reused)", ""));
-              tag_event(EV_LENGTH_ERROR, header, TXC_LENGTH, certain, 0, 0, o);
+              tag_event(EV_LENGTH_ERROR, header, TXC_LENGTH, certain, 0, 0, o, -1, "length error on a reused tag");
             end else if (read.replaced && (read.old_len != header.dword[29:24] || read.old_requester != header.dword[15:0])) begin
-              tag_event(EV_LENGTH_ERROR, header, TXC_LENGTH, 0, 0, 0, o);
+              tag_event(EV_LENGTH_ERROR, header, TXC_LENGTH, 0, 0, 0, o, -1, "length error on a reused tag");
             end
-            if (race) read.raced = 1;
-            else table_reads[o][tag] = null;
+            table_reads[o][tag] = null;
           end else begin
-            // Completions are unverifiable for one timeout period after reads may have been lost
-            since = 64'h7FFF_FFFF_FFFF_FFFF;
-            foreach (losses[o][k]) begin
-              if (losses[o][k].shown_at <= header.shown_at + slack) since = header.shown_at - losses[o][k].shown_at;
-            end
-            if (!fresh && header.shown_at - epoch_start <= 4 * cpl_tick + slack) begin
-              tag_event(EV_UNEXPECTED_COMPLETION, header, TXC_UNEXPECTED, 0, 0, 1, o, decided_by(header));
-            end else if (since < 3 * cpl_tick - slack) begin
-              count_unverifiable(1, 1);
-            end else if (since <= 4 * cpl_tick + slack) begin
-              tag_event(EV_UNEXPECTED_COMPLETION, header, TXC_UNEXPECTED, 0, 0, 1, o, decided_by(header));
-            end else begin
-              note_tag_wait(header, o);
-              apparent_failure(EV_UNEXPECTED_COMPLETION, header, TXC_UNEXPECTED, o);
-            end
+            apparent_failure(EV_UNEXPECTED_COMPLETION, header, TXC_UNEXPECTED, o);
           end
         end
         default: ;
@@ -1004,11 +1267,12 @@ class blm_txn_model;
       for (int t = 0; t < 256; t++) table_reads[d][t] = null;
     end
     for (int d = 0; d < NumDir; d++) frame_direction(d);
+    take_beats();
     for (int d = 0; d < NumDir; d++) collect_updates(d);
     index_releases();
+    index_reads();
     for (int d = 0; d < NumDir; d++) check_credits(d);
     first_timeout = timeouts.size();
-    for (int d = 0; d < NumDir; d++) waiting_until[d].delete();
     collect_doubt();
     check_tags(epoch_end);
     merge_doubt();

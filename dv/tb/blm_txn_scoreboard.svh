@@ -23,6 +23,7 @@ class blm_txn_scoreboard;
   // Stream assembly
   blm_ref_code_pkg::flit_t flit_data[NumDir];
   int flit_seq[NumDir];
+  longint beat_shown[NumDir][4];
   longint anchor_ts[NumDir];
   int held_rank[NumDir];
   longint held_shown[NumDir][$];
@@ -77,12 +78,14 @@ class blm_txn_scoreboard;
       item.dir = d;
       item.gap = 1;
       item.seq = beat.seq;
+      item.count = beat.count;
       item.shown_at = now;
       model.items[d].push_back(item);
       return;
     end
 
     flit_data[d][BeatW*beat.idx+:BeatW] = beat.data;
+    beat_shown[d][beat.idx] = now;
     if (beat.idx == 0) flit_seq[d] = beat.seq;
     if (beat.idx != 3) return;
 
@@ -94,6 +97,7 @@ class blm_txn_scoreboard;
     item.shown_at = now;
     hdr = hdr_from_beat(flit_data[d][BeatW-1:0]);
     item.start = hdr.start;
+    item.beat_shown = beat_shown[d];
     for (int k = 0; k < PayloadDwords; k++) begin
       for (int b = 0; b < 4; b++) item.dwords[k][31-8*b-:8] = flit_data[d][8*(PayloadFirst+4*k+b)+:8];
     end
@@ -121,10 +125,15 @@ class blm_txn_scoreboard;
     seen.push_back(entry);
   endfunction
 
-  // Tell the model when the checker overran, because an overrun puts the read tables in doubt
+  // Tell the model when the checker overran in this epoch, because an overrun puts the read tables
+  // in doubt
+  int epoch_first_seen;
+
   function void feed_overruns();
     for (int d = 0; d < NumDir; d++) model.overrun_at[d].delete();
-    foreach (seen[k]) if (seen[k].ev.code == EV_CHECK_OVERRUN) model.overrun_at[seen[k].ev.dir].push_back(seen[k].at);
+    for (int k = epoch_first_seen; k < seen.size(); k++) begin
+      if (seen[k].ev.code == EV_CHECK_OVERRUN) model.overrun_at[seen[k].ev.dir].push_back(seen[k].at);
+    end
   endfunction
 
   // Close the epoch at a reset or flush. Events of flits shown just before it may be cut off.
@@ -132,11 +141,19 @@ class blm_txn_scoreboard;
     feed_overruns();
     model.run_epoch(now, why == "flush");
     foreach (model.expects[key]) begin
-      if (model.expects[key].shown_at > now - 128 && model.expects[key].seen == 0) model.expects[key].min_count = 0;
+      if (model.expects[key].shown_at > now - 128 && model.expects[key].seen == 0) begin
+        model.expects[key].min_count = 0;
+        model.expects[key].flex = 0;
+      end
     end
     if (why == "reset") model.restart_counters();
+    if (why == "reset") model.carried = '{default: 0};
     model.fresh = 0;
-    model.epoch_start = now;
+    model.reset_epoch = why == "reset";
+
+    // A reset restarts the timestamp
+    model.epoch_start = why == "reset" ? 0 : now;
+    epoch_first_seen = seen.size();
   endfunction
 
   // Whether a direction released held flits between two times
@@ -313,12 +330,13 @@ class blm_txn_scoreboard;
 
     // Unverifiable checks are compared over both directions, and must cover every flexible check not reported
     foreach (model.expects[key]) begin
+      if (model.expects[key].shown_at <= model.stats_from + 100) continue;
       if (model.expects[key].flex > 0 && model.expects[key].seen < model.expects[key].max_count) begin
         int missing = model.expects[key].max_count - model.expects[key].seen;
         deficit += missing < model.expects[key].flex ? missing : model.expects[key].flex;
       end
     end
-    $display("UNVERIFIABLE, both directions: %0d, the model allows %0d to %0d and needs %0d for unreported parked checks", uv_total,
+    $display("UNVERIFIABLE, both directions: %0d, the model allows %0d to %0d and needs %0d for unreported open checks", uv_total,
              model.unverifiable.lo, model.unverifiable.hi, deficit);
     if (uv_total < model.unverifiable.lo + deficit || uv_total > model.unverifiable.hi) begin
       fail($sformatf("unverifiable checks read %0d, the model allows %0d to %0d", uv_total, model.unverifiable.lo + deficit,
@@ -333,6 +351,8 @@ class blm_txn_scoreboard;
       $display("transactions: %s predicted at least %0d, worst latency %0d cycles", code.name(), model.predicted[code],
                worst_latency.exists(code) ? worst_latency[code] : -1);
     end
+    $display("transactions: %0d checks judged uncertain by the model", model.uncertain_total());
+    foreach (model.uncertain_by[why]) $display("transactions: %0d uncertain: %s", model.uncertain_by[why], why);
     foreach (held_latency[rank]) begin
       $display("held latency: flit E+%0d reported %0d cycles after the replay's last beat (%s)", rank, held_latency[rank],
                held_latency_code[rank].name());

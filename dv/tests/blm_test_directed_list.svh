@@ -62,6 +62,10 @@ function automatic blm_test_base make_directed_test(string name, virtual blm_tb_
       blm_test_review_late_copies test = new(vif);
       return test;
     end
+    "late_at_gap": begin
+      blm_test_late_at_gap test = new(vif);
+      return test;
+    end
     "model_replay_moves_tracker": begin
       blm_test_model_replay_moves_tracker test = new(vif);
       return test;

@@ -125,6 +125,14 @@ class blm_test_regs_reset_values extends blm_test_directed_base;
   blm_reg_table reg_map;
   logic [31:0] expected[int];
 
+  // Comparator register block
+  localparam int CmpFirst = 'h110;
+  localparam int CmpStride = 'h10;
+  localparam int CmpCount = 8;
+  localparam int CmpSelWord = 'h0;
+  localparam int CmpValueWord = 'h4;
+  localparam int CmpMaskWord = 'h8;
+
   function new(virtual blm_tb_if vif);
     super.new("regs_reset_values", vif);
   endfunction
@@ -149,6 +157,37 @@ class blm_test_regs_reset_values extends blm_test_directed_base;
     $display("[%0d] %s: %s, %0d registers read, %0d wrong", vif.ts, name, when, reg_map.regs.size(), wrong);
   endtask
 
+  // Apply the comparators' readback rules: a write to byte 0 of CMP_SEL sets the mask to ones
+  // across the new field and the value to 0, the mask keeps only the field's bits, and the value
+  // keeps only the bits under the mask
+  function void follow_comparator(int offset, logic [3:0] strb);
+    int base;
+    int width;
+    logic [31:0] ones;
+    logic [31:0] sel;
+    if (offset < CmpFirst || offset >= CmpFirst + CmpStride * CmpCount) return;
+    base = CmpFirst + ((offset - CmpFirst) / CmpStride) * CmpStride;
+    sel = expected[base];
+    width = blm_trig_model::field_width(int'(sel[1:0]), int'(sel[7:4]));
+    ones = (width >= 32) ? 32'hFFFF_FFFF : ((32'd1 << width) - 32'd1);
+    case (offset - base)
+      CmpSelWord: begin
+        if (strb[0]) begin
+          expected[base+CmpMaskWord] = ones;
+          expected[base+CmpValueWord] = '0;
+        end
+      end
+      CmpMaskWord: begin
+        expected[base+CmpMaskWord] &= ones;
+        expected[base+CmpValueWord] &= expected[base+CmpMaskWord];
+      end
+      CmpValueWord: begin
+        expected[base+CmpValueWord] &= expected[base+CmpMaskWord];
+      end
+      default: ;
+    endcase
+  endfunction
+
   // Write a register and compare it with the value the reg_map predicts. A negative address
   // stands for the register's own, because an X default reads as 0 in a two-state simulator.
   task write_and_check(blm_reg_entry entry, logic [31:0] data, logic [3:0] strb, int addr = -1);
@@ -158,6 +197,7 @@ class blm_test_regs_reset_values extends blm_test_directed_base;
     write_reg(12'(addr), data, slverr, strb);
     if (slverr !== 1'b0) fail($sformatf("write %08h strobes %04b to %s completes with pslverr", data, strb, entry.name));
     expected[entry.offset] = reg_map.after_write(entry, expected[entry.offset], data, strb);
+    follow_comparator(int'(entry.offset), strb);
     read_reg(entry.offset, value, slverr);
     if (value !== expected[entry.offset]) begin
       fail($sformatf("%s after writing %08h with strobes %04b to 0x%03h reads %08h, expected %08h", entry.name, data,

@@ -6,6 +6,9 @@ class blm_test_txn_base extends blm_test_directed_base;
 
   int new_flits = 1500;
 
+  // Set on a clean link with no hold, where every check has one outcome
+  bit certain;
+
   function new(string name, virtual blm_tb_if vif);
     super.new(name, vif);
   endfunction
@@ -14,6 +17,7 @@ class blm_test_txn_base extends blm_test_directed_base;
     cfg.new_flits = new_flits;
     cfg.density = 100;
     max_cycles = 200_000;
+    certain = 1;
   endfunction
 
   function blm_txn_engine engine(int d);
@@ -94,10 +98,13 @@ class blm_test_txn_base extends blm_test_directed_base;
   endfunction
 
   virtual task check();
+    int uncertain = env.txn_sb.model.uncertain_total();
     show_traffic();
     for (int d = 0; d < NumDir; d++) begin
       if (env.txn_sb.flits_seen[d] == 0) fail($sformatf("dir %0d showed no flit on the stream", d));
     end
+    $display("%s: the model judged %0d checks uncertain%s", name, uncertain, pick(certain, ", none allowed", ""));
+    if (certain && uncertain != 0) fail($sformatf("the model judged %0d checks uncertain on a clean link with no hold", uncertain));
   endtask
 
 endclass
@@ -137,6 +144,7 @@ class blm_test_txn_link_errors extends blm_test_txn_base;
   virtual function void configure();
     super.configure();
     cfg.new_flits = 3000;
+    certain = 0;
     for (int d = 0; d < NumDir; d++) begin
       cfg.error_ppm[d][SEG_TX_RETIMER] = 3000;
       cfg.error_ppm[d][SEG_TAP] = 2000;
@@ -187,7 +195,9 @@ class blm_test_txn_credit extends blm_test_txn_base;
     cfg.credit_step = 8;
   endfunction
 
+  // Age reads slowly, because completions wait for scarce credits and the test is not about timeouts
   virtual task traffic();
+    set_cpl_tick(65536);
     for (int round = 1; round <= 3; round++) begin
       wait_sent(0, 300 * round);
       for (int d = 0; d < NumDir; d++) engine(d).overdraw(cls, cls == CLASS_NONPOSTED ? 20 : 200);
@@ -222,6 +232,7 @@ class blm_test_txn_review_r11 extends blm_test_txn_base;
     cfg.new_flits = 1200;
     cfg.initial_credit[CLASS_POSTED] = 80;
     cfg.credit_step = 8;
+    certain = 0;
   endfunction
 
   virtual task traffic();
@@ -277,7 +288,75 @@ class blm_test_txn_break extends blm_test_txn_base;
       for (int d = 0; d < NumDir; d++) engine(d).break_rule(rule);
       $display("[%0d] %s: both partners break %s", env.now, name, rule.name());
     end
+    if (rule == BREAK_TAG_REUSE) held_reuse();
   endtask
+
+  // Reuse a tag in a flit that dir 0 holds behind a lost one, while dir 1 answers the older read of
+  // the tag at once. The completion arrives after the reuse but reaches the checker first.
+  int race_flit = -1;
+  longint race_from;
+
+  task held_reuse();
+    int lost;
+    wait_sent(0, 350 * times + 100);
+    engine(1).hold_answers = 1;
+    wait_cycles(40);
+    lost = env.partners[0].tx_next_abs + 2;
+    env.partners[0].plan_flit(lost + 2).reads = 1;
+    env.partners[0].plan_flit(lost + 2).reuse = 1;
+    race_flit = (lost + 2) % SeqMod;
+    race_from = env.now;
+    certain = 0;
+    fork
+      hold32(0, lost, 0, 8);
+      begin
+        while (env.partners[0].tx_next_abs <= lost + 3) @(stepped);
+        engine(1).hold_answers = 0;
+        $display("[%0d] %s: flit %0d of dir 0 reuses a tag behind lost flit %0d, dir 1 answers its older read now", env.now,
+                 name, race_flit, lost % SeqMod);
+      end
+    join
+  endtask
+
+  // Show when the reuse and the completion of the older read arrived and were shown
+  function void check_race();
+    blm_txn_model model = env.txn_sb.model;
+    blm_txn_header reuse;
+    blm_txn_header answer;
+    int reported = 0;
+    foreach (model.headers[0][k]) begin
+      if (model.headers[0][k].seq == race_flit && model.headers[0][k].ts > race_from
+          && model.headers[0][k].dword[31:30] == TXN_READ) begin
+        reuse = model.headers[0][k];
+        break;
+      end
+    end
+    if (reuse == null) begin
+      fail($sformatf("the model framed no read in flit %0d of dir 0", race_flit));
+      return;
+    end
+    foreach (model.headers[1][k]) begin
+      if (model.headers[1][k].dword[31:30] == TXN_COMPLETION && model.headers[1][k].dword[23:16] == reuse.dword[23:16]
+          && model.headers[1][k].ts > reuse.ts) begin
+        answer = model.headers[1][k];
+        break;
+      end
+    end
+    foreach (env.txn_sb.seen[k]) begin
+      if (env.txn_sb.seen[k].ev.code == EV_TAG_REUSE && env.txn_sb.seen[k].ev.dir == 0 && env.txn_sb.seen[k].ev.seq == race_flit
+          && longint'(env.txn_sb.seen[k].ev.ts) == reuse.ts) begin
+        reported += env.txn_sb.seen[k].ev.count;
+      end
+    end
+    if (answer == null) begin
+      fail($sformatf("no completion of tag %0d arrived after the reuse in flit %0d", reuse.dword[23:16], race_flit));
+      return;
+    end
+    $display("%s: reuse of tag %0d in flit %0d arrived at %0d, shown at %0d; the older read's completion arrived at %0d, shown at %0d; %0d EV_TAG_REUSE reported",
+             name, reuse.dword[23:16], race_flit, reuse.ts, reuse.shown_at, answer.ts, answer.shown_at, reported);
+    if (answer.shown_at >= reuse.shown_at) fail("the completion of the older read was not shown before the reuse");
+    if (reported != 1) fail($sformatf("the reuse in held flit %0d was reported %0d times, expected once", race_flit, reported));
+  endfunction
 
   // Let the abandoned reads time out before the drain
   virtual task body();
@@ -292,6 +371,7 @@ class blm_test_txn_break extends blm_test_txn_base;
     super.check();
     // A reuse or a spurious completion can cross the far side's answer on the link and pass
     for (int d = 0; d < NumDir; d++) expect_broken(d, rule, code, rule inside {BREAK_TAG_REUSE, BREAK_UNEXPECTED} ? 1 : times);
+    if (rule == BREAK_TAG_REUSE) check_race();
   endtask
 
 endclass
@@ -304,6 +384,11 @@ class blm_test_txn_framing extends blm_test_txn_base;
   function new(string name, virtual blm_tb_if vif, bit with_gaps);
     super.new(name, vif);
     this.with_gaps = with_gaps;
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    certain = !with_gaps;
   endfunction
 
   virtual task traffic();
@@ -417,18 +502,266 @@ class blm_test_txn_dense extends blm_test_txn_base;
   endtask
 
   virtual task check();
-    int unsigned most[NumDir] = '{0, 0};
-    int unsigned run[NumDir] = '{0, 0};
     super.check();
     expect_clean();
-    $display("%s: %0d + %0d headers framed by the model", name, env.txn_sb.model.counters[0][TXC_HEADERS].lo,
-             env.txn_sb.model.counters[1][TXC_HEADERS].lo);
     for (int d = 0; d < NumDir; d++) begin
+      longint framed = env.txn_sb.dut_counters[d][TXC_HEADERS];
+      longint unchecked = env.txn_sb.dut_counters[d][TXC_UNCHECKED];
+      longint unverifiable = env.txn_sb.dut_counters[d][TXC_UNVERIFIABLE];
+      $display("%s: dir %0d framed %0d headers (model %0d), %0d unchecked, %0d unverifiable, %0d overrun events", name, d,
+               framed, env.txn_sb.model.counters[d][TXC_HEADERS].lo, unchecked, unverifiable,
+               presented(EV_CHECK_OVERRUN, d));
       if (env.txn_sb.model.counters[d][TXC_HEADERS].lo < (reads ? 10_000 : 25_000)) begin
         fail($sformatf("dir %0d carried only %0d headers", d, env.txn_sb.model.counters[d][TXC_HEADERS].lo));
       end
       if (env.txn_sb.model.counters[d][TXC_UNCHECKED].hi != 0) fail($sformatf("dir %0d: the model allows unchecked headers", d));
+      if (unchecked != 0 || presented(EV_CHECK_OVERRUN, d) != 0) fail($sformatf("dir %0d left headers unchecked", d));
+      if (unverifiable != 0) fail($sformatf("dir %0d counted %0d checks unverifiable on a clean link", d, unverifiable));
     end
+  endtask
+
+endclass
+
+// Rate of one tag table: one-dword reads of dir 0 with the one-dword completions of dir 1, which
+// need 59 table entries a flit time, or reads and writes of dir 0 with the completions of dir 1
+// just under both rates. Dir 1 sends nothing but completions and credit updates.
+class blm_test_txn_table_rate extends blm_test_txn_base;
+
+  bit over;
+
+  // Cycles per flit at x4 and 24 Gb/s, headers a direction takes in that time at eight a beat,
+  // and the entries a table takes at four a cycle
+  localparam real FlitCycles = 425.0 / 46.875;
+  localparam real HeaderRate = 32.0;
+  localparam real TableRate = 4.0 * FlitCycles;
+
+  function new(string name, virtual blm_tb_if vif, bit over);
+    super.new(name, vif);
+    this.over = over;
+  endfunction
+
+  // Keep the round trip short, so that 256 tags cover every read in flight
+  virtual function void configure();
+    super.configure();
+    cfg.new_flits = over ? 2000 : 1500;
+    cfg.fill = 100;
+    cfg.long_percent = 0;
+    cfg.credit_step = 32;
+    cfg.initial_credit[CLASS_NONPOSTED] = 512;
+    cfg.initial_credit[CLASS_COMPLETION] = 8192;
+    cfg.far_delay[0] = 24;
+    cfg.far_delay[1] = 24;
+    if (over) begin
+      cfg.weight_read = 100;
+      cfg.weight_write = 0;
+      cfg.max_len = 1;
+      certain = 0;
+    end else begin
+      // About 16 reads and 14 writes of two dwords on average a flit: 30 headers, 32 entries
+      cfg.weight_read = 53;
+      cfg.weight_write = 47;
+      cfg.max_len = 3;
+    end
+    max_cycles = 300_000;
+  endfunction
+
+  virtual task traffic();
+    engine(0).read_len = 1;
+    engine(1).generate_new = 0;
+    if (over) env.txn_sb.model.overrun_allowed = 1;
+    $display("[%0d] %s: dir 0 sends one-dword reads%s, dir 1 answers them", env.now, name, pick(over, "", " and writes"));
+  endtask
+
+  // Measure headers and table entries per flit time while new flits flow
+  function void measure(output real headers[NumDir], output real entries[NumDir]);
+    blm_txn_model model = env.txn_sb.model;
+    longint first = model.headers[0][0].ts;
+    longint last = model.headers[0][$].ts;
+    real flit_times = real'(last - first) / FlitCycles;
+    for (int d = 0; d < NumDir; d++) begin
+      headers[d] = 0;
+      entries[d] = 0;
+    end
+    for (int d = 0; d < NumDir; d++) begin
+      foreach (model.headers[d][k]) begin
+        blm_txn_header header = model.headers[d][k];
+        if (header.ts < first || header.ts > last) continue;
+        headers[d] += 1;
+        if (header.dword[31:30] == TXN_READ) entries[d] += 1;
+        if (header.dword[31:30] == TXN_COMPLETION) entries[1-d] += 1;
+      end
+    end
+    for (int d = 0; d < NumDir; d++) begin
+      headers[d] /= flit_times;
+      entries[d] /= flit_times;
+    end
+  endfunction
+
+  // Every unchecked header is reported in an overrun event and counted once
+  function void check_overruns(int d);
+    longint reported = 0;
+    int events = 0;
+    foreach (env.txn_sb.seen[k]) begin
+      event_t ev = env.txn_sb.seen[k].ev;
+      if (ev.code != EV_CHECK_OVERRUN || ev.dir != d) continue;
+      events++;
+      reported += ev.count;
+      if (ev.count == 0) fail($sformatf("EV_CHECK_OVERRUN dir %0d seq %0d ts %0d counts no header", d, ev.seq, ev.ts));
+    end
+    $display("%s: dir %0d: %0d overrun events carry %0d unchecked headers, UNCHECKED reads %0d", name, d, events, reported,
+             env.txn_sb.dut_counters[d][TXC_UNCHECKED]);
+    if (reported != env.txn_sb.dut_counters[d][TXC_UNCHECKED]) begin
+      fail($sformatf("dir %0d: overrun events carry %0d unchecked headers, UNCHECKED reads %0d", d, reported,
+                     env.txn_sb.dut_counters[d][TXC_UNCHECKED]));
+    end
+  endfunction
+
+  virtual task check();
+    real headers[NumDir];
+    real entries[NumDir];
+    super.check();
+    measure(headers, entries);
+    for (int d = 0; d < NumDir; d++) begin
+      $display("%s: dir %0d carries %.1f headers a flit time (limit %.1f), table %0d takes %.1f reads and completions (limit %.1f)",
+               name, d, headers[d], HeaderRate, d, entries[d], TableRate);
+      expect_no_gaps(d);
+      expect_complete(d);
+      check_overruns(d);
+    end
+    if (env.event_lost != env.event_lost_at_log) fail("the merger lost events, so overruns cannot be counted from them");
+    if (over) begin
+      if (entries[0] < 50.0) fail($sformatf("table 0 took only %.1f entries a flit time, the case needs about 59", entries[0]));
+      if (presented(EV_CHECK_OVERRUN, 0) == 0) fail("table 0 was overrun, but dir 0 reported no overrun");
+    end else begin
+      expect_clean();
+      for (int d = 0; d < NumDir; d++) begin
+        if (headers[d] > HeaderRate || entries[d] > TableRate) fail($sformatf("dir %0d is not under both rates", d));
+        if (env.txn_sb.dut_counters[d][TXC_UNCHECKED] != 0) fail($sformatf("dir %0d left headers unchecked", d));
+      end
+      if (headers[0] < 0.85 * HeaderRate || entries[0] < 0.85 * TableRate) fail("dir 0 runs well below the rates");
+    end
+  endtask
+
+endclass
+
+// A full selective hold in dir 0 while dir 1 carries the completions of dir 0's reads
+class blm_test_txn_hold_answers extends blm_test_txn_base;
+
+  longint answers_from;
+  int lost;
+
+  function new(virtual blm_tb_if vif);
+    super.new("txn_hold_answers", vif);
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    cfg.new_flits = 900;
+    cfg.far_delay[0] = 200;
+    cfg.far_delay[1] = 200;
+    cfg.weight_read = 50;
+    cfg.weight_write = 30;
+    cfg.initial_credit[CLASS_NONPOSTED] = 512;
+    cfg.initial_credit[CLASS_COMPLETION] = 8192;
+    certain = 0;
+  endfunction
+
+  // Let dir 1 owe many answers, then lose a flit of dir 0 and let dir 1 answer during the hold. The
+  // round trip is longer than 32 flits, so the NAK comes after the transmitter has stopped.
+  virtual task traffic();
+    longint waited = 0;
+    engine(0).read_len = 8;
+    wait_sent(0, 200);
+    engine(1).hold_answers = 1;
+    while (engine(1).owed_tag.size() < 150 && waited++ < 20_000) @(stepped);
+    lost = env.partners[0].tx_next_abs + 4;
+    fork
+      hold32(0, lost);
+      begin
+        while (env.partners[0].tx_next_abs <= lost) @(stepped);
+        engine(1).hold_answers = 0;
+        answers_from = env.now;
+        $display("[%0d] %s: dir 0 lost flit %0d, dir 1 starts %0d answers", env.now, name, lost % SeqMod,
+                 engine(1).owed_tag.size());
+      end
+    join
+    engine(0).read_len = 0;
+  endtask
+
+  virtual task check();
+    int answers = 0;
+    super.check();
+    if (hold_max[0] != 32) fail($sformatf("the far receiver held %0d flits, the case needs 32", hold_max[0]));
+    foreach (env.txn_sb.model.headers[1][k]) begin
+      blm_txn_header header = env.txn_sb.model.headers[1][k];
+      if (header.dword[31:30] == TXN_COMPLETION && header.shown_at >= answers_from && header.shown_at <= replay_shown_at) answers++;
+    end
+    $display("%s: dir 1 showed %0d completions of dir 0's reads during the hold", name, answers);
+    if (answers < 50) fail("dir 1 carried too few completions during the hold");
+    for (int d = 0; d < NumDir; d++) begin
+      $display("%s: dir %0d: %0d overrun events, UNCHECKED %0d, UNVERIFIABLE %0d", name, d, presented(EV_CHECK_OVERRUN, d),
+               env.txn_sb.dut_counters[d][TXC_UNCHECKED], env.txn_sb.dut_counters[d][TXC_UNVERIFIABLE]);
+      expect_no_gaps(d);
+      expect_complete(d);
+    end
+    if (presented(EV_CHECK_OVERRUN, 1) != 0 || env.txn_sb.dut_counters[1][TXC_UNCHECKED] != 0) fail("dir 1 overran");
+    if (env.txn_sb.dut_counters[1][TXC_UNVERIFIABLE] != 0) fail("dir 1 counted checks unverifiable");
+    expect_clean();
+  endtask
+
+endclass
+
+// Posted credits granted up to the limit of the 16-bit comparison, 32,767 ahead of the count. Flits
+// lost at the tap only make the monitor hold dir 0 until the far end acknowledges past them, while
+// the far side keeps granting for what it received, and leave the count of dir 0 short of their
+// credits. Writes are then judged against limits more than 32,767 credits above the count.
+class blm_test_txn_credit_wrap extends blm_test_txn_base;
+
+  function new(virtual blm_tb_if vif);
+    super.new("txn_credit_wrap", vif);
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    cfg.new_flits = 900;
+    cfg.weight_read = 0;
+    cfg.weight_write = 100;
+    cfg.fill = 100;
+    cfg.initial_credit[CLASS_POSTED] = 32767;
+    cfg.credit_step = 8;
+    cfg.far_delay[0] = 100;
+    cfg.far_delay[1] = 100;
+    certain = 0;
+  endfunction
+
+  // Lose three flits in a row, so that the count after the gap falls their credits short and the
+  // later limits stand further ahead of it
+  virtual task traffic();
+    int lost;
+    engine(1).generate_new = 0;
+    for (int round = 1; round <= 4; round++) begin
+      wait_sent(0, 200 * round);
+      lost = env.partners[0].tx_next_abs + 2;
+      for (int k = 0; k < 3; k++) env.channels[0].force_error(SEG_TAP, ERR_TWO, lost + k);
+      $display("[%0d] %s: flits %0d to %0d of dir 0 are lost at the tap only", env.now, name, lost % SeqMod,
+               (lost + 2) % SeqMod);
+    end
+  endtask
+
+  virtual task check();
+    longint reported = 0;
+    int exposed = env.txn_sb.model.wrap_exposed[0];
+    super.check();
+    foreach (env.txn_sb.seen[k]) begin
+      if (env.txn_sb.seen[k].ev.code == EV_CREDIT_OVERFLOW && env.txn_sb.seen[k].ev.dir == 0) reported += env.txn_sb.seen[k].ev.count;
+    end
+    $display("%s: dir 0 lost %0d flits at the tap, %0d posted checks met a limit near or over 32,767 credits ahead",
+             name, env.sb.gap_seqs[0][GAP_LOST], exposed);
+    $display("%s: dir 0 reported %0d credit overflows, CREDIT_OVERFLOWS reads %0d, none is legal", name, reported,
+             env.txn_sb.dut_counters[0][TXC_CREDIT]);
+    if (env.sb.gap_seqs[0][GAP_LOST] == 0) fail("no flit of dir 0 was lost at the tap");
+    if (exposed == 0) fail("no write was judged against a limit near or over 32,767 credits ahead of its count");
+    if (reported != 0 || env.txn_sb.dut_counters[0][TXC_CREDIT] != 0) fail("dir 0 reported a false credit overflow");
   endtask
 
 endclass
@@ -446,6 +779,7 @@ class blm_test_txn_review_s3 extends blm_test_txn_base;
     cfg.far_delay[0] = 100;
     cfg.far_delay[1] = 100;
     cfg.initial_credit[CLASS_NONPOSTED] = 128;
+    certain = 0;
   endfunction
 
   // Lose a flit of each direction before the far ends, and plan a tag reuse and a short
@@ -499,14 +833,18 @@ class blm_test_txn_review_r5 extends blm_test_txn_base;
     cfg.weight_write = 40;
     cfg.initial_credit[CLASS_COMPLETION] = 8192;
     max_cycles = 150_000;
+    certain = 0;
   endfunction
 
   // Every held flit carries a completion half the length of its read. A wrong start would serve
   // as well for the framer, but its gap flag puts both read tables in doubt for eight ticks, which
   // hides the length errors of the flits after it. Direction 0 keeps its answers back first, so
   // that every held flit has completions to carry.
+  // Flits sent after the hold, which the rebuilder releases behind the drain
+  localparam int Behind = 8;
+  int lost;
+
   virtual task traffic();
-    int lost;
     longint waited = 0;
     engine(1).read_len = 12;
     wait_sent(0, 150);
@@ -515,7 +853,7 @@ class blm_test_txn_review_r5 extends blm_test_txn_base;
     $display("[%0d] %s: dir 0 owes %0d completions", env.now, name, engine(0).owed_tag.size());
     engine(0).hold_answers = 0;
     lost = env.partners[0].tx_next_abs + 4;
-    for (int k = 1; k <= 32; k++) env.partners[0].plan_flit(lost + k).short_completion = 1;
+    for (int k = 1; k <= 32 + Behind; k++) env.partners[0].plan_flit(lost + k).short_completion = 1;
     hold32(0, lost);
     $display("[%0d] %s: replay of %0d shown, 32 held flits follow", env.now, name, lost % SeqMod);
     engine(1).read_len = 0;
@@ -554,7 +892,35 @@ class blm_test_txn_review_r5 extends blm_test_txn_base;
       fail($sformatf("%0d of 32 held flits reported beyond the required %0d cycles, worst %0d", late, cfg.latency_limit,
                      worst));
     end
+    check_behind_drain();
   endtask
+
+  // Flits that arrive during the drain are checked late too. Measure each from its own arrival.
+  function void check_behind_drain();
+    longint worst = 0;
+    int late = 0;
+    for (int k = 33; k <= 32 + Behind; k++) begin
+      int seq = (lost + k) % SeqMod;
+      longint latency = -1;
+      foreach (env.txn_sb.seen[j]) begin
+        event_t ev = env.txn_sb.seen[j].ev;
+        if (ev.code == EV_LENGTH_ERROR && ev.dir == 0 && ev.seq == seq && env.txn_sb.seen[j].at - longint'(ev.ts) > latency) begin
+          latency = env.txn_sb.seen[j].at - longint'(ev.ts);
+        end
+      end
+      if (latency < 0) begin
+        fail($sformatf("no violation of flit E+%0d, released behind the drain, was reported", k));
+        continue;
+      end
+      $display("review R5: flit E+%0d behind the drain reported %0d cycles after its own arrival", k, latency);
+      if (latency > worst) worst = latency;
+      if (latency > cfg.latency_limit) late++;
+    end
+    $display("review R5: worst %0d cycles for flits behind the drain, %0d of %0d beyond %0d cycles", worst, late, Behind,
+             cfg.latency_limit);
+    if (late > 0) fail($sformatf("%0d of %0d flits behind the drain reported beyond %0d cycles, worst %0d", late, Behind,
+                                 cfg.latency_limit, worst));
+  endfunction
 
 endclass
 
@@ -785,6 +1151,22 @@ function automatic blm_test_base make_txn_test(string name, virtual blm_tb_if vi
     end
     "txn_dense_writes": begin
       blm_test_txn_dense test = new(name, vif, 0);
+      return test;
+    end
+    "txn_table_rate": begin
+      blm_test_txn_table_rate test = new(name, vif, 1);
+      return test;
+    end
+    "txn_table_mix": begin
+      blm_test_txn_table_rate test = new(name, vif, 0);
+      return test;
+    end
+    "txn_hold_answers": begin
+      blm_test_txn_hold_answers test = new(vif);
+      return test;
+    end
+    "txn_credit_wrap": begin
+      blm_test_txn_credit_wrap test = new(vif);
       return test;
     end
     "txn_review_s6": begin

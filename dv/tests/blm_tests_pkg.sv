@@ -17,6 +17,7 @@ package blm_tests_pkg;
   `include "blm_test_regs.svh"
   `include "blm_test_reset_traffic.svh"
   `include "blm_test_review.svh"
+  `include "blm_test_late_gap.svh"
   `include "blm_test_model_cases.svh"
   `include "blm_test_realign_twice.svh"
   `include "blm_test_bad_burst.svh"
@@ -29,6 +30,7 @@ package blm_tests_pkg;
   `include "blm_test_trigger_list.svh"
   `include "blm_test_directed_list.svh"
   `include "blm_test_cover.svh"
+  `include "blm_test_coverage.svh"
 
   function automatic blm_test_base make_test(string name, virtual blm_tb_if vif);
     case (name)
@@ -63,6 +65,7 @@ package blm_tests_pkg;
       default: begin
         blm_test_base test = make_trigcap_test(name, vif);
         if (test == null) test = make_cover_test(name, vif);
+        if (test == null) test = make_coverage_test(name, vif);
         return test != null ? test : make_directed_test(name, vif);
       end
     endcase
