@@ -160,3 +160,190 @@ of the README until it has one.
      - The table keeps each read's length and flit sequence, and timeouts are
        reported one read at a time.
      - ``tb_txn_review_s6``, ``tb_txn_completion_timeout``
+
+Review of the checker on the hold memory
+----------------------------------------
+
+The checker was moved onto the rebuilder's hold memory as its queue, with a
+registered ready from the framer to the release, four headers taken per cycle
+from the framer's held beat, eviction when the release must make room, and
+records in the tables for failures that the lagging direction could explain.
+The written design was reviewed again by working cases through "Stream
+rebuilding", "Transaction framer", "Protocol checker" and the design notes,
+cycle by cycle where timing decides the outcome. Every case below failed under
+the text as first written for this change.
+
+The fix column gives the fix proposed for each case. Whether a fix is in the
+specification and the RTL is shown by its covering test. A finding whose test
+is not written yet, or fails, stands in the known issues of the README.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 32 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - H1
+     - A completion held in the other direction for longer than the timeout
+       (a replay after a lost NAK, or ``CPL_TICK`` at 256 and a long hold)
+       lets the sweep report a false completion timeout, and the completion
+       is then reported as unexpected.
+     - high
+     - The sweep times a read out only when the other direction's watermark
+       has passed the tick that made it due, and counts the check
+       unverifiable when the tick count would wrap first.
+     - ``tb_txn_timeout_lag`` (not written yet)
+   * - H2
+     - A second completion on an early entry, or a reuse with no place for
+       its record, is counted unverifiable and leaves the table off the link.
+       The read that follows is never answered and times out, because such a
+       check is not a cause of doubt.
+     - high
+     - An unverifiable tag check puts its table in doubt, as the design note
+       on doubt intends.
+     - ``tb_txn_early_unverifiable`` (not written yet)
+   * - H3
+     - A credit record waits with the limit 0xFFF8 and an update of 0x0010
+       that arrived before it is applied. Compared as numbers, 0x0010 is not
+       higher, and a false credit overflow is reported.
+     - medium
+     - Limits are compared modulo 2^16 wherever the text says higher or
+       lower, as for exceeds.
+     - ``tb_txn_credit_late_wrap`` (not written yet)
+   * - H4
+     - A reuse found through an answered record keeps the completion's length
+       comparison with the older read, and reports a false length error when
+       the record is decided.
+     - medium
+     - The answered record keeps the completion's length and fold, the read
+       that pairs with it is compared instead, and the record is dropped. A
+       displaced record's pending result is reported or counted.
+     - ``tb_txn_tag_reuse``
+   * - H5
+     - With a selective replay, one direction's stream order differs from
+       arrival order. Two reads on one tag in the replayed flit E and in E+1
+       are reported at E+1 by the checker and at E by the stated model.
+     - medium
+     - The model applies each direction in stream order and compares arrival
+       times only across directions.
+     - ``tb_txn_replay_order`` (not written yet)
+   * - H6
+     - The watermark is at least 53 cycles behind the present, so on a clean
+       link every cross-direction failure needs a record. Three tag reuses in
+       one flit give two events and one unverifiable check, and a credit
+       overdraft over ten flits is reported once.
+     - high
+     - A beat is taken once the other direction's watermark has passed its
+       arrival time or once ``RebuildMarkLag`` plus six cycles have passed
+       since it, or each table keeps records for one flit of violations.
+     - ``tb_txn_clean_multi`` (not written yet)
+   * - H7
+     - An early entry without a record pairs on coarse time with a read that
+       arrived after the completion, hides an unexpected completion and
+       reports the read's own completion instead.
+     - medium
+     - A read pairs with an early entry on the exact 12-bit time in the data
+       bank. The coarse time serves only the sweep.
+     - ``tb_txn_clean_multi`` (not written yet)
+   * - H8
+     - Record decisions come at least 54 cycles after arrival, and sweep
+       decisions of early entries up to about 1,100 cycles, on a clean link.
+       Neither is listed as a reporting-latency miss.
+     - medium
+     - The figures are stated in the reporting latency section and listed as
+       known misses, or the fix of H6 states its own figure.
+     - ``tb_txn_latency_clean`` (not written yet)
+   * - H9
+     - After a reset in mid-traffic the counts restart at zero against
+       cumulative limits, and for about half the counter positions every
+       posted write is reported as a credit overflow.
+     - high
+     - After reset a count is unknown and its checks unverifiable, unless
+       software states that the link starts after the reset.
+     - ``tb_txn_check_reset_mid``
+   * - H10
+     - With ``CPL_TICK`` at 0 no tick comes, so one gap or flush keeps both
+       tables in doubt until reset.
+     - medium
+     - Doubt lasts 2,048 cycles when aging is stopped, and the tick phase
+       after reset, flush and a write of ``CPL_TICK`` is stated.
+     - ``tb_txn_doubt_no_aging`` (not written yet)
+   * - H11
+     - A credit update and a transaction of the other direction in one cycle
+       are ordered one way by the stated model and the other by the credit
+       rule. A read and a stray completion in one cycle pair or not depending
+       on which direction is taken first.
+     - medium
+     - A transaction depends only on the other direction's transactions that
+       arrived strictly earlier, in every check.
+     - ``tb_txn_same_cycle`` (not written yet)
+   * - H12
+     - An evicted last beat while the report queue is full reports its
+       flit's overrun and violations with the previous flit's sequence number.
+     - low
+     - A report entry kept for an evicted flit end, or the deviation stated.
+     - ``tb_txn_overrun_queue_full`` (not written yet)
+   * - H13
+     - The bank priority turn, the report queue's occupancy and drain, the
+       sweep's phase and its several finds in one cycle, the events that
+       survive a flush, and the per-cycle cap on unverifiable counts are not
+       stated, so take cycles and eviction counts cannot be predicted.
+     - medium
+     - Each is stated as a rule.
+     - ``tb_txn_overrun_exact`` (not written yet), and the clean-link tests with no uncertain
+       checks
+   * - H14
+     - The design notes still describe the pause, a sweep of eight tags and
+       the old overrun case, and give no cells for records, kept limits,
+       doubt windows, tick counts, the sweep or per-direction copies.
+     - medium
+     - The notes are rewritten for this design with a cell figure each.
+     - ``make synth`` of the checker alone, per submodule
+   * - H15
+     - The framer's ready rule lets the release read three beats in every
+       four cycles, not two in three. A flit whose beats carry 9, 9, 9 and 2
+       headers takes 10 cycles although it has only 29.
+     - low
+     - The release rate and the header rate per beat are stated from the
+       rule.
+     - ``tb_txn_review_r5``
+   * - H16
+     - The watermark section relies on the mark passing a flit's time no
+       earlier than four cycles before its beat 0 is shown, which leaves
+       beats 1 to 3 unprotected.
+     - low
+     - The section cites the rebuilder's rule that the mark passes a flit
+       only after its beat 3 is read.
+     - A bound assertion that the watermark never passes an item in the
+       framer
+   * - H17
+     - During a hold in one direction, the other direction's credit checks
+       past the last applied limit are unverifiable, against the expectation
+       of the hold test.
+     - low
+     - The credit section states it, and the test expects no unverifiable
+       tag checks only.
+     - ``tb_txn_hold_answers``
+   * - H18
+     - A gap clears the other table's records without deciding or counting
+       them, so a pending tag reuse vanishes.
+     - low
+     - Every cleared record counts one unverifiable check.
+     - ``tb_txn_review_s3``
+   * - H19
+     - The credit row for limits that arrived after the transaction does not
+       say what one kept limit decides.
+     - low
+     - The row reads every kept limit, with at least one kept.
+     - ``tb_txn_review_r11``
+   * - H20
+     - Pairings with early entries that have no record send their length
+       errors and unexpected completions to the timer event port at up to
+       four per direction per cycle, while the port carries one a cycle.
+     - medium
+     - A header whose outcome needs the timer port is served only while the
+       port is free, and the resulting rate is stated.
+     - ``tb_txn_drain_early_lengths`` (not written yet)

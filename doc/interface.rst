@@ -692,9 +692,10 @@ Release reads the slot bound to E, sends its four beats, frees the slot and
 advances E. A gap is a single-cycle marker in the stream, in sequence order.
 It names the first missing sequence and the length of a run of consecutive
 missing sequence numbers. A realign gap has length 0, which means unknown.
-Beats of one flit may be spaced by idle cycles while a hold bank is written.
-When a realign gap is declared while a flit is being released, that flit is
-still delivered and the marker names the position after it.
+Beats of one flit may be spaced by idle cycles while a hold bank is written or
+while the framer is not ready. When a realign gap is declared while a flit is
+being released, that flit is still delivered and the marker names the
+position after it.
 
 .. list-table::
    :header-rows: 1
@@ -718,8 +719,8 @@ still delivered and the marker names the position after it.
    * - ``status``
      - Flit status, clean or corrected, on every beat
    * - ``ts``
-     - Arrival time of the flit (the cycle of its last lane beat) on beat 3
-       and zero on beats 0 to 2, or the time a gap marker is shown
+     - Arrival time of the flit (the cycle of its last lane beat) on every
+       beat of the flit, or the time a gap marker is shown
    * - ``data``
      - Flit bytes, byte j of beat b at ``[8j +: 8]`` for flit byte 64b+j.
        Zero for a gap marker
@@ -739,11 +740,60 @@ is parked and no release is in progress. The newer epoch then becomes the
 older one, and the mark moves at once to its bound or to ``now`` minus the
 lag, whichever is lower. A flit reaches its decision fewer than 48 cycles
 after its arrival, so a flit still in the pipeline is never below the mark.
-The mark is 0 until ``now`` has passed the lag.
+The mark is 0 until ``now`` has passed the lag. A flit's slot stays bound until
+its beat 3 is read, so the mark passes a flit's arrival time at the earliest
+two cycles after that read. The flit's beats can then still be inside the
+framer, behind or at its output, and the framer's output always holds the
+oldest of the items inside it.
 
 The mark keeps bits 31:0 of the time, which are the bits the checker
 compares. Bits 63:32 are taken from ``now``, so the full value is exact while
 a hold lasts less than 2^31 cycles (about 5 s at 425 MHz).
+
+Release and the framer's ready
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The hold memory is where a backlog of transactions waits for the checker. The
+framer of the direction drives ``frame_rebuild_ready``, a registered ready, and
+the release reads a beat from the hold memory, or shows a gap marker, only in
+a cycle in which the ready is high. A beat read in cycle t is shown on the
+stream in cycle t+1.
+
+A release first reads the slot's metadata row, which holds the flit's arrival
+time, and then beats 0 to 3, one beat in a cycle at most. The metadata read
+needs no ready and shows nothing on the stream, so the arrival time is known
+before beat 0 is shown and is carried on every beat of the flit. While the
+flit's last row still waits in the bank's write buffer, the arrival time is
+taken from there. A read that meets a bank write is retried in the next cycle
+that allows it. In this way no header waits for a later beat of its own flit,
+and the framer and the checker have the flit's arrival time with beat 0.
+
+The release goes ahead without the ready, at one read per cycle, while the
+rebuilder must make room for arriving flits:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Reason
+   * - Three or fewer of the 40 hold slots are free
+     - The next beat 0 must still find a free slot
+   * - The highest sequence seen is E+34 or beyond (three or fewer window
+       positions are left)
+     - The next new flit must still fall inside the window
+   * - A flit beyond the window waits (an overflow target or a parked flit)
+     - E must advance to take it
+
+Beats and markers released this way may find the framer full. The framer then
+evicts its held output beat, and the checker counts the headers of that beat
+that it has not taken as unchecked (see "Transaction framer" and "Gaps,
+overruns and doubt"). Nothing is lost from the stream itself.
+
+``lmon_host_stream`` is the stream between the rebuilder and the framer, so
+you see the beats at the pace of the release. While the release waits for the
+ready, ``valid`` is low, and the beats of one flit can be spaced by any number
+of idle cycles. The beats, markers and their order are the same as without
+the ready.
 
 Transactions
 ------------
@@ -840,7 +890,8 @@ payload and are never valid.
      - Sequence number of the flit, or the first missing sequence number of a
        gap marker
    * - ``ts``
-     - Arrival time of the flit with ``flit_end``, zero otherwise
+     - Arrival time of the flit on every beat, or the ``ts`` of a gap marker
+       as the stream showed it
    * - ``hdr_valid``
      - One bit per slot, set where a reported header ends in this beat
    * - ``hdr``
@@ -848,9 +899,64 @@ payload and are never valid.
        ``hdr_valid`` set carry a header
 
 Slot order is stream order, so you read the headers of a beat from slot 0
-upwards. Every beat and marker is reported exactly two cycles after it reaches
-the framer, whether the beats of a flit come on consecutive or spaced cycles,
-and the framer never holds the stream back.
+upwards.
+
+The framer holds its output until the checker takes it, and its pipeline
+stalls behind a beat that is not taken. It passes the stall back to the
+rebuilder's release through a registered ready.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 66
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``rebuild_frame_stream``
+     - in
+     - The rebuilt stream (``stream_t``), one beat or marker per cycle at most
+   * - ``check_frame_take``
+     - in
+     - The checker takes the held beat or marker in this cycle
+   * - ``frame_rebuild_ready``
+     - out
+     - The release may read a beat, or show a marker, in this cycle. Driven
+       from a flop
+   * - ``frame_check_beat``
+     - out
+     - The beat or marker held at the output (``frame_beat_t``)
+   * - ``frame_check_evict``
+     - out
+     - The held beat leaves at the end of this cycle, taken or not. Driven
+       from flops and ``rebuild_frame_stream.valid`` only
+   * - ``frame_regs_stat``
+     - out
+     - Statistics increments
+   * - ``frame_event``
+     - out
+     - ``EV_FRAMING_ERROR``
+
+The framer holds at most four items (beats or markers): one in each of its
+two stages and two in a skid queue. An item that reaches the framer in cycle
+a is first shown at ``frame_check_beat`` in cycle max(a + 2, L + 1), where L
+is the cycle in which the item before it left. The item is then shown
+unchanged until it leaves. It leaves at the end of the first cycle in which
+``check_frame_take`` or ``frame_check_evict`` is high. With the take high in
+every cycle, every item is shown exactly two cycles after it reached the
+framer, as a fixed pipeline would show it.
+
+Let H(t) be the number of items held at the end of cycle t, after the items
+that left and arrived in that cycle. ``frame_rebuild_ready`` is high in cycle
+t+1 exactly when H(t) plus the ready of cycle t is at most three, and it is
+high after reset and after a flush. The ready of cycle t stands for an item
+that the release may have read in cycle t and that reaches the framer in cycle
+t+1. With the take high in every cycle, the ready stays high, and the release
+can read a beat in every cycle.
+
+When an item reaches the framer while it holds four, ``frame_check_evict`` is
+high in that cycle and the held output leaves. This can only happen when the
+release went ahead without the ready in that cycle or the one before. The
+checker takes what it can of an evicted beat and counts the rest as unchecked.
 
 At beat 0 of every flit the framer compares its position with the flit's
 ``start``. The expected value is the number of data dwords still owed to a
@@ -885,8 +991,8 @@ framer is out of step after reset, after a flush and after every gap marker.
        framer stays out of step
 
 ``EV_FRAMING_ERROR`` carries the flit's sequence number, its arrival time and
-a count of 1. Because only beat 3 carries the arrival time, the event leaves
-in the cycle that reports beat 3, with ``flit_end``.
+a count of 1. It leaves in the cycle in which beat 3 of the flit is first
+shown, with ``flit_end``.
 
 .. list-table::
    :header-rows: 1
@@ -900,23 +1006,26 @@ in the cycle that reports beat 3, with ``flit_end``.
    * - ``skipped``
      - Headers counted as skipped (0 to 16), counted as unchecked headers
 
-Each increment comes one cycle after the beat it counts is reported. Only
+Each increment comes one cycle after the beat it counts is first shown,
+whether the beat is later taken or evicted. Only
 headers that a flit's own ``start`` locates are counted as skipped, and NOPs
 never are. Transactions in flits missing at a gap are not counted, and
 neither are those of a flit with ``start`` 59 to 63 that the framer reports
 nothing for.
 
-A flush clears the framer's position and pipeline. A beat or marker that
-reaches the framer in the flush cycle or in the two cycles before it is
-neither reported nor counted, and nothing is reported in the flush cycle.
+A flush clears the framer's position and pipeline. Every item that the framer
+holds, and one that reaches it in the flush cycle, is discarded. Nothing is
+shown in the flush cycle, and an item first shown in the cycle before the
+flush is still counted.
 
 Protocol checker
 ----------------
 
-One checker serves both directions. It takes the headers that the two framers
-report, keeps credit counts and an outstanding-read table per direction, and
-reports what it finds on one event port per direction and one timer event
-port.
+One checker serves both directions. It takes the headers straight from the
+beat that each framer holds at its output, so the rebuilder's hold memory is
+the checker's queue. It keeps credit counts and an outstanding-read table per
+direction, and reports what it finds on one event port per direction and one
+timer event port.
 
 .. list-table::
    :header-rows: 1
@@ -927,7 +1036,15 @@ port.
      - Meaning
    * - ``frame_check_beat[d]``
      - in
-     - The headers of direction d, as the framer reports them
+     - The beat or gap marker that the framer of direction d holds, with its
+       headers
+   * - ``frame_check_evict[d]``
+     - in
+     - The held beat leaves at the end of this cycle, taken or not
+   * - ``check_frame_take[d]``
+     - out
+     - The checker takes the last headers of the held beat in this cycle, or
+       takes a beat that has none
    * - ``rebuild_check_mark[d]``
      - in
      - A lower bound on the arrival time of every flit of direction d that the
@@ -935,69 +1052,66 @@ port.
    * - ``cfg_check``
      - in
      - ``CPL_TICK`` and ``CHECK_CTRL``
-   * - ``check_rebuild_pause[d]``
-     - out
-     - Asks the rebuilder of direction d not to start releasing another flit
    * - ``check_trig_txn[d]``
      - out
-     - The headers taken in this cycle, for the trigger
+     - The headers checked in this cycle (taken in the cycle before), for the
+       trigger
    * - ``check_regs_stat[d]``
      - out
-     - Statistics increments of direction d, one cycle after the checks
+     - Statistics increments of direction d
    * - ``check_event[d]``
      - out
      - Events shown by transactions of direction d
    * - ``check_timer_event``
      - out
-     - ``EV_COMPLETION_TIMEOUT`` of either direction
+     - ``EV_COMPLETION_TIMEOUT`` of either direction, and the late decisions
+       of the tables that the sweep and the early queues make
 
 Taking headers
 ~~~~~~~~~~~~~~
 
-A beat with headers, a flit end or a gap flag enters a queue of eight beats per
-direction. The checker presents the headers of the beat at the head of the
-queue four at a time in slot order. A presentation holds the next four headers
-of the beat that have not been presented yet, or all that are left, and never
-holds headers of two beats. A beat with n headers is therefore presented in
-ceil(n/4) presentations (one for a beat with a flit end or gap flag and no
-headers), and its headers share a presentation exactly when they fall in the
-same group of four counted from its first header. For example, the eight
-one-dword writes of a beat with headers in every other slot are presented as
-the headers in slots 0, 2, 4 and 6 and then those in slots 8, 10, 12 and 14.
-The checker checks one presentation per direction per cycle. A flit's headers
-are taken in stream order and a flit's last presentation is taken only after
-the events of the flit before it are out.
+The checker keeps one group of up to four headers per direction in registers
+of its own. In the cycle in which its group is emptied, it takes the next
+headers of the held beat in slot order that it has not taken yet, at most
+four, as the new group. A group never holds headers of two beats.
+``check_frame_take[d]`` is asserted in the cycle in which the last headers of
+the held beat enter the group, and in the first such cycle for a beat or
+marker without headers. The framer then shows its next beat in the following
+cycle. A beat with n headers therefore takes max(1, ceil(n/4)) cycles when
+nothing else holds it back.
 
-The tables are split into banks, and one presentation can use each bank once:
+In the cycle after a group is taken, its headers are served in slot order up
+to the first header that needs a bank that is already used in that cycle (see
+Outstanding-read tables). The headers after it stay in the group and are
+served in a later cycle. A beat with ``flit_end`` is taken only while the
+report queue of its direction, counting the flit ends still on their way to
+it, holds fewer than two flits.
 
-* the valid bits of a table in eight banks by tag bits 2:0, with one port for
-  reads of the table's own direction and one for completions of the other;
-* the per-tag data of a table in four SRAM banks by tag bits 1:0, each read or
-  written once per cycle.
+At full rate (one flit every 9.06 cycles) the checker keeps pace with flits
+whose beats carry eight headers or fewer, which is 32 headers per flit time.
+One-dword posted writes (29.5 headers per flit) are the densest traffic that
+fits. Denser flits wait in the hold memory while the framer holds its beat,
+and the rebuilder's release follows at the checker's pace.
 
-A presentation is served in slot order up to the first header that needs a
-port that an earlier header or a parked check ready to be decided already
-uses. A ready parked check keeps its ports in a cycle where its decision is
-held back. The rest of the presentation follows in the next cycle. The two
-directions take turns at priority, one cycle each, and the direction without
-priority also stays off every data bank that the other direction's headers
-may use in that cycle. Reads and completions with consecutive tags are
-therefore each checked at up to four per cycle and direction.
+When ``frame_check_evict[d]`` is high, the group is emptied at once: its
+headers that are not served in that cycle are unchecked, and the evicted
+beat's next four headers become the new group. The other headers of the
+evicted beat are unchecked. The rebuilder releases without the ready only
+when it must make room (see Stream rebuilding), and the framer evicts only
+then. Unchecked headers are counted in the statistics and act as a gap after
+the headers served in that cycle (see Gaps, overruns and doubt). The flit that
+holds them reports one ``EV_CHECK_OVERRUN`` with the number of its unchecked
+headers as the count, saturating at 255. A take and an eviction in one cycle
+leave no header of the held beat unchecked.
 
-The checker asks its rebuilder to pause only while four or more beats wait in
-the queue or three flits have headers in the checker. A rebuilder releases
-anyway while three or fewer of its hold slots are free, or while the newest
-flit it has seen is three or fewer positions from the end of its hold window,
-so a pause never costs a flit. Pauses are kept this rare because a rebuilder
-that holds keeps its mark at the start of the hold until the hold drains,
-which stops the decisions of the other direction.
+A held beat with ``flit_end`` that is evicted while the report queue is full
+still ends its flit. Its counts are then added to those of the flit queued
+last, and that flit reports the sum with its own sequence number and arrival
+time.
 
-The headers of a beat that finds the queue full are counted as unchecked, and
-the flit reports them in one ``EV_CHECK_OVERRUN`` whose count is the number of
-unchecked headers (saturating at 255). Lost headers act as a gap before the
-next beat. Headers lost while three flits already have headers in the checker
-cannot be tied to their own flit, and they are added to the count of the next
-flit that the checker takes.
+The headers of one direction are checked in the order of its stream. Every
+beat carries the arrival time of its flit, so each header is checked with its
+own arrival time and never waits for a later beat of its own flit.
 
 Checks
 ~~~~~~
@@ -1026,133 +1140,290 @@ Checks
      - A read has no completion within three to four periods of ``CPL_TICK``
      - ``EV_COMPLETION_TIMEOUT``, one per read, with the read's flit sequence
 
-The consumed count of a class is kept modulo 2^16 and exceeds a limit when
-``(used - limit) mod 2^16`` lies between 1 and 32767. A limit applies to the
-transactions that arrived after the flit that carries its credit update. A
-transaction whose flit arrived in the same cycle does not see it. For each
-class and direction the checker keeps the two newest limits. When both arrived
-before a transaction, the higher one is in force, because a replayed update is
-delivered with its late arrival time. Limits only grow, so when both kept
-limits arrived after the transaction and an older update of the class has
-already left the history, a count beyond the lower of them is still a credit
-overflow. A count within it is unverifiable. After reset the counts are zero
-and no limit is known, so a check before the first credit update of its class
-is unverifiable. The checker assumes that the link starts after the monitor's
-reset.
-
-A read that enters its table is outstanding. The checker counts ticks every
-``CPL_TICK`` cycles, and a read has timed out at the fourth tick after it was
-taken, which is between three and four ticks after the checker
-takes it and at least RebuildMarkLag cycles after its arrival. Each table is
-swept one row of eight tags per cycle, and a read found timed out leaves the
-table. The sweep finds a timeout within 32 cycles of its tick, and waits at a
-row with timeouts while those of the row before are still to be reported. A
-burst of n timeouts in one table therefore takes about n cycles more, or 2n
-while the other table reports timeouts too, and a timeout report also waits
-while lanes or parked checks use its data bank.
-Timeouts are reported one per cycle on ``check_timer_event``, with the read's
-direction, the sequence number of the read's flit, a count of 1 and the time
-of the last tick. ``CPL_TICK`` set to 0 stops aging, and a value from 1 to 255
-ages as 256, so that the sweep reaches every read within four ticks. A
-completion that matches an outstanding read removes it, also when the read has
-timed out and the sweep has not reached it yet. A new read on a tag whose
-timeout is still to be reported cancels that report.
+The rules are those of a model that applies every transaction of both
+directions in the order of arrival times, with the transactions of one
+direction that arrived in the same cycle in stream order, and with a
+transaction of direction 0 ahead of one of direction 1 that arrived in the
+same cycle. The checker applies the transactions of each direction in stream
+order as they are taken, and the two directions at their own pace. Where the
+other direction may still bring a transaction that arrived earlier, it
+decides as the following sections state.
 
 Order between the directions
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each direction publishes a watermark: the lower of ``rebuild_check_mark``
-three cycles earlier and the arrival time of every flit whose headers are still
-in the checker. For a flit whose last beat has not been framed yet, the mark
-from four cycles before its first beat stands in for its arrival time. These
-delays assume that a flit's first beat reaches the checker three cycles after
-the rebuilder starts its release.
+Each direction d has a watermark W[d], a lower bound on the arrival time of
+every header of d that the checker has not yet applied. W[d] in a cycle is the
+lowest of:
 
-A check passes at once when the state already known satisfies it. A read
-whose tag is free and a completion that finds its read pass at once, and a
-credit check within the newest limit that arrived before the transaction
-passes at once. An apparent failure is decided at once when the other
-direction's watermark of the cycle before has passed the transaction's arrival
-time and the other direction holds no older parked check. Otherwise it is
-parked. A parked check is decided on the current watermark.
+* ``rebuild_check_mark[d]`` five cycles earlier;
+* the arrival time of the beat held at ``frame_check_beat[d]`` in the cycle
+  before, when it is valid;
+* the arrival time of the headers of d in the group registers and in the
+  check stage in the cycle before.
 
-The headers of a flit are usually checked before its last beat brings its
-arrival time. Until then a credit check uses the newest limit whose own
-arrival time is known, and a header within it passes tentatively. When the
-flit's arrival time is known, at the latest with its last headers, the
-tentative headers of each class are judged against the limit in force at that
-time. If the first of them exceeds it, all of them are credit overflows. If
-only the last does, the last is a credit overflow and the others are
-unverifiable. Otherwise all pass. At most seven such overflows are counted for
-one flit.
+The rebuilder's mark passes a flit's arrival time no earlier than four cycles
+before that flit's beat 0 is held at the framer's output. W[d] has passed a
+time t when t is below W[d]. The checker keeps bits 15:0 of every time and
+compares them in modular order, which is exact while the two times lie within
+2^15 cycles (77 us at 425 MHz) of each other. A direction that lags the other
+by more than that makes the outcome of the checks that wait for it free.
 
-Each direction parks up to two checks. In one cycle it parks at most one: the
-first tag check of the presentation that must wait, or, when there is none and
-the queue is empty, the first credit check. A further tag check that must wait
-stops the presentation there, and the rest of it is retried each cycle until
-the check can be decided at once or parked. After 16 cycles of waiting the
-presentation goes on, and its further tag checks that must wait are
-unverifiable. Credit checks that must wait and cannot be parked are
-unverifiable. Of the two queue heads the one with the older arrival time is
-decided first, once the other direction's watermark has passed it, and the
-decision uses the table as it stands then. A parked read enters its table when it is decided. A read
-whose check could not be parked enters its table at once, because the newer
-read is outstanding whatever became of the older one.
+A check that the known state satisfies passes at once. An apparent failure is
+decided at once when the other direction's watermark has passed the
+transaction's arrival time. Otherwise it is recorded as the following two
+sections state, and neither direction ever waits for the other.
 
-While a direction holds a parked tag check whose arrival time is known, the
-other direction does not take headers of a flit that arrived later, so the
-check is decided on the table as it stood at its arrival. The hold ends after
-48 cycles, and it is never kept once the queue asks for a pause. A flit taken
-in the same cycle as the check is parked, or after the hold ends, is still
-part of the table the check is decided on. A read that is checked after a
-later completion of the other direction has already cleared its tag passes.
+Credits
+~~~~~~~
 
-A read on a tag that is still outstanding replaces the table entry (length,
-requester and flit sequence), so the next completion of the tag is compared
-with the newer read and a later timeout carries the newer read's sequence.
+The consumed count of a class is kept modulo 2^16 and exceeds a limit when
+``(used - limit) mod 2^16`` lies between 1 and 32767. For each class and
+direction the checker keeps the limits that the other direction's credit
+updates carried: a base limit and the two newest recent limits, each recent
+one with the arrival time of its flit. A recent limit joins the base once
+W[d] has passed its arrival time, and the base keeps the higher of the two. A
+third recent limit pushes the older one out. The base is in force for every
+transaction, and a recent limit is in force at time t when its
+arrival time is below t. The highest limit in force at t is the one that
+applies, because a replayed update is delivered with its late arrival time
+after newer and higher ones. A limit pushed out is lost, and from then until
+a recent limit that arrived no earlier than the first one lost joins the base,
+the base is only a lower bound for transactions that arrived after the first
+limit lost. For them a count
+within the base passes and a count beyond it is judged as if no limit were in
+force. Credit updates of one cycle are kept before the
+checks of the next cycle.
+
+A transaction of direction d in class k that arrived at t adds its credits to
+the count of d and k and is judged on the count after it, as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Known state
+     - Outcome
+   * - A limit in force at t, count within it
+     - Pass
+   * - A limit in force at t, count beyond it, W[1-d] has passed t
+     - Credit overflow
+   * - Any other case, W[1-d] has passed t
+     - Unverifiable
+   * - Any other case, W[1-d] has not passed t
+     - A pending record if d and k have none, otherwise unverifiable
+
+A pending record keeps the count, t, the flit's sequence number and the best
+limit in force at t found so far. The last credit update of class k from
+direction 1-d in each cycle raises that limit when it arrived before t and is
+higher. When W[1-d] passes t the record is
+decided on that limit alone: beyond it is a credit overflow, within it
+passes, and no limit found is unverifiable. A gap flag or unchecked headers
+in direction 1-d while the record waits make it unverifiable. A limit that arrived after t never
+decides a record, so a record decided late cannot read a count as beyond a
+limit that has moved more than 2^15 past it.
+
+While the counts of d are lower bounds (see Gaps, overruns and doubt), a count
+beyond the limit in force is still judged as above, and a count within it is
+unverifiable. After reset the counts are zero and no limit is kept, so a
+check before the first credit update of its class is unverifiable. The
+checker assumes that the link starts after the monitor's reset.
+
+Outstanding-read tables
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Table T holds the reads of direction T. Each of its 256 tags is free, holds an
+outstanding read, or holds an early completion, which is a completion of
+direction 1-T that found no read while W[T] had not passed its arrival time.
+The entry of an outstanding read keeps its length, requester fold and flit
+sequence, and the tick count at which it was taken. The entry of an early
+completion keeps its length, flit sequence and bits 11:0 of its arrival time,
+and the arrival time's bits 12:10 as its coarse time.
+
+Each table also has two watch places. A watch record keeps a tag, an exact
+arrival time, a flit sequence and, where a kind needs them, a length and a
+requester fold. There are three kinds:
+
+* early, for an early completion;
+* answered, for a completion that found its read while W[T] had not passed
+  the completion's arrival time;
+* reuse, for a read that found its tag outstanding while W[1-T] had not
+  passed the read's arrival time.
+
+An early or reuse record takes a free place, or else the place of the older
+answered record. An answered record takes a free place, or else the place of
+the older answered record. A table keeps at most one new record per cycle: an
+early or reuse record of its lowest bank that asks for one, or else an
+answered record of its lowest bank that asks for one. Otherwise the record is
+not kept, with the outcome that the tables below give.
+
+A read R of direction T that arrived at t is judged as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entry and records
+     - Outcome
+   * - Free, and an answered record of the tag whose time is above t
+     - Tag reuse. The recorded completion answered R, and the entry stays
+       free
+   * - Free otherwise
+     - R is outstanding
+   * - Outstanding, W[1-T] has passed t
+     - Tag reuse, and R replaces the entry
+   * - Outstanding, a reuse record kept for R
+     - Decided when the record is (below)
+   * - Outstanding, a reuse record of the tag already kept
+     - Unverifiable, and R replaces the newer read of the record
+   * - Outstanding, no place for a reuse record
+     - Unverifiable, R replaces the entry, and table T is in doubt
+   * - Early, with an early record whose time is above t
+     - R pairs with the completion, the lengths are compared and the record
+       becomes an answered record
+   * - Early, with an early record whose time is t or below
+     - The completion is unexpected (reported from the record) and R is
+       outstanding
+   * - Early, no early record, t below the completion's time
+     - R pairs with the completion and the entry becomes free. Only the
+       length is compared, and a length error is reported on
+       ``check_timer_event``
+   * - Early, no early record, t at or above the completion's time
+     - The completion is unexpected, reported on ``check_timer_event``, and R
+       is outstanding two cycles later. When the table's one deferred write is
+       still busy, R is unverifiable, the entry becomes free and the table is
+       in doubt
+
+Without a record, the times are compared on bits 11:0 of both, which is exact
+while they lie less than 2,048 cycles apart. A read that pairs with an early
+completion never leaves its tag outstanding.
+
+A completion C of direction 1-T that arrived at t is judged as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entry and records
+     - Outcome
+   * - Outstanding, a reuse record of the tag whose time is below t
+     - The record is decided at once as a tag reuse. C answers the newer read
+       and is compared with it. The entry becomes free
+   * - Outstanding, a reuse record of the tag whose time is t or above
+     - C answers the older read and is compared with it. The newer read
+       becomes outstanding in its place and the record is dropped
+   * - Outstanding otherwise
+     - C answers the read and is compared with it. The entry becomes free,
+       with an answered record when W[T] has not passed t
+   * - Free or early, W[T] has passed t
+     - Unexpected completion
+   * - Free, W[T] has not passed t
+     - The entry becomes early, with an early record when a place is kept
+   * - Early, W[T] has not passed t
+     - Unverifiable
+
+A record is decided when the watermark it waits for passes its time: W[T] for
+early and answered records, W[1-T] for reuse records. An early record whose
+completion is still unpaired reports an unexpected completion and frees the
+entry. An answered record is dropped, and reports the length error of the
+pairing that made it, if any. A reuse record reports a tag reuse when the
+entry still holds the older read, and its read then replaces the entry; when
+a completion has freed the entry meanwhile, its read becomes outstanding with
+no event. Events from records leave on the event port of the direction whose
+transaction shows them, with that transaction's sequence number and arrival
+time, ahead of that port's flit events.
+
+The checker counts ticks every ``CPL_TICK`` cycles. ``CPL_TICK`` set to 0
+stops aging, and a value from 1 to 255 ages as 256. Each table is swept one
+row of four tags per cycle, one tag per bank, so a sweep of the table takes 64
+cycles. The sweep acts on:
+
+* an outstanding read taken four ticks ago (tick count difference modulo 8
+  of 4 or more), which has timed out. It reports ``EV_COMPLETION_TIMEOUT``
+  with the read's direction, its flit sequence, a count of 1 and the time of
+  the last tick, and frees the entry;
+* an early completion without a record whose coarse time W[T]'s coarse time
+  is after, when the early queue (below) does not list it. It reports
+  ``EV_UNEXPECTED_COMPLETION`` with the completion's direction and flit
+  sequence and the arrival time rebuilt from bits 11:0, and frees the entry.
+
+Each table also keeps an early queue of up to 16 early completions without a
+record, with their tags, sequence numbers and arrival times, in the order in
+which they became early. The oldest is decided in the cycle before W[T] passes
+its arrival time, because the value that W[T] takes next already bounds every
+read from the check stage on. It reports ``EV_UNEXPECTED_COMPLETION`` with the
+completion's direction, flit sequence and arrival time, and frees the entry,
+ahead of the sweep and behind the record decisions. Up to three completions
+right behind it with the same sequence number and arrival time are decided
+with it and reported in the same event, whose count is their number. Their
+entries are then freed one per cycle. A read that pairs with a listed
+completion removes it from the queue, and an early completion that finds the
+queue full is left to the sweep. A burst of unexpected completions on a clean
+link is therefore reported about as soon as W[T] allows, while the two watch
+places hold only the first two of them.
+
+The sweep and the early queue report on ``check_timer_event``, one event per
+cycle. A completion that matches an outstanding read removes it, also when the
+read has timed out and the sweep has not reached it yet. The arrival time
+rebuilt from bits 11:0 is exact when the completion is decided less than 4,096
+cycles after it arrived. The coarse time of W[T] is after the completion's
+when the difference modulo 8 is 1 to 3. A coarse decision is exact while W[T]
+stays less than 4,096 cycles behind the completion's arrival.
+
+The tables are banked by tag bits 1:0. The per-tag data of a table sits in
+four single-port SRAM banks of 64 x 28, and every bank serves one access per
+cycle. In one cycle a bank of table T serves, in this order of priority:
+
+#. the table's own service access, which the sweep or a record decision
+   reserves one cycle ahead;
+#. the first header of the direction with priority that uses it;
+#. the first header of the other direction that uses it.
+
+The reads of T and the completions of direction 1-T use table T, and the
+directions take turns at priority, one cycle each. A table therefore serves
+four accesses per cycle on distinct banks, 36 per flit time at full rate, and
+one of them goes to the service in cycles where it has work. One-dword reads
+with their one-dword completions need 59 per flit time in one table. Such
+traffic waits in the hold memory while it lasts a few flits, and beyond that
+its headers are evicted, counted as unchecked and reported as overruns.
 
 Gaps, overruns and doubt
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-A gap flag from the framer, an overrun and a flush change what the checker can
-know.
+A gap flag from the framer, an eviction with unchecked headers and a flush
+change what the checker can know.
 
 .. list-table::
    :header-rows: 1
 
    * - Cause
      - Effect
-   * - Gap or overrun in direction d
-     - The consumed counts of d become lower bounds until the next reset. A
-       credit check of d beyond its limit is still reported, and one within it
-       is unverifiable. The limits carried by d are forgotten, so checks of
-       the other direction are unverifiable until d's next credit update of
-       their class. The table of the other direction's reads is cleared, and
-       both tables are in doubt
+   * - Gap flag or unchecked headers in direction d
+     - The consumed counts of d become lower bounds until the next reset. The
+       limits carried by d are forgotten, so checks of the other direction
+       are unverifiable until d's next credit update of their class. The table
+       of the other direction's reads is cleared with its watch records and
+       early queue, and both tables are in doubt
    * - Flush
-     - Queues, tables and parked checks are cleared, the limits are forgotten,
-       every count becomes a lower bound, and both tables are in doubt. The
-       checker clears its state in the cycle after the flush request and
-       shows no headers or events in that cycle
-   * - A tag check that could not be parked
-     - Its table is in doubt
+     - Tables, watch records, early queues, pending records and the report
+       queues are cleared, the limits are forgotten, every count becomes a
+       lower bound, and both tables are in doubt. The checker clears its state
+       in the cycle after the flush request and takes no headers and shows no
+       events in that cycle
 
-A table in doubt stays so for eight ticks of ``CPL_TICK`` after the last cause.
-Meanwhile a tag reuse, unexpected completion, length error or timeout found in
-it is counted as unverifiable and not reported. Eight ticks cover the timeout
-of every read that entered the table or was missed in that time. A read whose
+A table in doubt stays so for eight ticks of ``CPL_TICK`` after the last
+cause. Meanwhile a tag reuse, unexpected completion, length error or timeout
+found in it is counted as unverifiable and not reported. A read whose
 completion was lost in a gap leaves the cleared table without a timeout.
 
 Events and statistics
 ~~~~~~~~~~~~~~~~~~~~~
 
-The violations of a flit that are decided at once are collected and reported
-after the flit's last headers are checked, one event per code with the number
-of violations as its count, in the order ``EV_CHECK_OVERRUN``,
-``EV_CREDIT_OVERFLOW``, ``EV_TAG_REUSE``, ``EV_UNEXPECTED_COMPLETION`` and
-``EV_LENGTH_ERROR``. A decided parked check is reported on its own with a count
-of 1, ahead of the next flit's events. Every event carries the direction,
-sequence number and arrival time of the flit that shows it.
+The violations of a flit that are decided when its headers are checked are
+collected and reported after its last headers are checked, one event per code
+with the number of violations as its count, in the order
+``EV_CHECK_OVERRUN``, ``EV_CREDIT_OVERFLOW``, ``EV_TAG_REUSE``,
+``EV_UNEXPECTED_COMPLETION`` and ``EV_LENGTH_ERROR``. Each direction keeps a
+report queue of two flits. Every event carries the direction, sequence number
+and arrival time of the flit that shows it. A decided record is reported on
+its own with a count of 1.
 
 ``CHECK_CTRL.CREDIT_EN`` and ``CHECK_CTRL.TAG_EN`` enable the credit and the
 tag checks. A disabled check reports and counts nothing, and the counts and
@@ -1163,12 +1434,12 @@ unverifiable check, one per check, even when events are coalesced. A cycle
 adds at most 15 unverifiable checks per direction, and more in one cycle are
 not counted.
 
-A check decided at once is reported within about eight cycles of the flit's
-last headers being taken. A parked check waits for the other direction's
-watermark, which stays ``RebuildMarkLag`` plus three cycles behind the present
-while nothing is held, so its event leaves the checker at least 52 cycles after
-the flit's arrival (53 to 63 cycles in the unit tests). While the other
-direction holds flits for a replay, the event waits for the hold to drain.
+A flit's events leave the checker about six cycles after its last headers are
+taken. A record waits for the other direction's watermark, which stays
+``RebuildMarkLag`` plus five cycles behind the present while nothing is held,
+so its event leaves at least 54 cycles after the transaction's arrival. While
+the other direction holds flits for a replay, the event waits for the hold to
+drain.
 
 The checker's sequence rules are those of the tracker and the matcher:
 acknowledgement of an unsent flit, replay of a flit never sent, and NAK with no
@@ -1331,7 +1602,7 @@ without being counted.
      - 1
    * - Completion timer of the checker
      - timer
-     - 2
+     - 4
 
 Only the queues of the aligners, rebuilders, checkers and timers merge
 repeats. The CRC checker, the tracker, the matchers, the framers and the
@@ -1362,13 +1633,22 @@ Comparators
 Comparator k selects a source, a direction and a field in CMP_SEL_k and holds
 a value and a mask in CMP_VALUE_k and CMP_MASK_k. It matches in a cycle when
 at least one item of its source and direction in that cycle has
-``(field & mask) == (value & mask)``, with the field zero-extended to 32 bits.
-Value bits above the field's width therefore take part, so a comparator whose
-masked value has a bit set above the field's width never matches. A comparator
-also never matches when its field code is not in the table below, or when its
-SOURCE or DIR is 3. The direction of a flit record or an event is its ``dir``,
-and that of a transaction is the direction of the stream that carried it. The
-value and mask read back as written, whatever the field.
+``(field & mask) == (value & mask)``. A comparator never matches when its
+field code is not in the table below, or when its SOURCE or DIR is 3. The
+direction of a flit record or an event is its ``dir``, and that of a
+transaction is the direction of the stream that carried it.
+
+A comparator keeps its setting only in the form that it compares with, because
+a second copy as written would take 512 flops over the eight comparators. The
+mask keeps the bits inside the field's width, and the value keeps the bits
+that the mask selects. Every other bit of CMP_VALUE_k and CMP_MASK_k reads
+back as 0 and takes no part in the compare, so bits written above the field's
+width are ignored. A write to byte 0 of CMP_SEL_k sets the mask to ones across
+the new field's width and the value to 0. You should therefore write CMP_SEL_k
+first, then CMP_VALUE_k and CMP_MASK_k in either order. A mask bit that a
+later write sets is compared with a value bit of 0 until CMP_VALUE_k is
+written again. A field code outside the table has a width of 0, so its mask
+reads back as 0.
 
 .. list-table:: Comparator fields
    :header-rows: 1
@@ -1678,7 +1958,7 @@ address, so the map spans 4 KiB. Every register is one aligned 32-bit word.
 Transfers complete with zero wait states: once the block is out of reset,
 ``pready`` is high in every access phase. The register file holds the link,
 matcher and checker configuration, the alignment status, the interrupt
-registers, an 8-entry log of merged events and the shadow copies of the
+registers, a 4-entry log of merged events and the shadow copies of the
 statistics counters. It passes transfers to the TRIGGER, CAPTURE and
 CAPTURE_WINDOW blocks on to the trigger and the capture ring, which answer
 them with the same timing and the same rules.
@@ -2192,13 +2472,13 @@ Event log
 ~~~~~~~~~
 
 Every event that leaves the merger on ``lmon_host_event`` is also written into
-the event log, a FIFO of 8 entries, at the end of the cycle in which it is
+the event log, a FIFO of 4 entries, at the end of the cycle in which it is
 presented. You read the oldest entry through EVLOG_EVENT, EVLOG_TS_LO and
 EVLOG_TS_HI in any order, because the entry does not change until you remove
 it with a write to EVLOG_POP. Reading an empty log returns 0. A pop of an
 empty log does nothing.
 
-When the log holds 8 entries, a new event is counted in EVENT_LOST and sets
+When the log holds 4 entries, a new event is counted in EVENT_LOST and sets
 IRQ_STATUS.EVENT_LOST. A pop that completes at the same clock edge makes room
 first, so that event is logged.
 
@@ -2216,10 +2496,10 @@ first, so that event is logged.
    * - 0x020
      - EVLOG_STATUS
      - COUNT
-     - 3:0
+     - 2:0
      - RO
      - 0
-     - Entries in the log, 0 to 8
+     - Entries in the log, 0 to 4
 
 .. list-table:: EVLOG_EVENT
    :header-rows: 1
@@ -2325,8 +2605,45 @@ Every field of the units' statistics outputs drives its own live counter. The
 increments come straight from the units, several counters can move in one
 cycle, and some add more than one at a time (the meaning column gives the
 largest step). A unit's pulse is registered once on entry, so it reaches its
-live counter at the second clock edge after the pulse. The flit counters are 48 bits wide and the others 32
-bits. Every counter saturates: a counter at all ones stays there.
+live counter at the second clock edge after the pulse. Every counter
+saturates: a counter at all ones stays there. The bits of a register above
+its counter's width read as 0.
+
+The flit counters are 48 bits wide. Every other counter has the smallest
+width that cannot saturate within half a second at the worst rate the counter
+can see, so you never read a saturated value if you snapshot and clear the
+counters at least twice a second. A direction completes at most one flit every
+eight cycles, which is 53.1 million flits a second at 425 MHz, and no beat
+carries more than 16 transaction headers.
+
+.. list-table:: Counter widths
+   :header-rows: 1
+
+   * - Width
+     - Counters
+     - Worst rate
+     - Time to saturate
+   * - 48
+     - ALIGN_FLIT, CRC_CLEAN, TRACK_NEW, TRACK_IDLE, REBUILD_DELIVERED
+     - One a flit
+     - 61 days
+   * - 32
+     - CRC_SYMBOLS, FRAME_HEADERS, CHECK_UNCHECKED, CHECK_CREDIT_OVERFLOW,
+       CHECK_TAG_REUSE, CHECK_UNEXPECTED, CHECK_LENGTH_ERROR,
+       CHECK_UNVERIFIABLE, EVENT_LOST
+     - Up to 17 a cycle (EVENT_LOST). CHECK_UNCHECKED can add 62 in one
+       cycle, but never counts more headers than are framed
+     - 0.59 s
+   * - 28
+     - ALIGN_OS_BEAT, ALIGN_ACQUIRED, ALIGN_LOST, ALIGN_OVERFLOW,
+       REBUILD_WINDOW_DROP, REBUILD_GAP, CHECK_TIMEOUT
+     - One a cycle
+     - 0.63 s
+   * - 25
+     - Every other counter, each of which counts at most one flit, NAK or
+       replay of its direction or of the opposite one
+     - One a flit
+     - 0.63 s
 
 You never read a live counter. Writing 1 to CTRL.SNAPSHOT copies every live
 counter, and the timestamp of the snapshot cycle, into read-only shadows at
@@ -2383,28 +2700,28 @@ are at the same offsets plus 0x100.
    * - 0x408
      - ALIGN_OS_BEAT
      - COUNT
-     - 31:0
+     - 27:0
      - RO
      - 0
      - Ordered-set beats
    * - 0x40C
      - ALIGN_ACQUIRED
      - COUNT
-     - 31:0
+     - 27:0
      - RO
      - 0
      - Acquisitions of alignment
    * - 0x410
      - ALIGN_LOST
      - COUNT
-     - 31:0
+     - 27:0
      - RO
      - 0
      - Losses of alignment
    * - 0x414
      - ALIGN_OVERFLOW
      - COUNT
-     - 31:0
+     - 27:0
      - RO
      - 0
      - Gearbox overflows
@@ -2437,28 +2754,28 @@ are at the same offsets plus 0x100.
    * - 0x428
      - CRC_CORRECTED
      - COUNT
-     - 31:0
+     - 24:0
      - RO
      - 0
      - Corrected flits
    * - 0x42C
      - CRC_UNCORRECTABLE
      - COUNT
-     - 31:0
+     - 24:0
      - RO
      - 0
      - Uncorrectable flits
    * - 0x430
      - CRC_MISCORRECTED
      - COUNT
-     - 31:0
+     - 24:0
      - RO
      - 0
      - Miscorrected flits
    * - 0x434
      - CRC_ERROR
      - COUNT
-     - 31:0
+     - 24:0
      - RO
      - 0
      - Flits with a CRC error and no FEC error
@@ -2512,42 +2829,42 @@ are at the same offsets plus 0x100.
    * - 0x450
      - TRACK_REPEAT
      - COUNT
-     - 31:0
+     - 24:0
      - RO
      - 0
      - Repeated payload flits
    * - 0x454
      - TRACK_RESERVED
      - COUNT
-     - 31:0
+     - 24:0
      - RO
      - 0
      - Good flits with a reserved type or NAK kind
    * - 0x458
      - TRACK_ACK
      - COUNT
-     - 31:0
+     - 24:0
      - RO
      - 0
      - Acknowledgements routed to the opposite direction
    * - 0x45C
      - TRACK_NAK_SELECTIVE
      - COUNT
-     - 31:0
+     - 24:0
      - RO
      - 0
      - Selective NAKs
    * - 0x460
      - TRACK_NAK_GOBACK
      - COUNT
-     - 31:0
+     - 24:0
      - RO
      - 0
      - Go-back NAKs
    * - 0x464
      - TRACK_ACK_UNSENT
      - COUNT
-     - 31:0
+     - 24:0
      - RO
      - 0
      - Acknowledgements of a flit that was never sent
@@ -2580,14 +2897,14 @@ are at the same offsets plus 0x100.
    * - 0x478
      - REBUILD_DUPLICATE
      - COUNT
-     - 31:0
+     - 24:0
      - RO
      - 0
      - Duplicates dropped
    * - 0x47C
      - REBUILD_WINDOW_DROP
      - COUNT
-     - 31:0
+     - 27:0
      - RO
      - 0
      - Flits dropped beyond the window while a NAK was pending, and held
@@ -2595,14 +2912,14 @@ are at the same offsets plus 0x100.
    * - 0x480
      - REBUILD_GAP
      - COUNT
-     - 31:0
+     - 27:0
      - RO
      - 0
      - Gaps declared
    * - 0x484
      - REBUILD_LATE_REPLAY
      - COUNT
-     - 31:0
+     - 24:0
      - RO
      - 0
      - Late replays
@@ -2621,49 +2938,49 @@ are at the same offsets plus 0x100.
    * - 0x488
      - MATCH_SELECTIVE
      - COUNT
-     - 31:0
+     - 24:0
      - RO
      - 0
      - Replays classified selective
    * - 0x48C
      - MATCH_GOBACK
      - COUNT
-     - 31:0
+     - 24:0
      - RO
      - 0
      - Replays classified go-back
    * - 0x490
      - MATCH_TIMEOUT
      - COUNT
-     - 31:0
+     - 24:0
      - RO
      - 0
      - Replays classified timeout
    * - 0x494
      - MATCH_MISMATCH
      - COUNT
-     - 31:0
+     - 24:0
      - RO
      - 0
      - Replays whose content differs from the original
    * - 0x498
      - MATCH_UNSENT
      - COUNT
-     - 31:0
+     - 24:0
      - RO
      - 0
      - Replays of a flit that was never sent
    * - 0x49C
      - MATCH_NAK_NO_REPLAY
      - COUNT
-     - 31:0
+     - 24:0
      - RO
      - 0
      - NAKs whose no-replay timer expired
    * - 0x4A0
      - MATCH_NAK_UNSEEN
      - COUNT
-     - 31:0
+     - 24:0
      - RO
      - 0
      - NAKs retired by the far end's acknowledgement with no replay seen good
@@ -2689,7 +3006,7 @@ are at the same offsets plus 0x100.
    * - 0x4A8
      - FRAME_ERROR
      - COUNT
-     - 31:0
+     - 24:0
      - RO
      - 0
      - Framing errors
@@ -2744,7 +3061,7 @@ are at the same offsets plus 0x100.
    * - 0x4C0
      - CHECK_TIMEOUT
      - COUNT
-     - 31:0
+     - 27:0
      - RO
      - 0
      - Completion timeouts
@@ -2890,14 +3207,14 @@ listed and answer with ``pslverr``.
      - 31:0
      - RW
      - 0
-     - Value compared with the field
+     - Value compared with the field, kept only under the mask
    * - 0x118
      - CMP_MASK_0
      - MASK
      - 31:0
      - RW
      - 0
-     - Bits of the zero-extended field that take part
+     - Bits of the field that take part, kept only inside its width
    * - 0x120
      - CMP_SEL_1
      - SOURCE
@@ -2925,14 +3242,14 @@ listed and answer with ``pslverr``.
      - 31:0
      - RW
      - 0
-     - Value compared with the field
+     - Value compared with the field, kept only under the mask
    * - 0x128
      - CMP_MASK_1
      - MASK
      - 31:0
      - RW
      - 0
-     - Bits of the zero-extended field that take part
+     - Bits of the field that take part, kept only inside its width
    * - 0x130
      - CMP_SEL_2
      - SOURCE
@@ -2960,14 +3277,14 @@ listed and answer with ``pslverr``.
      - 31:0
      - RW
      - 0
-     - Value compared with the field
+     - Value compared with the field, kept only under the mask
    * - 0x138
      - CMP_MASK_2
      - MASK
      - 31:0
      - RW
      - 0
-     - Bits of the zero-extended field that take part
+     - Bits of the field that take part, kept only inside its width
    * - 0x140
      - CMP_SEL_3
      - SOURCE
@@ -2995,14 +3312,14 @@ listed and answer with ``pslverr``.
      - 31:0
      - RW
      - 0
-     - Value compared with the field
+     - Value compared with the field, kept only under the mask
    * - 0x148
      - CMP_MASK_3
      - MASK
      - 31:0
      - RW
      - 0
-     - Bits of the zero-extended field that take part
+     - Bits of the field that take part, kept only inside its width
    * - 0x150
      - CMP_SEL_4
      - SOURCE
@@ -3030,14 +3347,14 @@ listed and answer with ``pslverr``.
      - 31:0
      - RW
      - 0
-     - Value compared with the field
+     - Value compared with the field, kept only under the mask
    * - 0x158
      - CMP_MASK_4
      - MASK
      - 31:0
      - RW
      - 0
-     - Bits of the zero-extended field that take part
+     - Bits of the field that take part, kept only inside its width
    * - 0x160
      - CMP_SEL_5
      - SOURCE
@@ -3065,14 +3382,14 @@ listed and answer with ``pslverr``.
      - 31:0
      - RW
      - 0
-     - Value compared with the field
+     - Value compared with the field, kept only under the mask
    * - 0x168
      - CMP_MASK_5
      - MASK
      - 31:0
      - RW
      - 0
-     - Bits of the zero-extended field that take part
+     - Bits of the field that take part, kept only inside its width
    * - 0x170
      - CMP_SEL_6
      - SOURCE
@@ -3100,14 +3417,14 @@ listed and answer with ``pslverr``.
      - 31:0
      - RW
      - 0
-     - Value compared with the field
+     - Value compared with the field, kept only under the mask
    * - 0x178
      - CMP_MASK_6
      - MASK
      - 31:0
      - RW
      - 0
-     - Bits of the zero-extended field that take part
+     - Bits of the field that take part, kept only inside its width
    * - 0x180
      - CMP_SEL_7
      - SOURCE
@@ -3135,14 +3452,14 @@ listed and answer with ``pslverr``.
      - 31:0
      - RW
      - 0
-     - Value compared with the field
+     - Value compared with the field, kept only under the mask
    * - 0x188
      - CMP_MASK_7
      - MASK
      - 31:0
      - RW
      - 0
-     - Bits of the zero-extended field that take part
+     - Bits of the field that take part, kept only inside its width
 
 .. list-table:: Sequencer states
    :header-rows: 1
@@ -3688,11 +4005,14 @@ per event as the cycle in which the event appears on ``lmon_host_event``
 minus the event's ``ts``, and print the maximum.
 
 A flit held behind a missing flit cannot be checked in order until the replay
-arrives. A run of k held flits drains at four cycles per flit, so a
-stream-level violation in held flit k is reported up to about 37 + 4k cycles
-after the replay's last beat. No release rate within the area budget meets 64
-cycles for a full hold of 32 flits. This case is measured separately from the
-replay's last beat, and stands in the known-issues list with its figure.
+arrives. A run of k held flits drains at five cycles per flit at best (a
+metadata read and four beats), and slower while arriving flits take the hold
+banks or the checker takes dense beats. A stream-level violation in held flit
+k is therefore reported about 37 + 5k cycles or more after the replay's last
+beat. No release rate within the area
+budget meets 64 cycles for a full hold of 32 flits. This case is measured
+separately from the replay's last beat, and stands in the known-issues list
+with its figure.
 
 Sizes
 -----
@@ -3808,47 +4128,66 @@ made because a concrete case failed under the plan's rule.
        only the ``start`` is wrong. The next flit then shows a second framing
        error, and the checker reports violations of transactions that were
        never sent.
-   * - The checker takes four headers per cycle per direction
-     - A flit arrives every 9.06 cycles at x4 and 24 Gb/s. One-dword posted
-       writes and one-dword completions carry 29.5 headers per flit, which is
-       3.3 per cycle. Reads are bounded by their completions in the other
-       direction, which carry at least two dwords, so sustained reads are also
-       at most 29.5 per flit. A burst of one-dword reads at 59 per flit holds
-       at most 256 reads (the tag space). Taken at four per cycle, it lags its
-       arrival by about 25 cycles, which the rebuilder's pause absorbs with
-       under three flits held. The four data banks of a table already limit
-       the reads, or the completions, of one direction to four per cycle.
-       Back-to-back credit updates at 59 per flit carry nothing new, and they
-       are the one legal pattern that can overrun the queue. Their lost
-       headers are counted and reported as stated above.
-   * - A presentation holds the next four headers of its beat in slot order
-     - Fixed quarters of four slots wasted lanes. One-dword posted writes put
-       a header in every other slot, so a beat of eight headers took four
-       cycles at two headers a cycle, and legal traffic overran the queue.
-   * - The rebuilder releases despite the pause when three or fewer hold slots
-       or window positions are left
-     - A paused rebuilder kept holding until new flits fell outside its window
-       and were declared lost, although the link had delivered them.
+   * - The rebuilder's hold memory is the checker's queue, and the checker
+       keeps one group of up to four headers per direction
+     - The two queues of eight 64-byte beats took about 20,000 of the
+       checker's 58,425 cells. The group registers, the selection of the
+       next four headers of the held beat and the check-stage registers take
+       about 2,100 cells per direction in synthesis of the checker alone, in
+       which the whole checker takes 45,459 cells (``make synth
+       SYNTH_TOP=blm_proto_check SYNTH_HIERARCHY=in_place``).
+   * - A group holds headers of one beat only, taken at up to four a cycle
+     - A beat with n headers takes max(1, ceil(n/4)) cycles, so the checker
+       keeps pace with flits of up to eight headers a beat, 32 a flit time,
+       which covers one-dword writes (29.5 a flit). Filling a group across
+       beats would need up to three more header registers and a selection
+       over seven places per direction, and denser runs wait in the hold
+       memory instead.
+   * - A group waits in its own registers until all its headers are served,
+       and the banks are given out from those registers
+     - With the banks given out straight from the held beat, the take path ran
+       through the header selection and both directions' arbitration and
+       missed 425 MHz by 451 ps in synthesis of the checker alone. The
+       direction without priority stays off every bank that the other
+       direction's group may use, so neither arbitration waits for the other.
+   * - The rebuilder releases without the framer's ready when three or fewer
+       hold slots or window positions are left, or while a flit beyond the
+       window waits
+     - A release that waited for the ready kept holding until new flits fell
+       outside its window and were declared lost, although the link had
+       delivered them.
+   * - The release reads the slot's metadata row before beat 0
+     - The checker must not wait for a later beat of a flit before it takes
+       the flit's first headers, because a stalled framer holds that beat
+       back and the release would wait on itself. Keeping the arrival time of
+       40 slots in flops would take 2,560 flops. The extra read needs no ready
+       and shows nothing on the stream, so it costs one bank read per flit and
+       the 64-bit arrival time that the release keeps for the flit's beats.
+       The flit's status is taken from the same row, so the slot table no
+       longer keeps a status bit per slot. In synthesis of the rebuilder
+       alone the two changes together moved it from 6,876 to 6,929 cells.
+   * - The framer holds four items, in its two stages and a skid queue of two
+       beats, behind a registered ready
+     - The ready reaches the release one cycle after the framer decides it, and
+       a beat read in that cycle reaches the framer one cycle later, so the
+       framer must keep room for the beat on its way. With three places the
+       release read at most three beats in every four cycles, and a held run
+       of 32 flits drained at about 9 cycles a flit in the top-level test of
+       held-flit latency, no faster than flits arrive at full rate. With four
+       places the ready stays high while the checker takes every beat, and
+       the same run drained at about 6.7 cycles a flit. In synthesis of the
+       framer alone, the first skid entry, the arrival time carried on every
+       beat and the ready raised the framer from 3,117 to 5,057 cells, and the
+       second skid entry to 6,846.
    * - A credit limit applies only to transactions that arrived after its
        update, not to one of the same cycle
      - The flits of the two directions can arrive in the same cycle, and the
        rule did not say which one comes first. The transaction-level
        reference model makes the same choice.
-   * - Timeouts are found by a sweep of one row of eight tags per cycle, and
-       each read keeps the tick count of its entry modulo eight
-     - A 2-bit age per tag that every tick advances, and a search of 256 tags
-       for the next timeout to report, took about 10,000 cells for the two
-       tables. The sweep needs a tick period of at least 256 cycles to reach
-       every read before its count wraps.
    * - The outstanding-read table keeps each read's length and flit sequence
      - Every length code is legal, so a length error can only come from
        comparing a completion with its read, and each timeout must be reported
        with the sequence of the read's own flit.
-   * - Checks that the known state already satisfies pass at once, and only
-       apparent failures wait for the other direction's watermark
-     - When both directions hold flits for a replay, each waits for the
-       other's watermark and neither moves. Credit limits only grow, so a
-       transaction within the latest known limit can pass at once.
    * - The per-tag data of the outstanding-read tables sits in eight
        64 x 28 SRAM macros, four per table by tag bits 1:0, and keeps a
        12-bit fold of the requester ID
@@ -3858,24 +4197,59 @@ made because a concrete case failed under the plan's rule.
        bits. With the fold the tables take 14,336 bits, 55.875 KiB in all.
        The fold catches every requester that differs in one bit or only in
        bits 15:12, which the low 12 bits alone would miss.
-   * - The valid bits are split into eight banks and the data into four, and a
-       presentation is served in slot order up to the first header whose bank
-       is taken
-     - A table read and written by four headers of each direction in one
-       cycle needs eight 256-way decoders and lookups per table. Banks give
-       each header one 32-way lookup, and the bank's port serves its first
-       header whether or not that header is served, so the lookups that find
-       apparent failures need no 256-way lookups of their own (about 3,000
-       cells for the two tables). One-dword reads come at 59 a flit, in
-       bursts of at most 256, and completions at 29.5 a flit. Reads and
-       completions with consecutive tags are taken at four a cycle, and the
-       pause holds back at most two flits during a burst in the unit test.
-   * - A tag check that cannot be parked puts its table in doubt for eight
-       ticks
-     - Such a check leaves its table one step off the link, with a read that
-       should have gone or one that is missing. The stale entry would later
-       time out or meet a completion that is not its own. Eight ticks outlast
-       the timeout of every read entered in that time.
+   * - Apparent failures are kept in the table entry they concern or in
+       one of two watch records per table, and neither direction waits for the
+       other
+     - Parking checks stopped a direction when its two places were full, and
+       holding the other direction for up to 48 cycles let a replay in one
+       direction stall the other. With a full hold in one direction while the
+       other carries the completions of its reads, the completions filled
+       both places and their direction overran. An early completion now
+       marks its tag, and the read that comes later pairs with it. The tag
+       state (two bits), its age, two watch records, the sweep and the
+       service path take about 11,700 cells per table in synthesis of the
+       checker alone.
+   * - Each table queues 16 early completions without a record and decides
+       them in order as the watermark passes them
+     - Every unexpected completion on a clean link waits for the other
+       direction's watermark, which lags the present by about 53 cycles. A
+       burst after a reset filled both watch places, and the sweep's coarse
+       time then reported the rest 100 to 900 cycles late. The queue reports
+       them at the watermark, several of one flit in one event, with a worst
+       latency of 64 cycles in the reset tests. Eight places were not enough
+       for those bursts. The queue, its tag comparisons and a timer queue of
+       four events take about 4,100 cells per table, 53,906 cells for the
+       checker alone (``make synth SYNTH_TOP=blm_proto_check
+       SYNTH_HIERARCHY=in_place``).
+   * - Each tag keeps a 3-bit tick count, and the sweep reads one row of four
+       tags a cycle
+     - The sweep reaches every tag in 64 cycles, well within the four tick
+       periods of at least 256 cycles each that the count leaves before it
+       wraps. The third bit keeps the timeout at three to four periods, as
+       before, for 256 flops per table.
+   * - The checker keeps bits 15:0 of every time
+     - Every credit and tag decision compares times. With 32-bit times the
+       checker took 66,564 cells in its first synthesis, and the comparisons
+       were about a tenth of the gates. Sixteen bits cover 77 us, far beyond
+       the longest hold.
+   * - Each direction keeps one pending credit record per class, decided only
+       on limits that arrived before its transaction
+     - A parked credit check decided late on the two newest limits, which had
+       arrived after it and could lie more than 2^15 credits past its count,
+       and the modular comparison then read a count within its limit as an
+       overflow.
+   * - The credit limits of a class are a base and two recent limits
+     - With only the two newest limits, two updates that arrived after a
+       transaction but were checked before it pushed out the limit in force
+       and made the check unverifiable on a clean link. A recent limit joins
+       the base when this direction's watermark passes it, which is exact.
+       Credit accounting takes about 6,150 cells per direction, of which the
+       order of the kept limits, worked out a cycle ahead to keep the check
+       path short, is a few hundred.
+   * - The per-direction parts are instances of one module in a generate
+       loop
+     - The intake, credit, table and report logic of the two directions were
+       written out twice. One source per part keeps the two directions equal.
    * - The merger's queues hold one to four entries by source, and keep bits
        31:0 of the timestamp
      - Four entries of 89 bits for each of the 16 sources take about 5,700
@@ -3889,17 +4263,33 @@ made because a concrete case failed under the plan's rule.
        seven queues whose sources present at most one event per flit saved
        about 540 cells. The merger's bound checker asserts that no repeat
        ever reaches those queues.
-   * - The event log holds 8 entries
-     - Each entry keeps 89 bits in flops, and halving the log from 16 entries
-       saved 1,028 cells in synthesis of the register file alone. The log is
-       a convenience for software. Every event also leaves on
-       ``lmon_host_event``, the statistics counters count the causes of the
-       events, and an event that finds the log full is counted in EVENT_LOST
-       and sets IRQ_STATUS.EVENT_LOST, so nothing is dropped silently. Eight
-       entries keep the first events of a fault in order with their
-       timestamps. A sustained burst overruns a log of any depth, because the
-       merger can present an event every cycle and you need four transfers to
-       read and pop one entry.
+   * - The event log holds 4 entries
+     - Each entry keeps 89 bits in flops. Halving the log from 16 entries
+       saved 1,028 cells, and halving it again from 8 saved 583, in synthesis
+       of the register file alone. The log is a convenience for software.
+       Every event also leaves on ``lmon_host_event``, the statistics counters
+       count the causes of the events, and an event that finds the log full is
+       counted in EVENT_LOST and sets IRQ_STATUS.EVENT_LOST, so nothing is
+       dropped silently. Four entries keep the first events of a fault in
+       order with their timestamps. A sustained burst overruns a log of any
+       depth, because the merger can present an event every cycle and you need
+       four transfers to read and pop one entry.
+   * - Only the flit counters are 48 bits wide, and the others take the width
+       of their worst rate
+     - A counter bit costs about three cells: a live flop, a shadow flop and
+       its share of the read multiplexer. A shadow that keeps only the change
+       since the snapshot would need as many bits as a copy, because the
+       shadows must hold for as long as you wait before the next snapshot, so
+       the copy stays and the widths shrink instead. The live counters keep
+       their high parts in one ring per width, which takes the carries of
+       narrow local low parts one counter a cycle, and the snapshot copies the
+       rings, the low parts and the pending carries. A carry that finds its
+       high part at all ones stays pending, and that pair reads as a
+       saturated counter, so no counter keeps a saturation flag. In synthesis
+       of the register file alone, narrowing the 32-bit counters to 25 and 28
+       bits saved 689 cells, one ring for the flit-rate counters of both
+       directions instead of one per direction saved 157, and dropping the
+       saturation flags saved 325.
    * - Full records are written into four spare slots of the capture ring and
        enter the ring through a slot map when their flit record keeps them, so
        the ring holds 124 full records instead of 128

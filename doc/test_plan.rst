@@ -53,13 +53,17 @@ Environment
    * - Transaction model and scoreboard
      - Frames the rebuilt streams and checks their transactions from the
        specification's rules, and compares the framer's and checker's events
-       and counters with the result. Where the specification allows a range
-       (a timeout between three and four ticks, checks after a gap, a full
-       parked queue, a completion checked before an earlier tag reuse) the
-       range is checked, and every check that is not reported must be
-       counted unverifiable. A tag check that certainly finds its table in
-       doubt must not be reported. The transaction tests always compare, and
-       any other test does so with ``+check_txn``
+       and counters with the result. Checks follow the arrival order of both
+       directions, and the model times every header from the cycle its beat
+       is shown on the rebuilt stream. Where the specification allows a range
+       (a timeout between three and four ticks, doubt that ends between seven
+       and eight ticks, checks near an overrun, and a watermark that passes
+       while the other direction drains a stored run) the range is checked,
+       and every check that is not reported must be counted unverifiable. A tag check that
+       certainly finds its table in doubt must not be reported. Every
+       transaction test prints how many checks the model left open, and the
+       tests on a clean link with no hold require none. The transaction tests
+       always compare, and any other test does so with ``+check_txn``
    * - Reference code package
      - GF(2^8) arithmetic, FEC encoding and decoding, CRC-64, flit status and
        content signature, checked against reedsolo and galois on stored
@@ -89,6 +93,12 @@ Tests
        simulation of the whole block reaches: both timestamp words of every
        event log entry. It then presents three events more than the log
        holds and reads the full log, EVENT_LOST and the interrupt
+   * - ``regs_stat_width``
+     - The register file alone, counting exact runs in a 25-bit, a 28-bit and
+       a 32-bit counter, then running the 25-bit counter 64 past its range:
+       it reads all ones, stays there under further increments, and a
+       snapshot with clear reads it before the clear. The higher bits of the
+       narrow counters read 0
    * - ``ref_code``
      - The reference code package against the stored reedsolo, galois and
        CRC vectors
@@ -104,6 +114,14 @@ Tests
    * - ``fec_reset``, ``fec_reset_ready``, ``fec_flush``, ``fec_init``
      - Reset and flush in mid-traffic, a flit offered in the first cycle after
        each, and runs from a random initial state
+   * - ``txn_frame_*``
+     - The framer alone against a framing model written from the
+       specification, with random take from the checker and items driven
+       without the ready. Each item must appear at the output in the cycle the
+       specification gives and stay there until it leaves, the ready and
+       every eviction must follow the rule of four places, and every header,
+       framing error and count must match. ``backpressure`` takes the output
+       in 30% of cycles and drives a quarter of the items without the ready
    * - ``tb_smoke``
      - Clean traffic both ways, every counter and register read over APB,
        also from a random initial state
@@ -140,6 +158,13 @@ Tests
        realign gap (``realign_held``) and late copies of a gapped flit
        (``late_copies``). An outage in these tests is a run of flits that fail
        their CRC at the tap only, so the aligner stays confirmed
+   * - ``tb_late_at_gap``
+     - 27 trials that each lose flits A and A+8 at the tap only and send a
+       timer replay of A after A's marker, stepped by one cycle a trial
+       around the marker of A+8. Every copy is a late replay with its own
+       ``EV_LATE_REPLAY``, and REBUILD_LATE_REPLAY and REBUILD_GAP read 27
+       and 54. The test prints how close each late replay came to the second
+       gap event
    * - ``tb_realign_twice``
      - Two runs of 300 bad flits one good flit apart, each losing the
        sequence state and ending in its own realign gap
@@ -211,7 +236,10 @@ Tests
        direction must report at least one
    * - ``tb_txn_tag_reuse``, ``tb_txn_unexpected_completion``
      - Reads on a tag that is still outstanding, and completions that no read
-       asked for, from both partners
+       asked for, from both partners. ``tb_txn_tag_reuse`` then reuses a tag
+       in a flit that dir 0 holds behind a lost flit, while dir 1 answers the
+       older read at once, so the completion arrives after the reuse but
+       reaches the checker first. The reuse must be reported once
    * - ``tb_txn_short_completion``, ``tb_txn_long_completion``,
        ``tb_txn_requester_mismatch``
      - Completions one dword longer, half as long, or with another requester
@@ -227,8 +255,29 @@ Tests
        a mismatch or a gap without a framing error
    * - ``tb_txn_dense_reads``, ``tb_txn_dense_writes``
      - Second review S5: back-to-back flits of one-dword reads (59 headers a
-       flit) or one-dword posted writes in both directions at x4 and 24 Gb/s.
-       No header unchecked and no overrun
+       flit) or one-dword posted writes in both directions at x4 and 24 Gb/s,
+       the reads in bursts of three flits. No header unchecked, no check
+       unverifiable and no overrun, so every header is checked
+   * - ``tb_txn_table_rate``
+     - One-dword reads of dir 0 answered by one-dword completions of dir 1
+       for 2,000 flits, which need 59 entries a flit time in table 0 against
+       36. The test prints both rates. Every unchecked header is reported in an
+       overrun event and counted, and the streams are complete and intact
+   * - ``tb_txn_table_mix``
+     - Reads and two-dword writes of dir 0 with the completions of dir 1,
+       about 30 headers a flit time in dir 0 against 32 and 32 entries a flit
+       time in table 0 against 36. No overrun and no open check
+   * - ``tb_txn_hold_answers``
+     - A full selective hold of 32 flits in dir 0 while dir 1 carries the
+       completions of dir 0's reads. Dir 1 neither overruns nor counts a
+       check unverifiable
+   * - ``tb_txn_credit_wrap``
+     - Posted credits granted 32,767 ahead, and runs of three flits of dir 0
+       lost at the tap only, so the monitor holds dir 0 while the far side
+       keeps granting, and the count of dir 0 falls short of the lost
+       credits. Writes are then judged against limits more than 32,767
+       credits above their count, and none may be reported as a credit
+       overflow
    * - ``tb_txn_review_s3``
      - Second review S3: both directions hold flits behind a lost flit at the
        same time, with a tag reuse and a short completion in held flits of
@@ -248,7 +297,9 @@ Tests
        held flit E+1 to E+32. The test prints each reporting latency from the
        replay's last beat beside the specification's estimate of about
        37 + 4k cycles, and fails when a held flit reports nothing or reports
-       later than the required 64 cycles
+       later than the required 64 cycles. Eight flits sent after the hold
+       carry the same violation, and their latency from their own arrival is
+       printed and held to 64 cycles as well
    * - ``tb_txn_review_r6``
      - Design review R6: a flit of 59 tag reuses, each counted as a reuse or
        as unverifiable. Eight ticks later 236 reads time out at one tick
@@ -267,8 +318,9 @@ Tests
    * - ``tb_trigger_flit_fields``
      - Each flit record field as a comparator source, in one direction or
        either. The record before the capture's trigger record must be the one
-       that completed the trigger. A value above the field's width and a field
-       code outside the table never match
+       that completed the trigger. A value bit above the field's width is not
+       kept, so that comparator matches on the field, and a field code
+       outside the table never matches
    * - ``tb_trigger_txn``
      - Each transaction field, then design review R13: two ANDed comparators
        matching two different writes of one checker presentation fire, the
@@ -360,33 +412,165 @@ as well.
        symbols, and every flit must be delivered
      - Two corrected symbols in one flit
 
-``make coverage JOBS=3`` gave the figures below and passed the target. It
-ran on the shared eight-core build machine with little else running (a load
-average of 2 to 6). The same target took 20 minutes while other builds kept
-the load average between 33 and 47. The throughput and correction tests are left to ``make test``, because their
-200,000 and 112,000 flits ran 16 minutes and over 30 minutes in Verilator.
+The rebuilder's park queue is reached only when a flit arrives 64 or more
+positions beyond E with no NAK pending, which takes an outage of the direction
+and of its acknowledgements at once. The tests below make that case. The
+carry into the upper half of the timestamp comes only after 2^32 cycles, so
+the 8-bit counter of ``timestamp_s1`` is counted for it. Every memory of the
+full-size design maps to macros, so ``ram_sp_s1`` is counted for the flop
+arrays of the RAM wrapper.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and checks
+   * - ``tb_coverage_park``
+     - Both directions at x4 and 8 Gb/s. Direction 0 is hidden at the tap for
+       80 flits and direction 1 for 200 from the same cycle, so the first flit
+       of direction 0 after its outage is parked. Every hidden position must
+       be declared an overflow gap, with no lost or realign gap and no window
+       drop, and every other flit must be delivered
+   * - ``tb_coverage_park_copy``
+     - The same with 100 hidden flits, and the first flit after the outage
+       sent twice back to back, so that both copies are parked. The copy must
+       be the one duplicate of direction 0
+   * - ``tb_coverage_park_full``
+     - The same as ``tb_coverage_park`` at 24 Gb/s, where a third flit finds
+       the queue full. It must be dropped and later declared an overflow gap.
+       The reference model has no park queue and expects that flit delivered,
+       so the test is a known failure and is left out of the coverage list
+   * - ``tb_coverage_seed_copy``
+     - Both directions pause until the link is idle, the monitor is flushed,
+       and direction 0 resumes behind ordered sets with a copy of its last
+       flit. The copy must be dropped as a duplicate, and direction 0 must
+       deliver every new flit from the next one on with no gap
+   * - ``tb_coverage_flush_os``
+     - The same with the first ordered set of each direction driven in the
+       flush cycle. ALIGN_OS_BEAT must not count it. The design counts it in
+       both directions, so the test is a known failure
+
+``make coverage JOBS=3`` gave the figures below, before and after the park,
+seeding and unit tests above were added, and passed the target both times.
+The throughput and correction tests are left to ``make test``, because
+their 200,000 and 112,000 flits ran 16 minutes and over 30 minutes in
+Verilator. Run times depend mostly on the load of the shared eight-core
+machine: the second run took 15 minutes (509 s to build) at a load average
+of 20 to 55, and the first took 69 minutes at 45 to 110.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - Result
+     - Before
+     - After
    * - Tests passed and counted
      - 62 of 62
+     - 67 of 67
    * - Lines
      - 3,707 of 3,765 (98.5%)
+     - 3,736 of 3,774 (99.0%)
    * - Branches
      - 1,034 of 1,099 (94.1%)
-   * - Modules below 90% of branches
-     - ``blm_rebuild_decide`` (73.5%), ``blm_timestamp`` (75.0%),
-       ``blm_txn_frame`` (82.9%), ``blm_rebuild_arrival`` (83.3%),
-       ``blm_check_report`` (85.7%), ``blm_proto_check`` (86.4%) and
-       ``blm_check_queue`` (87.5%)
+     - 1,047 of 1,105 (94.8%)
    * - Cover point bins hit
      - 52 of 52
-   * - Run time
-     - 8 minutes, of which 254 s to build and 230 s for the tests. The
-       tests took 689 s in all, and the longest (``tb_mixed_s11``) 66 s
+     - 52 of 52
+
+The branches of the modules that changed, and of those still below 90%,
+are as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Before
+     - After
+   * - ``blm_rebuild_decide``
+     - 25 of 34 (73.5%)
+     - 31 of 34 (91.2%)
+   * - ``blm_timestamp``
+     - 3 of 4 (75.0%)
+     - 4 of 4 (100%)
+   * - ``blm_ram_sp``
+     - not instantiated with flops
+     - 6 of 6 (100%)
+   * - ``blm_txn_frame``
+     - 29 of 35 (82.9%)
+     - 29 of 35 (82.9%)
+   * - ``blm_rebuild_arrival``
+     - 20 of 24 (83.3%)
+     - 20 of 24 (83.3%)
+   * - ``blm_check_report``
+     - 12 of 14 (85.7%)
+     - 12 of 14 (85.7%)
+   * - ``blm_proto_check``
+     - 51 of 59 (86.4%)
+     - 51 of 59 (86.4%)
+   * - ``blm_check_queue`` (since removed)
+     - 49 of 56 (87.5%)
+     - 49 of 56 (87.5%)
+
+The three branches of ``blm_rebuild_decide`` that no test reaches take a
+parked flit out of the queue after E has passed it, which needs the far
+end's acknowledgement of that flit before it leaves the queue. No test makes
+that case, and no exclusion is made for them.
+
+Soak
+----
+
+``make soak`` runs ``tb_mixed`` on seeds 101 to 108 with 3,000,000 cycles
+of new traffic each, two at a time, with a limit of 7,200 s per seed. It is
+not part of CI. ``make soak JOBS=2`` failed on every seed. Each seed ran to
+the end of its traffic, so the log gives its full report. The first
+failures of each seed are listed below, and "model truth" marks a finding
+where the reference model agrees with the design but not with the ground
+truth of the link partners.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Seed
+     - Run time
+     - First failures in the log
+   * - 101
+     - 775 s
+     - Model truth, dir 0 at cycle 1,282,097: lost gaps at 978 to 985,
+       although every copy of these flits was good at the monitor
+   * - 102
+     - 573 s
+     - Dir 1 window drops, duplicates and late replays add up to 388,
+       expected 391. Model truth, dir 0: 22 copies sent for the go-back NAK
+       for 185 at cycle 662,733, which the monitor saw, are paired with a
+       timeout
+   * - 103
+     - 700 s
+     - Dir 0 window drops, duplicates and late replays 4 below the model.
+       ``EV_LATE_REPLAY`` of dir 1 (seq 977, cycle 1,186,263) not expected.
+       From cycle 2,640,530, 16 flits of dir 0 are delivered from another
+       copy than the model expects
+   * - 104
+     - 282 s
+     - ``EV_LATE_REPLAY`` of dir 0 (seq 969, cycle 3,994) not expected. Model
+       truth, dir 0 at cycle 2,004,721: lost gap at 960 with no bad copy
+   * - 105
+     - 767 s
+     - Right after flush 14 (cycle 1,293,463), an ``EV_ALIGN_ACQUIRED`` of
+       dir 1 that the model does not expect, then 39 flits of dir 1 from 254
+       on the stream where the model expects nothing
+   * - 106
+     - 538 s
+     - ``EV_LATE_REPLAY`` of dir 0 (seq 122, cycle 923,553) not expected
+   * - 107
+     - 523 s
+     - Model truth, dir 0: 91 copies for the go-back NAK for 293 (cycle
+       1,640,038) and 33 for the NAK for 267 (cycle 2,580,526) are paired
+       with a timeout
+   * - 108
+     - 584 s
+     - Dir 0 window drops, duplicates and late replays 5 below the model.
+       From cycle 1,023,112, 13 flits of dir 0 are delivered from a replayed
+       copy that arrived about 700 cycles after the copy the model expects
 
 Cover points
 ------------
