@@ -1114,6 +1114,25 @@ module blm_proto_check_tb;
     compare(1);
   endtask
 
+  // A read of direction 0 is held while its completion, one dword short, reaches the checker
+  // first. The pair is decided when the read is taken, so the length error and its count come
+  // from the late path.
+  task automatic test_late_length();
+    longint t;
+    opening_credit(100);
+    t = 300;
+    for (int index = 0; index < 3; index++) begin
+      directed_flit(0, t + 10 * index, '{header(TXN_READ, 3, 20 + index, 16'h0202)}, t + 400 + 10 * index);
+      directed_flit(1, t + 10 * index + 5, '{header(TXN_COMPLETION, 2, 20 + index, 16'h0202)});
+    end
+    directed_flit(0, t + 600, '{header(TXN_WRITE, 0, 0, 0)});
+    directed_flit(1, t + 611, '{header(TXN_WRITE, 0, 0, 0)});
+    run_model();
+    require_kinds('{EV_LENGTH_ERROR});
+    run_traffic(6 * CplTick);
+    compare(1);
+  endtask
+
   // Direction 1 holds its credit updates while direction 0 keeps writing. The first write
   // beyond the opening limit waits for an update that arrived before it. When the hold drains,
   // the newest updates are more than 2^15 credits past that write's count, which must not turn
@@ -1344,6 +1363,7 @@ module blm_proto_check_tb;
       "sweep": test_sweep();
       "early_burst": test_early_burst();
       "doubt": test_doubt();
+      "late_length": test_late_length();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     $display("[proto_check] %0d checks, %0d failed, cycle %0d", checks, errors, cycle);
