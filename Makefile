@@ -130,7 +130,8 @@ synth:
 
 # Layout of each unit at the reduced sizes, outside CI. Each unit is synthesized flat and taken
 # through the stock flow from one config and one set of constraints.
-PNR_UNITS ?= blm_lane_align blm_fec_dec blm_crc_chk blm_link_track blm_replay_match blm_capture
+PNR_UNITS ?= blm_lane_align blm_fec_dec blm_crc_chk blm_link_track blm_replay_match blm_capture \
+  blm_trigger blm_apb_regs blm_stream_rebuild blm_txn_frame blm_proto_check blm_event_merge
 PNR_CONFIG := pnr/config.mk
 PNR_SDC := pnr/blm_unit.sdc
 PNR_DEFINES := BLM_REDUCED
