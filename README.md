@@ -134,7 +134,7 @@ from the ASAP7 slow corner at 425 MHz (a 2,353 ps clock), before placement.
 | Timing with the synthesis tool's layout estimate | `make synth` | met with 41 ps to spare |
 | Layout of twelve units at the reduced sizes | `make pnr` | every net routed and no router DRC violation in all twelve. Setup and hold slack are positive at both corners in eleven, and the framer misses hold by 55 ps at the slow corner |
 | Equivalence of the routed netlists | `make pnr-equiv` | all twelve equivalent to their RTL |
-| Gate-level test of the full-size netlist | `make gls` | `smoke` passes, 6,061 cycles checked after reset with no unknown control output |
+| Gate-level test of the full-size netlist | `make gls` | `smoke` passes on the RTL of commit 606eb6f, 6,061 cycles checked after reset with no unknown control output |
 | Rebuilder proofs at 8-flit buffers and 6-bit sequence numbers | `make formal` | 12 of 12 pass, every one bounded (depths 23 to 48). The `unique` proof's `bmc` runs only in `make formal`, and passed on the release and framer change one revision before its last edit, which changed only the stream's status field |
 | Matcher proofs at 8 entries and 6-bit sequence numbers | `make formal` | the bounded proof passes at depth 28 and the cover task reaches its cover points |
 | Line and branch coverage of the RTL | `make coverage` | 98.8% of lines and 94.8% of branches from 67 tests (one of them a known failure whose data is not counted), and 52 of 52 cover-point bins |
@@ -294,7 +294,9 @@ Each line gives the issue and its reason.
   the unit level the reset comes straight from a port whose minimum input
   delay is shorter than the clock tree latency, and the flow's hold buffers
   did not cover it. In the block the reset comes from the reset
-  synchronizer. This is one attempt, and the constraints were not changed.
+  synchronizer. A second attempt with a hold repair margin of 60 ps gave
+  -58.6 ps, so the best figure is -55.0 ps, and the constraints were not
+  changed.
 - The layout runs each unit alone at the reduced sizes only, so the hold
   memory of the rebuilder is in flops there, the event merger has its
   default queue depths rather than the top level's, and the top level itself
