@@ -96,7 +96,7 @@ elaboration check that refuses latches, combinational loops and undriven or
 multiply driven nets, line and branch coverage in Verilator, every proof but
 the longest, and the planted-fault table. A test marked `known:` in the test
 list still runs and its failure is printed, but it does not fail the run. It
-takes about 23 minutes on eight cores.
+takes about 19 minutes on eight cores.
 
 | Target | What it does |
 | --- | --- |
