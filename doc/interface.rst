@@ -139,6 +139,13 @@ link partners are built to these rules.
   before the flit carrying the acknowledgement, or as the very next flit, is
   waited for, and the flit is delivered from that copy. A later copy is
   counted as a late replay of a lost flit.
+* Every flit's acknowledged sequence is the sender's latest accepted
+  sequence at the time the flit is formed, so an acknowledgement never lags
+  the flits that the far end has accepted. The checker's common order relies
+  on this rule (see "Order times").
+* A transmitter consumes no credit of a class before it has received the
+  first credit update of that class, and the first update of each class
+  after the link starts grants exactly the receiver's pool.
 * Ordered-set beats appear only between flits, and the PCS inserts at least one
   ordered-set beat every 1,024 flits, so the monitor can acquire alignment on
   a running link.
@@ -721,6 +728,8 @@ position after it.
    * - ``ts``
      - Arrival time of the flit (the cycle of its last lane beat) on every
        beat of the flit, or the time a gap marker is shown
+   * - ``ot``
+     - Order time of the beat or marker (see "Order times")
    * - ``data``
      - Flit bytes, byte j of beat b at ``[8j +: 8]`` for flit byte 64b+j.
        Zero for a gap marker
@@ -730,25 +739,9 @@ significant byte first, byte 250 carries the status in bits 2:0, and bytes
 251 to 255 are zero, in place of the CRC and FEC bytes. No other byte of a
 delivered flit differs from what its transmitter sent.
 
-The rebuilder publishes ``rebuild_check_mark``, a lower bound on the arrival
-time of every flit it has not released. The stored flits are split into an
-older and a newer epoch in arrival order, and each epoch is bounded by the
-arrival time of its first flit. The mark follows ``now`` minus
-``RebuildMarkLag`` (48 cycles) until it reaches the bound of the older epoch,
-and stays there. The older epoch ends when none of its slots is bound, no flit
-is parked and no release is in progress. The newer epoch then becomes the
-older one, and the mark moves at once to its bound or to ``now`` minus the
-lag, whichever is lower. A flit reaches its decision fewer than 48 cycles
-after its arrival, so a flit still in the pipeline is never below the mark.
-The mark is 0 until ``now`` has passed the lag. A flit's slot stays bound until
-its beat 3 is read, so the mark passes a flit's arrival time at the earliest
-two cycles after that read. The flit's beats can then still be inside the
-framer, behind or at its output, and the framer's output always holds the
-oldest of the items inside it.
-
-The mark keeps bits 31:0 of the time, which are the bits the checker
-compares. Bits 63:32 are taken from ``now``, so the full value is exact while
-a hold lasts less than 2^31 cycles (about 5 s at 425 MHz).
+The rebuilder gives every item of the stream an order time and publishes a
+lower bound on the order times it can still show, as "Order times" and
+"Watermarks" under "Protocol checker" state.
 
 Release and the framer's ready
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -892,6 +885,8 @@ payload and are never valid.
    * - ``ts``
      - Arrival time of the flit on every beat, or the ``ts`` of a gap marker
        as the stream showed it
+   * - ``ot``
+     - Bits 31:0 of the order time of the beat or marker
    * - ``hdr_valid``
      - One bit per slot, set where a reported header ends in this beat
    * - ``hdr``
@@ -915,6 +910,10 @@ rebuilder's release through a registered ready.
    * - ``rebuild_frame_stream``
      - in
      - The rebuilt stream (``stream_t``), one beat or marker per cycle at most
+   * - ``rebuild_frame_bound``
+     - in
+     - Lower bound on the order time of every item the rebuilder shows in
+       this cycle or later (see "Watermarks")
    * - ``check_frame_take``
      - in
      - The checker takes the held beat or marker in this cycle
@@ -929,6 +928,10 @@ rebuilder's release through a registered ready.
      - out
      - The held beat leaves at the end of this cycle, taken or not. Driven
        from flops and ``rebuild_frame_stream.valid`` only
+   * - ``frame_check_bound``
+     - out
+     - Lower bound on the order time of every item behind the one at the
+       output (see "Watermarks")
    * - ``frame_regs_stat``
      - out
      - Statistics increments
@@ -1023,9 +1026,11 @@ Protocol checker
 
 One checker serves both directions. It takes the headers straight from the
 beat that each framer holds at its output, so the rebuilder's hold memory is
-the checker's queue. It keeps credit counts and an outstanding-read table per
-direction, and reports what it finds on one event port per direction and one
-timer event port.
+the checker's queue. It applies the transactions of both directions in one
+common order of order times, decides every check at once against exact
+state, keeps credit counts and an outstanding-read table per direction, and
+reports what it finds on one event port per direction and one timer event
+port.
 
 .. list-table::
    :header-rows: 1
@@ -1045,13 +1050,13 @@ timer event port.
      - out
      - The checker takes the last headers of the held beat in this cycle, or
        takes a beat that has none
-   * - ``rebuild_check_mark[d]``
+   * - ``frame_check_bound[d]``
      - in
-     - A lower bound on the arrival time of every flit of direction d that the
-       rebuilder has not released. It never decreases
+     - A lower bound on the order time of every item of direction d behind the
+       one at the framer's output
    * - ``cfg_check``
      - in
-     - ``CPL_TICK`` and ``CHECK_CTRL``
+     - ``CPL_TICK``, ``CHECK_CTRL`` and ``CREDIT_POOL``
    * - ``check_trig_txn[d]``
      - out
      - The headers checked in this cycle (taken in the cycle before), for the
@@ -1064,54 +1069,7 @@ timer event port.
      - Events shown by transactions of direction d
    * - ``check_timer_event``
      - out
-     - ``EV_COMPLETION_TIMEOUT`` of either direction, and the late decisions
-       of the tables that the sweep and the early queues make
-
-Taking headers
-~~~~~~~~~~~~~~
-
-The checker keeps one group of up to four headers per direction in registers
-of its own. In the cycle in which its group is emptied, it takes the next
-headers of the held beat in slot order that it has not taken yet, at most
-four, as the new group. A group never holds headers of two beats.
-``check_frame_take[d]`` is asserted in the cycle in which the last headers of
-the held beat enter the group, and in the first such cycle for a beat or
-marker without headers. The framer then shows its next beat in the following
-cycle. A beat with n headers therefore takes max(1, ceil(n/4)) cycles when
-nothing else holds it back.
-
-In the cycle after a group is taken, its headers are served in slot order up
-to the first header that needs a bank that is already used in that cycle (see
-Outstanding-read tables). The headers after it stay in the group and are
-served in a later cycle. A beat with ``flit_end`` is taken only while the
-report queue of its direction, counting the flit ends still on their way to
-it, holds fewer than two flits.
-
-At full rate (one flit every 9.06 cycles) the checker keeps pace with flits
-whose beats carry eight headers or fewer, which is 32 headers per flit time.
-One-dword posted writes (29.5 headers per flit) are the densest traffic that
-fits. Denser flits wait in the hold memory while the framer holds its beat,
-and the rebuilder's release follows at the checker's pace.
-
-When ``frame_check_evict[d]`` is high, the group is emptied at once: its
-headers that are not served in that cycle are unchecked, and the evicted
-beat's next four headers become the new group. The other headers of the
-evicted beat are unchecked. The rebuilder releases without the ready only
-when it must make room (see Stream rebuilding), and the framer evicts only
-then. Unchecked headers are counted in the statistics and act as a gap after
-the headers served in that cycle (see Gaps, overruns and doubt). The flit that
-holds them reports one ``EV_CHECK_OVERRUN`` with the number of its unchecked
-headers as the count, saturating at 255. A take and an eviction in one cycle
-leave no header of the held beat unchecked.
-
-A held beat with ``flit_end`` that is evicted while the report queue is full
-still ends its flit. Its counts are then added to those of the flit queued
-last, and that flit reports the sum with its own sequence number and arrival
-time.
-
-The headers of one direction are checked in the order of its stream. Every
-beat carries the arrival time of its flit, so each header is checked with its
-own arrival time and never waits for a later beat of its own flit.
+     - ``EV_COMPLETION_TIMEOUT`` of either direction
 
 Checks
 ~~~~~~
@@ -1123,8 +1081,8 @@ Checks
      - Rule
      - Event
    * - Credit overflow
-     - The cumulative credits consumed in a class exceed the limit in force at
-       the transaction's arrival time
+     - The credits consumed in a class exceed the limit in force at the
+       transaction's place in the common order
      - ``EV_CREDIT_OVERFLOW``
    * - Tag reuse
      - A read uses a tag that has an outstanding read in its direction
@@ -1137,309 +1095,308 @@ Checks
        ``requester[11:0] ^ requester[15:12]`` differs
      - ``EV_LENGTH_ERROR``
    * - Completion timeout
-     - A read has no completion within three to four periods of ``CPL_TICK``
+     - A read has no completion within three to four tick periods of order
+       time
      - ``EV_COMPLETION_TIMEOUT``, one per read, with the read's flit sequence
 
-The rules are those of a model that applies every transaction of both
-directions in the order of arrival times, with the transactions of one
-direction that arrived in the same cycle in stream order, and with a
-transaction of direction 0 ahead of one of direction 1 that arrived in the
-same cycle. The checker applies the transactions of each direction in stream
-order as they are taken, and the two directions at their own pace. Where the
-other direction may still bring a transaction that arrived earlier, it
-decides as the following sections state.
+Every check is decided against the state that the items before it in the
+common order left, as the following sections state. The reference model
+applies the same order.
 
-Order between the directions
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Order times
+~~~~~~~~~~~
 
-Each direction d has a watermark W[d], a lower bound on the arrival time of
-every header of d that the checker has not yet applied. W[d] in a cycle is the
-lowest of:
+Every item of the rebuilt stream carries an order time (``ot``), and the
+checker applies the transactions of both directions in the order of these
+times. The order time is formed by the rebuilder of the direction, at the
+width of the timestamp.
 
-* ``rebuild_check_mark[d]`` five cycles earlier;
-* the arrival time of the beat held at ``frame_check_beat[d]`` in the cycle
-  before, when it is valid;
-* the arrival time of the headers of d in the group registers and in the
-  check stage in the cycle before.
+.. list-table::
+   :header-rows: 1
 
-The rebuilder's mark passes a flit's arrival time no earlier than four cycles
-before that flit's beat 0 is held at the framer's output. W[d] has passed a
-time t when t is below W[d]. The checker keeps bits 15:0 of every time and
-compares them in modular order, which is exact while the two times lie within
-2^15 cycles (77 us at 425 MHz) of each other. A direction that lags the other
-by more than that makes the outcome of the checks that wait for it free.
+   * - Item
+     - Base time
+   * - Beat k of a flit
+     - The flit's arrival time ``ts`` minus 2(3 - k), so beat 0 takes
+       ``ts`` - 6 and beat 3 takes ``ts``
+   * - Gap marker, reason ``GAP_LOST`` or ``GAP_REALIGN``
+     - The arrival time of the flit of the other direction whose ``ack``
+       decided the gap, minus 7
+   * - Gap marker, reason ``GAP_OVERFLOW``
+     - The arrival time of the new flit beyond the window that decided the
+       gap, minus 7
 
-A check that the known state satisfies passes at once. An apparent failure is
-decided at once when the other direction's watermark has passed the
-transaction's arrival time. Otherwise it is recorded as the following two
-sections state, and neither direction ever waits for the other.
+An item's order time is the higher of its base time and the order time of
+the item before it in the stream of its direction, so order times never
+decrease within a direction. The item before the first one after reset or a
+flush counts as order time 0. A flit held behind a missing one therefore
+takes the order time of the replay or the gap marker that frees it, and a
+gap marker lies one cycle before beat 0 of the flit that decided it, unless
+its own stream is already later. Several gap markers that one ``ack`` decides
+share its base time.
+
+The common order of the two directions sorts every item by order time. Items
+of one direction keep their stream order, and of two items of different
+directions with equal order times, the item of direction 0 comes first. The
+headers of one beat come in slot order.
+
+The order is causal for a link that keeps the rule on acknowledgements in
+"Link assumptions". The far end accepts a flit no earlier than the monitor can
+deliver it, unless it accepted a copy that the monitor lost. Then the far
+end's next flit acknowledges the lost flit, and the gap that this
+acknowledgement declares comes before that flit's transactions in the common
+order. A completion therefore never comes before the read it answers, and a
+credit update never comes after a transaction that it allowed. On a link
+whose acknowledgements lag the flits they cover, a completion or a
+credit-using transaction can come before the gap of a flit that the monitor
+lost, and the checker then reports what the common order gives (for example
+an unexpected completion). The reference model reproduces those outcomes
+exactly.
+
+Watermarks
+~~~~~~~~~~
+
+Each direction publishes a lower bound on the order time of every item that
+has not yet reached the checker.
+
+The rebuilder drives ``rebuild_frame_bound``, a registered lower bound on the
+order time of every item that it shows on the stream in the same cycle or
+later. It never decreases. The bound is at least the order time of the last
+item shown. While the rebuilder has no flit it can release and no gap marker
+to show, every item it can still show has a base time no lower than ``now``
+minus ``OrderLag`` (40 cycles), because a flit is decided fewer than 34
+cycles after its arrival, an ``ack`` reaches the rebuilder of the other
+direction within the same time, and the base time of a marker is the
+arrival time minus 7. The bound then follows ``now`` minus ``OrderLag``.
+While a direction is unaligned, held behind a missing flit or idle, its
+bound therefore follows the clock, and a hold in one direction does not stop
+the other.
+
+The framer drives ``frame_check_bound``, the lowest order time of its items
+behind the one at its output, or ``rebuild_frame_bound`` when it holds none
+behind the output. The watermark of direction d is the order time of the
+beat at the framer's output when one is shown, and ``frame_check_bound[d]``
+otherwise.
+
+Applying the headers
+~~~~~~~~~~~~~~~~~~~~
+
+The checker applies the headers of the beat at a framer's output, at most
+four in a cycle in slot order, and a group of headers never spans two
+beats. A beat of direction 0 is applied when its order time is not above the
+watermark of direction 1, and a beat of direction 1 when its order time is
+below the watermark of direction 0. When both framers show beats, the earlier
+one in the common order is applied first, and the other one follows in the
+same cycle when the first beat's last headers are applied in that cycle and
+the other beat is below (or, for direction 0, not above) the bound of the
+first direction's items behind its output. A gap marker or a beat without
+headers is applied in the same way and takes a cycle of its direction.
+
+The checker compares bits 15:0 of the order times in modular order. The two
+times that it compares always lie within a few hundred cycles of each other,
+because both watermarks follow the clock while their direction is idle or
+held, and a beat waits at the framer's output only behind older beats of the
+other direction.
+
+Because every check is decided at once against the state left by the items
+before it in the common order, the outcome of every check depends only on the
+order times and the contents of the two streams, never on the cycle in which
+the checker applies a header. The exceptions are overruns, which depend on
+when the rebuilder must release without the ready.
+
+A table serves one access per bank and cycle (see Outstanding-read tables).
+When a header needs a bank that an earlier header of the same cycle uses,
+it and the headers after it in the common order wait for the next cycle. At
+full rate the checker keeps pace with beats of up to eight headers in both
+directions at once, 32 headers per flit time in each direction, which
+covers one-dword posted writes (29.5 a flit) in both directions. Denser runs
+wait in the hold memory behind the framer's ready.
 
 Credits
 ~~~~~~~
 
-The consumed count of a class is kept modulo 2^16 and exceeds a limit when
-``(used - limit) mod 2^16`` lies between 1 and 32767. For each class and
-direction the checker keeps the limits that the other direction's credit
-updates carried: a base limit and the two newest recent limits, each recent
-one with the arrival time of its flit. A recent limit joins the base once
-W[d] has passed its arrival time, and the base keeps the higher of the two. A
-third recent limit pushes the older one out. The base is in force for every
-transaction, and a recent limit is in force at time t when its
-arrival time is below t. The highest limit in force at t is the one that
-applies, because a replayed update is delivered with its late arrival time
-after newer and higher ones. A limit pushed out is lost, and from then until
-a recent limit that arrived no earlier than the first one lost joins the base,
-the base is only a lower bound for transactions that arrived after the first
-limit lost. For them a count
-within the base passes and a count beyond it is judged as if no limit were in
-force. Credit updates of one cycle are kept before the
-checks of the next cycle.
+For each direction d and class k the checker keeps the limit that the credit
+updates of direction 1-d carried and the count of credits that direction d
+has consumed, both modulo 2^16. A count exceeds a limit when
+``(count - limit) mod 2^16`` lies between 1 and 32767.
 
-A transaction of direction d in class k that arrived at t adds its credits to
-the count of d and k and is judged on the count after it, as follows.
+The count has one of three bases:
 
 .. list-table::
    :header-rows: 1
 
-   * - Known state
+   * - Base
+     - Meaning
+   * - Exact
+     - The count is the number of credits that d has consumed since the link
+       started
+   * - Lower
+     - The count is a lower bound on that number
+   * - None
+     - The count is not known
+
+After reset and after a flush every count has no base and no limit is known.
+The first credit update of class k from direction 1-d gives the count a base.
+When its limit equals ``CREDIT_POOL`` of d and k and direction d has consumed
+no credit of the class since the base was lost, the count becomes exact at 0,
+because the far end has granted nothing beyond its pool, which is the case
+when the link starts after the reset. Otherwise the count becomes the limit
+minus the pool, a lower bound, because the far end frees no more credits than
+it has received. A transaction that finds no base while a limit is known
+gives the count a lower base in the same way before it adds its credits.
+
+Each item applies as follows, in the common order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Effect
+   * - Credit update of class k from direction 1-d
+     - The limit of d and k becomes its value. A count without a base takes
+       one as stated above
+   * - Posted write, read or completion of direction d in class k
+     - Its credits are added to the count of d and k (when the count has a
+       base), and the check is decided on the count after the addition
+   * - Gap marker, or unchecked headers of an overrun, in direction d
+     - Every count of d loses its base, and the limits of direction 1-d (those
+       that d's updates carried) are forgotten
+
+.. list-table::
+   :header-rows: 1
+
+   * - State after the addition
      - Outcome
-   * - A limit in force at t, count within it
-     - Pass
-   * - A limit in force at t, count beyond it, W[1-d] has passed t
-     - Credit overflow
-   * - Any other case, W[1-d] has passed t
+   * - No base, or no limit known
      - Unverifiable
-   * - Any other case, W[1-d] has not passed t
-     - A pending record if d and k have none, otherwise unverifiable
+   * - Count exceeds the limit
+     - Credit overflow
+   * - Exact count within the limit
+     - Pass
+   * - Lower count within the limit
+     - Unverifiable
 
-A pending record keeps the count, t, the flit's sequence number and the best
-limit in force at t found so far. The last credit update of class k from
-direction 1-d in each cycle raises that limit when it arrived before t and is
-higher. When W[1-d] passes t the record is
-decided on that limit alone: beyond it is a credit overflow, within it
-passes, and no limit found is unverifiable. A gap flag or unchecked headers
-in direction 1-d while the record waits make it unverifiable. A limit that arrived after t never
-decides a record, so a record decided late cannot read a count as beyond a
-limit that has moved more than 2^15 past it.
-
-While the counts of d are lower bounds (see Gaps, overruns and doubt), a count
-beyond the limit in force is still judged as above, and a count within it is
-unverifiable. After reset the counts are zero and no limit is kept, so a
-check before the first credit update of its class is unverifiable. The
-checker assumes that the link starts after the monitor's reset.
+A lower count keeps its base until the next reset or flush. It still finds
+every overflow beyond the lower bound, and a legal link never shows a false
+overflow, because the lower bound never exceeds the true count and the true
+count never exceeds the limit.
 
 Outstanding-read tables
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Table T holds the reads of direction T. Each of its 256 tags is free, holds an
-outstanding read, or holds an early completion, which is a completion of
-direction 1-T that found no read while W[T] had not passed its arrival time.
-The entry of an outstanding read keeps its length, requester fold and flit
-sequence, and the tick count at which it was taken. The entry of an early
-completion keeps its length, flit sequence and bits 11:0 of its arrival time,
-and the arrival time's bits 12:10 as its coarse time.
+Table T holds the outstanding reads of direction T. Each of its 256 tags is
+free or holds a read, with the read's length, requester fold, flit sequence
+and tick. Reads of direction T and completions of direction 1-T use table T.
 
-Each table also has two watch places. A watch record keeps a tag, an exact
-arrival time, a flit sequence and, where a kind needs them, a length and a
-requester fold. There are three kinds:
-
-* early, for an early completion;
-* answered, for a completion that found its read while W[T] had not passed
-  the completion's arrival time;
-* reuse, for a read that found its tag outstanding while W[1-T] had not
-  passed the read's arrival time.
-
-An early or reuse record takes a free place, or else the place of the older
-answered record. An answered record takes a free place, or else the place of
-the older answered record. A table keeps at most one new record per cycle: an
-early or reuse record of its lowest bank that asks for one, or else an
-answered record of its lowest bank that asks for one. Otherwise the record is
-not kept, with the outcome that the tables below give.
-
-A read R of direction T that arrived at t is judged as follows.
+The checker ages reads in ticks of order time. The tick period P is
+``CPL_TICK.CYCLES`` rounded up to a power of two, at least 256 and at most
+2^24, and the tick of order time t is ``floor(t / P)``, taken from bits 31:0
+of t. ``CPL_TICK.CYCLES`` set to 0 stops aging, and no read then times out.
+Change ``CPL_TICK`` only while no read is outstanding (after a flush, for
+example), because a changed period is applied to the ticks of reads already
+in the table. A read that was applied at order time r is due at order time
+``(floor(r / P) + 4) P``, so a read times out three to four periods after its
+arrival, and a check at order time t finds it timed out when
+``floor(t / P) - floor(r / P)`` is 4 or more.
 
 .. list-table::
    :header-rows: 1
 
-   * - Entry and records
+   * - Item at order time t
+     - Entry of its tag
      - Outcome
-   * - Free, and an answered record of the tag whose time is above t
-     - Tag reuse. The recorded completion answered R, and the entry stays
-       free
-   * - Free otherwise
-     - R is outstanding
-   * - Outstanding, W[1-T] has passed t
-     - Tag reuse, and R replaces the entry
-   * - Outstanding, a reuse record kept for R
-     - Decided when the record is (below)
-   * - Outstanding, a reuse record of the tag already kept
-     - Unverifiable, and R replaces the newer read of the record
-   * - Outstanding, no place for a reuse record
-     - Unverifiable, R replaces the entry, and table T is in doubt
-   * - Early, with an early record whose time is above t
-     - R pairs with the completion, the lengths are compared and the record
-       becomes an answered record
-   * - Early, with an early record whose time is t or below
-     - The completion is unexpected (reported from the record) and R is
-       outstanding
-   * - Early, no early record, t below the completion's time
-     - R pairs with the completion and the entry becomes free. Only the
-       length is compared, and a length error is reported on
-       ``check_timer_event``
-   * - Early, no early record, t at or above the completion's time
-     - The completion is unexpected, reported on ``check_timer_event``, and R
-       is outstanding two cycles later. When the table's one deferred write is
-       still busy, R is unverifiable, the entry becomes free and the table is
-       in doubt
-
-Without a record, the times are compared on bits 11:0 of both, which is exact
-while they lie less than 2,048 cycles apart. A read that pairs with an early
-completion never leaves its tag outstanding.
-
-A completion C of direction 1-T that arrived at t is judged as follows.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Entry and records
-     - Outcome
-   * - Outstanding, a reuse record of the tag whose time is below t
-     - The record is decided at once as a tag reuse. C answers the newer read
-       and is compared with it. The entry becomes free
-   * - Outstanding, a reuse record of the tag whose time is t or above
-     - C answers the older read and is compared with it. The newer read
-       becomes outstanding in its place and the record is dropped
-   * - Outstanding otherwise
-     - C answers the read and is compared with it. The entry becomes free,
-       with an answered record when W[T] has not passed t
-   * - Free or early, W[T] has passed t
+   * - Read of direction T
+     - Free, or a read that t finds timed out
+     - The read is stored
+   * - Read of direction T
+     - A read that is not timed out
+     - Tag reuse. The new read replaces the entry
+   * - Completion of direction 1-T
+     - A read that is not timed out
+     - The completion is compared with the read and frees the entry. A
+       different ``len_m1`` or requester fold is a length error
+   * - Completion of direction 1-T
+     - Free, or a read that t finds timed out
      - Unexpected completion
-   * - Free, W[T] has not passed t
-     - The entry becomes early, with an early record when a place is kept
-   * - Early, W[T] has not passed t
-     - Unverifiable
 
-A record is decided when the watermark it waits for passes its time: W[T] for
-early and answered records, W[1-T] for reuse records. An early record whose
-completion is still unpaired reports an unexpected completion and frees the
-entry. An answered record is dropped, and reports the length error of the
-pairing that made it, if any. A reuse record reports a tag reuse when the
-entry still holds the older read, and its read then replaces the entry; when
-a completion has freed the entry meanwhile, its read becomes outstanding with
-no event. Events from records leave on the event port of the direction whose
-transaction shows them, with that transaction's sequence number and arrival
-time, ahead of that port's flit events.
-
-The checker counts ticks every ``CPL_TICK`` cycles. ``CPL_TICK`` set to 0
-stops aging, and a value from 1 to 255 ages as 256. Each table is swept one
-row of four tags per cycle, one tag per bank, so a sweep of the table takes 64
-cycles. The sweep acts on:
-
-* an outstanding read taken four ticks ago (tick count difference modulo 8
-  of 4 or more), which has timed out. It reports ``EV_COMPLETION_TIMEOUT``
-  with the read's direction, its flit sequence, a count of 1 and the time of
-  the last tick, and frees the entry;
-* an early completion without a record whose coarse time W[T]'s coarse time
-  is after, when the early queue (below) does not list it. It reports
-  ``EV_UNEXPECTED_COMPLETION`` with the completion's direction and flit
-  sequence and the arrival time rebuilt from bits 11:0, and frees the entry.
-
-Each table also keeps an early queue of up to 16 early completions without a
-record, with their tags, sequence numbers and arrival times, in the order in
-which they became early. The oldest is decided in the cycle before W[T] passes
-its arrival time, because the value that W[T] takes next already bounds every
-read from the check stage on. It reports ``EV_UNEXPECTED_COMPLETION`` with the
-completion's direction, flit sequence and arrival time, and frees the entry,
-ahead of the sweep and behind the record decisions. Up to three completions
-right behind it with the same sequence number and arrival time are decided
-with it and reported in the same event, whose count is their number. Their
-entries are then freed one per cycle. A read that pairs with a listed
-completion removes it from the queue, and an early completion that finds the
-queue full is left to the sweep. A burst of unexpected completions on a clean
-link is therefore reported about as soon as W[T] allows, while the two watch
-places hold only the first two of them.
-
-The sweep and the early queue report on ``check_timer_event``, one event per
-cycle. A completion that matches an outstanding read removes it, also when the
-read has timed out and the sweep has not reached it yet. The arrival time
-rebuilt from bits 11:0 is exact when the completion is decided less than 4,096
-cycles after it arrived. The coarse time of W[T] is after the completion's
-when the difference modulo 8 is 1 to 3. A coarse decision is exact while W[T]
-stays less than 4,096 cycles behind the completion's arrival.
-
-The tables are banked by tag bits 1:0. The per-tag data of a table sits in
-four single-port SRAM banks of 64 x 28, and every bank serves one access per
-cycle. In one cycle a bank of table T serves, in this order of priority:
-
-#. the table's own service access, which the sweep or a record decision
-   reserves one cycle ahead;
-#. the first header of the direction with priority that uses it;
-#. the first header of the other direction that uses it.
-
-The reads of T and the completions of direction 1-T use table T, and the
-directions take turns at priority, one cycle each. A table therefore serves
-four accesses per cycle on distinct banks, 36 per flit time at full rate, and
-one of them goes to the service in cycles where it has work. One-dword reads
-with their one-dword completions need 59 per flit time in one table. Such
-traffic waits in the hold memory while it lasts a few flits, and beyond that
-its headers are evicted, counted as unchecked and reported as overruns.
+A timed-out read is reported as a completion timeout and its entry freed.
+The sweep finds it when both watermarks have passed its due time, and a read
+or completion of its tag that finds it first reports it in the same way. The
+event is the same either way and leaves on ``check_timer_event``:
+``EV_COMPLETION_TIMEOUT`` with the read's direction, its flit sequence, a
+count of 1 and bits 31:0 of its due time in bits 31:0 of ``ts`` (bits 63:32
+of ``ts`` are those of ``now`` when the event leaves). Each table is swept one
+row of four tags a cycle, so a sweep of the table takes 64 cycles, and every
+timed-out read is found within 64 cycles after the lower of the two
+watermarks passes its due time.
 
 Gaps, overruns and doubt
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-A gap flag from the framer, an eviction with unchecked headers and a flush
-change what the checker can know.
+A gap marker in direction d, and the unchecked headers of an overrun in d,
+mean that transactions of d are missing. Reads of d that the checker never
+saw make later completions of direction 1-d look unexpected, and completions
+of d that it never saw leave reads of 1-d to time out. Each such item is a
+cause at its order time c (the marker's, or that of the beat whose headers
+were left unchecked), and puts both tables in doubt for every order time t
+from c up to the end of tick ``floor(c / P) + 7``. A flush clears the tables
+and counts and is a cause for both tables with every order time after it up
+to the end of tick ``floor(f / P) + 7``, where f is the cycle of the flush.
+Reset is no cause, because the link is taken to start after the reset. While
+aging is stopped, P is 256 for doubt.
 
-.. list-table::
-   :header-rows: 1
+A tag reuse, unexpected completion or length error found at an order time in
+doubt, and a completion timeout whose due time is in doubt, is counted as
+unverifiable and not reported. A read whose completion was lost in a gap is
+due within four ticks of the gap, and a completion of a read lost in a gap
+comes before the read is due on a legal link, so the doubt covers both. A
+link with no gap, overrun or flush shows no unverifiable check once every
+``CREDIT_POOL`` field is set to the far end's pool.
 
-   * - Cause
-     - Effect
-   * - Gap flag or unchecked headers in direction d
-     - The consumed counts of d become lower bounds until the next reset. The
-       limits carried by d are forgotten, so checks of the other direction
-       are unverifiable until d's next credit update of their class. The table
-       of the other direction's reads is cleared with its watch records and
-       early queue, and both tables are in doubt
-   * - Flush
-     - Tables, watch records, early queues, pending records and the report
-       queues are cleared, the limits are forgotten, every count becomes a
-       lower bound, and both tables are in doubt. The checker clears its state
-       in the cycle after the flush request and takes no headers and shows no
-       events in that cycle
+Overruns
+~~~~~~~~
 
-A table in doubt stays so for eight ticks of ``CPL_TICK`` after the last
-cause. Meanwhile a tag reuse, unexpected completion, length error or timeout
-found in it is counted as unverifiable and not reported. A read whose
-completion was lost in a gap leaves the cleared table without a timeout.
+When ``frame_check_evict[d]`` is high, the beat at the framer's output
+leaves at the end of the cycle. The checker applies in that cycle what the
+common order allows of the beat, and every header of the beat that it has
+not applied is unchecked. The unchecked headers are a cause of doubt and
+take the base of the counts of d, as a gap would, at the beat's order time.
+The flit that holds them reports one ``EV_CHECK_OVERRUN`` with the number of
+its unchecked headers as the count, saturating at 255. A take and an
+eviction in one cycle leave no header of the beat unchecked. The rebuilder
+releases without the ready only when it must make room (see "Release and
+the framer's ready"), so which beats are evicted depends on timing, and the
+checker's trigger port (``check_trig_txn``) shows which headers were applied.
 
 Events and statistics
 ~~~~~~~~~~~~~~~~~~~~~
 
-The violations of a flit that are decided when its headers are checked are
-collected and reported after its last headers are checked, one event per code
-with the number of violations as its count, in the order
-``EV_CHECK_OVERRUN``, ``EV_CREDIT_OVERFLOW``, ``EV_TAG_REUSE``,
-``EV_UNEXPECTED_COMPLETION`` and ``EV_LENGTH_ERROR``. Each direction keeps a
-report queue of two flits. Every event carries the direction, sequence number
-and arrival time of the flit that shows it. A decided record is reported on
-its own with a count of 1.
+The violations of a flit are collected while its headers are applied and
+reported after its last headers, one event per code with the number of
+violations as its count, in the order ``EV_CHECK_OVERRUN``,
+``EV_CREDIT_OVERFLOW``, ``EV_TAG_REUSE``, ``EV_UNEXPECTED_COMPLETION`` and
+``EV_LENGTH_ERROR``. Every event carries the direction, sequence number and
+arrival time of the flit that shows it. Completion timeouts leave on
+``check_timer_event``, one per read. A timeout that finds the timer port
+busy waits in a queue of four per table, and one that finds the queue full
+is counted in ``EVENT_LOST`` and sets ``IRQ_STATUS.EVENT_LOST``.
 
 ``CHECK_CTRL.CREDIT_EN`` and ``CHECK_CTRL.TAG_EN`` enable the credit and the
 tag checks. A disabled check reports and counts nothing, and the counts and
 tables behind it are kept up to date. Overruns are always reported.
 
 The statistics count every violation, every unchecked header and every
-unverifiable check, one per check, even when events are coalesced. A cycle
-adds at most 15 unverifiable checks per direction, and more in one cycle are
-not counted.
+unverifiable check, one per check, even when events are coalesced. A
+credit check is counted for the direction of its transaction. A tag reuse,
+unexpected completion and length error is counted for the direction of the
+transaction that shows it, and a completion timeout for the direction of
+the read.
 
-A flit's events leave the checker about six cycles after its last headers are
-taken. A record waits for the other direction's watermark, which stays
-``RebuildMarkLag`` plus five cycles behind the present while nothing is held,
-so its event leaves at least 54 cycles after the transaction's arrival. While
-the other direction holds flits for a replay, the event waits for the hold to
-drain.
+A flit's events leave the checker within eight cycles after its last headers
+are applied. On a link without holds, a beat of direction d waits for the
+watermark of the other direction, which follows ``now`` minus ``OrderLag``
+while that direction is idle, so a violation is reported within
+``OrderLag`` plus about 16 cycles of the last lane beat of its flit.
 
 The checker's sequence rules are those of the tracker and the matcher:
 acknowledgement of an unsent flit, replay of a flit never sent, and NAK with no
@@ -2202,7 +2159,9 @@ Matcher and checker configuration
      - 23:0
      - RW
      - 0x001000
-     - Aging tick of the outstanding-read tables, in cycles
+     - Aging tick of the outstanding-read tables, in cycles of order time.
+       The period used is this value rounded up to a power of two, at least
+       256. 0 stops aging
 
 .. list-table:: CHECK_CTRL
    :header-rows: 1
@@ -2241,6 +2200,53 @@ Matcher and checker configuration
 
 These fields also reach the units in the cycle after the write completes.
 While a group is disabled, its checks set no interrupt bit.
+
+.. list-table:: CREDIT_POOL_POSTED, CREDIT_POOL_NONPOSTED, CREDIT_POOL_COMPLETION
+   :header-rows: 1
+   :widths: 8 16 16 6 6 12 36
+
+   * - Offset
+     - Register
+     - Field
+     - Bits
+     - Access
+     - Reset
+     - Meaning
+   * - 0x04C
+     - CREDIT_POOL_POSTED
+     - DIR0
+     - 15:0
+     - RW
+     - 0x7FFF
+     - Pool of posted credits that the far receiver of direction 0 grants
+       when the link starts
+   * -
+     -
+     - DIR1
+     - 31:16
+     - RW
+     - 0x7FFF
+     - The same for direction 1
+   * - 0x050
+     - CREDIT_POOL_NONPOSTED
+     - DIR0, DIR1
+     - 15:0, 31:16
+     - RW
+     - 0x7FFF
+     - Pools of non-posted credits, in the same layout
+   * - 0x054
+     - CREDIT_POOL_COMPLETION
+     - DIR0, DIR1
+     - 15:0, 31:16
+     - RW
+     - 0x7FFF
+     - Pools of completion credits, in the same layout
+
+The pools set how the checker gives a credit count its base (see
+"Credits"). With a pool above the far end's true pool, counts stay lower
+bounds and their checks within the limit are unverifiable, but no false
+overflow is reported. The reset value is the largest pool that keeps this
+true.
 
 Status
 ~~~~~~
@@ -4005,14 +4011,16 @@ per event as the cycle in which the event appears on ``lmon_host_event``
 minus the event's ``ts``, and print the maximum.
 
 A flit held behind a missing flit cannot be checked in order until the replay
-arrives. A run of k held flits drains at five cycles per flit at best (a
-metadata read and four beats), and slower while arriving flits take the hold
-banks or the checker takes dense beats. A stream-level violation in held flit
-k is therefore reported about 37 + 5k cycles or more after the replay's last
-beat. No release rate within the area
-budget meets 64 cycles for a full hold of 32 flits. This case is measured
-separately from the replay's last beat, and stands in the known-issues list
-with its figure.
+arrives. The release reads the metadata of the next flit while the beats of
+the flit before it go out, so a run of k held flits drains at four cycles per
+flit at best, and slower while arriving flits take the hold banks or the
+checker takes dense beats. A stream-level violation in held flit k is
+therefore reported about 37 + 4k cycles or more after the replay's last beat.
+Flits of either direction that wait in the common order behind such a drain
+are reported late by the same wait. No release rate within the area budget
+meets 64 cycles for a full hold of 32 flits. These cases are measured from
+each flit's last lane beat, and stand in the known-issues list with their
+figures.
 
 Sizes
 -----
@@ -4091,13 +4099,6 @@ made because a concrete case failed under the plan's rule.
      - A timer replay of a flit that was bad at the tap alone often reaches the
        monitor just as the far end's ``ack`` of it. Without the wait the flit is
        declared lost and its good copy dropped as a late replay.
-   * - The check mark keeps 32 bits of time, and each epoch counts down the
-       cycles until the mark reaches its bound
-     - With 64-bit times and both epochs compared with ``now`` minus the lag
-       every cycle, the mark took about 1,100 of the rebuilder's 7,350 cells.
-       The checker compares only bits 31:0. Because a flit is decided within
-       the lag, a 6-bit count per epoch replaces the comparisons, and the
-       mark then costs about 430 cells.
    * - A go-back NAK pairs with every replay in its range, up to the highest
        sequence sent when it arrived
      - Retiring it at the first replay, or at the far end's ACK, classifies the
@@ -4179,11 +4180,6 @@ made because a concrete case failed under the plan's rule.
        framer alone, the first skid entry, the arrival time carried on every
        beat and the ready raised the framer from 3,117 to 5,057 cells, and the
        second skid entry to 6,846.
-   * - A credit limit applies only to transactions that arrived after its
-       update, not to one of the same cycle
-     - The flits of the two directions can arrive in the same cycle, and the
-       rule did not say which one comes first. The transaction-level
-       reference model makes the same choice.
    * - The outstanding-read table keeps each read's length and flit sequence
      - Every length code is legal, so a length error can only come from
        comparing a completion with its read, and each timeout must be reported
@@ -4197,30 +4193,6 @@ made because a concrete case failed under the plan's rule.
        bits. With the fold the tables take 14,336 bits, 55.875 KiB in all.
        The fold catches every requester that differs in one bit or only in
        bits 15:12, which the low 12 bits alone would miss.
-   * - Apparent failures are kept in the table entry they concern or in
-       one of two watch records per table, and neither direction waits for the
-       other
-     - Parking checks stopped a direction when its two places were full, and
-       holding the other direction for up to 48 cycles let a replay in one
-       direction stall the other. With a full hold in one direction while the
-       other carries the completions of its reads, the completions filled
-       both places and their direction overran. An early completion now
-       marks its tag, and the read that comes later pairs with it. The tag
-       state (two bits), its age, two watch records, the sweep and the
-       service path take about 11,700 cells per table in synthesis of the
-       checker alone.
-   * - Each table queues 16 early completions without a record and decides
-       them in order as the watermark passes them
-     - Every unexpected completion on a clean link waits for the other
-       direction's watermark, which lags the present by about 53 cycles. A
-       burst after a reset filled both watch places, and the sweep's coarse
-       time then reported the rest 100 to 900 cycles late. The queue reports
-       them at the watermark, several of one flit in one event, with a worst
-       latency of 64 cycles in the reset tests. Eight places were not enough
-       for those bursts. The queue, its tag comparisons and a timer queue of
-       four events take about 4,100 cells per table, 53,906 cells for the
-       checker alone (``make synth SYNTH_TOP=blm_proto_check
-       SYNTH_HIERARCHY=in_place``).
    * - Each tag keeps a 3-bit tick count, and the sweep reads one row of four
        tags a cycle
      - The sweep reaches every tag in 64 cycles, well within the four tick
@@ -4232,20 +4204,37 @@ made because a concrete case failed under the plan's rule.
        checker took 66,564 cells in its first synthesis, and the comparisons
        were about a tenth of the gates. Sixteen bits cover 77 us, far beyond
        the longest hold.
-   * - Each direction keeps one pending credit record per class, decided only
-       on limits that arrived before its transaction
-     - A parked credit check decided late on the two newest limits, which had
-       arrived after it and could lie more than 2^15 credits past its count,
-       and the modular comparison then read a count within its limit as an
-       overflow.
-   * - The credit limits of a class are a base and two recent limits
-     - With only the two newest limits, two updates that arrived after a
-       transaction but were checked before it pushed out the limit in force
-       and made the check unverifiable on a clean link. A recent limit joins
-       the base when this direction's watermark passes it, which is exact.
-       Credit accounting takes about 6,150 cells per direction, of which the
-       order of the kept limits, worked out a cycle ahead to keep the check
-       path short, is a few hundred.
+   * - The checker applies both directions in one common order of order
+       times, and decides every check at once
+     - Deciding a check when its own direction reached it, and the apparent
+       failures later when the other direction caught up, took watch records,
+       early-completion queues, pending credit records and a history of
+       limits, about 30,000 cells in all. Their outcomes depended on how many
+       records fitted, so the reference model could not predict them, and
+       flits with many reused tags or a limit raised during a hold were
+       judged wrongly. In one order the checker needs no record, and a
+       direction waits only behind older beats of the other direction.
+   * - Order times come from the cycle of a flit's last lane beat, spread
+       over the flit's four beats, and never decrease within a direction
+     - With the arrival time of each beat, beat 0 of a flit at x1 and 8 Gb/s
+       waited about 80 cycles for the rest of its flit, and the other
+       direction's headers waited behind it. Raising each time to the one
+       before it keeps the stream's own order, and a held flit takes the time
+       of the replay that frees it.
+   * - The rebuilder forms order times at the width of the timestamp
+     - A direction idle for more than 2^16 cycles would otherwise show its
+       next beat as older than the last one, and raising it to that time
+       would stall the direction for tens of thousands of cycles.
+   * - Ticks are periods of order time of a power of two
+     - The tick of any order time is then a slice of its bits, so a timeout
+       is decided the same whether the sweep or a read or completion of the
+       tag finds it first, and no divide is needed.
+   * - A count without a base takes one from the limit minus ``CREDIT_POOL``
+     - Credit updates carry limits only, so after a reset, flush, gap or
+       overrun in mid-traffic the count restarts far from the true one.
+       Starting it at zero made a legal write read as an overflow modulo
+       2^16. The far end frees no more than it received, so the limit minus
+       its pool never exceeds the true count.
    * - The per-direction parts are instances of one module in a generate
        loop
      - The intake, credit, table and report logic of the two directions were

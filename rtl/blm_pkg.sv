@@ -250,6 +250,7 @@ package blm_pkg;
     gap_reason_e  reason;
     flit_status_e status;
     ts_t          ts;
+    ts_t          ot;
     beat_data_t   data;
   } stream_t;
 
@@ -292,6 +293,10 @@ package blm_pkg;
     ts_t           ts;
   } flit_rec_t;
 
+  // Order time kept past the rebuilder
+  localparam int unsigned OrderW = 32;
+  typedef logic [OrderW-1:0] order_t;
+
   // Framed headers of one stream beat, in stream order
   localparam int unsigned FrameSlots = 16;
   localparam int unsigned FramePlaces = 4;
@@ -304,6 +309,7 @@ package blm_pkg;
     logic                          gap;
     seq_t                          seq;
     ts_t                           ts;
+    order_t                        ot;
     logic [FrameSlots-1:0]         hdr_valid;
     logic [FrameSlots-1:0][31:0]   hdr;
   } frame_beat_t;
@@ -314,7 +320,8 @@ package blm_pkg;
     logic [CheckSlots-1:0][31:0]   hdr;
   } txn_slots_t;
 
-  // Lower bound kept by the rebuilder on the arrival time of any flit it has not released
+  // Lag of the rebuilder's order-time bound behind now while it has nothing to release
+  localparam int unsigned OrderLag = 40;
   localparam int unsigned RebuildMarkLag = 48;
 
   // Internal register bus from the register file to the units that own a register block. The
@@ -439,6 +446,7 @@ package blm_pkg;
     logic        credit_en;
     logic        tag_en;
     logic        seq_en;
+    logic [2:0][NumDir-1:0][CreditLimitW-1:0] credit_pool;
   } cfg_check_t;
 
   // Capture filter, kept with the trigger registers
