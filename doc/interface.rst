@@ -1162,8 +1162,11 @@ has not yet reached the checker.
 The rebuilder drives ``rebuild_frame_bound``, a registered lower bound on the
 order time of every item that it shows on the stream in the same cycle or
 later. It never decreases. The bound is at least the order time of the last
-item shown. While the rebuilder has no flit it can release and no gap marker
-to show, every item it can still show has a base time no lower than ``now``
+item shown, and never above the order time of any flit or marker that the
+rebuilder can still show. A gap marker that waits for a replayed copy in the
+pipeline counts as one to show from the cycle in which the ``ack`` that
+decided it reaches the rebuilder. While the rebuilder has no flit it can
+release and no gap marker to show, every item it can still show has a base time no lower than ``now``
 minus ``OrderLag`` (40 cycles), because a flit is decided fewer than 34
 cycles after its arrival, an ``ack`` reaches the rebuilder of the other
 direction within the same time, and the base time of a marker is the
@@ -1237,13 +1240,19 @@ The count has one of three bases:
 
 After reset and after a flush every count has no base and no limit is known.
 The first credit update of class k from direction 1-d gives the count a base.
-When its limit equals ``CREDIT_POOL`` of d and k and direction d has consumed
-no credit of the class since the base was lost, the count becomes exact at 0,
-because the far end has granted nothing beyond its pool, which is the case
-when the link starts after the reset. Otherwise the count becomes the limit
-minus the pool, a lower bound, because the far end frees no more credits than
-it has received. A transaction that finds no base while a limit is known
-gives the count a lower base in the same way before it adds its credits.
+When it is the first update of the class since reset, its limit equals
+``CREDIT_POOL`` of d and k, and direction d has consumed no credit of the
+class since reset, the count becomes exact at 0, because the far end has
+granted nothing beyond its pool, which is the case when the link starts after
+the reset. Otherwise the count becomes the limit minus the pool, a lower
+bound, because the far end frees no more credits than it has received. After
+a flush, a gap or an overrun the base is therefore always lower, because
+credits consumed before it may still be outstanding. A transaction that finds
+no base while a limit is known gives the count a lower base in the same way
+before it adds its credits.
+
+A credit update whose class field is 3 and which is not a NOP changes no
+limit. Bits 27:16 of a credit update are not checked.
 
 Each item applies as follows, in the common order.
 
@@ -1258,7 +1267,8 @@ Each item applies as follows, in the common order.
    * - Posted write, read or completion of direction d in class k
      - Its credits are added to the count of d and k (when the count has a
        base), and the check is decided on the count after the addition
-   * - Gap marker, or unchecked headers of an overrun, in direction d
+   * - A beat or marker with the framer's ``gap`` flag, or unchecked headers
+       of an overrun, in direction d
      - Every count of d loses its base, and the limits of direction 1-d (those
        that d's updates carried) are forgotten
 
@@ -1292,9 +1302,10 @@ The checker ages reads in ticks of order time. The tick period P is
 ``CPL_TICK.CYCLES`` rounded up to a power of two, at least 256 and at most
 2^24, and the tick of order time t is ``floor(t / P)``, taken from bits 31:0
 of t. ``CPL_TICK.CYCLES`` set to 0 stops aging, and no read then times out.
-Change ``CPL_TICK`` only while no read is outstanding (after a flush, for
-example), because a changed period is applied to the ticks of reads already
-in the table. A read that was applied at order time r is due at order time
+Change ``CPL_TICK``, ``CHECK_CTRL`` and ``CREDIT_POOL`` only while the link
+is idle or just before a flush, because the checker applies items some tens
+to hundreds of cycles after their order time, and a changed period is also
+applied to the ticks of reads already in the table. A read that was applied at order time r is due at order time
 ``(floor(r / P) + 4) P``, so a read times out three to four periods after its
 arrival, and a check at order time t finds it timed out when
 ``floor(t / P) - floor(r / P)`` is 4 or more.
@@ -1328,20 +1339,30 @@ count of 1 and bits 31:0 of its due time in bits 31:0 of ``ts`` (bits 63:32
 of ``ts`` are those of ``now`` when the event leaves). Each table is swept one
 row of four tags a cycle, so a sweep of the table takes 64 cycles, and every
 timed-out read is found within 64 cycles after the lower of the two
-watermarks passes its due time.
+watermarks passes its due time. The sweep waits on a row while the table's
+timer queue cannot take that row's timeouts, so none is lost. Tick
+differences are taken modulo 8, which is exact because the sweep reaches
+every read well within four periods of its due time. A timeout is therefore
+reported about ``OrderLag`` plus up to 64 cycles plus its wait on the timer
+port after its due time, and the tests measure timeouts apart from the
+64-cycle reporting requirement, which is about violations that a flit shows.
 
 Gaps, overruns and doubt
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-A gap marker in direction d, and the unchecked headers of an overrun in d,
-mean that transactions of d are missing. Reads of d that the checker never
+A gap marker in direction d, a beat of d whose ``start`` did not match (both
+carry the framer's ``gap`` flag), and the unchecked headers of an overrun in
+d, mean that transactions of d are missing. Reads of d that the checker never
 saw make later completions of direction 1-d look unexpected, and completions
 of d that it never saw leave reads of 1-d to time out. Each such item is a
-cause at its order time c (the marker's, or that of the beat whose headers
-were left unchecked), and puts both tables in doubt for every order time t
+cause at its order time c (that of the marker or flagged beat, or that of the
+beat whose headers were left unchecked, also when the item is evicted), and puts both tables in doubt for every order time t
 from c up to the end of tick ``floor(c / P) + 7``. A flush clears the tables
 and counts and is a cause for both tables with every order time after it up
 to the end of tick ``floor(f / P) + 7``, where f is the cycle of the flush.
+The events collected for a flit whose last headers were not applied before
+the flush, and the timeouts waiting in the timer queues, are discarded. Their
+violations stay counted in the statistics.
 Reset is no cause, because the link is taken to start after the reset. While
 aging is stopped, P is 256 for doubt.
 
@@ -2217,7 +2238,7 @@ While a group is disabled, its checks set no interrupt bit.
      - DIR0
      - 15:0
      - RW
-     - 0x7FFF
+     - 0x4000
      - Pool of posted credits that the far receiver of direction 0 grants
        when the link starts
    * -
@@ -2225,28 +2246,31 @@ While a group is disabled, its checks set no interrupt bit.
      - DIR1
      - 31:16
      - RW
-     - 0x7FFF
+     - 0x4000
      - The same for direction 1
    * - 0x050
      - CREDIT_POOL_NONPOSTED
      - DIR0, DIR1
      - 15:0, 31:16
      - RW
-     - 0x7FFF
+     - 0x4000
      - Pools of non-posted credits, in the same layout
    * - 0x054
      - CREDIT_POOL_COMPLETION
      - DIR0, DIR1
      - 15:0, 31:16
      - RW
-     - 0x7FFF
+     - 0x4000
      - Pools of completion credits, in the same layout
 
 The pools set how the checker gives a credit count its base (see
-"Credits"). With a pool above the far end's true pool, counts stay lower
-bounds and their checks within the limit are unverifiable, but no false
-overflow is reported. The reset value is the largest pool that keeps this
-true.
+"Credits"). A lower count trails the true count by up to the configured pool,
+and the true count trails the limit by up to the far end's pool, so each
+field must be at least the far end's pool and at most 32,768 minus it, or the
+modular comparison can read a legal count as an overflow. With a pool above
+the far end's, counts stay lower bounds and their checks within the limit
+are unverifiable, but no false overflow is reported. The reset value 0x4000
+suits every far end with a pool of up to 16,384 credits.
 
 Status
 ~~~~~~
