@@ -9,10 +9,12 @@ module blm_txn_frame
     input  logic        rst_n,
     input  logic        flush,
     input  stream_t     rebuild_frame_stream,
+    input  ts_t         rebuild_frame_bound,
     input  logic        check_frame_take,
     output logic        frame_rebuild_ready,
     output frame_beat_t frame_check_beat,
     output logic        frame_check_evict,
+    output order_t      frame_check_bound,
     output frame_stat_t frame_regs_stat,
     output event_t      frame_event
 );
@@ -24,11 +26,9 @@ module blm_txn_frame
   localparam int unsigned SlotW = $clog2(FrameSlots);
   localparam int unsigned HalfW = $clog2(HalfSlots);
   localparam int unsigned CountW = $clog2(FrameSlots + 1);
-  localparam int unsigned AfterBits = HalfSlots * (HalfSlots - 1) / 2;
   localparam int unsigned StartW = 6;
-  localparam int unsigned SkidDepth = FramePlaces - 2;
-  localparam int unsigned SkidW = $clog2(SkidDepth + 1);
-  localparam int unsigned HeldW = $clog2(FramePlaces + 1);
+  localparam int unsigned Places = 3;
+  localparam int unsigned HeldW = $clog2(Places + 2);
   localparam int unsigned LeadBytes = 4 - PayloadFirst % 4;
   localparam int unsigned FirstSlot = (PayloadFirst + LeadBytes) / 4;
   localparam int unsigned LastSlots = PayloadDwords + FirstSlot - (BeatsPerFlit - 1) * FrameSlots;
@@ -36,9 +36,6 @@ module blm_txn_frame
 
   if (FrameSlots * 4 != BeatBytes || LastSlots > FrameSlots) begin : g_bad_grid
     $error("blm_txn_frame: the slot grid does not fit the beat");
-  end
-  if (SkidDepth != 2) begin : g_bad_skid
-    $error("blm_txn_frame: the skid holds two beats, not %0d", SkidDepth);
   end
 
   typedef logic [PosW-1:0] pos_t;
@@ -48,6 +45,20 @@ module blm_txn_frame
     FRAME_EMIT,
     FRAME_COUNT
   } frame_mode_e;
+
+  // A framed item as it waits for the checker
+  typedef struct packed {
+    logic                        flit_end;
+    logic                        gap;
+    logic                        error;
+    logic                        emit;
+    logic                        count;
+    seq_t                        seq;
+    ts_t                         ts;
+    order_t                      ot;
+    logic [FrameSlots-1:0]       found;
+    logic [FrameSlots-1:0][31:0] word;
+  } framed_t;
 
   // Data dwords behind a header, from its first byte (ttype and len_m1)
   function automatic pos_t data_dwords(input logic [7:0] lead);
@@ -67,31 +78,8 @@ module blm_txn_frame
     endcase
   endfunction
 
-  // Keep only the slots after each entry, because the entry itself is always a header and the
-  // slots before it never are
-  function automatic int unsigned after_index(input int unsigned row, input int unsigned slot);
-    return row * (2 * HalfSlots - row - 1) / 2 + slot - row - 1;
-  endfunction
-
-  // Input beat and skid
-  logic                                         marker_in;
-  stream_t                                      source;
-  logic        [      SkidW-1:0]                skid_count_q;
-  logic        [      SkidW-1:0]                skid_count_d;
-  logic                                         skid_any;
-  logic                                         skid_full;
-  logic                                         skid_push;
-  logic                                         skid_pop;
-  logic                                         skid_head_load;
-  logic                                         skid_tail_load;
-  logic                                         skid_head_clk;
-  logic                                         skid_tail_clk;
-  stream_t                                      skid_head_q;
-  stream_t                                      skid_tail_q;
-  logic                                         s1_load;
-  logic                                         s1_free;
-  logic                                         s1_move;
-  logic                                         s1_clk;
+  // Arriving item
+  logic                                         arrive;
   logic        [LeadBytes*8-1:0]                lead_bytes_q;
   dword_t      [ FrameSlots-1:0]                slot_word;
   pos_t        [ FrameSlots-1:0]                slot_next;
@@ -101,26 +89,11 @@ module blm_txn_frame
   logic        [  HalfSlots-1:0][HalfSlots-1:0] high_found;
   pos_t        [  HalfSlots-1:0]                high_exit;
 
-  // Chain tables of the beat
-  logic                                         s1_valid_q;
-  logic                                         s1_marker_q;
-  beat_idx_t                                    s1_idx_q;
-  seq_t                                         s1_seq_q;
-  ts_t                                          s1_ts_q;
-  logic        [     StartW-1:0]                s1_start_q;
-  dword_t      [ FrameSlots-1:0]                s1_word_q;
-  logic        [  AfterBits-1:0]                s1_low_after_q;
-  logic        [  HalfSlots-1:0]                s1_low_rises_q;
-  pos_t        [  HalfSlots-1:0]                s1_low_exit_q;
-  logic        [  AfterBits-1:0]                s1_high_after_q;
-  logic        [  HalfSlots-1:0][HalfSlots-1:0] low_rows;
-  logic        [  HalfSlots-1:0][HalfSlots-1:0] high_rows;
-  pos_t        [  HalfSlots-1:0]                s1_high_exit_q;
-
   // Position
-  logic                                         s1_beat;
-  logic                                         s1_first;
-  logic                                         s1_last;
+  logic                                         item_beat;
+  logic                                         item_first;
+  logic                                         item_last;
+  logic        [     StartW-1:0]                item_start;
   logic                                         synced;
   frame_mode_e                                  mode_q;
   logic                                         error_q;
@@ -128,7 +101,6 @@ module blm_txn_frame
   pos_t                                         remain_next;
   pos_t                                         remain_entry;
   pos_t                                         slots_here;
-  pos_t                                         limit_here;
   logic                                         start_ok;
   logic        [     StartW-1:0]                start_expected;
   logic                                         mismatch;
@@ -138,90 +110,37 @@ module blm_txn_frame
   logic        [      SlotW-1:0]                entry;
   logic        [      HalfW-1:0]                entry_half;
   logic        [      HalfW-1:0]                rise_half;
+  logic                                         low_rises;
   logic        [ FrameSlots-1:0]                found;
   pos_t                                         chain_exit;
   logic        [ FrameSlots-1:0]                nop;
+  framed_t                                      framed;
 
-  // Output
-  logic                                         s2_clk;
-  logic                                         s2_show;
-  logic                                         s2_leave;
-  logic                                         s2_valid_d;
-  logic                                         s2_valid_q;
-  logic                                         s2_new_q;
-  ts_t                                          s2_ts_q;
-  logic        [      HeldW-1:0]                held_next;
+  // Places
+  logic        [     Places-1:0]                place_load;
+  logic        [     Places-1:0]                place_clk;
+  framed_t     [     Places-1:0]                place_item;
+  logic        [     Places-1:0]                read_q;
+  logic        [     Places-1:0]                write_q;
+  logic        [     Places-1:0]                behind;
+  logic        [      HeldW-1:0]                held_q;
+  logic        [      HeldW-1:0]                held_d;
+  logic                                         full;
+  logic                                         leave;
+  logic                                         shown_q;
+  logic                                         show;
+  logic                                         show_new;
+  framed_t                                      head;
+  order_t                                       behind_ot;
   logic                                         ready_q;
-  logic                                         s2_flit_end_q;
-  logic                                         s2_gap_q;
-  logic                                         s2_error_q;
-  logic                                         s2_emit_q;
-  logic                                         s2_count_q;
-  seq_t                                         s2_seq_q;
-  logic        [ FrameSlots-1:0]                s2_found_q;
-  dword_t      [ FrameSlots-1:0]                s2_word_n_q;
   logic        [     CountW-1:0]                found_count;
   frame_stat_t                                  stat_q;
 
   //--------------------------------------------------------------------------------------------
-  // Chain tables, built as the beat arrives
+  // Header chains of the arriving beat
   //--------------------------------------------------------------------------------------------
 
-  assign marker_in = source.valid && source.kind == STREAM_GAP;
-
-  // Move the pipeline. The output leaves when the checker takes it or on an eviction, the first
-  // stage moves on behind it, and the skid refills the first stage before the stream does.
-  assign s2_leave = s2_valid_q && (check_frame_take || frame_check_evict);
-  assign s1_move = s1_valid_q && (!s2_valid_q || s2_leave);
-  assign s1_free = !s1_valid_q || s1_move;
-  assign source = skid_any ? skid_head_q : rebuild_frame_stream;
-  assign s1_load = source.valid && s1_free;
-
-  // Queue stream beats that the first stage cannot take, head first
-  assign skid_any = skid_count_q != '0;
-  assign skid_full = skid_count_q == SkidW'(SkidDepth);
-  assign skid_pop = skid_any && s1_free;
-  assign skid_push = rebuild_frame_stream.valid && (skid_any || !s1_free);
-  assign skid_count_d = skid_count_q + SkidW'(skid_push) - SkidW'(skid_pop);
-  assign skid_head_load = (skid_push && (!skid_any || (!skid_full && skid_pop))) ||
-      (skid_full && skid_pop);
-  assign skid_tail_load = skid_push && ((!skid_full && skid_any && !skid_pop) || skid_full);
-
-  // Evict the output when the stream brings a beat into a full framer. Only a release that went
-  // ahead without the ready can do that.
-  assign frame_check_evict = skid_full && rebuild_frame_stream.valid && !flush;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      skid_count_q <= '0;
-    end else if (flush) begin
-      skid_count_q <= '0;
-    end else begin
-      skid_count_q <= skid_count_d;
-    end
-  end
-
-  blm_clock_gate u_skid_head_gate (
-      .clk    (clk),
-      .en     (skid_head_load),
-      .test_en(1'b0),
-      .gclk   (skid_head_clk)
-  );
-
-  blm_clock_gate u_skid_tail_gate (
-      .clk    (clk),
-      .en     (skid_tail_load),
-      .test_en(1'b0),
-      .gclk   (skid_tail_clk)
-  );
-
-  always_ff @(posedge skid_head_clk) begin
-    skid_head_q <= skid_full ? skid_tail_q : rebuild_frame_stream;
-  end
-
-  always_ff @(posedge skid_tail_clk) begin
-    skid_tail_q <= rebuild_frame_stream;
-  end
+  assign arrive = rebuild_frame_stream.valid && !flush;
 
   // Cut the beat into slots, first byte most significant
   always_comb begin
@@ -230,15 +149,15 @@ module blm_txn_frame
         if (4 * slot + part < LeadBytes) begin
           slot_word[slot][31-8*part-:8] = lead_bytes_q[8*part+:8];
         end else begin
-          slot_word[slot][31-8*part-:8] = source.data[8*(4*slot+part-LeadBytes)+:8];
+          slot_word[slot][31-8*part-:8] = rebuild_frame_stream.data[8*(4*slot+part-LeadBytes)+:8];
         end
       end
       slot_next[slot] = pos_t'(slot + 1) + data_dwords(slot_word[slot][31:24]);
     end
   end
 
-  // Follow the header chains of both halves from every entry slot
-  assign beat_limit = (source.idx == 2'(BeatsPerFlit - 1)) ? pos_t'(LastSlots) :
+  // Follow the chains of both halves from every entry slot
+  assign beat_limit = (rebuild_frame_stream.idx == 2'(BeatsPerFlit - 1)) ? pos_t'(LastSlots) :
       pos_t'(FrameSlots);
 
   blm_txn_frame_chain #(
@@ -263,70 +182,26 @@ module blm_txn_frame
       .entry_exit (high_exit)
   );
 
-  // Track beats and markers
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s1_valid_q  <= 1'b0;
-      s1_marker_q <= 1'b0;
-    end else if (flush) begin
-      s1_valid_q  <= 1'b0;
-      s1_marker_q <= 1'b0;
-    end else if (s1_free) begin
-      s1_valid_q  <= source.valid;
-      s1_marker_q <= marker_in;
-    end
-  end
-
-  // Register the beat and its tables on a clock gated by the load. A marker's zero data lands
-  // here too, which is harmless because markers come only between flits.
-  blm_clock_gate u_s1_gate (
-      .clk    (clk),
-      .en     (s1_load),
-      .test_en(1'b0),
-      .gclk   (s1_clk)
-  );
-
-  always_ff @(posedge s1_clk) begin
-    s1_idx_q   <= source.idx;
-    s1_seq_q   <= source.seq;
-    s1_ts_q    <= source.ts;
-    s1_start_q <= hdr_from_beat(source.data).start;
-    s1_word_q  <= slot_word;
-    for (int row = 0; row < HalfSlots; row++) begin
-      for (int slot = row + 1; slot < HalfSlots; slot++) begin
-        s1_low_after_q[after_index(row, slot)]  <= low_found[row][slot];
-        s1_high_after_q[after_index(row, slot)] <= high_found[row][slot];
-      end
-    end
-    s1_low_exit_q  <= low_exit;
-    s1_high_exit_q <= high_exit;
-    for (int slot = 0; slot < HalfSlots; slot++) begin
-      s1_low_rises_q[slot] <= low_exit[slot] < beat_limit;
-    end
-
-    // Keep the tail of the beat for the dword that straddles into the next
-    lead_bytes_q <= source.data[8*(BeatBytes-LeadBytes)+:8*LeadBytes];
-  end
-
   //--------------------------------------------------------------------------------------------
-  // Position, one beat per cycle
+  // Position
   //--------------------------------------------------------------------------------------------
 
-  // Decode the beat in hand
-  assign s1_beat = s1_valid_q && !s1_marker_q;
-  assign s1_first = s1_beat && s1_idx_q == '0;
-  assign s1_last = s1_beat && s1_idx_q == 2'(BeatsPerFlit - 1);
+  // Decode the arriving item
+  assign item_beat = rebuild_frame_stream.valid && rebuild_frame_stream.kind == STREAM_FLIT;
+  assign item_first = item_beat && rebuild_frame_stream.idx == '0;
+  assign item_last = item_beat && rebuild_frame_stream.idx == 2'(BeatsPerFlit - 1);
+  assign item_start = hdr_from_beat(rebuild_frame_stream.data).start;
 
   // Compare the carried position with the start offset at the flit boundary
-  assign start_ok = s1_start_q <= LastStart;
+  assign start_ok = item_start <= LastStart;
   assign start_expected = (remain_q <= pos_t'(LastStart)) ? remain_q[StartW-1:0] : StartNone;
   assign synced = mode_q == FRAME_EMIT;
-  assign mismatch = s1_first && synced && s1_start_q != start_expected;
+  assign mismatch = item_first && synced && item_start != start_expected;
 
   // Decide whether the flit's headers are reported, counted or lost
   always_comb begin
     mode = mode_q;
-    if (s1_first) begin
+    if (item_first) begin
       if (mismatch) begin
         mode = start_ok ? FRAME_COUNT : FRAME_BLIND;
       end else if (start_ok || synced) begin
@@ -337,162 +212,177 @@ module blm_txn_frame
     end
   end
 
-  assign flit_error = s1_first ? mismatch : error_q;
+  assign flit_error = item_first ? mismatch : error_q;
 
   // Enter the beat from the start offset at beat 0, else from the carried position
-  assign remain_entry = (s1_first && start_ok) ? pos_t'(s1_start_q) : remain_q;
-  assign slots_here = beat_slots(s1_idx_q);
-  assign limit_here = (s1_idx_q == 2'(BeatsPerFlit - 1)) ? pos_t'(LastSlots) : pos_t'(FrameSlots);
+  assign remain_entry = (item_first && start_ok) ? pos_t'(item_start) : remain_q;
+  assign slots_here = beat_slots(rebuild_frame_stream.idx);
   assign entry_here = remain_entry < slots_here;
-  assign entry = SlotW'(remain_entry) + ((s1_idx_q == '0) ? SlotW'(FirstSlot) : '0);
+  assign entry = SlotW'(remain_entry) + ((rebuild_frame_stream.idx == '0) ? SlotW'(FirstSlot) : '0);
   assign entry_half = entry[HalfW-1:0];
-  assign rise_half = s1_low_exit_q[entry_half][HalfW-1:0];
-
-  // Rebuild the header rows of every entry
-  always_comb begin
-    for (int row = 0; row < HalfSlots; row++) begin
-      for (int slot = 0; slot < HalfSlots; slot++) begin
-        if (slot == row) begin
-          low_rows[row][slot]  = 1'b1;
-          high_rows[row][slot] = 1'b1;
-        end else if (slot > row) begin
-          low_rows[row][slot]  = s1_low_after_q[after_index(row, slot)];
-          high_rows[row][slot] = s1_high_after_q[after_index(row, slot)];
-        end else begin
-          low_rows[row][slot]  = 1'b0;
-          high_rows[row][slot] = 1'b0;
-        end
-      end
-    end
-  end
+  assign rise_half = low_exit[entry_half][HalfW-1:0];
+  assign low_rises = low_exit[entry_half] < beat_limit;
 
   // Select the chain of the entry slot, through the high half when the low half leads into it
   always_comb begin
     found = '0;
-    chain_exit = s1_low_exit_q[entry_half];
+    chain_exit = low_exit[entry_half];
     if (entry[SlotW-1]) begin
-      found = {high_rows[entry_half], HalfSlots'(0)};
-      chain_exit = s1_high_exit_q[entry_half];
-    end else if (s1_low_rises_q[entry_half]) begin
-      found = {high_rows[rise_half], low_rows[entry_half]};
-      chain_exit = s1_high_exit_q[rise_half];
+      found = {high_found[entry_half], HalfSlots'(0)};
+      chain_exit = high_exit[entry_half];
+    end else if (low_rises) begin
+      found = {high_found[rise_half], low_found[entry_half]};
+      chain_exit = high_exit[rise_half];
     end else begin
-      found = {HalfSlots'(0), low_rows[entry_half]};
+      found = {HalfSlots'(0), low_found[entry_half]};
     end
     if (!entry_here) begin
       found = '0;
     end
   end
 
-  assign remain_next = entry_here ? chain_exit - limit_here : remain_entry - slots_here;
+  assign remain_next = entry_here ? chain_exit - beat_limit : remain_entry - slots_here;
 
   // Leave out NOPs
   always_comb begin
     for (int slot = 0; slot < FrameSlots; slot++) begin
-      nop[slot] = s1_word_q[slot] == NopDword;
+      nop[slot] = slot_word[slot] == NopDword;
     end
   end
 
   // Update the position. A marker or a mismatch loses it until the next flit's start offset.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mode_q   <= FRAME_BLIND;
-      error_q  <= 1'b0;
-      remain_q <= '0;
+      mode_q       <= FRAME_BLIND;
+      error_q      <= 1'b0;
+      remain_q     <= '0;
+      lead_bytes_q <= '0;
     end else if (flush) begin
-      mode_q   <= FRAME_BLIND;
-      error_q  <= 1'b0;
-      remain_q <= '0;
-    end else if (s1_move && s1_marker_q) begin
-      mode_q  <= FRAME_BLIND;
-      error_q <= 1'b0;
-    end else if (s1_move) begin
-      remain_q <= remain_next;
-      if (s1_first) begin
-        mode_q  <= mode;
-        error_q <= mismatch;
+      mode_q       <= FRAME_BLIND;
+      error_q      <= 1'b0;
+      remain_q     <= '0;
+      lead_bytes_q <= '0;
+    end else if (arrive) begin
+      // Keep the tail of the beat for the dword that straddles into the next
+      lead_bytes_q <= rebuild_frame_stream.data[8*(BeatBytes-LeadBytes)+:8*LeadBytes];
+      if (!item_beat) begin
+        mode_q  <= FRAME_BLIND;
+        error_q <= 1'b0;
+      end else begin
+        remain_q <= remain_next;
+        if (item_first) begin
+          mode_q  <= mode;
+          error_q <= mismatch;
+        end
       end
     end
   end
 
-  //--------------------------------------------------------------------------------------------
-  // Output
-  //--------------------------------------------------------------------------------------------
-
-  // Hold the output until it leaves, and take the first stage behind it
-  assign s2_valid_d = s1_move || (s2_valid_q && !s2_leave);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s2_valid_q <= 1'b0;
-      s2_new_q <= 1'b0;
-      s2_flit_end_q <= 1'b0;
-      s2_gap_q <= 1'b0;
-      s2_error_q <= 1'b0;
-      s2_emit_q <= 1'b0;
-      s2_count_q <= 1'b0;
-    end else if (flush) begin
-      s2_valid_q <= 1'b0;
-      s2_new_q <= 1'b0;
-      s2_flit_end_q <= 1'b0;
-      s2_gap_q <= 1'b0;
-      s2_error_q <= 1'b0;
-      s2_emit_q <= 1'b0;
-      s2_count_q <= 1'b0;
-    end else begin
-      s2_valid_q <= s2_valid_d;
-      s2_new_q <= s1_move;
-      if (s1_move) begin
-        s2_flit_end_q <= s1_last;
-        s2_gap_q <= s1_marker_q || mismatch;
-        s2_error_q <= s1_last && flit_error;
-        s2_emit_q <= s1_beat && mode == FRAME_EMIT;
-        s2_count_q <= s1_beat && mode == FRAME_COUNT;
-      end
-    end
-  end
-
-  // Keep the words inverted here, so that with the library's inverting flops neither this stage
-  // nor the output needs an inverter per bit
-  blm_clock_gate u_s2_gate (
-      .clk    (clk),
-      .en     (s1_move),
-      .test_en(1'b0),
-      .gclk   (s2_clk)
-  );
-
-  always_ff @(posedge s2_clk) begin
-    s2_seq_q <= s1_seq_q;
-    s2_ts_q <= s1_ts_q;
-    s2_found_q <= found & ~nop;
-    s2_word_n_q <= ~s1_word_q;
-  end
-
-  // Show nothing in a flush cycle, so what leaves matches what is counted
-  assign s2_show = s2_valid_q && !flush;
-
-  assign frame_check_beat = '{
-          valid: s2_show,
-          flit_end: s2_flit_end_q && s2_show,
-          gap: s2_gap_q && s2_show,
-          seq: s2_seq_q,
-          ts: s2_ts_q,
-          hdr_valid: (s2_emit_q && s2_show) ? s2_found_q : '0,
-          hdr: ~s2_word_n_q
+  // Frame the item as it arrives. A marker's zero data is framed too and never shown as a header.
+  assign framed = '{
+          flit_end: item_last,
+          gap: !item_beat || mismatch,
+          error: item_last && flit_error,
+          emit: item_beat && mode == FRAME_EMIT,
+          count: item_beat && mode == FRAME_COUNT,
+          seq: rebuild_frame_stream.seq,
+          ts: rebuild_frame_stream.ts,
+          ot: rebuild_frame_stream.ot[OrderW-1:0],
+          found: found & ~nop,
+          word: slot_word
       };
 
-  // Raise the ready when the beats held after this cycle, one that may be on its way and one
-  // more all fit in the framer
-  assign held_next = HeldW'(skid_count_d) + HeldW'(s1_free ? source.valid : s1_valid_q) +
-      HeldW'(s2_valid_d);
+  //--------------------------------------------------------------------------------------------
+  // Places
+  //--------------------------------------------------------------------------------------------
+
+  // Write every item into the next place in turn. The head leaves when the checker takes it, or
+  // is evicted when an item reaches a full framer, which only a release that went ahead without
+  // the ready can do.
+  assign full = held_q == HeldW'(Places);
+  assign frame_check_evict = full && arrive;
+  assign leave = held_q != '0 && !flush && (check_frame_take || frame_check_evict);
+  assign held_d = held_q + HeldW'(arrive) - HeldW'(leave);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ready_q <= 1'b1;
+      held_q  <= '0;
+      read_q  <= Places'(1);
+      write_q <= Places'(1);
+      shown_q <= 1'b0;
     end else if (flush) begin
+      held_q  <= '0;
+      read_q  <= Places'(1);
+      write_q <= Places'(1);
+      shown_q <= 1'b0;
+    end else begin
+      held_q <= held_d;
+      if (leave) begin
+        read_q <= {read_q[Places-2:0], read_q[Places-1]};
+      end
+      if (arrive) begin
+        write_q <= {write_q[Places-2:0], write_q[Places-1]};
+      end
+      shown_q <= show && !leave;
+    end
+  end
+
+  for (genvar place = 0; place < Places; place++) begin : g_place
+    framed_t item_q;
+
+    assign place_load[place] = arrive && write_q[place];
+
+    blm_clock_gate u_place_gate (
+        .clk    (clk),
+        .en     (place_load[place]),
+        .test_en(1'b0),
+        .gclk   (place_clk[place])
+    );
+
+    always_ff @(posedge place_clk[place]) begin
+      item_q <= framed;
+    end
+
+    assign place_item[place] = item_q;
+  end
+
+  // Select the head and the item behind it
+  assign behind = (held_q >= HeldW'(2)) ? {read_q[Places-2:0], read_q[Places-1]} : '0;
+
+  always_comb begin
+    head = '0;
+    behind_ot = '0;
+    for (int place = 0; place < Places; place++) begin
+      head = head | ({$bits(framed_t) {read_q[place]}} & place_item[place]);
+      behind_ot = behind_ot | ({OrderW{behind[place]}} & place_item[place].ot);
+    end
+  end
+
+  // Bound the items behind the head by the oldest of them, or by the rebuilder's bound
+  assign frame_check_bound = (held_q >= HeldW'(2)) ? behind_ot : rebuild_frame_bound[OrderW-1:0];
+
+  // Show nothing in a flush cycle, so what leaves matches what is counted
+  assign show = held_q != '0 && !flush;
+  assign show_new = show && !shown_q;
+
+  assign frame_check_beat = '{
+          valid: show,
+          flit_end: head.flit_end && show,
+          gap: head.gap && show,
+          seq: head.seq,
+          ts: head.ts,
+          ot: head.ot,
+          hdr_valid: (head.emit && show) ? head.found : '0,
+          hdr: head.word
+      };
+
+  // Raise the ready when the items held after this cycle, one that may be on its way and one
+  // more all fit in the framer
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       ready_q <= 1'b1;
     end else begin
-      ready_q <= (held_next + HeldW'(ready_q)) < HeldW'(FramePlaces);
+      ready_q <= (flush ? '0 : held_d) + HeldW'(ready_q && !flush) < HeldW'(Places);
     end
   end
 
@@ -501,13 +391,13 @@ module blm_txn_frame
   // Report a framing error with its flit's arrival time
   always_comb begin
     frame_event = '0;
-    if (s2_new_q && s2_error_q && s2_show) begin
+    if (show_new && head.error) begin
       frame_event.valid = 1'b1;
       frame_event.code = EV_FRAMING_ERROR;
       frame_event.dir = Dir;
-      frame_event.seq = s2_seq_q;
+      frame_event.seq = head.seq;
       frame_event.count = 8'd1;
-      frame_event.ts = s2_ts_q;
+      frame_event.ts = head.ts;
     end
   end
 
@@ -519,7 +409,7 @@ module blm_txn_frame
   always_comb begin
     found_count = '0;
     for (int slot = 0; slot < FrameSlots; slot++) begin
-      found_count += CountW'(s2_found_q[slot]);
+      found_count += CountW'(head.found[slot]);
     end
   end
 
@@ -529,16 +419,23 @@ module blm_txn_frame
     end else if (flush) begin
       stat_q <= '0;
     end else begin
-      stat_q.headers <= (s2_new_q && s2_emit_q) ? found_count : '0;
-      stat_q.skipped <= (s2_new_q && s2_count_q) ? found_count : '0;
-      stat_q.framing_error <= s2_new_q && s2_error_q;
+      stat_q.headers <= (show_new && head.emit) ? found_count : '0;
+      stat_q.skipped <= (show_new && head.count) ? found_count : '0;
+      stat_q.framing_error <= show_new && head.error;
     end
   end
 
   assign frame_regs_stat = stat_q;
 
-  // The stream's gap length, reason and status are not needed to frame
+  // Framing needs neither the stream's gap length, reason and status nor the high bits of the
+  // order times
   logic unused_inputs;
-  assign unused_inputs = ^{source.count, source.reason, source.status};
+  assign unused_inputs = ^{
+          rebuild_frame_stream.count,
+          rebuild_frame_stream.reason,
+          rebuild_frame_stream.status,
+          rebuild_frame_stream.ot[TsW-1:OrderW],
+          rebuild_frame_bound[TsW-1:OrderW]
+      };
 
 endmodule

@@ -13,21 +13,19 @@ module blm_txn_frame_assert
     input logic              rst_n,
     input logic              flush,
     input stream_t           rebuild_frame_stream,
+    input ts_t               rebuild_frame_bound,
     input logic              check_frame_take,
     input logic              frame_rebuild_ready,
     input frame_beat_t       frame_check_beat,
     input logic              frame_check_evict,
-    input logic              skid_any,
-    input logic              skid_full,
-    input logic              s1_valid_q,
-    input logic              s1_free,
-    input logic              s2_valid_q,
-    input logic              s2_new_q,
+    input order_t            frame_check_bound,
+    input logic        [2:0] held_q,
+    input logic              show_new,
     input frame_stat_t       frame_regs_stat,
     input event_t            frame_event,
     input logic        [6:0] remain_q,
     input logic              mismatch,
-    input logic              s1_first
+    input logic              item_first
 );
 
   default clocking cb @(posedge clk);
@@ -39,10 +37,11 @@ module blm_txn_frame_assert
   logic      beat_in;
   logic      marker_in;
   logic      flush_q;
-  logic      flush_qq;
   logic      live_q;
-  logic      live_qq;
   logic      quiet;
+  order_t    bound_max_q;
+  logic      bound_seen_q;
+  logic      bound_rises;
 
   assign beat_in   = rebuild_frame_stream.valid && rebuild_frame_stream.kind == STREAM_FLIT;
   assign marker_in = rebuild_frame_stream.valid && rebuild_frame_stream.kind == STREAM_GAP;
@@ -66,58 +65,87 @@ module blm_txn_frame_assert
   a_marker_between :
   assert property (marker_in && !flush |-> between_q);
 
-  // A beat or marker that finds the first stage free and the output leaving is shown two cycles
-  // later unless a flush meets it
+  // Trust the rebuilder's bound for what it shows in the same cycle
+  a_stream_bound :
+  assert property (rebuild_frame_stream.valid && !flush |-> $signed(
+      rebuild_frame_stream.ot[OrderW-1:0] - rebuild_frame_bound[OrderW-1:0]
+  ) >= 0);
+
+  // An item that finds the framer empty, or its output leaving, is shown in the next cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      flush_q  <= 1'b0;
-      flush_qq <= 1'b0;
-      live_q   <= 1'b0;
-      live_qq  <= 1'b0;
+      flush_q <= 1'b0;
+      live_q  <= 1'b0;
     end else begin
-      flush_q  <= flush;
-      flush_qq <= flush_q;
-      live_q   <= 1'b1;
-      live_qq  <= live_q;
+      flush_q <= flush;
+      live_q  <= 1'b1;
     end
   end
 
-  assign quiet = !flush && !flush_q && !flush_qq && live_qq;
+  assign quiet = !flush && !flush_q && live_q;
 
-  a_two_cycles :
+  a_one_cycle :
   assert property (quiet && $past(
-      rebuild_frame_stream.valid && !skid_any && s1_free, 2
-  ) && $past(
-      !s2_valid_q || check_frame_take
-  ) |-> frame_check_beat.valid && s2_new_q && frame_check_beat.seq == $past(
-      rebuild_frame_stream.seq, 2
+      rebuild_frame_stream.valid && (held_q == '0 || (held_q == 3'd1 && check_frame_take))
+  ) |-> frame_check_beat.valid && show_new && frame_check_beat.seq == $past(
+      rebuild_frame_stream.seq
   ) && frame_check_beat.ts == $past(
-      rebuild_frame_stream.ts, 2
+      rebuild_frame_stream.ts
+  ) && frame_check_beat.ot == $past(
+      rebuild_frame_stream.ot[OrderW-1:0]
   ) && frame_check_beat.flit_end == $past(
-      beat_in && rebuild_frame_stream.idx == 2'(BeatsPerFlit - 1), 2
+      beat_in && rebuild_frame_stream.idx == 2'(BeatsPerFlit - 1)
   ));
   a_gap_marker :
-  assert property (quiet && s2_new_q && $past(
-      marker_in && !skid_any && s1_free, 2
-  ) |-> frame_check_beat.gap);
+  assert property (quiet && $past(marker_in && held_q == '0) |-> frame_check_beat.gap);
 
   // Hold the output until it is taken or evicted
   a_held :
   assert property (frame_check_beat.valid && !check_frame_take && !frame_check_evict ##1 !flush |->
-                   frame_check_beat === $past(frame_check_beat) && !s2_new_q);
+                   frame_check_beat === $past(
+      frame_check_beat
+  ) && !show_new);
 
-  // Evict only a full framer, and only when the stream brings another beat
+  // Never hold more than the three places
+  a_places :
+  assert property (held_q <= 3'd3);
+
+  // Evict only a full framer, and only when the stream brings another item
   a_evict_full :
-  assert property (frame_check_evict |-> frame_check_beat.valid && s1_valid_q && skid_full &&
+  assert property (frame_check_evict |-> frame_check_beat.valid && held_q == 3'd3 &&
                    rebuild_frame_stream.valid);
-  a_skid_behind_stages :
-  assert property (skid_any |-> s1_valid_q && s2_valid_q);
 
-  // Evict only behind a beat that came without the ready, in this cycle or the one before
+  // Evict only behind an item that came without the ready, in this cycle or the one before
   a_evict_unready :
-  assert property (frame_check_evict |-> !$past(frame_rebuild_ready) || !$past(
+  assert property (frame_check_evict |-> !$past(
+      frame_rebuild_ready
+  ) || !$past(
       frame_rebuild_ready, 2
   ));
+
+  // Track the highest bound shown since reset or the last flush, in modular order
+  assign bound_rises = !bound_seen_q || $signed(frame_check_bound - bound_max_q) > 0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bound_max_q  <= '0;
+      bound_seen_q <= 1'b0;
+    end else if (flush) begin
+      bound_max_q  <= '0;
+      bound_seen_q <= 1'b0;
+    end else if (bound_rises) begin
+      bound_max_q  <= frame_check_bound;
+      bound_seen_q <= 1'b1;
+    end
+  end
+
+  // Every item that reaches the output lies at or above every bound shown before it
+  a_bound_holds :
+  assert property (show_new && bound_seen_q |-> $signed(frame_check_beat.ot - bound_max_q) >= 0);
+
+  // The bound is the rebuilder's own while nothing waits behind the output
+  a_bound_empty :
+  assert property (held_q <= 3'd1 |-> frame_check_bound == rebuild_frame_bound[OrderW-1:0]);
 
   // Headers leave only with a framed beat
   a_headers_framed :
@@ -126,22 +154,26 @@ module blm_txn_frame_assert
 
   // A framing error is shown with its flit's last beat when that is first presented
   a_event_flit_end :
-  assert property (frame_event.valid |-> frame_check_beat.flit_end && s2_new_q &&
+  assert property (frame_event.valid |-> frame_check_beat.flit_end && show_new &&
                    frame_event.code == EV_FRAMING_ERROR && frame_event.dir == Dir &&
                    frame_event.seq == frame_check_beat.seq &&
                    frame_event.ts == frame_check_beat.ts && frame_event.count == 8'd1);
 
-  // Counts follow what left a cycle earlier
+  // Counts follow what was first shown a cycle earlier
   a_stat_headers :
   assert property ($past(
       rst_n
   ) |-> frame_regs_stat.headers == 5'($past(
-      s2_new_q
+      show_new
   ) ? $countones(
       $past(frame_check_beat.hdr_valid)
   ) : 0));
   a_stat_error :
-  assert property ($past(rst_n) |-> frame_regs_stat.framing_error == $past(frame_event.valid));
+  assert property ($past(
+      rst_n
+  ) |-> frame_regs_stat.framing_error == $past(
+      frame_event.valid
+  ));
   a_stat_exclusive :
   assert property (!(frame_regs_stat.headers != '0 && frame_regs_stat.skipped != '0));
 
@@ -159,6 +191,10 @@ module blm_txn_frame_assert
   cover property (frame_check_evict);
   c_held :
   cover property (frame_check_beat.valid && !check_frame_take);
+  c_three_held :
+  cover property (held_q == 3'd3);
+  c_bound_behind :
+  cover property (held_q >= 3'd2 && frame_check_bound != rebuild_frame_bound[OrderW-1:0]);
   c_back_to_back :
   cover property (beat_in && rebuild_frame_stream.idx == '0 && $past(
       beat_in && rebuild_frame_stream.idx == 2'(BeatsPerFlit - 1)

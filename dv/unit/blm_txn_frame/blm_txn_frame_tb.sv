@@ -13,10 +13,13 @@ module blm_txn_frame_tb;
   logic            rst_n = 1'b0;
   logic            flush = 1'b0;
   stream_t         stream = '0;
+  ts_t             bound_in = '0;
+  ts_t             order_next = '0;
   logic            take = 1'b1;
   logic            ready;
   frame_beat_t     beat;
   logic            evict;
+  order_t          bound_out;
   frame_stat_t     stat;
   event_t          frame_event;
 
@@ -32,6 +35,7 @@ module blm_txn_frame_tb;
   bit              head_shown = 1'b0;
   longint unsigned last_leave = 0;
   bit              ready_model = 1'b1;
+  int unsigned     bound_checks = 0;
   frame_expect     arriving = null;
   frame_expect     stat_expect           [longint unsigned];
   frame_model      model;
@@ -54,10 +58,12 @@ module blm_txn_frame_tb;
       .rst_n               (rst_n),
       .flush               (flush),
       .rebuild_frame_stream(stream),
+      .rebuild_frame_bound (bound_in),
       .check_frame_take    (take),
       .frame_rebuild_ready (ready),
       .frame_check_beat    (beat),
       .frame_check_evict   (evict),
+      .frame_check_bound   (bound_out),
       .frame_regs_stat     (stat),
       .frame_event         (frame_event)
   );
@@ -81,7 +87,7 @@ module blm_txn_frame_tb;
   //--------------------------------------------------------------------------------------------
 
   // Compare the output with the head of the framer's contents. The head is shown at the later of
-  // two cycles after its arrival and one cycle after the item before it left, and stays until it
+  // one cycle after its arrival and one cycle after the item before it left, and stays until it
   // is taken or evicted.
   function automatic void check_output();
     frame_expect     expected;
@@ -129,6 +135,7 @@ module blm_txn_frame_tb;
         fail($sformatf("flit_end %0b, expected %0b", beat.flit_end, expected.flit_end));
       end
       if (beat.ts != expected.ts) fail($sformatf("ts %0h, expected %0h", beat.ts, expected.ts));
+      if (beat.ot != expected.ot) fail($sformatf("ot %0h, expected %0h", beat.ot, expected.ot));
       if (beat.hdr_valid != expected.hdr_valid) begin
         fail($sformatf(
              "flit %0d: hdr_valid %04h, expected %04h",
@@ -178,10 +185,21 @@ module blm_txn_frame_tb;
       head_shown = 1'b1;
     end
 
+    // The bound is the order time of the oldest item behind the output, else the rebuilder's
+    begin
+      order_t expected_bound;
+      expected_bound = (held.size() >= 2) ? held[1].ot : bound_in[31:0];
+      bound_checks++;
+      if (bound_out !== expected_bound) begin
+        fail($sformatf("bound %0h, expected %0h with %0d held", bound_out, expected_bound,
+                       held.size()));
+      end
+    end
+
     // The registered ready follows the places held and the item that may be on its way
     if (ready !== ready_model) fail($sformatf("ready %0b, expected %0b", ready, ready_model));
 
-    // An item that arrives while three are held evicts the output
+    // An item that arrives while every place is held evicts the output
     arrives = stream.valid && !flush;
     expect_evict = arrives && held.size() == Places;
     if (evict !== expect_evict) fail($sformatf("evict %0b, expected %0b", evict, expect_evict));
@@ -203,6 +221,7 @@ module blm_txn_frame_tb;
       if (arriving == null) fail("an item arrived with no expectation");
       else begin
         arriving.ts = stream.ts;
+        arriving.ot = stream.ot[31:0];
         held.push_back(arriving);
         held_arrival.push_back(cycle);
       end
@@ -248,12 +267,22 @@ module blm_txn_frame_tb;
   // Stimulus
   //--------------------------------------------------------------------------------------------
 
+  // Move the rebuilder's bound up now and then, never past the next item's order time
   task automatic next_cycle();
+    ts_t lag;
     @(posedge clk);
     #1;
     release_case = COV_COUNT;
     take = $urandom_range(99) < knobs.take_percent;
+    lag = ts_t'($urandom_range(3));
+    if ($urandom_range(3) == 0 && order_next - lag > bound_in) bound_in = order_next - lag;
   endtask
+
+  // Restart the order times lower, as the rebuilder does after a reset or a flush
+  function automatic void restart_order();
+    order_next = order_next - ts_t'($urandom_range(200));
+    bound_in   = order_next - ts_t'($urandom_range(3));
+  endfunction
 
   // Present one item when the framer is ready, or now on a forced release
   task automatic drive(stream_t item, frame_expect expected);
@@ -272,11 +301,13 @@ module blm_txn_frame_tb;
     end
     last_was_end = item.valid && item.kind == STREAM_FLIT && item.idx == 2'(BeatsPerFlit - 1);
     if (item.valid && release_case != COV_COUNT) model.reached[release_case]++;
+    item.ot  = order_next;
     stream   = item;
     arriving = expected;
     next_cycle();
     stream   = '0;
     arriving = null;
+    order_next += ts_t'(($urandom_range(9) == 0) ? $urandom_range(60) : $urandom_range(3));
   endtask
 
   task automatic idle(int unsigned cycles);
@@ -300,6 +331,7 @@ module blm_txn_frame_tb;
   task automatic flush_now(stream_t ignored);
     flush  = 1'b1;
     stream = ignored;
+    restart_order();
     model.restart();
     model.reached[COV_FLUSH]++;
     next_cycle();
@@ -318,6 +350,7 @@ module blm_txn_frame_tb;
     model.restart();
     model.reached[COV_RESET]++;
     repeat (cycles) next_cycle();
+    restart_order();
     rst_n = 1'b1;
     discard();
     last_was_end = 1'b0;
@@ -515,7 +548,9 @@ module blm_txn_frame_tb;
     model.restart();
     $display("[frame] test %s, %0d flits", name, knobs.flits);
 
-    // Leave reset and start checking
+    // Leave reset and start checking, with order times that cross 2^32 during the run
+    order_next = 64'hFFFF_C000 + ts_t'($urandom_range(4095));
+    bound_in = order_next;
     repeat (3) next_cycle();
     rst_n = 1'b1;
     checking = 1'b1;
@@ -562,6 +597,7 @@ module blm_txn_frame_tb;
       item = cover_e'(c);
       $display("[frame] reached %s %0d times", item.name(), model.reached[c]);
     end
+    $display("[frame] %0d bound checks, order times ended at %0h", bound_checks, order_next);
     $display("%0d checks, %0d failed", checks, errors);
     if (errors != 0) $fatal(1, "%0d checks failed", errors);
     $display("TEST PASSED");

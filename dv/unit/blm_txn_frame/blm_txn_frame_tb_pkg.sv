@@ -7,8 +7,8 @@ package blm_txn_frame_tb_pkg;
   import blm_pkg::*;
 
   localparam int unsigned ClockPeriod = 10;
-  localparam int unsigned Latency = 2;
-  localparam int unsigned Places = 4;
+  localparam int unsigned Latency = 1;
+  localparam int unsigned Places = 3;
   localparam int unsigned DrainLimit = 1000;
   localparam int unsigned SlotShift = 2;
   localparam int unsigned MaxData = 64;
@@ -211,6 +211,7 @@ package blm_txn_frame_tb_pkg;
     bit                           flit_end;
     seq_t                         seq;
     ts_t                          ts;
+    order_t                       ot;
     logic   [FrameSlots-1:0]      hdr_valid;
     dword_t [FrameSlots-1:0]      hdr;
     bit                           error;
