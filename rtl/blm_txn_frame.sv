@@ -78,6 +78,9 @@ module blm_txn_frame
     endcase
   endfunction
 
+  // Reset
+  logic                                         rst_local_n;
+
   // Arriving item
   logic                                         arrive;
   logic        [LeadBytes*8-1:0]                lead_bytes_q;
@@ -135,6 +138,15 @@ module blm_txn_frame
   logic                                         ready_q;
   logic        [     CountW-1:0]                found_count;
   frame_stat_t                                  stat_q;
+
+  // Release the reset on this unit's own clock tree
+  blm_sync #(
+      .STAGES(2)
+  ) u_reset_sync (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rst_sync_n(rst_local_n)
+  );
 
   //--------------------------------------------------------------------------------------------
   // Header chains of the arriving beat
@@ -251,8 +263,8 @@ module blm_txn_frame
   end
 
   // Update the position. A marker or a mismatch loses it until the next flit's start offset.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_local_n) begin
+    if (!rst_local_n) begin
       mode_q       <= FRAME_BLIND;
       error_q      <= 1'b0;
       remain_q     <= '0;
@@ -304,8 +316,8 @@ module blm_txn_frame
   assign leave = held_q != '0 && !flush && (check_frame_take || frame_check_evict);
   assign held_d = held_q + HeldW'(arrive) - HeldW'(leave);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_local_n) begin
+    if (!rst_local_n) begin
       held_q  <= '0;
       read_q  <= Places'(1);
       write_q <= Places'(1);
@@ -378,9 +390,9 @@ module blm_txn_frame
 
   // Raise the ready when the items held after this cycle, one that may be on its way and one
   // more all fit in the framer
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ready_q <= 1'b1;
+  always_ff @(posedge clk or negedge rst_local_n) begin
+    if (!rst_local_n) begin
+      ready_q <= 1'b0;
     end else begin
       ready_q <= (flush ? '0 : held_d) + HeldW'(ready_q && !flush) < HeldW'(Places);
     end
@@ -413,8 +425,8 @@ module blm_txn_frame
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_local_n) begin
+    if (!rst_local_n) begin
       stat_q <= '0;
     end else if (flush) begin
       stat_q <= '0;

@@ -10,7 +10,7 @@ module blm_txn_frame_assert
     parameter blm_pkg::dir_t Dir = 1'b0
 ) (
     input logic              clk,
-    input logic              rst_n,
+    input logic              rst_local_n,
     input logic              flush,
     input stream_t           rebuild_frame_stream,
     input ts_t               rebuild_frame_bound,
@@ -30,7 +30,7 @@ module blm_txn_frame_assert
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!rst_local_n);
 
   logic      between_q;
   beat_idx_t next_idx_q;
@@ -47,8 +47,8 @@ module blm_txn_frame_assert
   assign marker_in = rebuild_frame_stream.valid && rebuild_frame_stream.kind == STREAM_GAP;
 
   // Follow the beat order the rebuilder promises
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_local_n) begin
+    if (!rst_local_n) begin
       between_q  <= 1'b1;
       next_idx_q <= '0;
     end else if (flush) begin
@@ -72,8 +72,8 @@ module blm_txn_frame_assert
   ) >= 0);
 
   // An item that finds the framer empty, or its output leaving, is shown in the next cycle
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_local_n) begin
+    if (!rst_local_n) begin
       flush_q <= 1'b0;
       live_q  <= 1'b0;
     end else begin
@@ -126,8 +126,8 @@ module blm_txn_frame_assert
   // Track the highest bound shown since reset or the last flush, in modular order
   assign bound_rises = !bound_seen_q || $signed(frame_check_bound - bound_max_q) > 0;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_local_n) begin
+    if (!rst_local_n) begin
       bound_max_q  <= '0;
       bound_seen_q <= 1'b0;
     end else if (flush) begin
@@ -162,7 +162,7 @@ module blm_txn_frame_assert
   // Counts follow what was first shown a cycle earlier
   a_stat_headers :
   assert property ($past(
-      rst_n
+      rst_local_n
   ) |-> frame_regs_stat.headers == 5'($past(
       show_new
   ) ? $countones(
@@ -170,7 +170,7 @@ module blm_txn_frame_assert
   ) : 0));
   a_stat_error :
   assert property ($past(
-      rst_n
+      rst_local_n
   ) |-> frame_regs_stat.framing_error == $past(
       frame_event.valid
   ));

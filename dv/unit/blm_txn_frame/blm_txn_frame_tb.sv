@@ -10,7 +10,7 @@ module blm_txn_frame_tb;
   localparam dir_t Dir = 1'b1;
 
   logic            clk = 1'b0;
-  logic            rst_n = 1'b0;
+  logic            rst_n = 1'b1;
   logic            flush = 1'b0;
   stream_t         stream = '0;
   ts_t             bound_in = '0;
@@ -34,7 +34,8 @@ module blm_txn_frame_tb;
   longint unsigned held_arrival          [$];
   bit              head_shown = 1'b0;
   longint unsigned last_leave = 0;
-  bit              ready_model = 1'b1;
+  bit              ready_model = 1'b0;
+  int unsigned     reset_hold = 0;
   int unsigned     bound_checks = 0;
   frame_expect     arriving = null;
   frame_expect     stat_expect           [longint unsigned];
@@ -48,6 +49,9 @@ module blm_txn_frame_tb;
   cover_e          release_case = COV_COUNT;
 
   always #(ClockPeriod / 2) clk = ~clk;
+
+  // Assert the reset with an edge that the framer's reset stage sees
+  initial #1 rst_n = 1'b0;
 
   always @(posedge clk) cycle++;
 
@@ -97,6 +101,15 @@ module blm_txn_frame_tb;
     bit              expect_evict;
 
     checks++;
+
+    // The framer's own reset stage holds it for a few cycles after rst_n rises
+    if (reset_hold > 0) begin
+      reset_hold--;
+      if (beat.valid || frame_event.valid || evict) fail("output while the framer is in reset");
+      if (ready !== 1'b0) fail("ready while the framer is in reset");
+      ready_model = 1'b0;
+      return;
+    end
 
     // A flush shows nothing and discards what is held
     if (flush) begin
@@ -287,7 +300,17 @@ module blm_txn_frame_tb;
   // Present one item when the framer is ready, or now on a forced release
   task automatic drive(stream_t item, frame_expect expected);
     bit force_now;
-    force_now = $urandom_range(99) < knobs.force_percent;
+    bit out_of_reset;
+
+    // Send nothing while the framer's reset stage holds it, as the rebuilder has nothing then.
+    // Half the time, drive in its first cycle out of reset although the ready is still low.
+    out_of_reset = reset_hold > 0;
+    while (reset_hold > 0) begin
+      next_cycle();
+      last_was_end = 1'b0;
+    end
+    force_now = $urandom_range(99) < knobs.force_percent || (out_of_reset && $urandom_range(1));
+    if (out_of_reset && !ready && force_now) release_case = COV_AFTER_RESET;
     while (!ready && !force_now) begin
       next_cycle();
       last_was_end = 1'b0;
@@ -353,8 +376,9 @@ module blm_txn_frame_tb;
     restart_order();
     rst_n = 1'b1;
     discard();
+    reset_hold = ResetCycles;
+    ready_model = 1'b0;
     last_was_end = 1'b0;
-    release_case = COV_AFTER_RESET;
   endtask
 
   function automatic int unsigned wrong_start(int unsigned start);
@@ -553,6 +577,7 @@ module blm_txn_frame_tb;
     bound_in = order_next;
     repeat (3) next_cycle();
     rst_n = 1'b1;
+    reset_hold = ResetCycles;
     checking = 1'b1;
     next_cycle();
 

@@ -9,6 +9,7 @@ package blm_txn_frame_tb_pkg;
   localparam int unsigned ClockPeriod = 10;
   localparam int unsigned Latency = 1;
   localparam int unsigned Places = 3;
+  localparam int unsigned ResetCycles = 2;
   localparam int unsigned DrainLimit = 1000;
   localparam int unsigned SlotShift = 2;
   localparam int unsigned MaxData = 64;
