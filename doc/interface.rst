@@ -896,9 +896,10 @@ payload and are never valid.
 Slot order is stream order, so you read the headers of a beat from slot 0
 upwards.
 
-The framer holds its output until the checker takes it, and its pipeline
-stalls behind a beat that is not taken. It passes the stall back to the
-rebuilder's release through a registered ready.
+The framer frames every item in the cycle in which it arrives and keeps it in
+one of three places until the checker takes it. The place at the head is
+shown at the output, and the other two hold the items behind it. The framer
+passes a stall back to the rebuilder's release through a registered ready.
 
 .. list-table::
    :header-rows: 1
@@ -913,7 +914,7 @@ rebuilder's release through a registered ready.
    * - ``rebuild_frame_bound``
      - in
      - Lower bound on the order time of every item the rebuilder shows in
-       this cycle or later (see "Watermarks")
+       this cycle or later (see "Watermarks"). Bits 31:0 are used
    * - ``check_frame_take``
      - in
      - The checker takes the held beat or marker in this cycle
@@ -930,8 +931,9 @@ rebuilder's release through a registered ready.
        from flops and ``rebuild_frame_stream.valid`` only
    * - ``frame_check_bound``
      - out
-     - Lower bound on the order time of every item behind the one at the
-       output (see "Watermarks")
+     - Bits 31:0 of a lower bound on the order time of every item behind the
+       one at the output (see "Watermarks"). Driven from flops and
+       ``rebuild_frame_bound`` only
    * - ``frame_regs_stat``
      - out
      - Statistics increments
@@ -939,27 +941,42 @@ rebuilder's release through a registered ready.
      - out
      - ``EV_FRAMING_ERROR``
 
-The framer holds at most four items (beats or markers): one in each of its
-two stages and two in a skid queue. An item that reaches the framer in cycle
-a is first shown at ``frame_check_beat`` in cycle max(a + 2, L + 1), where L
-is the cycle in which the item before it left. The item is then shown
-unchanged until it leaves. It leaves at the end of the first cycle in which
-``check_frame_take`` or ``frame_check_evict`` is high. With the take high in
-every cycle, every item is shown exactly two cycles after it reached the
-framer, as a fixed pipeline would show it.
+The framer holds at most three items (beats or markers). An item that
+reaches the framer in cycle a is first shown at ``frame_check_beat`` in cycle
+max(a + 1, L + 1), where L is the cycle in which the item before it left. The
+item is then shown unchanged until it leaves. It leaves at the end of the
+first cycle in which ``check_frame_take`` or ``frame_check_evict`` is high.
+With the take high in every cycle, every item is shown exactly one cycle
+after it reached the framer.
+
+``frame_check_bound`` is the order time of the oldest item behind the one at
+the output, which is the second oldest item held, because order times never
+decrease within a direction. When the framer holds one item or none, it is
+``rebuild_frame_bound``, which also bounds an item that reaches the framer in
+the same cycle.
 
 Let H(t) be the number of items held at the end of cycle t, after the items
 that left and arrived in that cycle. ``frame_rebuild_ready`` is high in cycle
-t+1 exactly when H(t) plus the ready of cycle t is at most three, and it is
-high after reset and after a flush. The ready of cycle t stands for an item
-that the release may have read in cycle t and that reaches the framer in cycle
-t+1. With the take high in every cycle, the ready stays high, and the release
-can read a beat in every cycle.
+t+1 exactly when H(t) plus the ready of cycle t is at most two, and it is
+high after a flush. The ready of cycle t stands for an item that the release
+may have read in cycle t and that reaches the framer in cycle t+1. With the
+take high in every cycle, the framer holds one item at the end of every
+cycle, the ready stays high, and the release can read a beat in every cycle.
 
-When an item reaches the framer while it holds four, ``frame_check_evict`` is
+When an item reaches the framer while it holds three, ``frame_check_evict`` is
 high in that cycle and the held output leaves. This can only happen when the
 release went ahead without the ready in that cycle or the one before. The
 checker takes what it can of an evicted beat and counts the rest as unchecked.
+
+The framer releases its reset through a two-stage synchronizer of its own, so
+it leaves reset two cycles after its ``rst_n``. Counting the first rising
+edge of ``clk`` after the framer's ``rst_n`` rises as edge 1, the framer
+ignores the stream and shows nothing up to edge 2, and an item on the stream
+in the cycle after edge 2 is framed as usual. ``frame_rebuild_ready`` is low
+until edge 3 and can first be high in the cycle after it. In the block the
+framer's ``rst_n`` is the synchronized reset, so the framer leaves reset two
+cycles after the other units, in a time in which the rebuilder has nothing to
+release.
 
 At beat 0 of every flit the framer compares its position with the flit's
 ``start``. The expected value is the number of data dwords still owed to a
@@ -1016,7 +1033,7 @@ never are. Transactions in flits missing at a gap are not counted, and
 neither are those of a flit with ``start`` 59 to 63 that the framer reports
 nothing for.
 
-A flush clears the framer's position and pipeline. Every item that the framer
+A flush clears the framer's position and places. Every item that the framer
 holds, and one that reaches it in the flush cycle, is discarded. Nothing is
 shown in the flush cycle, and an item first shown in the cycle before the
 flush is still counted.
@@ -3961,7 +3978,9 @@ timestamp. It is asserted asynchronously and released through a two-stage
 synchronizer, and no port accepts a transfer while the logic behind it is in
 reset. PCS beats are ignored and ``pready`` stays low until the synchronized
 reset is released. The "Registers" section gives the first clock edge after
-``rst_n`` rises at which an APB access can complete.
+``rst_n`` rises at which an APB access can complete. The transaction framers
+release the synchronized reset through a stage of their own and leave reset
+two cycles later than the other units (see "Transaction framer").
 
 Flits that are inside the pipeline when a flush arrives are discarded, so the
 statistics counters can end below the number of flits that reached the PCS
@@ -4167,19 +4186,24 @@ made because a concrete case failed under the plan's rule.
        The flit's status is taken from the same row, so the slot table no
        longer keeps a status bit per slot. In synthesis of the rebuilder
        alone the two changes together moved it from 6,876 to 6,929 cells.
-   * - The framer holds four items, in its two stages and a skid queue of two
-       beats, behind a registered ready
+   * - The framer frames each item in the cycle in which it arrives and holds
+       three items, behind a registered ready
      - The ready reaches the release one cycle after the framer decides it, and
        a beat read in that cycle reaches the framer one cycle later, so the
-       framer must keep room for the beat on its way. With three places the
-       release read at most three beats in every four cycles, and a held run
-       of 32 flits drained at about 9 cycles a flit in the top-level test of
-       held-flit latency, no faster than flits arrive at full rate. With four
-       places the ready stays high while the checker takes every beat, and
-       the same run drained at about 6.7 cycles a flit. In synthesis of the
-       framer alone, the first skid entry, the arrival time carried on every
-       beat and the ready raised the framer from 3,117 to 5,057 cells, and the
-       second skid entry to 6,846.
+       framer keeps two places beyond the item at its output. The earlier
+       framer took two cycles, held two items at full rate and needed four
+       places (two stages and a skid of two beats) to keep the ready high.
+       Framing in the arrival cycle holds one item at full rate, so three
+       places keep the ready high while the checker takes every beat, and the
+       release can drain a hold at one beat per cycle. The header chains of
+       both halves and the selection by position then fit one cycle, with
+       50.8 ps of setup slack in synthesis of the framer alone. That synthesis
+       (``make synth SYNTH_TOP=blm_txn_frame SYNTH_HIERARCHY=in_place``) took
+       6,846 cells with four places and no order time, and takes 5,039 with
+       three. Each place holds 639 bits
+       (the beat's 16 dwords, the header mask, sequence number, arrival time,
+       order time and flags), and the places with the selection of the head
+       take about 3,200 of those cells.
    * - The outstanding-read table keeps each read's length and flit sequence
      - Every length code is legal, so a length error can only come from
        comparing a completion with its read, and each timeout must be reported
