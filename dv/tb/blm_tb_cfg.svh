@@ -60,9 +60,14 @@ class blm_tb_cfg;
   int unsigned nak_timeout = 16384;
   bit seq_en = 1;
 
+  // Stop of a direction inside a flit: the beat it stops before and the cycles it stays stopped
+  int unsigned stop_beat[NumDir] = '{4, 4};
+  int unsigned stop_cycles[NumDir] = '{0, 0};
+
   // Checks
   int unsigned drain_cycles = 3000;
   int unsigned latency_limit = 64;
+  int unsigned order_wait_limit = 8;
   bit verbose = 0;
 
   function new();
