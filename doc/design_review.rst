@@ -347,3 +347,80 @@ is not written yet, or fails, stands in the known issues of the README.
      - A header whose outcome needs the timer port is served only while the
        port is free, and the resulting rate is stated.
      - ``tb_txn_drain_early_lengths`` (not written yet)
+
+Review of the checker's common order
+------------------------------------
+
+The checker's deferred decisions (records in the tables, early queues, pending
+credit records, recent limits and coarse times) were replaced by one order of
+both directions by order time, in which a direction waits behind the other
+direction's watermark. The changed plan was reviewed by working cases through
+it. The fixes are in "Protocol checker" and "Link assumptions" of the
+specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 32 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - O1
+     - Both directions lose a flit and hold 32 behind it, and their replays
+       come 10 cycles apart. The first direction drains 33 flits for 132
+       cycles at one order time while the second waits behind it with a
+       nearly full window. After four new flits its release must go ahead
+       without the ready, and about 11 flits of headers are unchecked on a
+       legal link.
+     - high
+     - Accepted as a capacity limit, because a larger window does not fit
+       the SRAM limit. Every unchecked header is counted and reported in one
+       overrun event per flit. The drain runs at one beat a cycle with the
+       metadata read overlapped.
+     - ``tb_order_both_hold``, ``tb_order_overrun_rate``
+   * - O2
+     - With per-beat arrival times at x1 and 8 Gb/s, beat 0 of a flit waits
+       about 80 cycles in the gearbox, and the other direction's flits wait
+       behind that watermark and are reported about 118 cycles after their
+       last beat on a link with no hold. A direction whose input stops inside
+       a flit freezes the other.
+     - high
+     - Order times come from the cycle in which the flit's last input beat
+       completed (beat k at c - 2(3 - k)), and a flit still being received
+       bounds the watermark by the current cycle.
+     - ``tb_order_latency_modes``, ``tb_order_full_rate``
+   * - O3
+     - A direction is idle or unaligned for 40,000 cycles. Its next beat's
+       time, compared modulo 2^16 with the last order time, looks older and
+       is raised to it, so the direction stalls for about 25,000 cycles and
+       then forces every flit out unchecked.
+     - high
+     - Order times are formed at the timestamp's width in the rebuilder and
+       restart from the clock at reset, flush and every seeding of the
+       sequence. The checker compares 16 bits only between values a few
+       hundred cycles apart.
+     - ``tb_order_idle``, ``tb_order_unaligned``
+   * - O4
+     - The monitor loses flit n, which the far end accepts. The far end
+       acknowledges only every eighth flit and returns the completion of n's
+       read in a flit that acknowledges n-2, so the completion is applied
+       before any gap and reported as unexpected on a legal link.
+     - high
+     - Every flit's acknowledged sequence must be the sender's latest
+       accepted sequence, the partners follow this rule, and the gap that a
+       flit's acknowledgement declares is ordered before its transactions.
+       The specification states what a link with lagging acknowledgements
+       can show.
+     - ``tb_order_monitor_loss``
+   * - O5
+     - Software flushes after 40,000 posted credits against a limit of
+       40,064. The count restarts at 0, and the first limit after the flush
+       (40,096) makes a legal 4-credit write read as over the limit modulo
+       2^16, for about 7,000 credits.
+     - medium
+     - After a reset, flush, gap or overrun the consumed count is a lower
+       bound seeded from the first limit minus the pool in CREDIT_POOL, and
+       only a lower bound beyond the limit is an overflow.
+     - ``tb_order_flush_edge``, ``tb_order_reset_edge``
