@@ -308,6 +308,58 @@ Tests
        reported and counted. Events may be lost in full merger queues, but
        EVENT_LOST must count them on top of the log's losses, and every
        counted violation that no presented event carries must fit in them
+   * - ``tb_order_full_rate``
+     - Both directions at x4 and 24 Gb/s with back-to-back flits for 20,000
+       flits, carrying one-dword reads, their one-dword completions and
+       writes of 1 to 15 dwords, about four headers a beat. One completion
+       in each direction has a wrong requester every 1,000 flits. The test
+       prints the longest pause between two beats of a flit on the rebuilt
+       stream, which is where a beat that waits at the framer's output for
+       the other direction shows, and fails above 8 cycles. The streams are
+       intact, nothing overruns, no check is unverifiable and every
+       violation is reported within 64 cycles
+   * - ``tb_order_both_hold``
+     - Design review O1: both directions lose a flit before their far ends,
+       both far receivers hold 32 flits behind a selective NAK, and the
+       replays arrive 10 cycles apart, three times. The streams are intact,
+       and the headers that the overrun events report unchecked add up to
+       the UNCHECKED counter of each direction
+   * - ``tb_order_overrun_rate``
+     - Design review O1 at the required error rate: one flit in 1,000 lost
+       before the far end in each direction, both at full rate with four
+       headers a beat, for 20,000 flits. The test prints each direction's
+       overrun events per 1,000 flits and its share of unchecked headers,
+       and checks that the streams are intact and every unchecked header is
+       reported once
+   * - ``tb_order_latency_modes``
+     - Design review O2: dir 0 at every width and rate in turn while dir 1
+       runs at x1 and 8 Gb/s, and while dir 1 stops inside a flit for 1,200
+       cycles. Dir 0 overdraws its posted credits every 150 cycles. The test
+       prints the worst reporting latency per mode and fails above 64 cycles
+   * - ``tb_order_idle``, ``tb_order_unaligned``
+     - Design review O3: dir 1 sends idle flits, or is cut inside a flit and
+       sends ordered sets only, for 70,000 cycles while dir 0 sends credit
+       updates. Both directions then carry length errors, which must be
+       reported within 64 cycles, and no flit of either direction may be
+       shown more than 1,000 cycles after it arrived
+   * - ``tb_order_monitor_loss``
+     - Design review O4: six flits of dir 0 lost on the monitor tap only,
+       each carrying a read and a posted credit update. The first flit of dir
+       1 that acknowledges each one carries the read's completion and a
+       write that needs the new credits. No unexpected completion or credit
+       overflow is reported, and both checks of that flit are counted
+       unverifiable
+   * - ``tb_order_flush_edge``, ``tb_order_reset_edge``
+     - Design review O5: long writes at full rate until both posted counts
+       pass 40,000, then a flush, or a reset with CREDIT_POOL written again.
+       No credit overflow is reported across the edge. Dir 0 then overdraws
+       three pools of posted credits, which must be reported
+   * - ``tb_order_drain_latency``
+     - A short completion in every held flit E+1 to E+32 of dir 0, in the
+       eight flits of dir 0 after them, and in the flits of dir 1 that arrive
+       while dir 0 drains. The test prints the reporting latency of each
+       flit from its own last lane beat and fails above 64 cycles, which
+       the specification expects for held flits
    * - ``tb_trigger_events``
      - Event comparators on code, direction, sequence and count. A three-state
        sequence across both directions with ANY, ALL and a count of 0, a state
