@@ -317,7 +317,8 @@ Tests
        stream, which is where a beat that waits at the framer's output for
        the other direction shows, and fails above 8 cycles. The streams are
        intact, nothing overruns, no check is unverifiable and every
-       violation is reported within 64 cycles
+       violation is reported within 64 cycles. Like every ``tb_order`` test,
+       it first writes CREDIT_POOL with the pools that the partners grant
    * - ``tb_order_both_hold``
      - Design review O1: both directions lose a flit before their far ends,
        both far receivers hold 32 flits behind a selective NAK, and the
