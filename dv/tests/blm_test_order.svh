@@ -323,6 +323,7 @@ class blm_test_order_both_hold extends blm_test_order_base;
     for (int d = 0; d < NumDir; d++) begin
       lost[d] = env.partners[d].tx_next_abs + 2;
       env.channels[d].force_error(SEG_TX_RETIMER, ERR_TWO, lost[d]);
+      hold_max[d] = 0;
     end
     $display("[%0d] %s: round %0d, flits %0d and %0d lost before the far ends", env.now, name, round,
              lost[0] % SeqMod, lost[1] % SeqMod);
@@ -358,6 +359,13 @@ class blm_test_order_both_hold extends blm_test_order_base;
     apart_seen.push_back(int'(replay_end[1] - replay_end[0]));
     $display("[%0d] %s: replays arrived at %0d and %0d, %0d cycles apart", env.now, name, replay_end[0], replay_end[1],
              replay_end[1] - replay_end[0]);
+
+    // Let the replays reach the far receivers, then check that both held 32 flits
+    wait_cycles(cfg.far_delay[0] + cfg.far_delay[1]);
+    for (int d = 0; d < NumDir; d++) begin
+      if (hold_max[d] != 32) fail($sformatf("round %0d: the far receiver of dir %0d held %0d flits, the case needs 32", round,
+                                            d, hold_max[d]));
+    end
   endtask
 
   virtual task traffic();
@@ -370,10 +378,7 @@ class blm_test_order_both_hold extends blm_test_order_base;
   virtual task check();
     super.check();
     expect_stream_intact();
-    for (int d = 0; d < NumDir; d++) begin
-      if (hold_max[d] != 32) fail($sformatf("the far receiver of dir %0d held %0d flits, the case needs 32", d, hold_max[d]));
-      expect_overruns_counted(d);
-    end
+    for (int d = 0; d < NumDir; d++) expect_overruns_counted(d);
     foreach (apart_seen[k]) begin
       if (apart_seen[k] < ReplayApart - 3 || apart_seen[k] > ReplayApart + 3) begin
         fail($sformatf("replays of round %0d arrived %0d cycles apart, the case needs about %0d", k + 1, apart_seen[k],
