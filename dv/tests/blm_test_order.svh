@@ -465,8 +465,7 @@ class blm_test_order_latency_modes extends blm_test_order_base;
   endfunction
 
   // The posted pool is small, so dir 0 waits for its posted credits at every rate and overdraws them
-  // on request. The replay
-  // timer is kept longer than a stop, because a stopped dir 1 carries no ACK.
+  // on request. The replay timer is kept longer than a stop, because a stopped dir 1 carries no ACK.
   virtual function void configure();
     super.configure();
     cfg.set_mode(1, WIDTH_X1, 0, RATE_8G);
@@ -619,8 +618,9 @@ class blm_test_order_quiet extends blm_test_order_base;
     update_every[0] = unaligned ? 280 : 1;
     updates_only[0] = 1;
     quiet_from = env.now;
-    $display("[%0d] %s: dir 1 %s for %0d cycles, dir 0 sends credit updates every %0d cycles", env.now, name,
-             pick(unaligned, "sends ordered sets only", "sends idle flits"), QuietCycles, update_every[0]);
+    $display("[%0d] %s: dir 1 %s for %0d cycles, dir 0 sends credit updates %s", env.now, name,
+             pick(unaligned, "sends ordered sets only", "sends idle flits"), QuietCycles,
+             pick(unaligned, "every 280 cycles", "in every flit"));
     if (unaligned) quiet_unaligned();
     else wait_cycles(QuietCycles);
 
