@@ -1,4 +1,4 @@
-// Protocol checker outstanding-read table of one direction
+// Outstanding-read table of one direction
 
 module blm_check_tags
   import blm_pkg::*;
@@ -6,588 +6,401 @@ module blm_check_tags
 #(
     parameter blm_pkg::dir_t Dir = 1'b0
 ) (
-    input  logic                            clk,
-    input  logic                            rst_n,
-    input  logic                            clear,
-    input  logic                            tag_en,
-    input  logic                            doubt,
-    input  logic          [      AgeW-1:0]  tick_count,
-    input  stamp_t                          tick_stamp,
-    input  lane_hdr_t     [     Lanes-1:0]  read_lane,
-    input  lane_mark_t                      read_mark,
-    input  lane_hdr_t     [     Lanes-1:0]  cpl_lane,
-    input  lane_mark_t                      cpl_mark,
-    input  logic          [  TagBanks-1:0]  bank_valid,
-    input  logic          [  TagBanks-1:0]  bank_cpl,
-    input  lane_t         [  TagBanks-1:0]  bank_lane,
-    input  stamp_t                          read_watermark,
-    input  stamp_t                          read_watermark_next,
-    input  stamp_t                          cpl_watermark,
-    input  logic                            record_taken,
-    input  logic                            timer_taken,
-    output logic          [  TagBanks-1:0]  service_reserve,
-    output check_result_e [     Lanes-1:0]  read_result,
-    output check_result_e [     Lanes-1:0]  cpl_result,
-    output check_result_e [     Lanes-1:0]  cpl_length_result,
-    output logic                            read_doubt,
-    output late_event_t                     record_event,
-    output logic          [    NumDir-1:0]  record_unverifiable,
-    output late_event_t                     timer_event,
-    output logic          [   RepeatW-1:0]  timer_repeat,
-    output logic          [    NumDir-1:0]  timer_unverifiable
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  logic                                  clear,
+    input  order_t                                clear_ot,
+    input  logic                                  tag_en,
+    input  logic                                  aging_on,
+    input  logic          [           4:0]        tick_shift,
+    input  logic          [  TagBanks-1:0]        access_valid,
+    input  logic          [  TagBanks-1:0]        access_cpl,
+    input  logic          [  TagBanks-1:0][31:0]  access_hdr,
+    input  wire_seq_t     [  TagBanks-1:0]        access_seq,
+    input  order_t        [  TagBanks-1:0]        access_ot,
+    input  logic                                  cause_valid,
+    input  order_t                                cause_ot,
+    input  order_t                                sweep_bound,
+    input  logic                                  timer_taken,
+    output logic          [  TagBanks-1:0]        service_reserve,
+    output check_result_e [  TagBanks-1:0]        access_result,
+    output logic          [  TagBanks-1:0]        length_valid,
+    output check_result_e [  TagBanks-1:0]        length_result,
+    output late_event_t                           timer_event,
+    output order_t                                timer_due,
+    output logic                                  timer_unverifiable,
+    output logic                                  timer_lost
 );
 
-  localparam dir_t CplDir = ~Dir;
-  localparam int unsigned PlaceW = $clog2(WatchPlaces);
-  localparam int unsigned TimerCountW = $clog2(TimerDepth + 1);
-  localparam int unsigned EarlyCountW = $clog2(EarlyDepth + 1);
+  localparam int unsigned TickW = 8;
+  localparam int unsigned BankBits = $clog2(TagBanks);
+  localparam int unsigned QueueDepth = 4;
+  localparam int unsigned QueueW = $clog2(QueueDepth);
+  localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
+  localparam int unsigned PushCountW = $clog2(TagBanks + 1);
+  localparam int unsigned PendingW = 9;
+  localparam int unsigned PassW = $clog2(TagRows + 3);
+  localparam int unsigned DataW = $bits(tag_data_t);
 
-  typedef enum logic [2:0] {
-    SERVICE_DEFER = 3'd0,
-    SERVICE_RECORD = 3'd1,
-    SERVICE_TIMEOUT = 3'd2,
-    SERVICE_EARLY = 3'd3,
-    SERVICE_FREE = 3'd4
-  } service_kind_e;
+  // Doubt while aging is stopped is kept in periods of 256
+  localparam logic [4:0] StoppedShift = 5'd8;
+
+  // A span retires two cycles after its last pass, once the push stage has seen every timeout
+  // decided in that pass
+  localparam logic [PassW-1:0] PassRows = PassW'(TagRows);
+  localparam logic [PassW-1:0] RetirePasses = PassW'(TagRows + 2);
+
+  // The doubt window ends seven ticks after the tick of its cause
+  localparam logic [TickW-1:0] DoubtTicks = TickW'(8);
+  localparam logic [TickW-1:0] DueTicks = TickW'(4);
+  localparam logic [TickW-1:0] StartSettled = TickW'(8);
+
+  typedef logic [TickW-1:0] tick_t;
+  typedef logic [AgeW-1:0] entry_tick_t;
+  typedef logic [RowW-1:0] row_index_t;
+
+  // Order times of doubt, in ticks: due times from start up to but not including finish
+  typedef struct packed {
+    logic             valid;
+    tick_t            start;
+    logic             start_settled;
+    tick_t            finish;
+    logic             expired;
+    logic [PassW-1:0] passes;
+  } doubt_span_t;
 
   typedef struct packed {
-    logic              valid;
-    service_kind_e     kind;
-    logic              bank_use;
-    tag_t              tag;
-    logic [PlaceW-1:0] place;
-    tag_data_t         data;
-    logic              event_out;
+    logic             length;
+    logic             check_en;
+    logic             doubt;
+    logic [5:0]       len_m1;
+    logic [FoldW-1:0] fold;
+    logic             timeout;
+    tick_t            due;
+  } access_stage_t;
+
+  typedef struct packed {
+    logic       valid;
+    row_index_t row;
+    tag_data_t  data;
+  } defer_write_t;
+
+  typedef struct packed {
+    logic       valid;
+    row_index_t row;
+    tick_t      due;
   } service_t;
 
-  // What a bank does in the check stage
-  typedef enum logic [2:0] {
-    SRAM_NONE = 3'd0,
-    SRAM_WRITE = 3'd1,
-    SRAM_COMPARE = 3'd2,
-    SRAM_EARLY = 3'd3,
-    SRAM_SERVICE = 3'd4
-  } sram_use_e;
-
   typedef struct packed {
-    logic      valid;
-    sram_use_e access;
-    row_t      row;
-    lane_t     lane;
-    logic      cpl;
-    logic [5:0] len_m1;
-    logic [FoldW-1:0] fold;
-    logic      record_compare;
-    logic      record_fail;
-    logic      reported;
-  } s2_bank_t;
+    wire_seq_t seq;
+    tick_t     due;
+  } timer_entry_t;
 
-  tag_state_e  [  TagBanks-1:0][TagRows-1:0]    state_q;
-  age_t        [  TagBanks-1:0][TagRows-1:0]    age_q;
-  row_t        [  TagBanks-1:0]                 port_row;
-  tag_state_e  [  TagBanks-1:0]                 port_state;
-  age_t        [  TagBanks-1:0]                 port_age;
-  logic        [  TagBanks-1:0]                 service_here;
-  logic                                         read_passed;
-  logic                                         cpl_passed;
-  logic        [WatchPlaces-1:0]                read_before;
-  logic        [WatchPlaces-1:0]                cpl_after;
-  tag_state_e                                   service_state;
-  age_t                                         service_age;
-  watch_t      [WatchPlaces-1:0]                watch_q;
-  logic        [WatchPlaces-1:0]                deciding_q;
-  logic                                         older_q;
-  service_t                                     service_res_q;
-  service_t                                     service_exec_q;
-  service_t                                     service_s2_q;
-  service_t                                     service_next;
-  logic                                         defer_valid_q;
-  tag_t                                         defer_tag_q;
-  tag_data_t                                    defer_data_q;
-  row_t                                         sweep_row_q;
-  late_event_t                                  record_event_q;
-  late_event_t [TimerDepth-1:0]                 timer_fifo_q;
-  logic        [TimerDepth-1:0][RepeatW-1:0]    timer_repeat_q;
-  logic        [TimerCountW-1:0]                timer_count_q;
-
-  // Check stage per bank
-  logic        [  TagBanks-1:0]                 bank_we;
-  tag_state_e  [  TagBanks-1:0]                 bank_state_next;
-  age_t        [  TagBanks-1:0]                 bank_age_next;
-  row_t        [  TagBanks-1:0]                 bank_row;
-  logic        [  TagBanks-1:0]                 sram_ce;
-  logic        [  TagBanks-1:0]                 sram_we;
-  row_t        [  TagBanks-1:0]                 sram_row;
-  tag_data_t   [  TagBanks-1:0]                 sram_wdata;
-  tag_data_t   [  TagBanks-1:0]                 sram_rdata;
-  s2_bank_t    [  TagBanks-1:0]                 s2_bank_d;
-  s2_bank_t    [  TagBanks-1:0]                 s2_bank_q;
-  lane_mark_t                                   s2_read_mark_q;
-  logic                                         s2_doubt_cause;
-
-  // Watch updates of the check stage
-  watch_t      [WatchPlaces-1:0]                watch_d;
-  logic                                         record_made;
-  logic        [PlaceW-1:0]                     record_place;
-  logic                                         defer_load;
-  tag_data_t                                    defer_load_data;
-  tag_t                                         defer_load_tag;
-  logic                                         doubt_cause;
-  tag_t        [  TagBanks-1:0]                 check_tag;
-  logic        [  TagBanks-1:0]                 early_push;
-  logic        [  TagBanks-1:0]                 early_freed;
-
-  // Early completions without a record, in arrival order
-  early_wait_t [ EarlyDepth-1:0]                early_q;
-  logic        [EarlyCountW-1:0]                early_count_q;
-  logic                                         early_head_freed;
-  logic                                         early_ready;
-  logic                                         early_issue;
-  logic                                         early_pop;
-  logic                                         early_cancel;
-  logic                                         early_report;
-  logic        [EarlyMerge-1:0]                 early_merge;
-  logic        [   RepeatW-1:0]                 early_repeat;
-  late_event_t                                  timer_queue_event;
-
-  // Sweep
-  tag_state_e  [  TagBanks-1:0]                 sweep_state;
-  age_t        [  TagBanks-1:0]                 sweep_age;
-  logic        [  TagBanks-1:0]                 sweep_found;
-  logic                                         sweep_issue;
-  logic                                         sweep_advance;
-  logic        [WatchPlaces-1:0]                decide_ready;
-  logic                                         decide_issue;
-  logic        [PlaceW-1:0]                     decide_place;
-  logic                                         record_busy;
-  logic        [TimerCountW:0]                  timer_pending;
-  logic                                         timer_push_service;
-  logic                                         timer_push_lane;
-  late_event_t                                  timer_lane_event;
-  late_event_t                                  timer_service_event;
-  logic                                         timer_lane_unverifiable;
-  logic                                         timer_service_unverifiable;
-  dir_t                                         timer_service_dir;
-
-  function automatic tag_t tag_of(input lane_hdr_t item);
-    return item.hdr[23:16];
+  function automatic tick_t tick_of(input order_t time_value, input logic [4:0] shift);
+    order_t shifted;
+    shifted = time_value >> shift;
+    return shifted[TickW-1:0];
   endfunction
 
-  function automatic tag_data_t data_of(input lane_hdr_t item, input wire_seq_t seq);
-    return '{len_m1: item.hdr[29:24], fold: fold_requester(item.hdr[15:0]), seq: seq};
+  // Tick a before tick b, modulo 2^TickW
+  function automatic logic tick_before(input tick_t a, input tick_t b);
+    tick_t diff;
+    diff = a - b;
+    return diff[TickW-1];
   endfunction
 
-  function automatic check_result_e gate(input check_result_e result);
-    if (!tag_en) return CHECK_PASS;
-    if (result == CHECK_FAIL && doubt) return CHECK_UNVERIFIABLE;
-    return result;
+  function automatic doubt_span_t span_open(input tick_t cause_tick);
+    doubt_span_t span;
+    span = '0;
+    span.valid = 1'b1;
+    span.start = cause_tick + 1'b1;
+    span.finish = cause_tick + DoubtTicks;
+    return span;
   endfunction
 
-  function automatic logic watch_match(input watch_t item, input tag_t tag);
-    return item.valid && item.tag == tag;
+  function automatic logic span_covers(input doubt_span_t span, input tick_t due);
+    return span.valid && (span.start_settled || !tick_before(due, span.start)) &&
+        tick_before(due, span.finish);
   endfunction
 
-  //--------------------------------------------------------------------------------------------
-  // Check stage
-  //--------------------------------------------------------------------------------------------
-
-  // Each bank reads the state of one row: its reserved service access or its header
-  always_comb begin
-    for (int bank = 0; bank < TagBanks; bank++) begin
-      tag_t tag;
-      tag = bank_cpl[bank] ? tag_of(cpl_lane[bank_lane[bank]]) : tag_of(read_lane[bank_lane[bank]]);
-      service_here[bank] = service_exec_q.valid && service_exec_q.bank_use &&
-          service_exec_q.tag[BankW-1:0] == BankW'(bank);
-      port_row[bank] = service_here[bank] ? service_exec_q.tag[BankW+:RowW] : tag[BankW+:RowW];
-      port_state[bank] = state_q[bank][port_row[bank]];
-      port_age[bank] = age_q[bank][port_row[bank]];
+  // Settle the start, expire the span once the bound passes its finish, and retire it after a
+  // whole sweep pass behind that
+  function automatic doubt_span_t span_age(input doubt_span_t span, input tick_t bound_tick,
+                                           input logic advance);
+    doubt_span_t aged;
+    tick_t since_start;
+    aged = span;
+    since_start = bound_tick - span.start;
+    if (!since_start[TickW-1] && since_start >= StartSettled) begin
+      aged.start_settled = 1'b1;
     end
-    service_state = port_state[service_exec_q.tag[BankW-1:0]];
-    service_age = port_age[service_exec_q.tag[BankW-1:0]];
-  end
-
-  // Compare arrival times once per direction
-  always_comb begin
-    read_passed = stamp_lt(read_mark.stamp, cpl_watermark);
-    cpl_passed = stamp_lt(cpl_mark.stamp, read_watermark);
-    for (int place = 0; place < WatchPlaces; place++) begin
-      read_before[place] = stamp_lt(read_mark.stamp, watch_q[place].stamp);
-      cpl_after[place] = stamp_lt(watch_q[place].stamp, cpl_mark.stamp);
+    if (!tick_before(bound_tick, span.finish)) begin
+      aged.expired = 1'b1;
     end
-  end
-
-  always_comb begin
-    logic want_any;
-    logic [WatchPlaces-1:0] free_place;
-    logic [PlaceW-1:0] open_place;
-    logic open_found;
-
-    watch_d = watch_q;
-    record_made = 1'b0;
-    record_place = '0;
-    doubt_cause = 1'b0;
-    read_result = '{default: CHECK_PASS};
-    cpl_result = '{default: CHECK_PASS};
-
-    // Find a place for a new record: a free one, else the older answered one
-    open_found = 1'b0;
-    open_place = '0;
-    for (int place = WatchPlaces - 1; place >= 0; place--) begin
-      free_place[place] = !watch_q[place].valid;
-      if (free_place[place]) begin
-        open_found = 1'b1;
-        open_place = PlaceW'(place);
+    if (span.expired) begin
+      if (span.passes == RetirePasses) begin
+        aged = '0;
+      end else if (advance || span.passes >= PassRows) begin
+        aged.passes = span.passes + 1'b1;
       end
     end
-    if (!open_found) begin
-      for (int place = 0; place < WatchPlaces; place++) begin
-        if (watch_q[place].kind == WATCH_ANSWERED && !deciding_q[place] &&
-            !(decide_issue && decide_place == PlaceW'(place)) &&
-            (!open_found || PlaceW'(place) == PlaceW'(older_q))) begin
-          open_found = 1'b1;
-          open_place = PlaceW'(place);
-        end
-      end
-    end
+    return aged;
+  endfunction
 
-    // Early and reuse records go ahead of answered ones within a cycle
-    want_any = 1'b0;
-    for (int bank = 0; bank < TagBanks; bank++) begin
-      check_tag[bank] = bank_cpl[bank] ? tag_of(cpl_lane[bank_lane[bank]]) :
-          tag_of(read_lane[bank_lane[bank]]);
-      early_push[bank] = 1'b0;
-      early_freed[bank] = 1'b0;
-      bank_we[bank] = 1'b0;
-      bank_state_next[bank] = TAG_FREE;
-      bank_age_next[bank] = '0;
-      bank_row[bank] = '0;
-      sram_ce[bank] = 1'b0;
-      sram_we[bank] = 1'b0;
-      sram_row[bank] = '0;
-      sram_wdata[bank] = '0;
-      s2_bank_d[bank] = '0;
-    end
+  // Configuration and bound, registered
+  logic                                           aging_q;
+  logic        [          4:0]                    shift_q;
+  order_t                                         bound_q;
+  tick_t                                          bound_tick_q;
+  logic        [          4:0]                    shift_next;
 
-    for (int pass = 0; pass < 2; pass++) begin
-      for (int bank = 0; bank < TagBanks; bank++) begin
-        if (bank_valid[bank] && (pass == 0 || !want_any)) begin
-          lane_hdr_t item;
-          tag_t tag;
-          tag_state_e state;
-          age_t age;
-          logic [WatchPlaces-1:0] early_hit;
-          logic [WatchPlaces-1:0] answered_hit;
-          logic [WatchPlaces-1:0] reuse_hit;
-          logic cpl;
-          logic may_record;
-          cpl = bank_cpl[bank];
-          item = cpl ? cpl_lane[bank_lane[bank]] : read_lane[bank_lane[bank]];
-          tag = tag_of(item);
-          state = port_state[bank];
-          age = port_age[bank];
-          for (int place = 0; place < WatchPlaces; place++) begin
-            early_hit[place] = watch_match(watch_q[place], tag) &&
-                watch_q[place].kind == WATCH_EARLY && !watch_q[place].settled;
-            answered_hit[place] = watch_match(watch_q[place], tag) &&
-                watch_q[place].kind == WATCH_ANSWERED;
-            reuse_hit[place] = watch_match(watch_q[place], tag) &&
-                watch_q[place].kind == WATCH_REUSE && !watch_q[place].settled &&
-                !watch_q[place].cancelled;
-          end
-          may_record = !record_made && open_found;
+  // Entry state
+  logic        [ TagBanks-1:0][TagRows-1:0]       entry_valid_q;
+  entry_tick_t [ TagBanks-1:0][TagRows-1:0]       entry_tick_q;
 
-          // The first pass settles early and reuse records, the second answered ones
-          if (pass == 0) begin
-            bank_row[bank] = port_row[bank];
-            sram_row[bank] = port_row[bank];
-            s2_bank_d[bank].valid = 1'b1;
-            s2_bank_d[bank].row = port_row[bank];
-            s2_bank_d[bank].lane = bank_lane[bank];
-            s2_bank_d[bank].cpl = cpl;
-            s2_bank_d[bank].len_m1 = item.hdr[29:24];
-            s2_bank_d[bank].fold = fold_requester(item.hdr[15:0]);
-            if (!cpl) begin
-              // A read of this table
-              unique case (state)
-                TAG_READ: begin
-                  if (reuse_hit != '0) begin
-                    read_result[bank_lane[bank]] = gate(CHECK_UNVERIFIABLE);
-                    for (int place = 0; place < WatchPlaces; place++) begin
-                      if (reuse_hit[place]) watch_d[place].data = data_of(item, cpl ? cpl_mark.seq : read_mark.seq);
-                    end
-                  end else if (read_passed) begin
-                    read_result[bank_lane[bank]] = gate(CHECK_FAIL);
-                    bank_we[bank] = 1'b1;
-                    bank_state_next[bank] = TAG_READ;
-                    bank_age_next[bank] = tick_count;
-                    sram_ce[bank] = 1'b1;
-                    sram_we[bank] = 1'b1;
-                    sram_wdata[bank] = data_of(item, cpl ? cpl_mark.seq : read_mark.seq);
-                  end else if (may_record) begin
-                    record_made = 1'b1;
-                    record_place = open_place;
-                    watch_d[open_place] = '{
-                        valid: 1'b1,
-                        kind: WATCH_REUSE,
-                        tag: tag,
-                        stamp: read_mark.stamp,
-                        data: data_of(item, cpl ? cpl_mark.seq : read_mark.seq),
-                        settled: 1'b0,
-                        length_fail: 1'b0,
-                        cancelled: 1'b0
-                    };
-                  end else begin
-                    read_result[bank_lane[bank]] = gate(CHECK_UNVERIFIABLE);
-                    doubt_cause = 1'b1;
-                    bank_we[bank] = 1'b1;
-                    bank_state_next[bank] = TAG_READ;
-                    bank_age_next[bank] = tick_count;
-                    sram_ce[bank] = 1'b1;
-                    sram_we[bank] = 1'b1;
-                    sram_wdata[bank] = data_of(item, cpl ? cpl_mark.seq : read_mark.seq);
-                  end
-                end
-                TAG_EARLY: begin
-                  if (early_hit != '0) begin
-                    for (int place = 0; place < WatchPlaces; place++) begin
-                      if (early_hit[place]) begin
-                        if (read_before[place]) begin
-                          watch_d[place].kind = WATCH_ANSWERED;
-                          watch_d[place].length_fail =
-                              watch_q[place].data.len_m1 != item.hdr[29:24] ||
-                              watch_q[place].data.fold != fold_requester(item.hdr[15:0]);
-                          bank_we[bank] = 1'b1;
-                          bank_state_next[bank] = TAG_FREE;
-                        end else begin
-                          watch_d[place].settled = 1'b1;
-                          bank_we[bank] = 1'b1;
-                          bank_state_next[bank] = TAG_READ;
-                          bank_age_next[bank] = tick_count;
-                          sram_ce[bank] = 1'b1;
-                          sram_we[bank] = 1'b1;
-                          sram_wdata[bank] = data_of(item, cpl ? cpl_mark.seq : read_mark.seq);
-                        end
-                      end
-                    end
-                  end else begin
-                    // Decide on the stored arrival time when the data comes back
-                    bank_we[bank] = 1'b1;
-                    bank_state_next[bank] = TAG_FREE;
-                    sram_ce[bank] = 1'b1;
-                    s2_bank_d[bank].access = SRAM_EARLY;
-                    early_freed[bank] = 1'b1;
+  // Access stage
+  row_index_t  [ TagBanks-1:0]                    access_row;
+  tick_t       [ TagBanks-1:0]                    access_tick;
+  logic        [ TagBanks-1:0]                    found_valid;
+  entry_tick_t [ TagBanks-1:0]                    found_tick;
+  entry_tick_t [ TagBanks-1:0]                    found_age;
+  logic        [ TagBanks-1:0]                    found_expired;
+  logic        [ TagBanks-1:0]                    found_live;
+  logic        [ TagBanks-1:0]                    access_doubt;
+  logic        [ TagBanks-1:0]                    access_violation;
+  logic        [ TagBanks-1:0]                    access_timeout;
+  logic        [ TagBanks-1:0]                    access_defer;
+  tag_data_t   [ TagBanks-1:0]                    access_data;
 
-                    // The early queue has reported this completion already
-                    s2_bank_d[bank].reported = service_res_q.valid &&
-                        service_res_q.kind == SERVICE_FREE && service_res_q.tag == tag;
-                    for (int index = 0; index < EarlyDepth; index++) begin
-                      if (early_q[index].valid && early_q[index].reported &&
-                          early_q[index].tag == tag) begin
-                        s2_bank_d[bank].reported = 1'b1;
-                      end
-                    end
-                  end
-                end
-                default: begin
-                  logic answered_later;
-                  answered_later = 1'b0;
-                  for (int place = 0; place < WatchPlaces; place++) begin
-                    if (answered_hit[place] && read_before[place]) begin
-                      answered_later = 1'b1;
-                    end
-                  end
-                  if (answered_later) begin
-                    read_result[bank_lane[bank]] = gate(CHECK_FAIL);
-                  end else begin
-                    bank_we[bank] = 1'b1;
-                    bank_state_next[bank] = TAG_READ;
-                    bank_age_next[bank] = tick_count;
-                    sram_ce[bank] = 1'b1;
-                    sram_we[bank] = 1'b1;
-                    sram_wdata[bank] = data_of(item, cpl ? cpl_mark.seq : read_mark.seq);
-                  end
-                end
-              endcase
-            end else begin
-              // A completion of the other direction
-              unique case (state)
-                TAG_READ: begin
-                  if (reuse_hit != '0) begin
-                    for (int place = 0; place < WatchPlaces; place++) begin
-                      if (reuse_hit[place]) begin
-                        if (cpl_after[place]) begin
-                          watch_d[place].settled = 1'b1;
-                          s2_bank_d[bank].record_compare = 1'b1;
-                          s2_bank_d[bank].record_fail =
-                              watch_q[place].data.len_m1 != item.hdr[29:24] ||
-                              watch_q[place].data.fold != fold_requester(item.hdr[15:0]);
-                          bank_we[bank] = 1'b1;
-                          bank_state_next[bank] = TAG_FREE;
-                        end else begin
-                          watch_d[place].cancelled = 1'b1;
-                          bank_we[bank] = 1'b1;
-                          bank_state_next[bank] = TAG_READ;
-                          bank_age_next[bank] = tick_count;
-                          sram_ce[bank] = 1'b1;
-                          s2_bank_d[bank].access = SRAM_COMPARE;
-                        end
-                      end
-                    end
-                  end else begin
-                    bank_we[bank] = 1'b1;
-                    bank_state_next[bank] = TAG_FREE;
-                    sram_ce[bank] = 1'b1;
-                    s2_bank_d[bank].access = SRAM_COMPARE;
-                  end
-                end
-                TAG_EARLY: begin
-                  cpl_result[bank_lane[bank]] = cpl_passed ?
-                      gate(CHECK_FAIL) : gate(CHECK_UNVERIFIABLE);
-                end
-                default: begin
-                  if (cpl_passed) begin
-                    cpl_result[bank_lane[bank]] = gate(CHECK_FAIL);
-                  end else begin
-                    bank_we[bank] = 1'b1;
-                    bank_state_next[bank] = TAG_EARLY;
-                    bank_age_next[bank] = coarse_of(cpl_mark.stamp);
-                    sram_ce[bank] = 1'b1;
-                    sram_we[bank] = 1'b1;
-                    sram_wdata[bank] = '{
-                        len_m1: item.hdr[29:24],
-                        fold: cpl_mark.stamp[ShortStampW-1:0],
-                        seq: cpl_mark.seq
-                    };
-                    if (may_record) begin
-                      record_made = 1'b1;
-                      record_place = open_place;
-                      watch_d[open_place] = '{
-                          valid: 1'b1,
-                          kind: WATCH_EARLY,
-                          tag: tag,
-                          stamp: cpl_mark.stamp,
-                          data: data_of(item, cpl ? cpl_mark.seq : read_mark.seq),
-                          settled: 1'b0,
-                          length_fail: 1'b0,
-                          cancelled: 1'b0
-                      };
-                    end else begin
-                      early_push[bank] = 1'b1;
-                    end
-                  end
-                end
-              endcase
-            end
-          end else if (cpl && state == TAG_READ && reuse_hit == '0 && !cpl_passed && may_record) begin
-            // An answered record takes what place is left
-            record_made = 1'b1;
-            record_place = open_place;
-            watch_d[open_place] = '{
-                valid: 1'b1,
-                kind: WATCH_ANSWERED,
-                tag: tag,
-                stamp: cpl_mark.stamp,
-                data: data_of(item, cpl ? cpl_mark.seq : read_mark.seq),
-                settled: 1'b0,
-                length_fail: 1'b0,
-                cancelled: 1'b0
-            };
-          end
-        end
-      end
-      if (pass == 0) want_any = record_made;
-    end
+  // Sweep stage
+  row_index_t                                     sweep_row_q;
+  logic        [ TagBanks-1:0]                    sweep_valid;
+  entry_tick_t [ TagBanks-1:0]                    sweep_tick;
+  entry_tick_t [ TagBanks-1:0]                    sweep_age;
+  logic        [ TagBanks-1:0]                    sweep_expired;
+  logic        [ TagBanks-1:0]                    sweep_same;
+  logic        [ TagBanks-1:0]                    sweep_blocked;
+  logic        [ TagBanks-1:0]                    sweep_take;
+  logic                                           sweep_hold;
 
-    // A service access takes its reserved bank
-    if (service_exec_q.valid && service_exec_q.bank_use) begin
-      int bank;
-      tag_t tag;
-      tag = service_exec_q.tag;
-      bank = int'(tag[BankW-1:0]);
-      bank_row[bank] = port_row[bank];
-      sram_row[bank] = port_row[bank];
-      s2_bank_d[bank] = '0;
-      unique case (service_exec_q.kind)
-        SERVICE_DEFER: begin
-          sram_ce[bank] = 1'b1;
-          sram_we[bank] = 1'b1;
-          sram_wdata[bank] = service_exec_q.data;
-          bank_we[bank] = 1'b1;
-          bank_state_next[bank] = TAG_READ;
-          bank_age_next[bank] = tick_count;
-        end
-        SERVICE_RECORD: begin
-          if (watch_q[service_exec_q.place].kind == WATCH_REUSE) begin
-            if (!watch_q[service_exec_q.place].settled) begin
-              sram_ce[bank] = 1'b1;
-              sram_we[bank] = 1'b1;
-              sram_wdata[bank] = watch_q[service_exec_q.place].data;
-            end
-            if (!watch_q[service_exec_q.place].settled && !watch_q[service_exec_q.place].cancelled) begin
-              bank_we[bank] = 1'b1;
-              bank_state_next[bank] = TAG_READ;
-              bank_age_next[bank] = tick_count;
-            end
-          end else if (service_state == TAG_EARLY && !watch_q[service_exec_q.place].settled) begin
-            bank_we[bank] = 1'b1;
-            bank_state_next[bank] = TAG_FREE;
-          end
-        end
-        SERVICE_FREE: begin
-          if (service_state == TAG_EARLY) begin
-            bank_we[bank] = 1'b1;
-            bank_state_next[bank] = TAG_FREE;
-          end
-        end
-        SERVICE_TIMEOUT: begin
-          if (service_state == TAG_READ && (tick_count - service_age) >= AgeW'(4)) begin
-            bank_we[bank] = 1'b1;
-            bank_state_next[bank] = TAG_FREE;
-            sram_ce[bank] = 1'b1;
-            s2_bank_d[bank].valid = 1'b1;
-            s2_bank_d[bank].access = SRAM_SERVICE;
-          end
-        end
-        default: begin
-          if (service_state == TAG_EARLY) begin
-            bank_we[bank] = 1'b1;
-            bank_state_next[bank] = TAG_FREE;
-            sram_ce[bank] = 1'b1;
-            s2_bank_d[bank].valid = 1'b1;
-            s2_bank_d[bank].access = SRAM_SERVICE;
-          end
-        end
-      endcase
-    end
-  end
+  // Memory stage
+  access_stage_t [TagBanks-1:0]                   access_s1_q;
+  defer_write_t  [TagBanks-1:0]                   defer_s1_q;
+  service_t      [TagBanks-1:0]                   service_s1_q;
+  service_t      [TagBanks-1:0]                   service_s2_q;
+  logic        [ TagBanks-1:0]                    sram_ce;
+  logic        [ TagBanks-1:0]                    sram_we;
+  row_index_t  [ TagBanks-1:0]                    sram_row;
+  tag_data_t   [ TagBanks-1:0]                    sram_wdata;
+  tag_data_t   [ TagBanks-1:0]                    sram_rdata;
 
-  assign read_doubt = doubt_cause || s2_doubt_cause;
+  // Timeouts and their queue
+  logic        [ TagBanks-1:0]                    push_valid;
+  tick_t       [ TagBanks-1:0]                    push_due;
+  logic        [ TagBanks-1:0]                    push_doubt;
+  logic        [ TagBanks-1:0]                    push_queue;
+  logic        [ TagBanks-1:0]                    push_accept;
+  logic        [ TagBanks-1:0][PushCountW-1:0]    push_offset;
+  logic        [PushCountW-1:0]                   push_accepted;
+  logic        [PushCountW-1:0]                   push_lost;
+  logic        [PushCountW-1:0]                   push_unverifiable;
+  logic        [QueueCountW-1:0]                  queue_room;
+  logic                                           queue_pop;
+  timer_entry_t [QueueDepth-1:0]                  queue_entry_q;
+  logic        [     QueueW-1:0]                  queue_read_q;
+  logic        [     QueueW-1:0]                  queue_write_q;
+  logic        [QueueCountW-1:0]                  queue_count_q;
+  logic        [   PendingW-1:0]                  unverifiable_pending_q;
+  logic        [   PendingW-1:0]                  lost_pending_q;
+  timer_entry_t                                   queue_head;
+  tick_t                                          head_offset;
+  order_t                                         bound_base;
 
-  //--------------------------------------------------------------------------------------------
-  // Tag state and data
-  //--------------------------------------------------------------------------------------------
+  // Doubt
+  doubt_span_t                                    span_new_q;
+  doubt_span_t                                    span_old_q;
+  doubt_span_t                                    span_new_aged;
+  doubt_span_t                                    span_old_aged;
+  tick_t                                          cause_tick;
+  tick_t                                          clear_tick;
+
+  // Register configuration and bound
+  assign shift_next = aging_on ? tick_shift : StoppedShift;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q <= '0;
-      age_q <= '0;
+      aging_q      <= 1'b0;
+      shift_q      <= StoppedShift;
+      bound_q      <= '0;
+      bound_tick_q <= '0;
     end else begin
-      if (clear) begin
-        state_q <= '0;
+      aging_q      <= aging_on;
+      shift_q      <= shift_next;
+      bound_q      <= sweep_bound;
+      bound_tick_q <= tick_of(sweep_bound, shift_next);
+    end
+  end
+
+  // Look up each access
+  for (genvar bank = 0; bank < TagBanks; bank++) begin : g_access
+    assign access_row[bank]    = access_hdr[bank][16+BankBits+:RowW];
+    assign access_tick[bank]   = tick_of(access_ot[bank], shift_q);
+    assign found_valid[bank]   = entry_valid_q[bank][access_row[bank]];
+    assign found_tick[bank]    = entry_tick_q[bank][access_row[bank]];
+    assign found_age[bank]     = access_tick[bank][AgeW-1:0] - found_tick[bank];
+    assign found_expired[bank] = aging_q && found_valid[bank] && found_age[bank][AgeW-1];
+    assign found_live[bank]    = found_valid[bank] && !found_expired[bank];
+    assign access_doubt[bank]  = span_new_q.valid && tick_before(access_tick[bank], span_new_q.finish);
+
+    // Reuse for a read, unexpected for a completion
+    assign access_violation[bank] = access_cpl[bank] ? !found_live[bank] : found_live[bank];
+
+    always_comb begin
+      access_result[bank] = CHECK_PASS;
+      if (access_valid[bank] && tag_en && access_violation[bank]) begin
+        access_result[bank] = access_doubt[bank] ? CHECK_UNVERIFIABLE : CHECK_FAIL;
       end
-      for (int bank = 0; bank < TagBanks; bank++) begin
-        if (bank_we[bank] && !clear) begin
-          state_q[bank][bank_row[bank]] <= bank_state_next[bank];
-          age_q[bank][bank_row[bank]] <= bank_age_next[bank];
+    end
+
+    // A timeout found by a read needs the old sequence before the new data is written
+    assign access_timeout[bank] = access_valid[bank] && found_expired[bank] && tag_en;
+    assign access_defer[bank]   = access_timeout[bank] && !access_cpl[bank];
+
+    assign access_data[bank].len_m1 = access_hdr[bank][29:24];
+    assign access_data[bank].fold   = fold_requester(access_hdr[bank][15:0]);
+    assign access_data[bank].seq    = access_seq[bank];
+  end
+
+  // Sweep one row a cycle
+  for (genvar bank = 0; bank < TagBanks; bank++) begin : g_sweep
+    assign sweep_valid[bank] = entry_valid_q[bank][sweep_row_q];
+    assign sweep_tick[bank]  = entry_tick_q[bank][sweep_row_q];
+    assign sweep_age[bank]   = bound_tick_q[AgeW-1:0] - sweep_tick[bank];
+
+    // Ages 6 and 7 are reads written after the registered bound, up to two ticks ahead of it
+    assign sweep_expired[bank] = aging_q && sweep_valid[bank] && sweep_age[bank][2] &&
+        !sweep_age[bank][1];
+
+    // An access on the same entry reports it itself; one that needs the bank defers the sweep
+    assign sweep_same[bank] = access_valid[bank] && access_row[bank] == sweep_row_q;
+    assign sweep_blocked[bank] = sweep_expired[bank] && !sweep_same[bank] && access_timeout[bank];
+    assign sweep_take[bank] = sweep_expired[bank] && !sweep_same[bank] && !access_timeout[bank];
+
+    assign service_reserve[bank] = (sweep_take[bank] && tag_en) || access_defer[bank];
+  end
+
+  assign sweep_hold = |sweep_blocked;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_row_q <= '0;
+    end else if (clear) begin
+      sweep_row_q <= '0;
+    end else if (!sweep_hold) begin
+      sweep_row_q <= sweep_row_q + 1'b1;
+    end
+  end
+
+  // Update the entries
+  for (genvar bank = 0; bank < TagBanks; bank++) begin : g_entry_bank
+    for (genvar row = 0; row < TagRows; row++) begin : g_entry_row
+      logic access_hit;
+      logic sweep_hit;
+      logic valid_en;
+      logic tick_en;
+
+      assign access_hit = access_valid[bank] && access_row[bank] == RowW'(row);
+      assign sweep_hit  = sweep_take[bank] && sweep_row_q == RowW'(row);
+      assign valid_en   = clear || access_hit || sweep_hit;
+      assign tick_en    = access_hit && !access_cpl[bank];
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          entry_valid_q[bank][row] <= 1'b0;
+        end else if (valid_en) begin
+          entry_valid_q[bank][row] <= !clear && tick_en;
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (tick_en) begin
+          entry_tick_q[bank][row] <= access_tick[bank][AgeW-1:0];
         end
       end
     end
   end
 
-  for (genvar bank = 0; bank < TagBanks; bank++) begin : g_bank
+  // Register the memory stage
+  for (genvar bank = 0; bank < TagBanks; bank++) begin : g_stage
+    access_stage_t access_next;
+    defer_write_t  defer_next;
+    service_t      service_next;
+
+    always_comb begin
+      access_next          = '0;
+      access_next.length   = access_valid[bank] && access_cpl[bank] && found_live[bank];
+      access_next.check_en = tag_en;
+      access_next.doubt    = access_doubt[bank];
+      access_next.len_m1   = access_data[bank].len_m1;
+      access_next.fold     = access_data[bank].fold;
+      access_next.timeout  = access_timeout[bank];
+      access_next.due      = access_tick[bank] - TickW'(found_age[bank]) + DueTicks;
+
+      defer_next       = '0;
+      defer_next.valid = access_defer[bank];
+      defer_next.row   = access_row[bank];
+      defer_next.data  = access_data[bank];
+
+      service_next       = '0;
+      service_next.valid = sweep_take[bank] && tag_en;
+      service_next.row   = sweep_row_q;
+      service_next.due   = bound_tick_q - TickW'(sweep_age[bank]) + DueTicks;
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        access_s1_q[bank]  <= '0;
+        defer_s1_q[bank]   <= '0;
+        service_s1_q[bank] <= '0;
+        service_s2_q[bank] <= '0;
+      end else if (clear) begin
+        access_s1_q[bank]  <= '0;
+        defer_s1_q[bank]   <= '0;
+        service_s1_q[bank] <= '0;
+        service_s2_q[bank] <= '0;
+      end else begin
+        access_s1_q[bank]  <= access_next;
+        defer_s1_q[bank]   <= defer_next;
+        service_s1_q[bank] <= service_next;
+        service_s2_q[bank] <= service_s1_q[bank];
+      end
+    end
+  end
+
+  // Drive the data banks
+  for (genvar bank = 0; bank < TagBanks; bank++) begin : g_sram
+    always_comb begin
+      sram_ce[bank]    = 1'b0;
+      sram_we[bank]    = 1'b0;
+      sram_row[bank]   = access_row[bank];
+      sram_wdata[bank] = access_data[bank];
+      if (defer_s1_q[bank].valid) begin
+        sram_ce[bank]    = 1'b1;
+        sram_we[bank]    = 1'b1;
+        sram_row[bank]   = defer_s1_q[bank].row;
+        sram_wdata[bank] = defer_s1_q[bank].data;
+      end else if (service_s1_q[bank].valid) begin
+        sram_ce[bank]  = 1'b1;
+        sram_row[bank] = service_s1_q[bank].row;
+      end else if (access_valid[bank]) begin
+        sram_ce[bank] = 1'b1;
+        sram_we[bank] = !access_cpl[bank] && !access_defer[bank];
+      end
+    end
+
     blm_ram_sp #(
         .DEPTH(TagRows),
-        .WIDTH(TagDataW),
+        .WIDTH(DataW),
         .MACRO(1'b1)
     ) u_data (
         .clk  (clk),
@@ -597,460 +410,137 @@ module blm_check_tags
         .wdata(sram_wdata[bank]),
         .rdata(sram_rdata[bank])
     );
-  end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s2_bank_q <= '0;
-    end else begin
-      s2_bank_q <= clear ? '0 : s2_bank_d;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    s2_read_mark_q <= read_mark;
-  end
-
-  // Compare completions with their reads, and report what early completions show
-  always_comb begin
-    cpl_length_result = '{default: CHECK_PASS};
-    defer_load = 1'b0;
-    defer_load_tag = '0;
-    defer_load_data = '0;
-    s2_doubt_cause = 1'b0;
-    timer_push_lane = 1'b0;
-    timer_lane_event = '0;
-    timer_lane_unverifiable = 1'b0;
-    for (int bank = TagBanks - 1; bank >= 0; bank--) begin
-      tag_data_t stored;
-      logic [ShortStampW-1:0] diff;
-      logic read_first;
-      stored = sram_rdata[bank];
-      diff = '0;
-      read_first = 1'b0;
-      if (s2_bank_q[bank].valid && s2_bank_q[bank].cpl) begin
-        if (s2_bank_q[bank].record_compare) begin
-          cpl_length_result[s2_bank_q[bank].lane] =
-              s2_bank_q[bank].record_fail ? gate(CHECK_FAIL) : CHECK_PASS;
-        end else if (s2_bank_q[bank].access == SRAM_COMPARE) begin
-          cpl_length_result[s2_bank_q[bank].lane] =
-              (stored.len_m1 != s2_bank_q[bank].len_m1 || stored.fold != s2_bank_q[bank].fold) ?
-              gate(CHECK_FAIL) : CHECK_PASS;
-        end
-      end
-      if (s2_bank_q[bank].valid && !s2_bank_q[bank].cpl && s2_bank_q[bank].access == SRAM_EARLY) begin
-        diff = s2_read_mark_q.stamp[ShortStampW-1:0] - stored.fold;
-        read_first = diff[ShortStampW-1];
-        if (!read_first) begin
-          // The read came after the completion: report it and make the read outstanding
-          if (!defer_load && !defer_valid_q) begin
-            defer_load = 1'b1;
-            defer_load_tag = {s2_bank_q[bank].row, BankW'(bank)};
-            defer_load_data = '{len_m1: s2_bank_q[bank].len_m1, fold: s2_bank_q[bank].fold,
-                                seq: s2_read_mark_q.seq};
-          end else begin
-            s2_doubt_cause = 1'b1;
-          end
-        end
-        if (tag_en && !s2_bank_q[bank].reported &&
-            (!read_first || stored.len_m1 != s2_bank_q[bank].len_m1)) begin
-          timer_push_lane = 1'b1;
-          timer_lane_unverifiable = doubt;
-          timer_lane_event = '{
-              valid: !doubt,
-              code: read_first ? EV_LENGTH_ERROR : EV_UNEXPECTED_COMPLETION,
-              dir: CplDir,
-              seq: stored.seq,
-              stamp: short_to_stamp(stored.fold, s2_read_mark_q.stamp)
-          };
-        end
+    // Compare the completion with its read
+    always_comb begin
+      logic mismatch;
+      mismatch = sram_rdata[bank].len_m1 != access_s1_q[bank].len_m1 ||
+          sram_rdata[bank].fold != access_s1_q[bank].fold;
+      length_valid[bank]  = access_s1_q[bank].length;
+      length_result[bank] = CHECK_PASS;
+      if (access_s1_q[bank].length && access_s1_q[bank].check_en && mismatch) begin
+        length_result[bank] = access_s1_q[bank].doubt ? CHECK_UNVERIFIABLE : CHECK_FAIL;
       end
     end
+
+    // Collect the timeout whose sequence the bank reads out now
+    assign push_valid[bank] = access_s1_q[bank].timeout || service_s2_q[bank].valid;
+    assign push_due[bank]   = access_s1_q[bank].timeout ? access_s1_q[bank].due :
+        service_s2_q[bank].due;
+    assign push_doubt[bank] = span_covers(span_new_q, push_due[bank]) ||
+        span_covers(span_old_q, push_due[bank]);
+    assign push_queue[bank] = push_valid[bank] && !push_doubt[bank];
   end
 
-  //--------------------------------------------------------------------------------------------
-  // Watch records
-  //--------------------------------------------------------------------------------------------
+  // Place the timeouts in bank order; a pop frees its slot for this cycle's pushes
+  assign queue_pop  = timer_taken && queue_count_q != '0;
+  assign queue_room = QueueCountW'(QueueDepth) - queue_count_q + QueueCountW'(queue_pop);
 
   always_comb begin
-    for (int place = 0; place < WatchPlaces; place++) begin
-      watch_t item;
-      item = watch_q[place];
-      unique case (item.kind)
-        WATCH_EARLY: decide_ready[place] = item.settled || stamp_lt(item.stamp, read_watermark);
-        WATCH_ANSWERED: decide_ready[place] = stamp_lt(item.stamp, read_watermark);
-        default: decide_ready[place] = item.settled || item.cancelled ||
-            stamp_lt(item.stamp, cpl_watermark);
-      endcase
-      decide_ready[place] = decide_ready[place] && item.valid && !deciding_q[place];
-    end
-  end
-
-  assign record_busy = record_event_q.valid ||
-      (service_res_q.valid && service_res_q.event_out) ||
-      (service_exec_q.valid && service_exec_q.event_out);
-
-  always_comb begin
-    decide_issue = 1'b0;
-    decide_place = '0;
-    for (int place = WatchPlaces - 1; place >= 0; place--) begin
-      if (decide_ready[place]) begin
-        decide_issue = 1'b1;
-        decide_place = PlaceW'(place);
-      end
-    end
-    if (record_busy || defer_valid_q) decide_issue = 1'b0;
-  end
-
-  // Record events leave in the exec cycle of their service
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      watch_q <= '0;
-      deciding_q <= '0;
-      older_q <= 1'b0;
-      record_event_q <= '0;
-      record_unverifiable <= '0;
-    end else if (clear) begin
-      watch_q <= '0;
-      deciding_q <= '0;
-      older_q <= 1'b0;
-      record_event_q <= '0;
-      record_unverifiable <= '0;
-    end else begin
-      watch_t [WatchPlaces-1:0] next;
-      logic [WatchPlaces-1:0] deciding;
-      next = watch_d;
-      deciding = deciding_q;
-      record_unverifiable <= '0;
-      if (record_taken) record_event_q.valid <= 1'b0;
-      if (record_made) older_q <= !record_place[0];
-      if (decide_issue) deciding[decide_place] = 1'b1;
-
-      // Decide a record: report what it shows and free its place
-      if (service_exec_q.valid && service_exec_q.kind == SERVICE_RECORD) begin
-        watch_t item;
-        late_event_t shown;
-        item = watch_q[service_exec_q.place];
-        shown = '0;
-        unique case (item.kind)
-          WATCH_EARLY: begin
-            if (item.settled || service_state == TAG_EARLY) begin
-              shown = '{valid: 1'b1, code: EV_UNEXPECTED_COMPLETION, dir: CplDir,
-                        seq: item.data.seq, stamp: item.stamp};
-            end
-          end
-          WATCH_ANSWERED: begin
-            if (item.length_fail) begin
-              shown = '{valid: 1'b1, code: EV_LENGTH_ERROR, dir: CplDir, seq: item.data.seq,
-                        stamp: item.stamp};
-            end
-          end
-          default: begin
-            if (!item.cancelled) begin
-              shown = '{valid: 1'b1, code: EV_TAG_REUSE, dir: Dir, seq: item.data.seq,
-                        stamp: item.stamp};
-            end
-          end
-        endcase
-        if (shown.valid && tag_en) begin
-          if (doubt) record_unverifiable[shown.dir] <= 1'b1;
-          else record_event_q <= shown;
-        end
-        next[service_exec_q.place].valid = 1'b0;
-        deciding[service_exec_q.place] = 1'b0;
-      end
-      watch_q <= next;
-      deciding_q <= deciding;
-    end
-  end
-
-  assign record_event = record_event_q;
-
-  //--------------------------------------------------------------------------------------------
-  // Sweep and service
-  //--------------------------------------------------------------------------------------------
-
-  always_comb begin
-    sweep_found = '0;
+    push_accepted     = '0;
+    push_lost         = '0;
+    push_unverifiable = '0;
     for (int bank = 0; bank < TagBanks; bank++) begin
-      tag_t tag;
-      logic listed;
-      logic in_flight;
-      tag = {sweep_row_q, BankW'(bank)};
-      sweep_state[bank] = state_q[bank][sweep_row_q];
-      sweep_age[bank] = age_q[bank][sweep_row_q];
-      listed = 1'b0;
-      for (int place = 0; place < WatchPlaces; place++) begin
-        if (watch_match(watch_q[place], tag)) listed = 1'b1;
-      end
-      for (int index = 0; index < EarlyDepth; index++) begin
-        if (early_q[index].valid && early_q[index].tag == tag) listed = 1'b1;
-      end
-      in_flight = (service_res_q.valid && service_res_q.tag == tag) ||
-          (service_exec_q.valid && service_exec_q.tag == tag);
-      sweep_found[bank] = !in_flight &&
-          ((sweep_state[bank] == TAG_READ && (tick_count - sweep_age[bank]) >= AgeW'(4)) ||
-           (sweep_state[bank] == TAG_EARLY && !listed &&
-            coarse_after(coarse_of(read_watermark), sweep_age[bank])));
+      push_offset[bank] = push_accepted;
+      push_accept[bank] = push_queue[bank] && QueueCountW'(push_accepted) < queue_room;
+      push_accepted     = push_accepted + PushCountW'(push_accept[bank]);
+      push_lost         = push_lost + PushCountW'(push_queue[bank] && !push_accept[bank]);
+      push_unverifiable = push_unverifiable + PushCountW'(push_valid[bank] && push_doubt[bank]);
     end
   end
-
-  assign timer_pending = (TimerCountW + 1)'(timer_count_q) +
-      (TimerCountW + 1)'(service_res_q.valid && service_res_q.kind inside {SERVICE_TIMEOUT, SERVICE_EARLY}) +
-      (TimerCountW + 1)'(service_exec_q.valid && service_exec_q.kind inside {SERVICE_TIMEOUT, SERVICE_EARLY}) +
-      (TimerCountW + 1)'(service_s2_q.valid);
-
-  always_comb begin
-    watch_t decided;
-    decided = watch_q[decide_place];
-    service_next = '0;
-    sweep_issue = 1'b0;
-    early_issue = 1'b0;
-    if (defer_valid_q) begin
-      service_next = '{valid: 1'b1, kind: SERVICE_DEFER, bank_use: 1'b1, tag: defer_tag_q,
-                       place: '0, data: defer_data_q, event_out: 1'b0};
-    end else if (decide_issue) begin
-      service_next = '{
-          valid: 1'b1,
-          kind: SERVICE_RECORD,
-          bank_use: (decided.kind == WATCH_REUSE && !decided.settled) ||
-              (decided.kind == WATCH_EARLY && !decided.settled),
-          tag: decided.tag,
-          place: decide_place,
-          data: decided.data,
-          event_out: 1'b1
-      };
-    end else if (early_ready && timer_pending < (TimerCountW + 1)'(TimerDepth - 1)) begin
-      service_next = '{valid: 1'b1, kind: SERVICE_FREE, bank_use: 1'b1, tag: early_q[0].tag,
-                       place: '0, data: '0, event_out: 1'b0};
-      early_issue = 1'b1;
-    end else if (sweep_found != '0 && timer_pending < (TimerCountW + 1)'(TimerDepth - 1)) begin
-      for (int bank = TagBanks - 1; bank >= 0; bank--) begin
-        if (sweep_found[bank]) begin
-          service_next = '{
-              valid: 1'b1,
-              kind: (sweep_state[bank] == TAG_READ) ? SERVICE_TIMEOUT : SERVICE_EARLY,
-              bank_use: 1'b1,
-              tag: {sweep_row_q, BankW'(bank)},
-              place: '0,
-              data: '0,
-              event_out: 1'b0
-          };
-        end
-      end
-      sweep_issue = 1'b1;
-    end
-  end
-
-  // Stay on a row while it holds more than the one action issued
-  assign sweep_advance = (sweep_found == '0) ||
-      (sweep_issue && $countones(sweep_found) == 1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      service_res_q <= '0;
-      service_exec_q <= '0;
-      service_s2_q <= '0;
-      sweep_row_q <= '0;
-      defer_valid_q <= 1'b0;
-      defer_tag_q <= '0;
-      defer_data_q <= '0;
+      queue_read_q  <= '0;
+      queue_write_q <= '0;
+      queue_count_q <= '0;
     end else if (clear) begin
-      service_res_q <= '0;
-      service_exec_q <= '0;
-      service_s2_q <= '0;
-      sweep_row_q <= '0;
-      defer_valid_q <= 1'b0;
+      queue_read_q  <= '0;
+      queue_write_q <= '0;
+      queue_count_q <= '0;
     end else begin
-      service_res_q <= service_next;
-      service_exec_q <= early_cancel ? '0 : service_res_q;
-      service_s2_q <= '0;
-      if (service_exec_q.valid && service_exec_q.kind inside {SERVICE_TIMEOUT, SERVICE_EARLY} &&
-          s2_bank_d[service_exec_q.tag[BankW-1:0]].access == SRAM_SERVICE) begin
-        service_s2_q <= service_exec_q;
-      end
-      if (sweep_advance) sweep_row_q <= sweep_row_q + 1'b1;
-      if (service_next.valid && service_next.kind == SERVICE_DEFER) defer_valid_q <= 1'b0;
-      if (defer_load) begin
-        defer_valid_q <= 1'b1;
-        defer_tag_q <= defer_load_tag;
-        defer_data_q <= defer_load_data;
-      end
+      queue_read_q  <= queue_read_q + QueueW'(queue_pop);
+      queue_write_q <= queue_write_q + QueueW'(push_accepted);
+      queue_count_q <= queue_count_q + QueueCountW'(push_accepted) - QueueCountW'(queue_pop);
     end
   end
 
-  //--------------------------------------------------------------------------------------------
-  // Early completions without a record
-  //--------------------------------------------------------------------------------------------
-
-  // Find a read that answers the head in this cycle
-  always_comb begin
-    early_head_freed = 1'b0;
-    for (int bank = 0; bank < TagBanks; bank++) begin
-      if (early_freed[bank] && check_tag[bank] == early_q[0].tag) early_head_freed = 1'b1;
-    end
-  end
-
-  // Decide the head ahead of the sweep: report at issue and free the entry in the exec cycle. The
-  // bound W[T] takes in the next cycle already covers every read from the check stage on, so the
-  // head is decided a cycle early. An unverifiable count waits for a cycle in which no other timer
-  // outcome of the table is counted, because the count is one bit per direction.
-  assign early_ready = early_q[0].valid && !early_head_freed &&
-      stamp_lt(early_q[0].stamp, read_watermark_next) &&
-      !(doubt && (timer_push_lane || service_s2_q.valid));
-  assign early_pop = early_issue || (early_count_q != '0 && !early_q[0].valid);
-  assign early_report = early_issue && !early_q[0].reported;
-
-  // Report the entries of the same flit behind the head with it, as one event with a count. Their
-  // entries are freed later, one a cycle, and stay listed until then.
-  always_comb begin
-    logic run;
-    run = !doubt;
-    early_merge = '0;
-    early_repeat = RepeatW'(1);
-    for (int index = 1; index < EarlyMerge; index++) begin
-      logic freed;
-      freed = 1'b0;
+  for (genvar slot = 0; slot < QueueDepth; slot++) begin : g_queue
+    always_ff @(posedge clk) begin
       for (int bank = 0; bank < TagBanks; bank++) begin
-        if (early_freed[bank] && check_tag[bank] == early_q[index].tag) freed = 1'b1;
-      end
-      run = run && early_q[index].valid && !early_q[index].reported && !freed &&
-          early_q[index].seq == early_q[0].seq && early_q[index].stamp == early_q[0].stamp;
-      if (run && early_report) begin
-        early_merge[index] = 1'b1;
-        early_repeat = early_repeat + 1'b1;
+        if (push_accept[bank] && queue_write_q + QueueW'(push_offset[bank]) == QueueW'(slot)) begin
+          queue_entry_q[slot].seq <= sram_rdata[bank].seq;
+          queue_entry_q[slot].due <= push_due[bank];
+        end
       end
     end
   end
 
-  // Drop the free of an entry that a read answered after the report; its own report is held back
-  assign early_cancel = service_res_q.valid && service_res_q.kind == SERVICE_FREE &&
-      bank_we[service_res_q.tag[BankW-1:0]] &&
-      bank_row[service_res_q.tag[BankW-1:0]] == service_res_q.tag[BankW+:RowW];
-
+  // Spread the counted timeouts over single-cycle pulses
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      early_q <= '0;
-      early_count_q <= '0;
-    end else if (clear) begin
-      early_q <= '0;
-      early_count_q <= '0;
+      unverifiable_pending_q <= '0;
+      lost_pending_q         <= '0;
     end else begin
-      early_wait_t [EarlyDepth-1:0] queue;
-      logic [EarlyCountW-1:0] count;
-      queue = early_q;
-      count = early_count_q;
-
-      // Mark what the head's event reports, then remove the head once issued or answered
-      for (int index = 1; index < EarlyMerge; index++) begin
-        if (early_merge[index]) queue[index].reported = 1'b1;
-      end
-      if (early_pop) begin
-        for (int index = 0; index < EarlyDepth - 1; index++) queue[index] = queue[index+1];
-        queue[EarlyDepth-1] = '0;
-        count = count - 1'b1;
-      end
-
-      // Forget completions that a read has answered
-      for (int index = 0; index < EarlyDepth; index++) begin
-        for (int bank = 0; bank < TagBanks; bank++) begin
-          if (early_freed[bank] && queue[index].tag == check_tag[bank]) queue[index].valid = 1'b0;
-        end
-      end
-
-      // Append new ones in bank order; when full, the sweep decides them
-      for (int bank = 0; bank < TagBanks; bank++) begin
-        if (early_push[bank] && count < EarlyCountW'(EarlyDepth)) begin
-          queue[count] = '{valid: 1'b1, tag: check_tag[bank], stamp: cpl_mark.stamp,
-                           seq: cpl_mark.seq, reported: 1'b0};
-          count = count + 1'b1;
-        end
-      end
-      early_q <= queue;
-      early_count_q <= count;
+      unverifiable_pending_q <= unverifiable_pending_q + PendingW'(push_unverifiable) -
+          PendingW'(unverifiable_pending_q != '0);
+      lost_pending_q <= lost_pending_q + PendingW'(push_lost) - PendingW'(lost_pending_q != '0);
     end
   end
 
-  assign service_reserve = (service_res_q.valid && service_res_q.bank_use) ?
-      (TagBanks'(1) << service_res_q.tag[BankW-1:0]) : '0;
+  assign timer_unverifiable = unverifiable_pending_q != '0;
+  assign timer_lost = lost_pending_q != '0;
 
-  // Timer events of the sweep
+  // Present the oldest timeout, its due time rebuilt around the bound
+  assign queue_head  = queue_entry_q[queue_read_q];
+  assign head_offset = queue_head.due - bound_tick_q;
+  assign bound_base  = bound_q & ~((order_t'(1) << shift_q) - order_t'(1));
+  assign timer_due   = bound_base + (order_t'(signed'(head_offset)) << shift_q);
+
   always_comb begin
-    tag_data_t stored;
-    stored = sram_rdata[service_s2_q.tag[BankW-1:0]];
-    timer_push_service = service_s2_q.valid && tag_en;
-    timer_service_unverifiable = doubt;
-    timer_service_event = '0;
-    timer_service_dir = (service_s2_q.kind == SERVICE_TIMEOUT) ? Dir : CplDir;
-    if (service_s2_q.kind == SERVICE_TIMEOUT) begin
-      timer_service_event = '{valid: !doubt, code: EV_COMPLETION_TIMEOUT, dir: Dir,
-                              seq: stored.seq, stamp: tick_stamp};
-    end else begin
-      timer_service_event = '{valid: !doubt, code: EV_UNEXPECTED_COMPLETION, dir: CplDir,
-                              seq: stored.seq, stamp: short_to_stamp(stored.fold, read_watermark)};
-    end
+    timer_event       = '0;
+    timer_event.valid = queue_count_q != '0;
+    timer_event.code  = EV_COMPLETION_TIMEOUT;
+    timer_event.dir   = Dir;
+    timer_event.seq   = queue_head.seq;
+    timer_event.stamp = timer_due[$bits(timer_event.stamp)-1:0];
   end
 
-  // Timer queue: the sweep keeps a place free for the check stage
+  // Track the doubt spans
+  assign cause_tick    = tick_of(cause_ot, shift_q);
+  assign clear_tick    = tick_of(clear_ot, shift_q);
+  assign span_new_aged = span_age(span_new_q, bound_tick_q, !sweep_hold);
+  assign span_old_aged = span_age(span_old_q, bound_tick_q, !sweep_hold);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      timer_fifo_q <= '0;
-      timer_repeat_q <= '0;
-      timer_count_q <= '0;
-      timer_unverifiable <= '0;
+      span_new_q <= '0;
+      span_old_q <= '0;
     end else if (clear) begin
-      timer_fifo_q <= '0;
-      timer_repeat_q <= '0;
-      timer_count_q <= '0;
-      timer_unverifiable <= '0;
+      span_new_q <= span_open(clear_tick);
+      span_old_q <= '0;
+    end else if (cause_valid && span_new_aged.valid &&
+                 tick_before(cause_tick, span_new_aged.finish)) begin
+      span_new_q        <= span_new_aged;
+      span_new_q.finish <= cause_tick + DoubtTicks;
+      span_old_q        <= span_old_aged;
+    end else if (cause_valid) begin
+      span_new_q <= span_open(cause_tick);
+      if (!span_new_aged.valid) begin
+        span_old_q <= span_old_aged;
+      end else if (!span_old_aged.valid) begin
+        span_old_q <= span_new_aged;
+      end else begin
+        // Both spans still in use; keep their union so no doubt is lost
+        span_old_q         <= span_old_aged;
+        span_old_q.finish  <= span_new_aged.finish;
+        span_old_q.expired <= span_new_aged.expired;
+        span_old_q.passes  <= span_new_aged.passes;
+      end
     end else begin
-      late_event_t [TimerDepth-1:0] fifo;
-      logic [TimerDepth-1:0][RepeatW-1:0] repeats;
-      logic [TimerCountW-1:0] count;
-      fifo = timer_fifo_q;
-      repeats = timer_repeat_q;
-      count = timer_count_q;
-      if (timer_taken && count != '0) begin
-        for (int index = 0; index < TimerDepth - 1; index++) begin
-          fifo[index] = fifo[index+1];
-          repeats[index] = repeats[index+1];
-        end
-        fifo[TimerDepth-1] = '0;
-        repeats[TimerDepth-1] = '0;
-        count = count - 1'b1;
-      end
-      if (early_report && tag_en && !doubt && count < TimerCountW'(TimerDepth)) begin
-        fifo[count] = timer_queue_event;
-        repeats[count] = early_repeat;
-        count = count + 1'b1;
-      end
-      if (timer_push_service && timer_service_event.valid && count < TimerCountW'(TimerDepth)) begin
-        fifo[count] = timer_service_event;
-        repeats[count] = RepeatW'(1);
-        count = count + 1'b1;
-      end
-      if (timer_push_lane && timer_lane_event.valid && count < TimerCountW'(TimerDepth)) begin
-        fifo[count] = timer_lane_event;
-        repeats[count] = RepeatW'(1);
-        count = count + 1'b1;
-      end
-      timer_fifo_q <= fifo;
-      timer_repeat_q <= repeats;
-      timer_count_q <= count;
-      timer_unverifiable <= '0;
-      if (timer_push_service && timer_service_unverifiable) begin
-        timer_unverifiable[timer_service_dir] <= 1'b1;
-      end
-      if (timer_push_lane && timer_lane_unverifiable) timer_unverifiable[CplDir] <= 1'b1;
-      if (s2_doubt_cause) timer_unverifiable[Dir] <= 1'b1;
-      if (early_report && tag_en && doubt) timer_unverifiable[CplDir] <= 1'b1;
+      span_new_q <= span_new_aged;
+      span_old_q <= span_old_aged;
     end
   end
-
-  assign timer_queue_event = '{valid: 1'b1, code: EV_UNEXPECTED_COMPLETION, dir: CplDir,
-                               seq: early_q[0].seq, stamp: early_q[0].stamp};
-
-  assign timer_event = timer_fifo_q[0];
-  assign timer_repeat = timer_repeat_q[0];
 
 endmodule

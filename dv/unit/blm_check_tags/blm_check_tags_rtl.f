@@ -1,0 +1,5 @@
+// Sources of the outstanding-read table alone
+rtl/blm_pkg.sv
+rtl/blm_check_pkg.sv
+rtl/blm_ram_sp.sv
+rtl/blm_check_tags.sv
