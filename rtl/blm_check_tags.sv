@@ -69,26 +69,24 @@ module blm_check_tags
     logic [PassW-1:0] passes;
   } doubt_span_t;
 
+  // A completion keeps its length and fold for the compare, a read that found a timeout keeps
+  // its data for the write in the next cycle
   typedef struct packed {
-    logic             length;
-    logic             check_en;
-    logic             doubt;
-    logic [5:0]       len_m1;
-    logic [FoldW-1:0] fold;
-    logic             timeout;
-    tick_t            due;
-  } access_stage_t;
-
-  typedef struct packed {
-    logic       valid;
+    logic       length;
+    logic       doubt;
+    logic       timeout;
+    logic       defer;
     row_index_t row;
     tag_data_t  data;
-  } defer_write_t;
-
-  typedef struct packed {
-    logic       valid;
-    row_index_t row;
     tick_t      due;
+  } access_stage_t;
+
+  // Timeouts of one sweep decision, due at the bound's tick or the one before
+  typedef struct packed {
+    logic [TagBanks-1:0] valid;
+    logic [TagBanks-1:0] early;
+    row_index_t          row;
+    tick_t               bound_tick;
   } service_t;
 
   typedef struct packed {
@@ -150,7 +148,7 @@ module blm_check_tags
   // Configuration and bound, registered
   logic                                           aging_q;
   logic        [          4:0]                    shift_q;
-  order_t                                         bound_q;
+  logic        [OrderW-1:TickW]                   bound_q;
   tick_t                                          bound_tick_q;
   logic        [          4:0]                    shift_next;
 
@@ -185,9 +183,9 @@ module blm_check_tags
 
   // Memory stage
   access_stage_t [TagBanks-1:0]                   access_s1_q;
-  defer_write_t  [TagBanks-1:0]                   defer_s1_q;
-  service_t      [TagBanks-1:0]                   service_s1_q;
-  service_t      [TagBanks-1:0]                   service_s2_q;
+  logic                                           check_en_s1_q;
+  service_t                                       service_s1_q;
+  service_t                                       service_s2_q;
   logic        [ TagBanks-1:0]                    sram_ce;
   logic        [ TagBanks-1:0]                    sram_we;
   row_index_t  [ TagBanks-1:0]                    sram_row;
@@ -222,7 +220,6 @@ module blm_check_tags
   doubt_span_t                                    span_new_aged;
   doubt_span_t                                    span_old_aged;
   tick_t                                          cause_tick;
-  tick_t                                          clear_tick;
 
   // Register configuration and bound
   assign shift_next = aging_on ? tick_shift : StoppedShift;
@@ -236,7 +233,7 @@ module blm_check_tags
     end else begin
       aging_q      <= aging_on;
       shift_q      <= shift_next;
-      bound_q      <= sweep_bound;
+      bound_q      <= sweep_bound[OrderW-1:TickW];
       bound_tick_q <= tick_of(sweep_bound, shift_next);
     end
   end
@@ -333,47 +330,47 @@ module blm_check_tags
   // Register the memory stage
   for (genvar bank = 0; bank < TagBanks; bank++) begin : g_stage
     access_stage_t access_next;
-    defer_write_t  defer_next;
-    service_t      service_next;
 
     always_comb begin
-      access_next          = '0;
-      access_next.length   = access_valid[bank] && access_cpl[bank] && found_live[bank];
-      access_next.check_en = tag_en;
-      access_next.doubt    = access_doubt[bank];
-      access_next.len_m1   = access_data[bank].len_m1;
-      access_next.fold     = access_data[bank].fold;
-      access_next.timeout  = access_timeout[bank];
-      access_next.due      = access_tick[bank] - TickW'(found_age[bank]) + DueTicks;
-
-      defer_next       = '0;
-      defer_next.valid = access_defer[bank];
-      defer_next.row   = access_row[bank];
-      defer_next.data  = access_data[bank];
-
-      service_next       = '0;
-      service_next.valid = sweep_take[bank] && tag_en;
-      service_next.row   = sweep_row_q;
-      service_next.due   = bound_tick_q - TickW'(sweep_age[bank]) + DueTicks;
+      access_next         = '0;
+      access_next.length  = access_valid[bank] && access_cpl[bank] && found_live[bank];
+      access_next.doubt   = access_doubt[bank];
+      access_next.timeout = access_timeout[bank];
+      access_next.defer   = access_defer[bank];
+      access_next.row     = access_row[bank];
+      access_next.data    = access_data[bank];
+      access_next.due     = access_tick[bank] - TickW'(found_age[bank]) + DueTicks;
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        access_s1_q[bank]  <= '0;
-        defer_s1_q[bank]   <= '0;
-        service_s1_q[bank] <= '0;
-        service_s2_q[bank] <= '0;
+        access_s1_q[bank] <= '0;
       end else if (clear) begin
-        access_s1_q[bank]  <= '0;
-        defer_s1_q[bank]   <= '0;
-        service_s1_q[bank] <= '0;
-        service_s2_q[bank] <= '0;
+        access_s1_q[bank] <= '0;
       end else begin
-        access_s1_q[bank]  <= access_next;
-        defer_s1_q[bank]   <= defer_next;
-        service_s1_q[bank] <= service_next;
-        service_s2_q[bank] <= service_s1_q[bank];
+        access_s1_q[bank] <= access_next;
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_en_s1_q <= 1'b0;
+      service_s1_q  <= '0;
+      service_s2_q  <= '0;
+    end else if (clear) begin
+      check_en_s1_q <= 1'b0;
+      service_s1_q  <= '0;
+      service_s2_q  <= '0;
+    end else begin
+      check_en_s1_q <= tag_en;
+      for (int bank = 0; bank < TagBanks; bank++) begin
+        service_s1_q.valid[bank] <= sweep_take[bank] && tag_en;
+        service_s1_q.early[bank] <= sweep_age[bank][0];
+      end
+      service_s1_q.row        <= sweep_row_q;
+      service_s1_q.bound_tick <= bound_tick_q;
+      service_s2_q            <= service_s1_q;
     end
   end
 
@@ -384,14 +381,14 @@ module blm_check_tags
       sram_we[bank]    = 1'b0;
       sram_row[bank]   = access_row[bank];
       sram_wdata[bank] = access_data[bank];
-      if (defer_s1_q[bank].valid) begin
+      if (access_s1_q[bank].defer) begin
         sram_ce[bank]    = 1'b1;
         sram_we[bank]    = 1'b1;
-        sram_row[bank]   = defer_s1_q[bank].row;
-        sram_wdata[bank] = defer_s1_q[bank].data;
-      end else if (service_s1_q[bank].valid) begin
+        sram_row[bank]   = access_s1_q[bank].row;
+        sram_wdata[bank] = access_s1_q[bank].data;
+      end else if (service_s1_q.valid[bank]) begin
         sram_ce[bank]  = 1'b1;
-        sram_row[bank] = service_s1_q[bank].row;
+        sram_row[bank] = service_s1_q.row;
       end else if (access_valid[bank]) begin
         sram_ce[bank] = 1'b1;
         sram_we[bank] = !access_cpl[bank] && !access_defer[bank];
@@ -414,19 +411,19 @@ module blm_check_tags
     // Compare the completion with its read
     always_comb begin
       logic mismatch;
-      mismatch = sram_rdata[bank].len_m1 != access_s1_q[bank].len_m1 ||
-          sram_rdata[bank].fold != access_s1_q[bank].fold;
+      mismatch = sram_rdata[bank].len_m1 != access_s1_q[bank].data.len_m1 ||
+          sram_rdata[bank].fold != access_s1_q[bank].data.fold;
       length_valid[bank]  = access_s1_q[bank].length;
       length_result[bank] = CHECK_PASS;
-      if (access_s1_q[bank].length && access_s1_q[bank].check_en && mismatch) begin
+      if (access_s1_q[bank].length && check_en_s1_q && mismatch) begin
         length_result[bank] = access_s1_q[bank].doubt ? CHECK_UNVERIFIABLE : CHECK_FAIL;
       end
     end
 
     // Collect the timeout whose sequence the bank reads out now
-    assign push_valid[bank] = access_s1_q[bank].timeout || service_s2_q[bank].valid;
+    assign push_valid[bank] = access_s1_q[bank].timeout || service_s2_q.valid[bank];
     assign push_due[bank]   = access_s1_q[bank].timeout ? access_s1_q[bank].due :
-        service_s2_q[bank].due;
+        service_s2_q.bound_tick - TickW'(service_s2_q.early[bank]);
     assign push_doubt[bank] = span_covers(span_new_q, push_due[bank]) ||
         span_covers(span_old_q, push_due[bank]);
     assign push_queue[bank] = push_valid[bank] && !push_doubt[bank];
@@ -494,7 +491,7 @@ module blm_check_tags
   // Present the oldest timeout, its due time rebuilt around the bound
   assign queue_head  = queue_entry_q[queue_read_q];
   assign head_offset = queue_head.due - bound_tick_q;
-  assign bound_base  = bound_q & ~((order_t'(1) << shift_q) - order_t'(1));
+  assign bound_base  = {bound_q, TickW'(0)} & ~((order_t'(1) << shift_q) - order_t'(1));
   assign timer_due   = bound_base + (order_t'(signed'(head_offset)) << shift_q);
 
   always_comb begin
@@ -507,8 +504,7 @@ module blm_check_tags
   end
 
   // Track the doubt spans
-  assign cause_tick    = tick_of(cause_ot, shift_q);
-  assign clear_tick    = tick_of(clear_ot, shift_q);
+  assign cause_tick    = tick_of(clear ? clear_ot : cause_ot, shift_q);
   assign span_new_aged = span_age(span_new_q, bound_tick_q, !sweep_hold);
   assign span_old_aged = span_age(span_old_q, bound_tick_q, !sweep_hold);
 
@@ -517,7 +513,7 @@ module blm_check_tags
       span_new_q <= '0;
       span_old_q <= '0;
     end else if (clear) begin
-      span_new_q <= span_open(clear_tick);
+      span_new_q <= span_open(cause_tick);
       span_old_q <= '0;
     end else if (cause_valid && span_new_aged.valid &&
                  tick_before(cause_tick, span_new_aged.finish)) begin

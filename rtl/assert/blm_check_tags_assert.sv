@@ -1,4 +1,4 @@
-// Checker tag table checks
+// Outstanding-read table checks
 
 /* verilator lint_off UNUSEDSIGNAL */
 /* verilator lint_off SYNCASYNCNET */
@@ -7,47 +7,128 @@ module blm_check_tags_assert
   import blm_pkg::*;
   import blm_check_pkg::*;
 (
-    input logic                 clk,
-    input logic                 rst_n,
-    input logic                 clear,
-    input logic [TagBanks-1:0]  bank_valid,
-    input logic [TagBanks-1:0]  service_reserve,
-    input logic                 defer_load,
-    input logic                 defer_valid_q,
-    input logic                 timer_push_service,
-    input logic                 timer_push_lane,
-    input logic [$clog2(TimerDepth+1)-1:0] timer_count_q
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              clear,
+    input logic                              aging_on,
+    input logic          [             4:0]  tick_shift,
+    input logic          [    TagBanks-1:0]  access_valid,
+    input logic          [    TagBanks-1:0]  access_cpl,
+    input logic          [    TagBanks-1:0][31:0] access_hdr,
+    input order_t        [    TagBanks-1:0]  access_ot,
+    input logic                              cause_valid,
+    input order_t                            cause_ot,
+    input order_t                            sweep_bound,
+    input logic                              timer_taken,
+    input logic          [    TagBanks-1:0]  service_reserve,
+    input late_event_t                       timer_event,
+    input logic          [    TagBanks-1:0]  access_timeout_s1,
+    input logic          [    TagBanks-1:0]  access_defer_s1,
+    input logic          [    TagBanks-1:0]  service_valid_s1,
+    input logic          [    TagBanks-1:0]  service_valid_s2,
+    input logic          [             2:0]  queue_count,
+    input logic                              sweep_hold,
+    input logic                              span_new_valid,
+    input logic                              span_old_valid,
+    input logic                              span_extend
 );
+
+  // Largest distance of an access or a cause above the bound, below two of the shortest periods
+  localparam order_t BoundSpread = order_t'(512);
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n || clear);
+  default disable iff (!rst_n);
 
-  // A reserved bank is left to the service in the next cycle
-  a_service_alone :
-  assert property (($past(service_reserve) & bank_valid) == '0);
+  // A bank that the table reserved stays free of accesses in the next cycle
+  a_reserved_bank_free :
+  assert property (!$past(clear) |-> ($past(service_reserve) & access_valid) == '0);
 
-  // The deferred write holds one access at a time
-  a_defer_single :
-  assert property (defer_load |-> !defer_valid_q);
+  // Each access uses the bank of its tag
+  for (genvar bank = 0; bank < TagBanks; bank++) begin : g_bank
+    a_bank_of_tag :
+    assert property (access_valid[bank] |-> access_hdr[bank][17:16] == bank[1:0]);
 
-  // The sweep issues an access only when its event will find room
-  a_timer_room :
-  assert property (timer_push_service |-> timer_count_q < ($clog2(TimerDepth+1))'(TimerDepth));
+    // Within two ticks of the bound, so a 3-bit age tells a fresh read from a timed-out one
+    a_access_near_bound :
+    assert property (access_valid[bank] |-> (access_ot[bank] - sweep_bound) < BoundSpread);
 
-  cover property (timer_push_lane);
+    // One read-out per bank and cycle
+    a_one_read_out :
+    assert property (!(access_timeout_s1[bank] && service_valid_s2[bank]));
+
+    a_write_or_service :
+    assert property (!(access_defer_s1[bank] && service_valid_s1[bank]));
+  end
+
+  a_cause_near_bound :
+  assert property (cause_valid |-> (cause_ot - sweep_bound) < BoundSpread);
+
+  // The bound never falls
+  order_t bound_step;
+  order_t bound_last_q;
+
+  always_ff @(posedge clk) bound_last_q <= sweep_bound;
+  assign bound_step = sweep_bound - bound_last_q;
+
+  a_bound_rises :
+  assert property (!clear && !$past(clear) |-> bound_step < 32'h8000_0000);
+
+  a_shift_range :
+  assert property (aging_on |-> tick_shift inside {[5'd8 : 5'd24]});
+
+  // The checker applies nothing in the cycle of a flush
+  a_clear_alone :
+  assert property (clear |-> access_valid == '0 && !cause_valid);
+
+  a_queue_depth :
+  assert property (queue_count <= 3'd4);
+
+  a_event_valid :
+  assert property (timer_event.valid == (queue_count != '0));
+
+  // A new cause never finds two spans still in use, or doubt would be widened
+  a_span_room :
+  assert property (cause_valid && !clear && span_new_valid && !span_extend |-> !span_old_valid);
+
+  c_sweep_hold :
+  cover property (sweep_hold);
+
+  c_defer :
+  cover property (access_defer_s1 != '0);
+
+  c_queue_full :
+  cover property (queue_count == 3'd4 && !timer_taken);
 
 endmodule
 
 bind blm_check_tags blm_check_tags_assert u_check_tags_assert (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .clear             (clear),
-    .bank_valid        (bank_valid),
-    .service_reserve   (service_reserve),
-    .defer_load        (defer_load),
-    .defer_valid_q     (defer_valid_q),
-    .timer_push_service(timer_push_service),
-    .timer_push_lane   (timer_push_lane),
-    .timer_count_q     (timer_count_q)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .clear            (clear),
+    .aging_on         (aging_on),
+    .tick_shift       (tick_shift),
+    .access_valid     (access_valid),
+    .access_cpl       (access_cpl),
+    .access_hdr       (access_hdr),
+    .access_ot        (access_ot),
+    .cause_valid      (cause_valid),
+    .cause_ot         (cause_ot),
+    .sweep_bound      (sweep_bound),
+    .timer_taken      (timer_taken),
+    .service_reserve  (service_reserve),
+    .timer_event      (timer_event),
+    .access_timeout_s1({
+      access_s1_q[3].timeout, access_s1_q[2].timeout, access_s1_q[1].timeout, access_s1_q[0].timeout
+    }),
+    .access_defer_s1  ({
+      access_s1_q[3].defer, access_s1_q[2].defer, access_s1_q[1].defer, access_s1_q[0].defer
+    }),
+    .service_valid_s1 (service_s1_q.valid),
+    .service_valid_s2 (service_s2_q.valid),
+    .queue_count      (queue_count_q),
+    .sweep_hold       (sweep_hold),
+    .span_new_valid   (span_new_aged.valid),
+    .span_old_valid   (span_old_aged.valid),
+    .span_extend      (tick_before(cause_tick, span_new_aged.finish))
 );

@@ -1,0 +1,718 @@
+// Outstanding-read table unit test
+
+module blm_check_tags_tb;
+
+  import blm_pkg::*;
+  import blm_check_pkg::*;
+
+  timeunit 1ns; timeprecision 1ps;
+
+  localparam int unsigned Tags = 256;
+  localparam int unsigned SweepDeadline = 100;
+  localparam int unsigned AccessDeadline = 8;
+
+  typedef struct {
+    bit cpl;
+    int unsigned tag;
+    int unsigned len_m1;
+    int unsigned requester;
+  } op_t;
+
+  typedef struct {
+    bit          valid;
+    longint      read_time;
+    int unsigned len_m1;
+    int unsigned fold;
+    int unsigned seq;
+  } model_entry_t;
+
+  typedef struct {
+    int unsigned seq;
+    longint      due;
+    longint      deadline;
+  } expected_timeout_t;
+
+  // Table under test
+  logic                                  clk = 1'b0;
+  logic                                  rst_n = 1'b0;
+  logic                                  clear = 1'b0;
+  order_t                                clear_ot = '0;
+  logic                                  tag_en = 1'b1;
+  logic                                  aging_on = 1'b1;
+  logic          [           4:0]        tick_shift = 5'd8;
+  logic          [  TagBanks-1:0]        access_valid = '0;
+  logic          [  TagBanks-1:0]        access_cpl = '0;
+  logic          [  TagBanks-1:0][31:0]  access_hdr = '0;
+  wire_seq_t     [  TagBanks-1:0]        access_seq = '0;
+  order_t        [  TagBanks-1:0]        access_ot = '0;
+  logic                                  cause_valid = 1'b0;
+  order_t                                cause_ot = '0;
+  order_t                                sweep_bound = '0;
+  logic                                  timer_taken = 1'b1;
+  logic          [  TagBanks-1:0]        service_reserve;
+  check_result_e [  TagBanks-1:0]        access_result;
+  logic          [  TagBanks-1:0]        length_valid;
+  check_result_e [  TagBanks-1:0]        length_result;
+  late_event_t                           timer_event;
+  order_t                                timer_due;
+  logic                                  timer_unverifiable;
+  logic                                  timer_lost;
+
+  blm_check_tags #(
+      .Dir(1'b1)
+  ) u_dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .clear             (clear),
+      .clear_ot          (clear_ot),
+      .tag_en            (tag_en),
+      .aging_on          (aging_on),
+      .tick_shift        (tick_shift),
+      .access_valid      (access_valid),
+      .access_cpl        (access_cpl),
+      .access_hdr        (access_hdr),
+      .access_seq        (access_seq),
+      .access_ot         (access_ot),
+      .cause_valid       (cause_valid),
+      .cause_ot          (cause_ot),
+      .sweep_bound       (sweep_bound),
+      .timer_taken       (timer_taken),
+      .service_reserve   (service_reserve),
+      .access_result     (access_result),
+      .length_valid      (length_valid),
+      .length_result     (length_result),
+      .timer_event       (timer_event),
+      .timer_due         (timer_due),
+      .timer_unverifiable(timer_unverifiable),
+      .timer_lost        (timer_lost)
+  );
+
+  always #1.176 clk = ~clk;
+
+  // Stimulus state
+  longint            cycle;
+  longint            now_ot;
+  longint            bound_ot;
+  int unsigned       bound_lag;
+  int unsigned       ot_step_max;
+  int unsigned       max_per_cycle;
+  int unsigned       taken_percent;
+  int unsigned       next_seq;
+  op_t               pending[$];
+  logic [TagBanks-1:0] reserved_last;
+
+  // Reference model
+  model_entry_t      model[Tags];
+  longint            causes[$];
+  expected_timeout_t expected[$];
+  bit                length_due[TagBanks];
+  check_result_e     length_expected[TagBanks];
+  bit                length_next[TagBanks];
+  check_result_e     length_next_result[TagBanks];
+  int unsigned       expected_unverifiable;
+  int unsigned       expected_events;
+
+  // Observed
+  int unsigned       seen_events;
+  int unsigned       seen_unverifiable;
+  int unsigned       seen_lost;
+  int unsigned       lost_used;
+  int unsigned       reuse_fail, reuse_unverifiable;
+  int unsigned       unexpected_fail, unexpected_unverifiable;
+  int unsigned       length_fail, length_unverifiable, length_pass;
+  int unsigned       reserve_seen;
+  int                errors;
+
+  function automatic int unsigned doubt_shift();
+    return aging_on ? int'(tick_shift) : 8;
+  endfunction
+
+  function automatic longint tick_of(longint time_value);
+    return time_value >>> doubt_shift();
+  endfunction
+
+  function automatic int unsigned fold_of(int unsigned requester);
+    return (requester & 12'hFFF) ^ ((requester >> 12) & 4'hF);
+  endfunction
+
+  // The latest cause puts every later check up to the end of its seventh tick in doubt
+  function automatic bit access_in_doubt(longint t);
+    if (causes.size() == 0) return 1'b0;
+    return tick_of(t) <= tick_of(causes[$]) + 7;
+  endfunction
+
+  // A due time is in doubt when a cause before it covers it
+  function automatic bit due_in_doubt(longint due);
+    foreach (causes[index]) begin
+      if (causes[index] < due && tick_of(due) <= tick_of(causes[index]) + 7) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic check_result_e violation(bit doubt);
+    if (!tag_en) return CHECK_PASS;
+    return doubt ? CHECK_UNVERIFIABLE : CHECK_FAIL;
+  endfunction
+
+  function automatic void expect_timeout(int unsigned tag, longint deadline);
+    longint due;
+    due = (tick_of(model[tag].read_time) + 4) << doubt_shift();
+    model[tag].valid = 1'b0;
+    if (!tag_en) return;
+    if (due_in_doubt(due)) begin
+      expected_unverifiable++;
+    end else begin
+      expected_events++;
+      expected.push_back('{seq: model[tag].seq, due: due, deadline: deadline});
+    end
+  endfunction
+
+  // Apply one access to the model and give the result expected at once
+  function automatic check_result_e model_access(op_t op, int unsigned seq, longint t,
+                                                 output bit timed_out);
+    bit live;
+    bit doubt;
+    check_result_e result;
+    timed_out = aging_on && model[op.tag].valid &&
+        tick_of(t) - tick_of(model[op.tag].read_time) >= 4;
+    if (timed_out) expect_timeout(op.tag, cycle + AccessDeadline);
+    live  = model[op.tag].valid;
+    doubt = access_in_doubt(t);
+    if (!op.cpl) begin
+      result = live ? violation(doubt) : CHECK_PASS;
+      model[op.tag] = '{
+          valid: 1'b1,
+          read_time: t,
+          len_m1: op.len_m1,
+          fold: fold_of(op.requester),
+          seq: seq
+      };
+    end else begin
+      result = live ? CHECK_PASS : violation(doubt);
+      if (live) begin
+        length_next[op.tag%TagBanks] = 1'b1;
+        length_next_result[op.tag%TagBanks] =
+            (model[op.tag].len_m1 != op.len_m1 || model[op.tag].fold != fold_of(op.requester)) ?
+            violation(doubt) : CHECK_PASS;
+      end
+      model[op.tag].valid = 1'b0;
+    end
+    return result;
+  endfunction
+
+  // Reads whose due time the bound has passed are the sweep's
+  function automatic void model_sweep();
+    if (!aging_on) return;
+    for (int unsigned tag = 0; tag < Tags; tag++) begin
+      if (model[tag].valid && tick_of(bound_ot) - tick_of(model[tag].read_time) >= 4) begin
+        expect_timeout(tag, cycle + SweepDeadline + ((taken_percent < 100) ? 300 : 0));
+      end
+    end
+  endfunction
+
+  function automatic logic [31:0] header_of(op_t op);
+    return {op.cpl ? 2'd2 : 2'd1, 6'(op.len_m1), 8'(op.tag), 16'(op.requester)};
+  endfunction
+
+  task automatic fail(string message);
+    errors++;
+    $error("cycle %0d: %s", cycle, message);
+  endtask
+
+  // Run one cycle: present accesses, then check the outputs before the edge
+  task automatic step(bit with_cause = 1'b0, longint cause_time = 0);
+    check_result_e expected_result[TagBanks];
+    bit            expected_reserve[TagBanks];
+    logic [TagBanks-1:0] used;
+    bit            timed_out;
+    int unsigned   bank;
+
+    used = '0;
+    access_valid = '0;
+    access_cpl = '0;
+    for (int index = 0; index < TagBanks; index++) expected_reserve[index] = 1'b0;
+    while (pending.size() > 0 && $countones(used) < max_per_cycle) begin
+      bank = pending[0].tag % TagBanks;
+      if (used[bank] || reserved_last[bank]) break;
+      used[bank] = 1'b1;
+      access_valid[bank] = 1'b1;
+      access_cpl[bank] = pending[0].cpl;
+      access_hdr[bank] = header_of(pending[0]);
+      access_seq[bank] = wire_seq_t'(next_seq);
+      access_ot[bank] = order_t'(now_ot);
+      expected_result[bank] = model_access(pending[0], next_seq % 1024, now_ot, timed_out);
+      expected_reserve[bank] = timed_out && tag_en && !pending[0].cpl;
+      if (!pending[0].cpl) next_seq++;
+      void'(pending.pop_front());
+    end
+
+    cause_valid = with_cause;
+    cause_ot = order_t'(cause_time);
+    if (with_cause) causes.push_back(cause_time);
+    sweep_bound = order_t'(bound_ot);
+    timer_taken = ($urandom_range(99) < taken_percent);
+    model_sweep();
+
+    #0.5;
+    for (int index = 0; index < TagBanks; index++) begin
+      if (access_valid[index]) begin
+        if (access_result[index] !== expected_result[index]) begin
+          fail($sformatf("bank %0d %s tag %0d: result %s, expected %s", index,
+                         access_cpl[index] ? "completion" : "read", access_hdr[index][23:16],
+                         access_result[index].name(), expected_result[index].name()));
+        end
+        if (access_result[index] == CHECK_FAIL) begin
+          if (access_cpl[index]) unexpected_fail++;
+          else reuse_fail++;
+        end
+        if (access_result[index] == CHECK_UNVERIFIABLE) begin
+          if (access_cpl[index]) unexpected_unverifiable++;
+          else reuse_unverifiable++;
+        end
+        if (expected_reserve[index] && !service_reserve[index]) begin
+          fail($sformatf("bank %0d: a read that found a timeout did not reserve its bank", index));
+        end
+        if (expected_reserve[index]) reserve_seen++;
+      end
+      if (length_valid[index] !== length_due[index]) begin
+        fail($sformatf("bank %0d: length_valid %0b, expected %0b", index, length_valid[index],
+                       length_due[index]));
+      end else if (length_due[index]) begin
+        if (length_result[index] !== length_expected[index]) begin
+          fail($sformatf("bank %0d: length result %s, expected %s", index,
+                         length_result[index].name(), length_expected[index].name()));
+        end
+        case (length_result[index])
+          CHECK_FAIL: length_fail++;
+          CHECK_UNVERIFIABLE: length_unverifiable++;
+          default: length_pass++;
+        endcase
+      end
+    end
+    check_timer();
+    reserved_last = service_reserve;
+
+    @(posedge clk);
+    #0.1;
+    cycle++;
+    cause_valid = 1'b0;
+    access_valid = '0;
+
+    // Completions of this cycle are compared in the next one
+    for (int index = 0; index < TagBanks; index++) begin
+      length_due[index] = length_next[index];
+      length_expected[index] = length_next_result[index];
+      length_next[index] = 1'b0;
+    end
+  endtask
+
+  // Match the timer port against the expected timeouts
+  task automatic check_timer();
+    int found;
+    if (timer_unverifiable) seen_unverifiable++;
+    if (timer_lost) seen_lost++;
+    if (timer_event.valid && timer_taken) begin
+      found = -1;
+      foreach (expected[index]) begin
+        if (found < 0 && expected[index].seq == 32'(timer_event.seq) &&
+            order_t'(expected[index].due) == timer_due) begin
+          found = index;
+        end
+      end
+      if (timer_event.code != EV_COMPLETION_TIMEOUT || timer_event.dir != 1'b1) begin
+        fail($sformatf("timer event code %s dir %0d", timer_event.code.name(), timer_event.dir));
+      end
+      if (found < 0) begin
+        fail($sformatf("timeout seq %0d due 0x%08h not expected", timer_event.seq, timer_due));
+      end else begin
+        expected.delete(found);
+        seen_events++;
+      end
+    end
+    for (int index = expected.size() - 1; index >= 0; index--) begin
+      if (expected[index].deadline < cycle) begin
+        if (seen_lost > lost_used) begin
+          lost_used++;
+        end else begin
+          fail($sformatf("timeout seq %0d due 0x%08h not reported", expected[index].seq,
+                         order_t'(expected[index].due)));
+        end
+        expected.delete(index);
+      end
+    end
+  endtask
+
+  // Advance order time and the bound by one cycle
+  task automatic tick_time(int unsigned cycles = 1);
+    longint bound_next;
+    repeat (cycles) begin
+      now_ot += (ot_step_max > 1) ? $urandom_range(ot_step_max, 1) : 1;
+      bound_next = now_ot - bound_lag;
+      if (bound_next > bound_ot) bound_ot = bound_next;
+      step();
+    end
+  endtask
+
+  task automatic issue(bit cpl, int unsigned tag, int unsigned len_m1 = 0,
+                       int unsigned requester = 16'h0100);
+    pending.push_back('{cpl: cpl, tag: tag, len_m1: len_m1, requester: requester});
+  endtask
+
+  // Present every pending access, a cycle of order time each
+  task automatic drain();
+    while (pending.size() > 0) tick_time();
+  endtask
+
+  task automatic cause_at_now();
+    now_ot += 1;
+    if (now_ot - bound_lag > bound_ot) bound_ot = now_ot - bound_lag;
+    step(1'b1, now_ot);
+  endtask
+
+  // Wait until every expected timeout and pulse has left
+  task automatic settle();
+    int unsigned guard;
+    guard = 0;
+    while ((expected.size() > 0 || u_dut.unverifiable_pending_q != '0 ||
+            u_dut.lost_pending_q != '0 || u_dut.queue_count_q != '0) && guard < 4000) begin
+      tick_time();
+      guard++;
+    end
+    if (guard >= 4000) fail("timeouts did not settle");
+  endtask
+
+  task automatic flush();
+    settle();
+    clear = 1'b1;
+    clear_ot = order_t'(now_ot);
+    for (int unsigned tag = 0; tag < Tags; tag++) model[tag].valid = 1'b0;
+    causes.push_back(now_ot);
+    step();
+    clear = 1'b0;
+  endtask
+
+  task automatic reset_all(int unsigned shift, longint start_ot);
+    rst_n = 1'b0;
+    clear = 1'b0;
+    tick_shift = 5'(shift);
+    aging_on = 1'b1;
+    tag_en = 1'b1;
+    now_ot = start_ot;
+    bound_ot = start_ot;
+    bound_lag = 0;
+    ot_step_max = 1;
+    max_per_cycle = TagBanks;
+    taken_percent = 100;
+    reserved_last = '0;
+    pending.delete();
+    causes.delete();
+    expected.delete();
+    for (int unsigned tag = 0; tag < Tags; tag++) model[tag] = '{default: 0};
+    for (int index = 0; index < TagBanks; index++) begin
+      length_due[index]  = 1'b0;
+      length_next[index] = 1'b0;
+    end
+    sweep_bound = order_t'(bound_ot);
+    repeat (3) @(posedge clk);
+    #0.1;
+    rst_n = 1'b1;
+    repeat (2) @(posedge clk);
+    #0.1;
+  endtask
+
+  task automatic expect_count(string what, int unsigned seen, int unsigned wanted);
+    if (seen != wanted) fail($sformatf("%s: %0d, expected %0d", what, seen, wanted));
+    else $display("check: %s %0d as expected", what, seen);
+  endtask
+
+  function automatic void clear_counts();
+    reuse_fail = 0;
+    reuse_unverifiable = 0;
+    unexpected_fail = 0;
+    unexpected_unverifiable = 0;
+    length_fail = 0;
+    length_unverifiable = 0;
+    length_pass = 0;
+    seen_events = 0;
+    seen_unverifiable = 0;
+    seen_lost = 0;
+    lost_used = 0;
+    expected_events = 0;
+    expected_unverifiable = 0;
+    reserve_seen = 0;
+  endfunction
+
+  // Reuse, unexpected completions and length errors, back to back on one tag
+  task automatic test_basic();
+    $display("basic: reuse, unexpected completion and length checks");
+    reset_all(8, 64'h1000);
+    clear_counts();
+    issue(0, 5, 3);
+    issue(0, 5, 3);
+    issue(1, 5, 3);
+    issue(1, 5, 3);
+    issue(1, 9, 0);
+    issue(0, 10, 3, 16'h1234);
+    issue(1, 10, 4, 16'h1234);
+    issue(0, 11, 7, 16'h1234);
+    issue(1, 11, 7, 16'h0235);
+    issue(0, 15, 7, 16'h1234);
+    issue(1, 15, 7, 16'h1235);
+    for (int unsigned tag = 32; tag < 36; tag++) issue(0, tag, tag % 64);
+    for (int unsigned tag = 32; tag < 36; tag++) issue(1, tag, tag % 64);
+    for (int unsigned tag = 40; tag < 44; tag++) issue(0, tag, 1);
+    for (int unsigned tag = 40; tag < 44; tag++) issue(0, tag, 2);
+    for (int unsigned tag = 40; tag < 44; tag++) issue(1, tag, 2);
+    drain();
+    tick_time(4);
+    expect_count("reuse failures", reuse_fail, 5);
+    expect_count("unexpected completions", unexpected_fail, 2);
+    expect_count("length errors", length_fail, 2);
+    expect_count("length passes", length_pass, 10);
+  endtask
+
+  // Reads left without completions time out through the sweep
+  task automatic test_sweep();
+    $display("sweep: timeouts found by the sweep");
+    reset_all(8, 64'h2345);
+    clear_counts();
+    for (int unsigned tag = 0; tag < 8; tag++) issue(0, tag * 29 % 256, 1);
+    drain();
+    tick_time(4 * 256 + SweepDeadline);
+    settle();
+    expect_count("timeouts reported", seen_events, 8);
+    expect_count("unverifiable timeouts", seen_unverifiable, 0);
+  endtask
+
+  // Accesses ahead of the bound find timeouts before the sweep does
+  task automatic test_access_timeout();
+    $display("access: timeouts found by reads and completions");
+    reset_all(8, 64'h4000);
+    clear_counts();
+    bound_lag = 400;
+    issue(0, 20, 1);
+    issue(0, 21, 1);
+    issue(0, 22, 1);
+    drain();
+    tick_time(4 * 256 - 2);
+    issue(1, 20, 1);
+    issue(0, 21, 2);
+    issue(1, 21, 2);
+    drain();
+    bound_lag = 0;
+    tick_time(SweepDeadline + 10);
+    settle();
+    expect_count("unexpected completions", unexpected_fail, 1);
+    expect_count("reservations of reads that found a timeout", reserve_seen, 1);
+    expect_count("timeouts reported", seen_events, 3);
+    expect_count("length passes", length_pass, 1);
+  endtask
+
+  // Doubt windows of causes and of a flush
+  task automatic test_doubt();
+    longint cause_time;
+    $display("doubt: windows of causes, timeouts due in and out of them");
+    reset_all(8, 64'h10000);
+    clear_counts();
+    cause_at_now();
+    cause_time = now_ot;
+    issue(1, 1, 0);
+    drain();
+    tick_time(256 * 8 - (cause_time % 256) - 4);
+    issue(1, 2, 0);
+    drain();
+    tick_time(8);
+    issue(1, 3, 0);
+    drain();
+    expect_count("unverifiable unexpected completions", unexpected_unverifiable, 2);
+    expect_count("unexpected completions", unexpected_fail, 1);
+
+    // A read due exactly at a cause is not in its doubt, one due a cycle after it is
+    while (now_ot % 256 != 255) tick_time();
+    issue(0, 50, 0);
+    drain();
+    while (now_ot % 256 != 255) tick_time();
+    issue(0, 51, 0);
+    drain();
+    tick_time(3 * 256 - 1);
+    cause_at_now();
+    if (now_ot % 256 != 0) fail("the cause is not at a tick boundary");
+    tick_time(SweepDeadline + 300);
+    settle();
+    expect_count("timeouts reported", seen_events, 1);
+    expect_count("unverifiable timeouts", seen_unverifiable, 1);
+
+    // Reuse and length in doubt
+    cause_at_now();
+    issue(0, 60, 1);
+    issue(0, 60, 1);
+    issue(1, 60, 2);
+    drain();
+    tick_time(2);
+    expect_count("unverifiable reuses", reuse_unverifiable, 1);
+    expect_count("unverifiable length errors", length_unverifiable, 1);
+  endtask
+
+  // A flush empties the table and puts what follows in doubt
+  task automatic test_flush();
+    $display("flush: table cleared, later checks in doubt");
+    reset_all(9, 64'h20000);
+    clear_counts();
+    for (int unsigned tag = 100; tag < 110; tag++) issue(0, tag, 1);
+    drain();
+    tick_time(5);
+    flush();
+    issue(1, 100, 1);
+    issue(0, 101, 1);
+    issue(1, 101, 1);
+    drain();
+    tick_time(512 * 9);
+    issue(1, 102, 1);
+    issue(0, 103, 1);
+    issue(0, 103, 1);
+    drain();
+    tick_time(512 * 5 + SweepDeadline);
+    settle();
+    expect_count("unverifiable unexpected completions", unexpected_unverifiable, 1);
+    expect_count("unexpected completions", unexpected_fail, 1);
+    expect_count("reuse failures", reuse_fail, 1);
+    expect_count("timeouts reported", seen_events, 1);
+  endtask
+
+  // Disabled checks pass and count nothing, and the table keeps up
+  task automatic test_disabled();
+    $display("disabled: tag checks off, table kept up to date");
+    reset_all(8, 64'h30000);
+    clear_counts();
+    tag_en = 1'b0;
+    issue(0, 7, 1);
+    issue(0, 7, 2);
+    issue(1, 8, 1);
+    issue(0, 9, 1);
+    drain();
+    tick_time(256 * 5 + SweepDeadline);
+    issue(0, 12, 4);
+    drain();
+    tag_en = 1'b1;
+    issue(1, 7, 1);
+    issue(1, 12, 4);
+    drain();
+    tick_time(3);
+    settle();
+    expect_count("reuse failures", reuse_fail, 0);
+    expect_count("unexpected completions", unexpected_fail, 1);
+    expect_count("length passes", length_pass, 1);
+    expect_count("timeouts reported", seen_events, 0);
+  endtask
+
+  // A blocked timer port fills the queue of four and the rest is lost
+  task automatic test_lost();
+    $display("lost: timer queue full");
+    reset_all(8, 64'h40000);
+    clear_counts();
+    for (int unsigned tag = 0; tag < 24; tag += 4) issue(0, tag, 1);
+    drain();
+    taken_percent = 0;
+    tick_time(4 * 256 + SweepDeadline - 10);
+    expect_count("events held", u_dut.queue_count_q, 4);
+    taken_percent = 100;
+    tick_time(20);
+    settle();
+    expect_count("timeouts reported", seen_events, 4);
+    expect_count("timeouts lost", seen_lost, 2);
+  endtask
+
+  // Aging stopped: nothing times out, doubt in periods of 256
+  task automatic test_stopped();
+    $display("stopped: no timeouts while aging is stopped");
+    reset_all(12, 64'h50000);
+    aging_on = 1'b0;
+    clear_counts();
+    issue(0, 70, 1);
+    drain();
+    tick_time(8 * 4096);
+    issue(1, 70, 1);
+    cause_at_now();
+    issue(1, 71, 1);
+    drain();
+    tick_time(256 * 8);
+    issue(1, 72, 1);
+    drain();
+    tick_time(SweepDeadline);
+    settle();
+    expect_count("timeouts reported", seen_events, 0);
+    expect_count("length passes", length_pass, 1);
+    expect_count("unverifiable unexpected completions", unexpected_unverifiable, 1);
+    expect_count("unexpected completions", unexpected_fail, 1);
+  endtask
+
+  // Random traffic on few tags, with causes, flushes, lag and a slow timer port
+  task automatic test_random(longint start_ot, int unsigned cycles);
+    int unsigned shift;
+    shift = $urandom_range(9, 8);
+    $display("random: %0d cycles, period %0d, start 0x%0h", cycles, 1 << shift, start_ot);
+    reset_all(shift, start_ot);
+    clear_counts();
+    bound_lag = $urandom_range(200, 0);
+    ot_step_max = 2;
+    for (int unsigned index = 0; index < cycles; index++) begin
+      int unsigned roll;
+      roll = $urandom_range(999);
+      taken_percent = (index % 4000 < 3000) ? 100 : 40;
+      if (pending.size() < 8) begin
+        repeat ($urandom_range(4)) begin
+          issue($urandom_range(1), $urandom_range(47), $urandom_range(3), $urandom_range(3));
+        end
+      end
+      max_per_cycle = $urandom_range(TagBanks, 1);
+      if (roll < 2) begin
+        cause_at_now();
+      end else if (roll < 3) begin
+        drain();
+        flush();
+      end else if (roll < 20) begin
+        bound_lag = $urandom_range(300, 0);
+        tick_time();
+      end else begin
+        tick_time();
+      end
+    end
+    drain();
+    tick_time(SweepDeadline);
+    settle();
+    $display("random: %0d reuses, %0d unexpected, %0d length errors, %0d timeouts, %0d lost, %0d unverifiable",
+             reuse_fail, unexpected_fail, length_fail, seen_events, seen_lost, seen_unverifiable);
+    expect_count("timeouts reported or lost", seen_events + lost_used, expected_events);
+    expect_count("lost pulses", seen_lost, lost_used);
+    expect_count("unverifiable timeouts", seen_unverifiable, expected_unverifiable);
+    if (seen_events == 0) fail("random traffic reported no timeout");
+  endtask
+
+  initial begin
+    string test_name;
+    errors = 0;
+    cycle = 0;
+    next_seq = 0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "directed";
+    $display("blm_check_tags_tb: test %s", test_name);
+    case (test_name)
+      "directed": begin
+        test_basic();
+        test_sweep();
+        test_access_timeout();
+        test_doubt();
+        test_flush();
+        test_disabled();
+        test_lost();
+        test_stopped();
+      end
+      "random": test_random(64'h100, 60000);
+      "wrap": test_random(64'hFFFF_C000, 40000);
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+endmodule
