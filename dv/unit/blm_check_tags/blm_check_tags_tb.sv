@@ -2,10 +2,10 @@
 
 module blm_check_tags_tb;
 
+  timeunit 1ns; timeprecision 1ps;
+
   import blm_pkg::*;
   import blm_check_pkg::*;
-
-  timeunit 1ns; timeprecision 1ps;
 
   localparam int unsigned Tags = 256;
   localparam int unsigned SweepDeadline = 100;
@@ -105,6 +105,7 @@ module blm_check_tags_tb;
   model_entry_t      model[Tags];
   longint            causes[$];
   expected_timeout_t expected[$];
+  longint            doubtful[$];
   bit                length_due[TagBanks];
   check_result_e     length_expected[TagBanks];
   bit                length_next[TagBanks];
@@ -161,6 +162,7 @@ module blm_check_tags_tb;
     if (!tag_en) return;
     if (due_in_doubt(due)) begin
       expected_unverifiable++;
+      doubtful.push_back(deadline);
     end else begin
       expected_events++;
       expected.push_back('{seq: model[tag].seq, due: due, deadline: deadline});
@@ -175,7 +177,7 @@ module blm_check_tags_tb;
     check_result_e result;
     timed_out = aging_on && model[op.tag].valid &&
         tick_of(t) - tick_of(model[op.tag].read_time) >= 4;
-    if (timed_out) expect_timeout(op.tag, cycle + AccessDeadline);
+    if (timed_out) expect_timeout(op.tag, cycle + AccessDeadline + queue_slack());
     live  = model[op.tag].valid;
     doubt = access_in_doubt(t);
     if (!op.cpl) begin
@@ -205,9 +207,14 @@ module blm_check_tags_tb;
     if (!aging_on) return;
     for (int unsigned tag = 0; tag < Tags; tag++) begin
       if (model[tag].valid && tick_of(bound_ot) - tick_of(model[tag].read_time) >= 4) begin
-        expect_timeout(tag, cycle + SweepDeadline + ((taken_percent < 100) ? 300 : 0));
+        expect_timeout(tag, cycle + SweepDeadline + queue_slack());
       end
     end
+  endfunction
+
+  // Time that a timeout may wait behind a slow timer port or a run of pulses
+  function automatic longint queue_slack();
+    return longint'(doubtful.size()) + ((taken_percent < 100) ? 300 : 0);
   endfunction
 
   function automatic logic [31:0] header_of(op_t op);
@@ -309,7 +316,23 @@ module blm_check_tags_tb;
   // Match the timer port against the expected timeouts
   task automatic check_timer();
     int found;
-    if (timer_unverifiable) seen_unverifiable++;
+    // Pulses carry no identity, so each one settles the most urgent expectation
+    if (timer_unverifiable) begin
+      seen_unverifiable++;
+      if (doubtful.size() == 0) begin
+        fail("unverifiable timeout not expected");
+      end else begin
+        found = 0;
+        foreach (doubtful[index]) if (doubtful[index] < doubtful[found]) found = index;
+        doubtful.delete(found);
+      end
+    end
+    for (int index = doubtful.size() - 1; index >= 0; index--) begin
+      if (doubtful[index] < cycle) begin
+        fail("unverifiable timeout not counted");
+        doubtful.delete(index);
+      end
+    end
     if (timer_lost) seen_lost++;
     if (timer_event.valid && timer_taken) begin
       found = -1;
@@ -373,8 +396,8 @@ module blm_check_tags_tb;
   task automatic settle();
     int unsigned guard;
     guard = 0;
-    while ((expected.size() > 0 || u_dut.unverifiable_pending_q != '0 ||
-            u_dut.lost_pending_q != '0 || u_dut.queue_count_q != '0) && guard < 4000) begin
+    while ((expected.size() > 0 || doubtful.size() > 0 || seen_lost > lost_used) &&
+           guard < 4000) begin
       tick_time();
       guard++;
     end
@@ -407,6 +430,7 @@ module blm_check_tags_tb;
     pending.delete();
     causes.delete();
     expected.delete();
+    doubtful.delete();
     for (int unsigned tag = 0; tag < Tags; tag++) model[tag] = '{default: 0};
     for (int index = 0; index < TagBanks; index++) begin
       length_due[index]  = 1'b0;
@@ -495,16 +519,20 @@ module blm_check_tags_tb;
     issue(0, 22, 1);
     drain();
     tick_time(4 * 256 - 2);
+
+    // Reads written two ticks ahead of the bound are not timed out by the sweep
+    issue(0, 23, 1);
+    issue(0, 27, 1);
     issue(1, 20, 1);
     issue(0, 21, 2);
     issue(1, 21, 2);
     drain();
     bound_lag = 0;
-    tick_time(SweepDeadline + 10);
+    tick_time(4 * 256 + SweepDeadline);
     settle();
     expect_count("unexpected completions", unexpected_fail, 1);
     expect_count("reservations of reads that found a timeout", reserve_seen, 1);
-    expect_count("timeouts reported", seen_events, 3);
+    expect_count("timeouts reported", seen_events, 5);
     expect_count("length passes", length_pass, 1);
   endtask
 
@@ -614,7 +642,7 @@ module blm_check_tags_tb;
     drain();
     taken_percent = 0;
     tick_time(4 * 256 + SweepDeadline - 10);
-    expect_count("events held", u_dut.queue_count_q, 4);
+    expect_count("timer event waiting", timer_event.valid, 1);
     taken_percent = 100;
     tick_time(20);
     settle();
@@ -657,20 +685,26 @@ module blm_check_tags_tb;
     ot_step_max = 2;
     for (int unsigned index = 0; index < cycles; index++) begin
       int unsigned roll;
-      roll = $urandom_range(999);
+      roll = $urandom_range(9999);
       taken_percent = (index % 4000 < 3000) ? 100 : 40;
+      // Busy tags see reuse and completions, the others keep reads long enough to time out
       if (pending.size() < 8) begin
         repeat ($urandom_range(4)) begin
-          issue($urandom_range(1), $urandom_range(47), $urandom_range(3), $urandom_range(3));
+          if ($urandom_range(9) < 6) begin
+            issue($urandom_range(1), $urandom_range(47), $urandom_range(3), $urandom_range(3));
+          end else begin
+            issue($urandom_range(9) < 3, $urandom_range(255, 48), $urandom_range(3),
+                  $urandom_range(3));
+          end
         end
       end
       max_per_cycle = $urandom_range(TagBanks, 1);
-      if (roll < 2) begin
+      if (roll < 3) begin
         cause_at_now();
-      end else if (roll < 3) begin
+      end else if (roll < 4) begin
         drain();
         flush();
-      end else if (roll < 20) begin
+      end else if (roll < 60) begin
         bound_lag = $urandom_range(300, 0);
         tick_time();
       end else begin
