@@ -69,24 +69,25 @@ module blm_check_tags
     logic [PassW-1:0] passes;
   } doubt_span_t;
 
+  typedef struct packed {
+    logic length;
+    logic timeout;
+    logic defer;
+  } access_flags_t;
+
   // A completion keeps its length and fold for the compare, a read that found a timeout keeps
   // its data for the write in the next cycle
   typedef struct packed {
-    logic       length;
     logic       doubt;
-    logic       timeout;
-    logic       defer;
     row_index_t row;
     tag_data_t  data;
     tick_t      due;
-  } access_stage_t;
+  } access_hold_t;
 
   // Timeouts of one sweep decision, due at the bound's tick or the one before
   typedef struct packed {
     logic [TagBanks-1:0] valid;
     logic [TagBanks-1:0] early;
-    row_index_t          row;
-    tick_t               bound_tick;
   } service_t;
 
   typedef struct packed {
@@ -182,10 +183,14 @@ module blm_check_tags
   logic                                           sweep_hold;
 
   // Memory stage
-  access_stage_t [TagBanks-1:0]                   access_s1_q;
+  access_flags_t [TagBanks-1:0]                   access_s1_q;
+  access_hold_t  [TagBanks-1:0]                   access_hold_s1_q;
   logic                                           check_en_s1_q;
   service_t                                       service_s1_q;
   service_t                                       service_s2_q;
+  row_index_t                                     service_row_s1_q;
+  tick_t                                          service_tick_s1_q;
+  tick_t                                          service_tick_s2_q;
   logic        [ TagBanks-1:0]                    sram_ce;
   logic        [ TagBanks-1:0]                    sram_we;
   row_index_t  [ TagBanks-1:0]                    sram_row;
@@ -329,18 +334,11 @@ module blm_check_tags
 
   // Register the memory stage
   for (genvar bank = 0; bank < TagBanks; bank++) begin : g_stage
-    access_stage_t access_next;
+    access_flags_t access_next;
 
-    always_comb begin
-      access_next         = '0;
-      access_next.length  = access_valid[bank] && access_cpl[bank] && found_live[bank];
-      access_next.doubt   = access_doubt[bank];
-      access_next.timeout = access_timeout[bank];
-      access_next.defer   = access_defer[bank];
-      access_next.row     = access_row[bank];
-      access_next.data    = access_data[bank];
-      access_next.due     = access_tick[bank] - TickW'(found_age[bank]) + DueTicks;
-    end
+    assign access_next.length  = access_valid[bank] && access_cpl[bank] && found_live[bank];
+    assign access_next.timeout = access_timeout[bank];
+    assign access_next.defer   = access_defer[bank];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -350,6 +348,13 @@ module blm_check_tags
       end else begin
         access_s1_q[bank] <= access_next;
       end
+    end
+
+    always_ff @(posedge clk) begin
+      access_hold_s1_q[bank].doubt <= access_doubt[bank];
+      access_hold_s1_q[bank].row   <= access_row[bank];
+      access_hold_s1_q[bank].data  <= access_data[bank];
+      access_hold_s1_q[bank].due   <= access_tick[bank] - TickW'(found_age[bank]) + DueTicks;
     end
   end
 
@@ -368,10 +373,14 @@ module blm_check_tags
         service_s1_q.valid[bank] <= sweep_take[bank] && tag_en;
         service_s1_q.early[bank] <= sweep_age[bank][0];
       end
-      service_s1_q.row        <= sweep_row_q;
-      service_s1_q.bound_tick <= bound_tick_q;
-      service_s2_q            <= service_s1_q;
+      service_s2_q <= service_s1_q;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    service_row_s1_q  <= sweep_row_q;
+    service_tick_s1_q <= bound_tick_q;
+    service_tick_s2_q <= service_tick_s1_q;
   end
 
   // Drive the data banks
@@ -384,11 +393,11 @@ module blm_check_tags
       if (access_s1_q[bank].defer) begin
         sram_ce[bank]    = 1'b1;
         sram_we[bank]    = 1'b1;
-        sram_row[bank]   = access_s1_q[bank].row;
-        sram_wdata[bank] = access_s1_q[bank].data;
+        sram_row[bank]   = access_hold_s1_q[bank].row;
+        sram_wdata[bank] = access_hold_s1_q[bank].data;
       end else if (service_s1_q.valid[bank]) begin
         sram_ce[bank]  = 1'b1;
-        sram_row[bank] = service_s1_q.row;
+        sram_row[bank] = service_row_s1_q;
       end else if (access_valid[bank]) begin
         sram_ce[bank] = 1'b1;
         sram_we[bank] = !access_cpl[bank] && !access_defer[bank];
@@ -411,19 +420,19 @@ module blm_check_tags
     // Compare the completion with its read
     always_comb begin
       logic mismatch;
-      mismatch = sram_rdata[bank].len_m1 != access_s1_q[bank].data.len_m1 ||
-          sram_rdata[bank].fold != access_s1_q[bank].data.fold;
+      mismatch = sram_rdata[bank].len_m1 != access_hold_s1_q[bank].data.len_m1 ||
+          sram_rdata[bank].fold != access_hold_s1_q[bank].data.fold;
       length_valid[bank]  = access_s1_q[bank].length;
       length_result[bank] = CHECK_PASS;
       if (access_s1_q[bank].length && check_en_s1_q && mismatch) begin
-        length_result[bank] = access_s1_q[bank].doubt ? CHECK_UNVERIFIABLE : CHECK_FAIL;
+        length_result[bank] = access_hold_s1_q[bank].doubt ? CHECK_UNVERIFIABLE : CHECK_FAIL;
       end
     end
 
     // Collect the timeout whose sequence the bank reads out now
     assign push_valid[bank] = access_s1_q[bank].timeout || service_s2_q.valid[bank];
-    assign push_due[bank]   = access_s1_q[bank].timeout ? access_s1_q[bank].due :
-        service_s2_q.bound_tick - TickW'(service_s2_q.early[bank]);
+    assign push_due[bank]   = access_s1_q[bank].timeout ? access_hold_s1_q[bank].due :
+        service_tick_s2_q - TickW'(service_s2_q.early[bank]);
     assign push_doubt[bank] = span_covers(span_new_q, push_due[bank]) ||
         span_covers(span_old_q, push_due[bank]);
     assign push_queue[bank] = push_valid[bank] && !push_doubt[bank];
