@@ -1327,8 +1327,25 @@ event is the same either way and leaves on ``check_timer_event``:
 count of 1 and bits 31:0 of its due time in bits 31:0 of ``ts`` (bits 63:32
 of ``ts`` are those of ``now`` when the event leaves). Each table is swept one
 row of four tags a cycle, so a sweep of the table takes 64 cycles, and every
-timed-out read is found within 64 cycles after the lower of the two
-watermarks passes its due time.
+timed-out read is found within 65 cycles after the lower of the two
+watermarks passes its due time. The sweep stays one more cycle on a row when
+a read or completion in the bank of one of its timed-out reads finds a
+timeout of its own in the same cycle.
+
+Each tag keeps its tick modulo 8. A read or completion at order time t finds
+the read timed out when ``(floor(t / P) - floor(r / P)) mod 8`` is 4 or more.
+The sweep compares with the lower watermark w of the cycle before, which can
+lie up to two ticks behind reads applied since, so it takes a read as timed
+out when ``(floor(w / P) - floor(r / P)) mod 8`` is 4 or 5, and as not yet
+due when it is 6 or 7. The tables are therefore exact while every item is
+applied less than 512 cycles of order time after the lower watermark, and
+while that watermark advances by less than one period during the 65 cycles
+in which the sweep must find a read.
+
+The timer queue keeps the tick of the due time modulo 256 and rebuilds bits
+31:0 of the due time from the lower watermark as the event leaves, so ``ts``
+is exact for an event that leaves less than 127 periods after its due time
+(about 32,500 cycles at the shortest period).
 
 Gaps, overruns and doubt
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1347,7 +1364,11 @@ aging is stopped, P is 256 for doubt.
 
 A tag reuse, unexpected completion or length error found at an order time in
 doubt, and a completion timeout whose due time is in doubt, is counted as
-unverifiable and not reported. A read whose completion was lost in a gap is
+unverifiable and not reported. A timeout is ordered before every item at its
+due time D, so it is in doubt when a cause at an order time c below D covers
+D (``floor(D / P) <= floor(c / P) + 7``), and a cause at D itself leaves it
+out. The timeout can then be decided as soon as the bound or an access
+reaches D, because every later cause lies at D or after it. A read whose completion was lost in a gap is
 due within four ticks of the gap, and a completion of a read lost in a gap
 comes before the read is due on a legal link, so the doubt covers both. A
 link with no gap, overrun or flush shows no unverifiable check once every
