@@ -6,30 +6,30 @@ module blm_check_tags
 #(
     parameter blm_pkg::dir_t Dir = 1'b0
 ) (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
-    input  logic                                  clear,
-    input  order_t                                clear_ot,
-    input  logic                                  tag_en,
-    input  logic                                  aging_on,
-    input  logic          [           4:0]        tick_shift,
-    input  logic          [  TagBanks-1:0]        access_valid,
-    input  logic          [  TagBanks-1:0]        access_cpl,
-    input  logic          [  TagBanks-1:0][31:0]  access_hdr,
-    input  wire_seq_t     [  TagBanks-1:0]        access_seq,
-    input  order_t        [  TagBanks-1:0]        access_ot,
-    input  logic                                  cause_valid,
-    input  order_t                                cause_ot,
-    input  order_t                                sweep_bound,
-    input  logic                                  timer_taken,
-    output logic          [  TagBanks-1:0]        service_reserve,
-    output check_result_e [  TagBanks-1:0]        access_result,
-    output logic          [  TagBanks-1:0]        length_valid,
-    output check_result_e [  TagBanks-1:0]        length_result,
-    output late_event_t                           timer_event,
-    output order_t                                timer_due,
-    output logic                                  timer_unverifiable,
-    output logic                                  timer_lost
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic                               clear,
+    input  order_t                             clear_ot,
+    input  logic                               tag_en,
+    input  logic                               aging_on,
+    input  logic          [         4:0]       tick_shift,
+    input  logic          [TagBanks-1:0]       access_valid,
+    input  logic          [TagBanks-1:0]       access_cpl,
+    input  logic          [TagBanks-1:0][31:0] access_hdr,
+    input  wire_seq_t     [TagBanks-1:0]       access_seq,
+    input  order_t        [TagBanks-1:0]       access_ot,
+    input  logic                               cause_valid,
+    input  order_t                             cause_ot,
+    input  order_t                             sweep_bound,
+    input  logic                               timer_taken,
+    output logic          [TagBanks-1:0]       service_reserve,
+    output check_result_e [TagBanks-1:0]       access_result,
+    output logic          [TagBanks-1:0]       length_valid,
+    output check_result_e [TagBanks-1:0]       length_result,
+    output late_event_t                        timer_event,
+    output order_t                             timer_due,
+    output logic                               timer_unverifiable,
+    output logic                               timer_lost
 );
 
   localparam int unsigned TickW = 8;
@@ -95,9 +95,9 @@ module blm_check_tags
     tick_t     due;
   } timer_entry_t;
 
-  function automatic tick_t tick_of(input order_t time_value, input logic [4:0] shift);
+  function automatic tick_t tick_of(input order_t time_value, input logic [4:0] amount);
     order_t shifted;
-    shifted = time_value >> shift;
+    shifted = time_value >> amount;
     return shifted[TickW-1:0];
   endfunction
 
@@ -146,113 +146,110 @@ module blm_check_tags
     return aged;
   endfunction
 
-  // Configuration and bound, registered
-  logic                                           aging_q;
-  logic        [          4:0]                    shift_q;
-  logic        [OrderW-1:TickW]                   bound_q;
-  tick_t                                          bound_tick_q;
-  logic        [          4:0]                    shift_next;
+  // Configuration and bound
+  logic          [ OrderW-1:TickW]                 bound_q;
+  tick_t                                           bound_tick_q;
+  logic          [            4:0]                 shift;
 
   // Entry state
-  logic        [ TagBanks-1:0][TagRows-1:0]       entry_valid_q;
-  entry_tick_t [ TagBanks-1:0][TagRows-1:0]       entry_tick_q;
+  logic          [   TagBanks-1:0][   TagRows-1:0] entry_valid_q;
+  entry_tick_t   [   TagBanks-1:0][   TagRows-1:0] entry_tick_q;
 
   // Access stage
-  row_index_t  [ TagBanks-1:0]                    access_row;
-  tick_t       [ TagBanks-1:0]                    access_tick;
-  logic        [ TagBanks-1:0]                    found_valid;
-  entry_tick_t [ TagBanks-1:0]                    found_tick;
-  entry_tick_t [ TagBanks-1:0]                    found_age;
-  logic        [ TagBanks-1:0]                    found_expired;
-  logic        [ TagBanks-1:0]                    found_live;
-  logic        [ TagBanks-1:0]                    access_doubt;
-  logic        [ TagBanks-1:0]                    access_violation;
-  logic        [ TagBanks-1:0]                    access_timeout;
-  logic        [ TagBanks-1:0]                    access_defer;
-  tag_data_t   [ TagBanks-1:0]                    access_data;
+  row_index_t    [   TagBanks-1:0]                 access_row;
+  tick_t         [   TagBanks-1:0]                 access_tick;
+  logic          [   TagBanks-1:0]                 found_valid;
+  entry_tick_t   [   TagBanks-1:0]                 found_tick;
+  entry_tick_t   [   TagBanks-1:0]                 found_age;
+  logic          [   TagBanks-1:0]                 found_expired;
+  logic          [   TagBanks-1:0]                 found_live;
+  logic          [   TagBanks-1:0]                 access_doubt;
+  logic          [   TagBanks-1:0]                 access_violation;
+  logic          [   TagBanks-1:0]                 access_timeout;
+  logic          [   TagBanks-1:0]                 access_defer;
+  tag_data_t     [   TagBanks-1:0]                 access_data;
 
   // Sweep stage
-  row_index_t                                     sweep_row_q;
-  logic        [ TagBanks-1:0]                    sweep_valid;
-  entry_tick_t [ TagBanks-1:0]                    sweep_tick;
-  entry_tick_t [ TagBanks-1:0]                    sweep_age;
-  logic        [ TagBanks-1:0]                    sweep_expired;
-  logic        [ TagBanks-1:0]                    sweep_same;
-  logic        [ TagBanks-1:0]                    sweep_blocked;
-  logic        [ TagBanks-1:0]                    sweep_take;
-  logic                                           sweep_hold;
+  row_index_t                                      sweep_row_q;
+  logic          [   TagBanks-1:0]                 sweep_valid;
+  entry_tick_t   [   TagBanks-1:0]                 sweep_tick;
+  entry_tick_t   [   TagBanks-1:0]                 sweep_age;
+  logic          [   TagBanks-1:0]                 sweep_expired;
+  logic          [   TagBanks-1:0]                 sweep_same;
+  logic          [   TagBanks-1:0]                 sweep_blocked;
+  logic          [   TagBanks-1:0]                 sweep_take;
+  logic                                            sweep_hold;
 
   // Memory stage
-  access_flags_t [TagBanks-1:0]                   access_s1_q;
-  access_hold_t  [TagBanks-1:0]                   access_hold_s1_q;
-  logic                                           check_en_s1_q;
-  service_t                                       service_s1_q;
-  service_t                                       service_s2_q;
-  row_index_t                                     service_row_s1_q;
-  tick_t                                          service_tick_s1_q;
-  tick_t                                          service_tick_s2_q;
-  logic        [ TagBanks-1:0]                    sram_ce;
-  logic        [ TagBanks-1:0]                    sram_we;
-  row_index_t  [ TagBanks-1:0]                    sram_row;
-  tag_data_t   [ TagBanks-1:0]                    sram_wdata;
-  tag_data_t   [ TagBanks-1:0]                    sram_rdata;
+  access_flags_t [   TagBanks-1:0]                 access_s1_q;
+  access_hold_t  [   TagBanks-1:0]                 access_hold_s1_q;
+  logic                                            check_en_s1_q;
+  service_t                                        service_s1_q;
+  service_t                                        service_s2_q;
+  row_index_t                                      service_row_s1_q;
+  tick_t                                           service_tick_s1_q;
+  tick_t                                           service_tick_s2_q;
+  logic          [   TagBanks-1:0]                 sram_ce;
+  logic          [   TagBanks-1:0]                 sram_we;
+  row_index_t    [   TagBanks-1:0]                 sram_row;
+  tag_data_t     [   TagBanks-1:0]                 sram_wdata;
+  tag_data_t     [   TagBanks-1:0]                 sram_rdata;
 
   // Timeouts and their queue
-  logic        [ TagBanks-1:0]                    push_valid;
-  tick_t       [ TagBanks-1:0]                    push_due;
-  logic        [ TagBanks-1:0]                    push_doubt;
-  logic        [ TagBanks-1:0]                    push_queue;
-  logic        [ TagBanks-1:0]                    push_accept;
-  logic        [ TagBanks-1:0][PushCountW-1:0]    push_offset;
-  logic        [PushCountW-1:0]                   push_accepted;
-  logic        [PushCountW-1:0]                   push_lost;
-  logic        [PushCountW-1:0]                   push_unverifiable;
-  logic        [QueueCountW-1:0]                  queue_room;
-  logic                                           queue_pop;
-  timer_entry_t [QueueDepth-1:0]                  queue_entry_q;
-  logic        [     QueueW-1:0]                  queue_read_q;
-  logic        [     QueueW-1:0]                  queue_write_q;
-  logic        [QueueCountW-1:0]                  queue_count_q;
-  logic        [   PendingW-1:0]                  unverifiable_pending_q;
-  logic        [   PendingW-1:0]                  lost_pending_q;
-  timer_entry_t                                   queue_head;
-  tick_t                                          head_offset;
-  order_t                                         bound_base;
+  logic          [   TagBanks-1:0]                 push_valid;
+  tick_t         [   TagBanks-1:0]                 push_due;
+  logic          [   TagBanks-1:0]                 push_doubt;
+  logic          [   TagBanks-1:0]                 push_queue;
+  logic          [   TagBanks-1:0]                 push_accept;
+  logic          [   TagBanks-1:0][PushCountW-1:0] push_offset;
+  logic          [ PushCountW-1:0]                 push_accepted;
+  logic          [ PushCountW-1:0]                 push_lost;
+  logic          [ PushCountW-1:0]                 push_unverifiable;
+  logic          [QueueCountW-1:0]                 queue_room;
+  logic                                            queue_pop;
+  timer_entry_t  [ QueueDepth-1:0]                 queue_entry_q;
+  logic          [     QueueW-1:0]                 queue_read_q;
+  logic          [     QueueW-1:0]                 queue_write_q;
+  logic          [QueueCountW-1:0]                 queue_count_q;
+  logic          [   PendingW-1:0]                 unverifiable_pending_q;
+  logic          [   PendingW-1:0]                 lost_pending_q;
+  timer_entry_t                                    queue_head;
+  tick_t                                           head_offset;
+  order_t                                          bound_base;
 
   // Doubt
-  doubt_span_t                                    span_new_q;
-  doubt_span_t                                    span_old_q;
-  doubt_span_t                                    span_new_aged;
-  doubt_span_t                                    span_old_aged;
-  tick_t                                          cause_tick;
+  doubt_span_t                                     span_new_q;
+  doubt_span_t                                     span_old_q;
+  doubt_span_t                                     span_new_aged;
+  doubt_span_t                                     span_old_aged;
+  tick_t                                           cause_tick;
 
-  // Register configuration and bound
-  assign shift_next = aging_on ? tick_shift : StoppedShift;
+  // Register the bound; the configuration is used as it comes, so the first cycle after a
+  // reset already ages with it
+  assign shift = aging_on ? tick_shift : StoppedShift;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      aging_q      <= 1'b0;
-      shift_q      <= StoppedShift;
       bound_q      <= '0;
       bound_tick_q <= '0;
     end else begin
-      aging_q      <= aging_on;
-      shift_q      <= shift_next;
       bound_q      <= sweep_bound[OrderW-1:TickW];
-      bound_tick_q <= tick_of(sweep_bound, shift_next);
+      bound_tick_q <= tick_of(sweep_bound, shift);
     end
   end
 
   // Look up each access
   for (genvar bank = 0; bank < TagBanks; bank++) begin : g_access
-    assign access_row[bank]    = access_hdr[bank][16+BankBits+:RowW];
-    assign access_tick[bank]   = tick_of(access_ot[bank], shift_q);
-    assign found_valid[bank]   = entry_valid_q[bank][access_row[bank]];
-    assign found_tick[bank]    = entry_tick_q[bank][access_row[bank]];
-    assign found_age[bank]     = access_tick[bank][AgeW-1:0] - found_tick[bank];
-    assign found_expired[bank] = aging_q && found_valid[bank] && found_age[bank][AgeW-1];
-    assign found_live[bank]    = found_valid[bank] && !found_expired[bank];
-    assign access_doubt[bank]  = span_new_q.valid && tick_before(access_tick[bank], span_new_q.finish);
+    assign access_row[bank] = access_hdr[bank][16+BankBits+:RowW];
+    assign access_tick[bank] = tick_of(access_ot[bank], shift);
+    assign found_valid[bank] = entry_valid_q[bank][access_row[bank]];
+    assign found_tick[bank] = entry_tick_q[bank][access_row[bank]];
+    assign found_age[bank] = access_tick[bank][AgeW-1:0] - found_tick[bank];
+    assign found_expired[bank] = aging_on && found_valid[bank] && found_age[bank][AgeW-1];
+    assign found_live[bank] = found_valid[bank] && !found_expired[bank];
+    assign access_doubt[bank] = span_new_q.valid && tick_before(
+        access_tick[bank], span_new_q.finish
+    );
 
     // Reuse for a read, unexpected for a completion
     assign access_violation[bank] = access_cpl[bank] ? !found_live[bank] : found_live[bank];
@@ -276,11 +273,11 @@ module blm_check_tags
   // Sweep one row a cycle
   for (genvar bank = 0; bank < TagBanks; bank++) begin : g_sweep
     assign sweep_valid[bank] = entry_valid_q[bank][sweep_row_q];
-    assign sweep_tick[bank]  = entry_tick_q[bank][sweep_row_q];
-    assign sweep_age[bank]   = bound_tick_q[AgeW-1:0] - sweep_tick[bank];
+    assign sweep_tick[bank] = entry_tick_q[bank][sweep_row_q];
+    assign sweep_age[bank] = bound_tick_q[AgeW-1:0] - sweep_tick[bank];
 
     // Ages 6 and 7 are reads written after the registered bound, up to two ticks ahead of it
-    assign sweep_expired[bank] = aging_q && sweep_valid[bank] && sweep_age[bank][2] &&
+    assign sweep_expired[bank] = aging_on && sweep_valid[bank] && sweep_age[bank][2] &&
         !sweep_age[bank][1];
 
     // An access on the same entry reports it itself; one that needs the bank defers the sweep
@@ -422,7 +419,7 @@ module blm_check_tags
       logic mismatch;
       mismatch = sram_rdata[bank].len_m1 != access_hold_s1_q[bank].data.len_m1 ||
           sram_rdata[bank].fold != access_hold_s1_q[bank].data.fold;
-      length_valid[bank]  = access_s1_q[bank].length;
+      length_valid[bank] = access_s1_q[bank].length;
       length_result[bank] = CHECK_PASS;
       if (access_s1_q[bank].length && check_en_s1_q && mismatch) begin
         length_result[bank] = access_hold_s1_q[bank].doubt ? CHECK_UNVERIFIABLE : CHECK_FAIL;
@@ -433,8 +430,11 @@ module blm_check_tags
     assign push_valid[bank] = access_s1_q[bank].timeout || service_s2_q.valid[bank];
     assign push_due[bank]   = access_s1_q[bank].timeout ? access_hold_s1_q[bank].due :
         service_tick_s2_q - TickW'(service_s2_q.early[bank]);
-    assign push_doubt[bank] = span_covers(span_new_q, push_due[bank]) ||
-        span_covers(span_old_q, push_due[bank]);
+    assign push_doubt[bank] = span_covers(
+        span_new_q, push_due[bank]
+    ) || span_covers(
+        span_old_q, push_due[bank]
+    );
     assign push_queue[bank] = push_valid[bank] && !push_doubt[bank];
   end
 
@@ -498,10 +498,10 @@ module blm_check_tags
   assign timer_lost = lost_pending_q != '0;
 
   // Present the oldest timeout, its due time rebuilt around the bound
-  assign queue_head  = queue_entry_q[queue_read_q];
+  assign queue_head = queue_entry_q[queue_read_q];
   assign head_offset = queue_head.due - bound_tick_q;
-  assign bound_base  = {bound_q, TickW'(0)} & ~((order_t'(1) << shift_q) - order_t'(1));
-  assign timer_due   = bound_base + (order_t'(signed'(head_offset)) << shift_q);
+  assign bound_base = {bound_q, TickW'(0)} & ~((order_t'(1) << shift) - order_t'(1));
+  assign timer_due = bound_base + (order_t'(signed'(head_offset)) << shift);
 
   always_comb begin
     timer_event       = '0;
@@ -513,7 +513,7 @@ module blm_check_tags
   end
 
   // Track the doubt spans
-  assign cause_tick    = tick_of(clear ? clear_ot : cause_ot, shift_q);
+  assign cause_tick    = tick_of(clear ? clear_ot : cause_ot, shift);
   assign span_new_aged = span_age(span_new_q, bound_tick_q, !sweep_hold);
   assign span_old_aged = span_age(span_old_q, bound_tick_q, !sweep_hold);
 
@@ -524,8 +524,9 @@ module blm_check_tags
     end else if (clear) begin
       span_new_q <= span_open(cause_tick);
       span_old_q <= '0;
-    end else if (cause_valid && span_new_aged.valid &&
-                 tick_before(cause_tick, span_new_aged.finish)) begin
+    end else if (cause_valid && span_new_aged.valid && tick_before(
+            cause_tick, span_new_aged.finish
+        )) begin
       span_new_q        <= span_new_aged;
       span_new_q.finish <= cause_tick + DoubtTicks;
       span_old_q        <= span_old_aged;

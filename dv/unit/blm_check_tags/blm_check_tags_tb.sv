@@ -33,30 +33,30 @@ module blm_check_tags_tb;
   } expected_timeout_t;
 
   // Table under test
-  logic                                  clk = 1'b0;
-  logic                                  rst_n = 1'b0;
-  logic                                  clear = 1'b0;
-  order_t                                clear_ot = '0;
-  logic                                  tag_en = 1'b1;
-  logic                                  aging_on = 1'b1;
-  logic          [           4:0]        tick_shift = 5'd8;
-  logic          [  TagBanks-1:0]        access_valid = '0;
-  logic          [  TagBanks-1:0]        access_cpl = '0;
-  logic          [  TagBanks-1:0][31:0]  access_hdr = '0;
-  wire_seq_t     [  TagBanks-1:0]        access_seq = '0;
-  order_t        [  TagBanks-1:0]        access_ot = '0;
-  logic                                  cause_valid = 1'b0;
-  order_t                                cause_ot = '0;
-  order_t                                sweep_bound = '0;
-  logic                                  timer_taken = 1'b1;
-  logic          [  TagBanks-1:0]        service_reserve;
-  check_result_e [  TagBanks-1:0]        access_result;
-  logic          [  TagBanks-1:0]        length_valid;
-  check_result_e [  TagBanks-1:0]        length_result;
-  late_event_t                           timer_event;
-  order_t                                timer_due;
-  logic                                  timer_unverifiable;
-  logic                                  timer_lost;
+  logic                               clk = 1'b0;
+  logic                               rst_n = 1'b0;
+  logic                               clear = 1'b0;
+  order_t                             clear_ot = '0;
+  logic                               tag_en = 1'b1;
+  logic                               aging_on = 1'b1;
+  logic          [         4:0]       tick_shift = 5'd8;
+  logic          [TagBanks-1:0]       access_valid = '0;
+  logic          [TagBanks-1:0]       access_cpl = '0;
+  logic          [TagBanks-1:0][31:0] access_hdr = '0;
+  wire_seq_t     [TagBanks-1:0]       access_seq = '0;
+  order_t        [TagBanks-1:0]       access_ot = '0;
+  logic                               cause_valid = 1'b0;
+  order_t                             cause_ot = '0;
+  order_t                             sweep_bound = '0;
+  logic                               timer_taken = 1'b1;
+  logic          [TagBanks-1:0]       service_reserve;
+  check_result_e [TagBanks-1:0]       access_result;
+  logic          [TagBanks-1:0]       length_valid;
+  check_result_e [TagBanks-1:0]       length_result;
+  late_event_t                        timer_event;
+  order_t                             timer_due;
+  logic                               timer_unverifiable;
+  logic                               timer_lost;
 
   blm_check_tags #(
       .Dir(1'b1)
@@ -90,39 +90,39 @@ module blm_check_tags_tb;
   always #1.176 clk = ~clk;
 
   // Stimulus state
-  longint            cycle;
-  longint            now_ot;
-  longint            bound_ot;
-  int unsigned       bound_lag;
-  int unsigned       ot_step_max;
-  int unsigned       max_per_cycle;
-  int unsigned       taken_percent;
-  int unsigned       next_seq;
-  op_t               pending[$];
-  logic [TagBanks-1:0] reserved_last;
+  longint                           cycle;
+  longint                           now_ot;
+  longint                           bound_ot;
+  int unsigned                      bound_lag;
+  int unsigned                      ot_step_max;
+  int unsigned                      max_per_cycle;
+  int unsigned                      taken_percent;
+  int unsigned                      next_seq;
+  op_t                              pending               [       $];
+  logic              [TagBanks-1:0] reserved_last;
 
   // Reference model
-  model_entry_t      model[Tags];
-  longint            causes[$];
-  expected_timeout_t expected[$];
-  longint            doubtful[$];
-  bit                length_due[TagBanks];
-  check_result_e     length_expected[TagBanks];
-  bit                length_next[TagBanks];
-  check_result_e     length_next_result[TagBanks];
-  int unsigned       expected_unverifiable;
-  int unsigned       expected_events;
+  model_entry_t                     model                 [    Tags];
+  longint                           causes                [       $];
+  expected_timeout_t                expected              [       $];
+  longint                           doubtful              [       $];
+  bit                               length_due            [TagBanks];
+  check_result_e                    length_expected       [TagBanks];
+  bit                               length_next           [TagBanks];
+  check_result_e                    length_next_result    [TagBanks];
+  int unsigned                      expected_unverifiable;
+  int unsigned                      expected_events;
 
   // Observed
-  int unsigned       seen_events;
-  int unsigned       seen_unverifiable;
-  int unsigned       seen_lost;
-  int unsigned       lost_used;
-  int unsigned       reuse_fail, reuse_unverifiable;
-  int unsigned       unexpected_fail, unexpected_unverifiable;
-  int unsigned       length_fail, length_unverifiable, length_pass;
-  int unsigned       reserve_seen;
-  int                errors;
+  int unsigned                      seen_events;
+  int unsigned                      seen_unverifiable;
+  int unsigned                      seen_lost;
+  int unsigned                      lost_used;
+  int unsigned reuse_fail, reuse_unverifiable;
+  int unsigned unexpected_fail, unexpected_unverifiable;
+  int unsigned length_fail, length_unverifiable, length_pass;
+  int unsigned reserve_seen;
+  int          errors;
 
   function automatic int unsigned doubt_shift();
     return aging_on ? int'(tick_shift) : 8;
@@ -228,17 +228,19 @@ module blm_check_tags_tb;
 
   // Run one cycle: present accesses, then check the outputs before the edge
   task automatic step(bit with_cause = 1'b0, longint cause_time = 0);
-    check_result_e expected_result[TagBanks];
-    bit            expected_reserve[TagBanks];
-    logic [TagBanks-1:0] used;
-    bit            timed_out;
-    int unsigned   bank;
+    check_result_e                expected_result [TagBanks];
+    bit                           expected_reserve[TagBanks];
+    logic          [TagBanks-1:0] used;
+    bit                           timed_out;
+    int unsigned                  bank;
 
     used = '0;
     access_valid = '0;
     access_cpl = '0;
     for (int index = 0; index < TagBanks; index++) expected_reserve[index] = 1'b0;
-    while (pending.size() > 0 && $countones(used) < max_per_cycle) begin
+    while (pending.size() > 0 && $countones(
+        used
+    ) < max_per_cycle) begin
       bank = pending[0].tag % TagBanks;
       if (used[bank] || reserved_last[bank]) break;
       used[bank] = 1'b1;
@@ -264,9 +266,14 @@ module blm_check_tags_tb;
     for (int index = 0; index < TagBanks; index++) begin
       if (access_valid[index]) begin
         if (access_result[index] !== expected_result[index]) begin
-          fail($sformatf("bank %0d %s tag %0d: result %s, expected %s", index,
-                         access_cpl[index] ? "completion" : "read", access_hdr[index][23:16],
-                         access_result[index].name(), expected_result[index].name()));
+          fail($sformatf(
+               "bank %0d %s tag %0d: result %s, expected %s",
+               index,
+               access_cpl[index] ? "completion" : "read",
+               access_hdr[index][23:16],
+               access_result[index].name(),
+               expected_result[index].name()
+               ));
         end
         if (access_result[index] == CHECK_FAIL) begin
           if (access_cpl[index]) unexpected_fail++;
@@ -282,12 +289,20 @@ module blm_check_tags_tb;
         if (expected_reserve[index]) reserve_seen++;
       end
       if (length_valid[index] !== length_due[index]) begin
-        fail($sformatf("bank %0d: length_valid %0b, expected %0b", index, length_valid[index],
-                       length_due[index]));
+        fail($sformatf(
+             "bank %0d: length_valid %0b, expected %0b",
+             index,
+             length_valid[index],
+             length_due[index]
+             ));
       end else if (length_due[index]) begin
         if (length_result[index] !== length_expected[index]) begin
-          fail($sformatf("bank %0d: length result %s, expected %s", index,
-                         length_result[index].name(), length_expected[index].name()));
+          fail($sformatf(
+               "bank %0d: length result %s, expected %s",
+               index,
+               length_result[index].name(),
+               length_expected[index].name()
+               ));
         end
         case (length_result[index])
           CHECK_FAIL: length_fail++;
@@ -302,7 +317,7 @@ module blm_check_tags_tb;
     @(posedge clk);
     #0.1;
     cycle++;
-    cause_valid = 1'b0;
+    cause_valid  = 1'b0;
     access_valid = '0;
 
     // Completions of this cycle are compared in the next one
@@ -357,8 +372,11 @@ module blm_check_tags_tb;
         if (seen_lost > lost_used) begin
           lost_used++;
         end else begin
-          fail($sformatf("timeout seq %0d due 0x%08h not reported", expected[index].seq,
-                         order_t'(expected[index].due)));
+          fail($sformatf(
+               "timeout seq %0d due 0x%08h not reported",
+               expected[index].seq,
+               order_t'(expected[index].due)
+               ));
         end
         expected.delete(index);
       end
@@ -674,6 +692,42 @@ module blm_check_tags_tb;
     expect_count("unexpected completions", unexpected_fail, 1);
   endtask
 
+  // A reset in mid-traffic empties the table, and the first cycle after it already checks
+  task automatic test_reset();
+    $display("reset: reset under traffic, access in the first cycle after it");
+    reset_all(9, 64'h60000);
+    clear_counts();
+    for (int unsigned tag = 0; tag < 16; tag++) issue(0, tag, 2);
+    for (int unsigned tag = 0; tag < 16; tag++) issue(1, tag, 2);
+    repeat (3) tick_time();
+    #0.5;
+    rst_n = 1'b0;
+    pending.delete();
+    expected.delete();
+    doubtful.delete();
+    for (int unsigned tag = 0; tag < Tags; tag++) model[tag].valid = 1'b0;
+    for (int index = 0; index < TagBanks; index++) begin
+      length_due[index]  = 1'b0;
+      length_next[index] = 1'b0;
+    end
+    reserved_last = '0;
+    repeat (2) @(posedge clk);
+    #0.1;
+    rst_n = 1'b1;
+    clear_counts();
+    issue(1, 0, 2);
+    issue(0, 1, 3);
+    issue(0, 2, 3);
+    step();
+    issue(1, 1, 3);
+    drain();
+    tick_time(4 * 512 + SweepDeadline);
+    settle();
+    expect_count("unexpected completions", unexpected_fail, 1);
+    expect_count("length passes", length_pass, 1);
+    expect_count("timeouts reported", seen_events, 1);
+  endtask
+
   // Random traffic on few tags, with causes, flushes, lag and a slow timer port
   task automatic test_random(longint start_ot, int unsigned cycles);
     int unsigned shift;
@@ -681,7 +735,7 @@ module blm_check_tags_tb;
     $display("random: %0d cycles, period %0d, start 0x%0h", cycles, 1 << shift, start_ot);
     reset_all(shift, start_ot);
     clear_counts();
-    bound_lag = $urandom_range(200, 0);
+    bound_lag   = $urandom_range(200, 0);
     ot_step_max = 2;
     for (int unsigned index = 0; index < cycles; index++) begin
       int unsigned roll;
@@ -689,12 +743,14 @@ module blm_check_tags_tb;
       taken_percent = (index % 4000 < 3000) ? 100 : 40;
       // Busy tags see reuse and completions, the others keep reads long enough to time out
       if (pending.size() < 8) begin
-        repeat ($urandom_range(4)) begin
+        repeat ($urandom_range(
+            4
+        )) begin
           if ($urandom_range(9) < 6) begin
             issue($urandom_range(1), $urandom_range(47), $urandom_range(3), $urandom_range(3));
           end else begin
-            issue($urandom_range(9) < 3, $urandom_range(255, 48), $urandom_range(3),
-                  $urandom_range(3));
+            issue($urandom_range(9) < 3, $urandom_range(255, 48), $urandom_range(3), $urandom_range(
+                  3));
           end
         end
       end
@@ -714,8 +770,9 @@ module blm_check_tags_tb;
     drain();
     tick_time(SweepDeadline);
     settle();
-    $display("random: %0d reuses, %0d unexpected, %0d length errors, %0d timeouts, %0d lost, %0d unverifiable",
-             reuse_fail, unexpected_fail, length_fail, seen_events, seen_lost, seen_unverifiable);
+    $display(
+        "random: %0d reuses, %0d unexpected, %0d length errors, %0d timeouts, %0d lost, %0d unverifiable",
+        reuse_fail, unexpected_fail, length_fail, seen_events, seen_lost, seen_unverifiable);
     expect_count("timeouts reported or lost", seen_events + lost_used, expected_events);
     expect_count("lost pulses", seen_lost, lost_used);
     expect_count("unverifiable timeouts", seen_unverifiable, expected_unverifiable);
@@ -739,10 +796,11 @@ module blm_check_tags_tb;
         test_disabled();
         test_lost();
         test_stopped();
+        test_reset();
       end
       "random": test_random(64'h100, 60000);
-      "wrap": test_random(64'hFFFF_C000, 40000);
-      default: fail($sformatf("unknown test %s", test_name));
+      "wrap":   test_random(64'hFFFF_C000, 40000);
+      default:  fail($sformatf("unknown test %s", test_name));
     endcase
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
