@@ -1329,8 +1329,8 @@ of ``ts`` are those of ``now`` when the event leaves). Each table is swept one
 row of four tags a cycle, so a sweep of the table takes 64 cycles, and every
 timed-out read is found within 65 cycles after the lower of the two
 watermarks passes its due time. The sweep stays one more cycle on a row when
-a read or completion in the bank of one of its timed-out reads finds a
-timeout of its own in the same cycle.
+a read in the bank of one of its timed-out reads finds a timeout of its own
+in the same cycle, because that read writes its data in the next.
 
 Each tag keeps its tick modulo 8. A read or completion at order time t finds
 the read timed out when ``(floor(t / P) - floor(r / P)) mod 8`` is 4 or more.

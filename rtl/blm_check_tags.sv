@@ -280,10 +280,11 @@ module blm_check_tags
     assign sweep_expired[bank] = aging_on && sweep_valid[bank] && sweep_age[bank][2] &&
         !sweep_age[bank][1];
 
-    // An access on the same entry reports it itself; one that needs the bank defers the sweep
+    // An access on the same entry reports it itself. A read that writes its bank in the next
+    // cycle holds the sweep on this row for a cycle.
     assign sweep_same[bank] = access_valid[bank] && access_row[bank] == sweep_row_q;
-    assign sweep_blocked[bank] = sweep_expired[bank] && !sweep_same[bank] && access_timeout[bank];
-    assign sweep_take[bank] = sweep_expired[bank] && !sweep_same[bank] && !access_timeout[bank];
+    assign sweep_blocked[bank] = sweep_expired[bank] && !sweep_same[bank] && access_defer[bank];
+    assign sweep_take[bank] = sweep_expired[bank] && !sweep_same[bank] && !access_defer[bank];
 
     assign service_reserve[bank] = (sweep_take[bank] && tag_en) || access_defer[bank];
   end
