@@ -56,6 +56,7 @@ module blm_check_tags
   localparam logic [TickW-1:0] StartSettled = TickW'(8);
 
   typedef logic [TickW-1:0] tick_t;
+  typedef logic [OrderW-1:TickW] coarse_t;
   typedef logic [AgeW-1:0] entry_tick_t;
   typedef logic [RowW-1:0] row_index_t;
 
@@ -99,6 +100,19 @@ module blm_check_tags
     order_t shifted;
     shifted = time_value >> amount;
     return shifted[TickW-1:0];
+  endfunction
+
+  function automatic entry_tick_t age_tick_of(input order_t time_value, input logic [4:0] amount);
+    order_t shifted;
+    shifted = time_value >> amount;
+    return shifted[AgeW-1:0];
+  endfunction
+
+  // Time a before time b in units of 256 cycles, modulo 2^24
+  function automatic logic coarse_before(input coarse_t a, input coarse_t b);
+    coarse_t diff;
+    diff = a - b;
+    return diff[OrderW-TickW-1];
   endfunction
 
   // Tick a before tick b, modulo 2^TickW
@@ -147,9 +161,10 @@ module blm_check_tags
   endfunction
 
   // Configuration and bound
-  logic          [ OrderW-1:TickW]                 bound_q;
+  coarse_t                                         bound_q;
   tick_t                                           bound_tick_q;
-  logic          [            4:0]                 shift;
+  logic                                            aging_q;
+  logic          [            4:0]                 shift_q;
 
   // Entry state
   logic          [   TagBanks-1:0][   TagRows-1:0] entry_valid_q;
@@ -179,6 +194,7 @@ module blm_check_tags
   logic          [   TagBanks-1:0]                 sweep_blocked;
   logic          [   TagBanks-1:0]                 sweep_take;
   logic                                            sweep_hold;
+  logic                                            sweep_advanced_q;
 
   // Memory stage
   access_flags_t [   TagBanks-1:0]                 access_s1_q;
@@ -223,10 +239,16 @@ module blm_check_tags
   doubt_span_t                                     span_new_aged;
   doubt_span_t                                     span_old_aged;
   tick_t                                           cause_tick;
+  coarse_t                                         cause_finish;
+  coarse_t                                         finish_time_q;
+  coarse_t                                         period_mask;
 
-  // Register the bound; the configuration is used as it comes, so the first cycle after a
-  // reset already ages with it
-  assign shift = aging_on ? tick_shift : StoppedShift;
+  // Register the bound and the configuration. The configuration flops load in every cycle,
+  // reset included, so the first cycle after a reset already ages with the reset values.
+  always_ff @(posedge clk) begin
+    aging_q <= aging_on;
+    shift_q <= aging_on ? tick_shift : StoppedShift;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -234,21 +256,21 @@ module blm_check_tags
       bound_tick_q <= '0;
     end else begin
       bound_q      <= sweep_bound[OrderW-1:TickW];
-      bound_tick_q <= tick_of(sweep_bound, shift);
+      bound_tick_q <= tick_of(sweep_bound, shift_q);
     end
   end
 
   // Look up each access
   for (genvar bank = 0; bank < TagBanks; bank++) begin : g_access
     assign access_row[bank] = access_hdr[bank][16+BankBits+:RowW];
-    assign access_tick[bank] = tick_of(access_ot[bank], shift);
+    assign access_tick[bank] = tick_of(access_ot[bank], shift_q);
     assign found_valid[bank] = entry_valid_q[bank][access_row[bank]];
     assign found_tick[bank] = entry_tick_q[bank][access_row[bank]];
-    assign found_age[bank] = access_tick[bank][AgeW-1:0] - found_tick[bank];
-    assign found_expired[bank] = aging_on && found_valid[bank] && found_age[bank][AgeW-1];
+    assign found_age[bank] = age_tick_of(access_ot[bank], shift_q) - found_tick[bank];
+    assign found_expired[bank] = aging_q && found_valid[bank] && found_age[bank][AgeW-1];
     assign found_live[bank] = found_valid[bank] && !found_expired[bank];
-    assign access_doubt[bank] = span_new_q.valid && tick_before(
-        access_tick[bank], span_new_q.finish
+    assign access_doubt[bank] = span_new_q.valid && coarse_before(
+        access_ot[bank][OrderW-1:TickW], finish_time_q
     );
 
     // Reuse for a read, unexpected for a completion
@@ -277,7 +299,7 @@ module blm_check_tags
     assign sweep_age[bank] = bound_tick_q[AgeW-1:0] - sweep_tick[bank];
 
     // Ages 6 and 7 are reads written after the registered bound, up to two ticks ahead of it
-    assign sweep_expired[bank] = aging_on && sweep_valid[bank] && sweep_age[bank][2] &&
+    assign sweep_expired[bank] = aging_q && sweep_valid[bank] && sweep_age[bank][2] &&
         !sweep_age[bank][1];
 
     // An access on the same entry reports it itself. A read that writes its bank in the next
@@ -293,40 +315,57 @@ module blm_check_tags
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sweep_row_q <= '0;
+      sweep_row_q      <= '0;
+      sweep_advanced_q <= 1'b0;
     end else if (clear) begin
-      sweep_row_q <= '0;
-    end else if (!sweep_hold) begin
-      sweep_row_q <= sweep_row_q + 1'b1;
+      sweep_row_q      <= '0;
+      sweep_advanced_q <= 1'b0;
+    end else begin
+      sweep_row_q      <= sweep_row_q + RowW'(!sweep_hold);
+      sweep_advanced_q <= !sweep_hold;
     end
   end
 
-  // Update the entries
+
+  // Update the entries, each behind a clock gate of its own. Every write of an entry loads its
+  // tick, which a completion, a sweep or a flush leaves behind an invalid entry. The gates stay
+  // open during reset so that the reset also reaches the flops while rst_n holds low.
   for (genvar bank = 0; bank < TagBanks; bank++) begin : g_entry_bank
     for (genvar row = 0; row < TagRows; row++) begin : g_entry_row
-      logic access_hit;
-      logic sweep_hit;
-      logic valid_en;
-      logic tick_en;
+      logic        access_hit;
+      logic        sweep_hit;
+      logic        entry_en;
+      logic        entry_clk;
+      logic        valid_q;
+      entry_tick_t tick_q;
 
       assign access_hit = access_valid[bank] && access_row[bank] == RowW'(row);
       assign sweep_hit  = sweep_take[bank] && sweep_row_q == RowW'(row);
-      assign valid_en   = clear || access_hit || sweep_hit;
-      assign tick_en    = access_hit && !access_cpl[bank];
+      assign entry_en   = clear || access_hit || sweep_hit || !rst_n;
 
-      always_ff @(posedge clk or negedge rst_n) begin
+      blm_clock_gate u_entry_gate (
+          .clk    (clk),
+          .en     (entry_en),
+          .test_en(1'b0),
+          .gclk   (entry_clk)
+      );
+
+      always_ff @(posedge entry_clk or negedge rst_n) begin
         if (!rst_n) begin
-          entry_valid_q[bank][row] <= 1'b0;
-        end else if (valid_en) begin
-          entry_valid_q[bank][row] <= !clear && tick_en;
+          valid_q <= 1'b0;
+        end else begin
+          valid_q <= !clear && access_hit && !access_cpl[bank];
         end
       end
 
-      always_ff @(posedge clk) begin
-        if (tick_en) begin
-          entry_tick_q[bank][row] <= access_tick[bank][AgeW-1:0];
-        end
+      // A completion loads zero, which puts a gate between the 64 tick loads of the bank and
+      // the age compare of the access
+      always_ff @(posedge entry_clk) begin
+        tick_q <= access_cpl[bank] ? '0 : access_tick[bank][AgeW-1:0];
       end
+
+      assign entry_valid_q[bank][row] = valid_q;
+      assign entry_tick_q[bank][row]  = tick_q;
     end
   end
 
@@ -501,8 +540,8 @@ module blm_check_tags
   // Present the oldest timeout, its due time rebuilt around the bound
   assign queue_head = queue_entry_q[queue_read_q];
   assign head_offset = queue_head.due - bound_tick_q;
-  assign bound_base = {bound_q, TickW'(0)} & ~((order_t'(1) << shift) - order_t'(1));
-  assign timer_due = bound_base + (order_t'(signed'(head_offset)) << shift);
+  assign bound_base = {bound_q, TickW'(0)} & ~((order_t'(1) << shift_q) - order_t'(1));
+  assign timer_due = bound_base + (order_t'(signed'(head_offset)) << shift_q);
 
   always_comb begin
     timer_event       = '0;
@@ -513,10 +552,25 @@ module blm_check_tags
     timer_event.stamp = timer_due[$bits(timer_event.stamp)-1:0];
   end
 
-  // Track the doubt spans
-  assign cause_tick    = tick_of(clear ? clear_ot : cause_ot, shift);
-  assign span_new_aged = span_age(span_new_q, bound_tick_q, !sweep_hold);
-  assign span_old_aged = span_age(span_old_q, bound_tick_q, !sweep_hold);
+  // Track the doubt spans. Accesses compare with the finish of the newest span as a time, which
+  // keeps the shifter off their path.
+  assign cause_tick = tick_of(clear ? clear_ot : cause_ot, shift_q);
+  assign period_mask = ~((coarse_t'(1) << (shift_q - StoppedShift)) - coarse_t'(1));
+  assign cause_finish = ((clear ? clear_ot[OrderW-1:TickW] : cause_ot[OrderW-1:TickW]) &
+      period_mask) + (coarse_t'(DoubtTicks) << (shift_q - StoppedShift));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      finish_time_q <= '0;
+    end else if (clear || cause_valid) begin
+      finish_time_q <= cause_finish;
+    end
+  end
+
+  // Passes are counted a cycle late, off the path of the accesses; a span expires no later
+  // than the decisions that use its bound
+  assign span_new_aged = span_age(span_new_q, bound_tick_q, sweep_advanced_q);
+  assign span_old_aged = span_age(span_old_q, bound_tick_q, sweep_advanced_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
