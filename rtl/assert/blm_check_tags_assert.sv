@@ -28,6 +28,11 @@ module blm_check_tags_assert
     input logic        [TagBanks-1:0]       service_valid_s2,
     input logic        [         2:0]       queue_count,
     input logic                             sweep_hold,
+    input logic                             aging,
+    input logic        [TagBanks-1:0]       found_valid,
+    input logic        [TagBanks-1:0][ 2:0] found_age,
+    input logic        [TagBanks-1:0]       sweep_expired,
+    input logic        [TagBanks-1:0]       sweep_same,
     input logic                             span_new_valid,
     input logic                             span_old_valid,
     input logic                             span_extend
@@ -59,6 +64,13 @@ module blm_check_tags_assert
 
     a_write_or_service :
     assert property (!(access_defer_s1[bank] && service_valid_s1[bank]));
+
+    // The sweep frees a read before it is six ticks old, or 3-bit ages would wrap
+    a_age_in_window :
+    assert property (access_valid[bank] && found_valid[bank] && aging |-> found_age[bank] <= 3'd5);
+
+    c_sweep_meets_access :
+    cover property (sweep_expired[bank] && sweep_same[bank]);
   end
 
   a_cause_near_bound :
@@ -128,6 +140,11 @@ bind blm_check_tags blm_check_tags_assert u_check_tags_assert (
     .service_valid_s2(service_s2_q.valid),
     .queue_count(queue_count_q),
     .sweep_hold(sweep_hold),
+    .aging(aging_q),
+    .found_valid(found_valid),
+    .found_age(found_age),
+    .sweep_expired(sweep_expired),
+    .sweep_same(sweep_same),
     .span_new_valid(span_new_aged.valid),
     .span_old_valid(span_old_aged.valid),
     .span_extend(tick_before(cause_tick, span_new_aged.finish))
