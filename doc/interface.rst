@@ -1365,10 +1365,11 @@ aging is stopped, P is 256 for doubt.
 A tag reuse, unexpected completion or length error found at an order time in
 doubt, and a completion timeout whose due time is in doubt, is counted as
 unverifiable and not reported. A timeout is ordered before every item at its
-due time D, so it is in doubt when a cause at an order time c below D covers
-D (``floor(D / P) <= floor(c / P) + 7``), and a cause at D itself leaves it
-out. The timeout can then be decided as soon as the bound or an access
-reaches D, because every later cause lies at D or after it. A read whose completion was lost in a gap is
+due time D. It is in doubt when a cause at an order time c below D covers D
+(``floor(D / P) <= floor(c / P) + 7``), and a cause at D itself leaves it
+out. The timeout can then be decided as soon as the lower watermark or a
+read or completion of its tag reaches D, because every cause that comes
+later lies at D or after it. A read whose completion was lost in a gap is
 due within four ticks of the gap, and a completion of a read lost in a gap
 comes before the read is due on a legal link, so the doubt covers both. A
 link with no gap, overrun or flush shows no unverifiable check once every
