@@ -29,6 +29,8 @@ module blm_check_tags_assert
     input logic        [         2:0]       queue_count,
     input logic                             sweep_hold,
     input logic                             aging,
+    input logic        [         8:0]       unverifiable_pending,
+    input logic        [         8:0]       lost_pending,
     input logic        [TagBanks-1:0]       found_valid,
     input logic        [TagBanks-1:0][ 2:0] found_age,
     input logic        [TagBanks-1:0]       sweep_expired,
@@ -96,6 +98,10 @@ module blm_check_tags_assert
   a_queue_depth :
   assert property (queue_count <= 3'd4);
 
+  // Counts waiting for their pulses never wrap
+  a_pending_room :
+  assert property (unverifiable_pending < 9'd508 && lost_pending < 9'd508);
+
   a_event_valid :
   assert property (timer_event.valid == (queue_count != '0));
 
@@ -141,6 +147,8 @@ bind blm_check_tags blm_check_tags_assert u_check_tags_assert (
     .queue_count(queue_count_q),
     .sweep_hold(sweep_hold),
     .aging(aging_q),
+    .unverifiable_pending(unverifiable_pending_q),
+    .lost_pending(lost_pending_q),
     .found_valid(found_valid),
     .found_age(found_age),
     .sweep_expired(sweep_expired),
