@@ -668,6 +668,35 @@ module blm_check_tags_tb;
     expect_count("timeouts lost", seen_lost, 2);
   endtask
 
+  // A timeout that arrives as the full queue gives up its head takes the freed slot
+  task automatic test_pop_push();
+    longint first_due;
+    $display("pop_push: push into a full queue in the cycle of a pop");
+    reset_all(8, 64'h70000);
+    clear_counts();
+    bound_lag = 400;
+    taken_percent = 0;
+    for (int unsigned tag = 0; tag < 4; tag++) issue(0, tag, 1);
+    drain();
+    first_due = ((now_ot >> 8) + 4) << 8;
+    while (now_ot % 256 != 255) tick_time();
+    issue(0, 4, 1);
+    drain();
+    while (now_ot < first_due + 550) tick_time();
+    issue(1, 4, 1);
+    tick_time();
+    taken_percent = 100;
+    tick_time();
+    taken_percent = 0;
+    tick_time(5);
+    taken_percent = 100;
+    tick_time(20);
+    settle();
+    expect_count("unexpected completions", unexpected_fail, 1);
+    expect_count("timeouts reported", seen_events, 5);
+    expect_count("timeouts lost", seen_lost, 0);
+  endtask
+
   // Aging stopped: nothing times out, doubt in periods of 256
   task automatic test_stopped();
     $display("stopped: no timeouts while aging is stopped");
@@ -795,6 +824,7 @@ module blm_check_tags_tb;
         test_flush();
         test_disabled();
         test_lost();
+        test_pop_push();
         test_stopped();
         test_reset();
       end
