@@ -53,6 +53,9 @@ module blm_check_tags
   // The doubt window ends seven ticks after the tick of its cause
   localparam logic [TickW-1:0] DoubtTicks = TickW'(8);
   localparam logic [TickW-1:0] DueTicks = TickW'(4);
+
+  // Every timeout still to be decided is due less than two ticks behind the bound, so a start
+  // eight ticks behind it no longer needs comparing
   localparam logic [TickW-1:0] StartSettled = TickW'(8);
 
   typedef logic [TickW-1:0] tick_t;
@@ -325,7 +328,6 @@ module blm_check_tags
       sweep_advanced_q <= !sweep_hold;
     end
   end
-
 
   // Update the entries, each behind a clock gate of its own. Every write of an entry loads its
   // tick, which a completion, a sweep or a flush leaves behind an invalid entry. The gates stay
