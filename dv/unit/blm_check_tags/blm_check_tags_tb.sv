@@ -799,9 +799,10 @@ module blm_check_tags_tb;
     drain();
     tick_time(SweepDeadline);
     settle();
-    $display(
-        "random: %0d reuses, %0d unexpected, %0d length errors, %0d timeouts, %0d lost, %0d unverifiable",
-        reuse_fail, unexpected_fail, length_fail, seen_events, seen_lost, seen_unverifiable);
+    $display("random: %0d reuses, %0d unexpected, %0d length errors", reuse_fail, unexpected_fail,
+             length_fail);
+    $display("random: %0d timeouts, %0d lost, %0d unverifiable", seen_events, seen_lost,
+             seen_unverifiable);
     expect_count("timeouts reported or lost", seen_events + lost_used, expected_events);
     expect_count("lost pulses", seen_lost, lost_used);
     expect_count("unverifiable timeouts", seen_unverifiable, expected_unverifiable);
