@@ -760,7 +760,7 @@ module blm_check_tags_tb;
   // Random traffic on few tags, with causes, flushes, lag and a slow timer port
   task automatic test_random(longint start_ot, int unsigned cycles);
     int unsigned shift;
-    shift = $urandom_range(9, 8);
+    if (!$value$plusargs("shift=%d", shift)) shift = $urandom_range(9, 8);
     $display("random: %0d cycles, period %0d, start 0x%0h", cycles, 1 << shift, start_ot);
     reset_all(shift, start_ot);
     clear_counts();
@@ -768,10 +768,11 @@ module blm_check_tags_tb;
     ot_step_max = 2;
     for (int unsigned index = 0; index < cycles; index++) begin
       int unsigned roll;
-      roll = $urandom_range(9999);
+      roll = $urandom_range(10000 * ((shift > 9) ? (1 << (shift - 8)) : 1) - 1);
       taken_percent = (index % 4000 < 3000) ? 100 : 40;
       // Busy tags see reuse and completions, the others keep reads long enough to time out
-      if (pending.size() < 8) begin
+      // Longer periods get sparser traffic, so that idle reads still reach their due time
+      if (pending.size() < 8 && (shift <= 9 || $urandom_range((1 << (shift - 7)) - 1) == 0)) begin
         repeat ($urandom_range(
             4
         )) begin
@@ -830,6 +831,7 @@ module blm_check_tags_tb;
         test_reset();
       end
       "random": test_random(64'h100, 60000);
+      "long":   test_random(64'h100, 200000);
       "wrap":   test_random(64'hFFFF_C000, 40000);
       default:  fail($sformatf("unknown test %s", test_name));
     endcase
