@@ -697,6 +697,29 @@ module blm_check_tags_tb;
     expect_count("timeouts lost", seen_lost, 0);
   endtask
 
+  // The bound jumps past the end of a doubt window while reads due in its last tick still wait
+  // for the sweep, which must find them all in doubt
+  task automatic test_retire();
+    longint cause_tick;
+    longint due;
+    $display("retire: a window ends while its last timeouts wait for the sweep");
+    reset_all(8, 64'h80000);
+    clear_counts();
+    cause_at_now();
+    cause_tick = now_ot >> 8;
+    while ((now_ot >> 8) < cause_tick + 3) tick_time();
+    for (int unsigned row = 0; row < 64; row++) issue(0, row * 4, 1);
+    drain();
+    due = (cause_tick + 7) << 8;
+    bound_lag = 300;
+    while (now_ot < due + 280) tick_time();
+    bound_lag = 0;
+    tick_time(SweepDeadline + 100);
+    settle();
+    expect_count("unverifiable timeouts", seen_unverifiable, 64);
+    expect_count("timeouts reported", seen_events, 0);
+  endtask
+
   // Aging stopped: nothing times out, doubt in periods of 256
   task automatic test_stopped();
     $display("stopped: no timeouts while aging is stopped");
@@ -827,6 +850,7 @@ module blm_check_tags_tb;
         test_disabled();
         test_lost();
         test_pop_push();
+        test_retire();
         test_stopped();
         test_reset();
       end
