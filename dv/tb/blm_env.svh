@@ -4,8 +4,6 @@ class blm_env;
 
   // Matcher configuration and counters, at 0x88 onwards in each statistics block
   localparam logic [11:0] RegNakTimeout = 12'h040;
-  localparam logic [11:0] RegCheckCtrl = 12'h048;
-  localparam int CheckSeqEn = 2;
   localparam logic [11:0] MatchStatsOffset = 12'h088;
   localparam int MatchCounters = 7;
   string match_names[MatchCounters] = '{"MATCH_SELECTIVE", "MATCH_GOBACK", "MATCH_TIMEOUT", "MATCH_MISMATCH",
@@ -127,6 +125,23 @@ class blm_env;
     was_released = 1;
     now = vif.ts;
     start_cycle = cycle;
+    if (cfg.program_pools) program_pools();
+  endtask
+
+  // Set every CREDIT_POOL field to the far end's pool, with the link stepped meanwhile
+  task program_pools();
+    logic [11:0] pool_regs[3] = '{RegCreditPoolPosted, RegCreditPoolNonposted, RegCreditPoolCompletion};
+    background_done = 0;
+    fork
+      background_steps();
+    join_none
+    for (int k = 0; k < 3; k++) begin
+      apb.write(pool_regs[k], {16'(cfg.initial_credit[k]), 16'(cfg.initial_credit[k])});
+    end
+    background_done = 1;
+    @(negedge vif.clk);
+    $display("[%0d] CREDIT_POOL set to %0d, %0d and %0d credits in both directions", now, cfg.initial_credit[0],
+             cfg.initial_credit[1], cfg.initial_credit[2]);
   endtask
 
   // Watch the APB pins for writes that the model must follow
@@ -137,7 +152,23 @@ class blm_env;
         if (vif.pstrb[b]) cfg.nak_timeout[8*b+:8] = vif.pwdata[8*b+:8];
       end
     end
-    if (vif.paddr[11:2] == RegCheckCtrl[11:2] && vif.pslverr === 1'b0 && vif.pstrb[0]) cfg.seq_en = vif.pwdata[CheckSeqEn];
+    if (vif.paddr[11:2] == RegCheckCtrl[11:2] && vif.pslverr === 1'b0 && vif.pstrb[0]) begin
+      cfg.seq_en = vif.pwdata[CheckSeqEn];
+      txn_sb.model.credit_en = vif.pwdata[CheckCreditEn];
+      txn_sb.model.tag_en = vif.pwdata[CheckTagEn];
+    end
+    if (vif.paddr[11:2] == RegCplTick[11:2] && vif.pslverr === 1'b0) begin
+      for (int b = 0; b < 3; b++) begin
+        if (vif.pstrb[b]) txn_sb.model.cpl_tick[8*b+:8] = vif.pwdata[8*b+:8];
+      end
+    end
+    for (int k = 0; k < 3; k++) begin
+      if (vif.paddr[11:2] != 10'(RegCreditPoolPosted[11:2] + k) || vif.pslverr !== 1'b0) continue;
+      for (int d = 0; d < NumDir; d++) begin
+        if (vif.pstrb[2*d]) txn_sb.model.credit_pool[k][d][7:0] = vif.pwdata[16*d+:8];
+        if (vif.pstrb[2*d+1]) txn_sb.model.credit_pool[k][d][15:8] = vif.pwdata[16*d+8+:8];
+      end
+    end
     if (vif.paddr[11:2] != RegCtrl[11:2] || !vif.pstrb[0]) return;
     if (vif.pwdata[CtrlEnable] != model.enabled) model.set_enable(vif.pwdata[CtrlEnable], now);
     if (vif.pwdata[CtrlFlush]) flush_at = now + 1;
@@ -170,6 +201,7 @@ class blm_env;
     if (was_released) begin
       for (int d = 0; d < NumDir; d++) sb.observe_stream(d, vif.lmon_host_stream[d], now);
       for (int d = 0; d < NumDir; d++) txn_sb.observe_stream(d, vif.lmon_host_stream[d], now);
+      for (int d = 0; d < NumDir; d++) txn_sb.observe_trig(d, $root.blm_tb_top.u_dut.check_trig_txn[d], now);
       sb.observe_event(vif.lmon_host_event, now);
       sb.observe_replay(vif.lmon_host_replay, now);
     end
@@ -253,12 +285,19 @@ class blm_env;
 
   // Drain and pause the link, then run the end checks
   task drain();
+    longint settle;
     run_cycles(cfg.drain_cycles);
     pause_link();
     $display("[%0d] drain: link paused, end checks", now);
     sb.shadow.final_checks();
     sb.final_checks();
+    settle = txn_sb.settle_cycles(now);
+    if (settle > 0) begin
+      $display("[%0d] drain: %0d more cycles until the last outstanding read is due and swept", now, settle);
+      run_cycles(settle);
+    end
     $display("[%0d] drain: stream and replay checks done, transaction checks next", now);
+    txn_sb.loss_allowed = merger_loss_allowed;
     txn_sb.final_checks(now);
   endtask
 

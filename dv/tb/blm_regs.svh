@@ -19,6 +19,15 @@ localparam logic [11:0] RegSnapshotTimeLo = 12'h600;
 localparam logic [11:0] RegSnapshotTimeHi = 12'h604;
 localparam logic [11:0] RegEventLost = 12'h608;
 
+localparam logic [11:0] RegCplTick = 12'h044;
+localparam logic [11:0] RegCheckCtrl = 12'h048;
+localparam logic [11:0] RegCreditPoolPosted = 12'h04C;
+localparam logic [11:0] RegCreditPoolNonposted = 12'h050;
+localparam logic [11:0] RegCreditPoolCompletion = 12'h054;
+localparam int CheckCreditEn = 0;
+localparam int CheckTagEn = 1;
+localparam int CheckSeqEn = 2;
+
 localparam logic [31:0] IdValue = 32'h424C_4D01;
 
 localparam int CtrlEnable = 0;

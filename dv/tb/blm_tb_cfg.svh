@@ -44,6 +44,9 @@ class blm_tb_cfg;
   int unsigned credit_step = 24;
   int unsigned initial_credit[3] = '{768, 96, 2048};
 
+  // Program CREDIT_POOL with the far ends' pools before traffic
+  bit program_pools = 1;
+
   // Replay timer, in cycles without ACK progress
   int unsigned replay_timer = 1200;
 

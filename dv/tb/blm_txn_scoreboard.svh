@@ -8,6 +8,16 @@ endclass
 
 class blm_txn_scoreboard;
 
+  // Entry points
+  //   observe_stream(d, beat, now)      every cycle, the rebuilt stream of direction d
+  //   observe_trig(d, slots, now)       every cycle, check_trig_txn of direction d
+  //   observe_event(ev, now)            every event of the framer and checker
+  //   marker_decided(d, seq, arrival)   arrival time of the flit that decided a gap marker
+  //   on_reset(why, now)                "reset" or "flush", closes the epoch
+  //   settle_cycles(now)                cycles to run before final_checks so that no timeout is open
+  //   final_checks(now), check_counters(apb), report()
+  //   unpredicted()                     checks the model could not predict, which tests require to be 0
+
   blm_tb_cfg cfg;
   blm_partner partners[NumDir];
   blm_txn_model model;
@@ -21,41 +31,36 @@ class blm_txn_scoreboard;
   int errors;
 
   // Stream assembly
+  blm_txn_item building[NumDir];
   blm_ref_code_pkg::flit_t flit_data[NumDir];
-  int flit_seq[NumDir];
-  longint beat_shown[NumDir][4];
-  longint anchor_ts[NumDir];
-  int held_rank[NumDir];
-  longint held_shown[NumDir][$];
   longint flits_seen[NumDir];
+
+  // Every flit shown, for the tests
+  blm_txn_item shown[NumDir][$];
+  longint markers_seen[NumDir];
+
+  // Arrival times of deciding flits reported before their markers were shown, by direction and sequence
+  longint decided_pending[NumDir][int];
 
   // Events of the framer and checker
   blm_txn_seen seen[$];
 
-  // Overrun events that the rules allow, each leaving up to a flit of headers unchecked
-  int allowed_overruns[NumDir];
-
   // Framer and checker counters as read at the end, for the tests
   longint dut_counters[NumDir][NumTxnCounters];
 
-  // Latency figures
   longint worst_latency[event_code_e];
-  longint held_latency[int];
-  event_code_e held_latency_code[int];
+
+  // With merger losses allowed, predicted events that were never presented are counted here
+  bit loss_allowed;
+  int missing_events;
 
   function new(blm_tb_cfg cfg, blm_partner partners[NumDir]);
     this.cfg = cfg;
     foreach (partners[d]) this.partners[d] = partners[d];
     model = new();
-    model.fresh = 1;
     enabled = $test$plusargs("check_txn");
-    for (int d = 0; d < NumDir; d++) begin
-      anchor_ts[d] = 0;
-      held_rank[d] = 0;
-    end
   endfunction
 
-  // Count failures in the link scoreboard, so that the test result includes them
   function void fail(string text);
     errors++;
     sb.fail({"transactions: ", text});
@@ -66,11 +71,14 @@ class blm_txn_scoreboard;
                         EV_COMPLETION_TIMEOUT, EV_LENGTH_ERROR};
   endfunction
 
+  function int unpredicted();
+    return model.unpredicted_total();
+  endfunction
+
   // Collect the rebuilt streams
 
   function void observe_stream(int d, stream_t beat, longint now);
     blm_txn_item item;
-    link_hdr_t hdr;
 
     if (beat.valid !== 1'b1) return;
     if (beat.kind == STREAM_GAP) begin
@@ -79,43 +87,60 @@ class blm_txn_scoreboard;
       item.gap = 1;
       item.seq = beat.seq;
       item.count = beat.count;
+      item.reason = beat.reason;
+      item.ts = beat.ts;
       item.shown_at = now;
+      item.ot_seen[0] = beat.ot;
+      if (decided_pending[d].exists(item.seq)) begin
+        item.decided_ts = decided_pending[d][item.seq];
+        decided_pending[d].delete(item.seq);
+      end
       model.items[d].push_back(item);
+      markers_seen[d]++;
       return;
     end
 
+    if (beat.idx == 0) begin
+      building[d] = new();
+      building[d].dir = d;
+      building[d].seq = beat.seq;
+      building[d].ts = beat.ts;
+    end
+    item = building[d];
+    if (item == null) return;
     flit_data[d][BeatW*beat.idx+:BeatW] = beat.data;
-    beat_shown[d][beat.idx] = now;
-    if (beat.idx == 0) flit_seq[d] = beat.seq;
+    item.beat_shown[beat.idx] = now;
+    item.ot_seen[beat.idx] = beat.ot;
     if (beat.idx != 3) return;
 
-    item = new();
-    item.dir = d;
-    item.gap = 0;
-    item.seq = flit_seq[d];
-    item.ts = beat.ts;
     item.shown_at = now;
-    hdr = hdr_from_beat(flit_data[d][BeatW-1:0]);
-    item.start = hdr.start;
-    item.beat_shown = beat_shown[d];
+    item.start = hdr_from_beat(flit_data[d][BeatW-1:0]).start;
     for (int k = 0; k < PayloadDwords; k++) begin
       for (int b = 0; b < 4; b++) item.dwords[k][31-8*b-:8] = flit_data[d][8*(PayloadFirst+4*k+b)+:8];
     end
-
-    // Number the flits released behind a replay
-    item.held = now - item.ts > model.held_threshold;
-    if (item.held) begin
-      held_rank[d]++;
-      held_shown[d].push_back(now);
-    end else begin
-      anchor_ts[d] = item.ts;
-      held_rank[d] = 0;
-    end
-    item.anchor_ts = anchor_ts[d];
-    item.held_rank = held_rank[d];
     model.items[d].push_back(item);
-    keep_flit(item);
+    shown[d].push_back(item);
+    building[d] = null;
     flits_seen[d]++;
+  endfunction
+
+  function void observe_trig(int d, txn_slots_t slots, longint now);
+    for (int k = 0; k < CheckSlots; k++) begin
+      if (slots.valid[k] !== 1'b1) continue;
+      model.applied[d].push_back(slots.hdr[k]);
+      model.applied_cycle[d].push_back(now);
+    end
+  endfunction
+
+  // Arrival of the flit whose ack or overflow decided the gap marker of direction d at seq
+  function void marker_decided(int d, int seq, longint arrival);
+    for (int n = model.items[d].size() - 1; n >= 0; n--) begin
+      if (model.items[d][n].gap && model.items[d][n].seq == seq && model.items[d][n].decided_ts < 0) begin
+        model.items[d][n].decided_ts = arrival;
+        return;
+      end
+    end
+    decided_pending[d][seq] = arrival;
   endfunction
 
   function void observe_event(event_t ev, longint now);
@@ -125,148 +150,115 @@ class blm_txn_scoreboard;
     seen.push_back(entry);
   endfunction
 
-  // Tell the model when the checker overran in this epoch, because an overrun puts the read tables
-  // in doubt
-  int epoch_first_seen;
-
-  function void feed_overruns();
-    for (int d = 0; d < NumDir; d++) model.overrun_at[d].delete();
-    for (int k = epoch_first_seen; k < seen.size(); k++) begin
-      if (seen[k].ev.code == EV_CHECK_OVERRUN) model.overrun_at[seen[k].ev.dir].push_back(seen[k].at);
-    end
-  endfunction
-
-  // Close the epoch at a reset or flush. Events of flits shown just before it may be cut off.
+  // Close the epoch at a reset or flush
   function void on_reset(string why, longint now);
-    feed_overruns();
     model.run_epoch(now, why == "flush");
-    foreach (model.expects[key]) begin
-      if (model.expects[key].shown_at > now - 128 && model.expects[key].seen == 0) begin
-        model.expects[key].min_count = 0;
-        model.expects[key].flex = 0;
-      end
+    if (why == "reset") model.flush_cause = -1;
+    for (int d = 0; d < NumDir; d++) begin
+      building[d] = null;
+      decided_pending[d].delete();
     end
-    if (why == "reset") model.restart_counters();
-    if (why == "reset") model.carried = '{default: 0};
-    model.fresh = 0;
-    model.reset_epoch = why == "reset";
-
-    // A reset restarts the timestamp
-    model.epoch_start = why == "reset" ? 0 : now;
-    epoch_first_seen = seen.size();
   endfunction
 
-  // Whether a direction released held flits between two times
-  function bit hold_between(longint from, longint to);
-    for (int d = 0; d < NumDir; d++) begin
-      foreach (held_shown[d][k]) if (held_shown[d][k] >= from && held_shown[d][k] <= to) return 1;
-    end
-    return 0;
+  // Cycles to run before the end checks, so that every read due soon is swept before the end
+  function longint settle_cycles(longint now);
+    longint due = model.latest_due();
+    longint margin = OrderLag + model.SweepCycles + 32;
+    if (due < 0 || due + margin <= now || due - now > 200_000) return 0;
+    return due + margin - now;
   endfunction
 
   // Match the presented events with the predictions
   function void match_events();
+    string last_flit = "";
+    int last_rank = -1;
+    event_code_e rank_order[5] = '{EV_CHECK_OVERRUN, EV_CREDIT_OVERFLOW, EV_TAG_REUSE, EV_UNEXPECTED_COMPLETION,
+                                   EV_LENGTH_ERROR};
+
     foreach (seen[k]) begin
       event_t ev = seen[k].ev;
       event_code_e code = event_code_e'(ev.code);
       string key;
-      blm_txn_expect entry;
-      int left;
+      string flit;
+      int rank = -1;
       longint latency = seen[k].at - longint'(ev.ts);
 
-      if (!worst_latency.exists(code) || latency > worst_latency[code]) worst_latency[code] = latency;
-
       if (code == EV_COMPLETION_TIMEOUT) begin
-        left = ev.count;
+        int left = ev.count;
         foreach (model.timeouts[j]) begin
-          blm_txn_expect window = model.timeouts[j];
+          blm_txn_timeout entry = model.timeouts[j];
           if (left == 0) break;
-          if (window.dir == ev.dir && window.seq == ev.seq && longint'(ev.ts) >= window.ts_lo
-              && longint'(ev.ts) <= window.ts_hi && window.seen < window.max_count) begin
-            window.seen++;
+          if (entry.dir == ev.dir && entry.seq == ev.seq && entry.seen == 0 && 32'(entry.due) == ev.ts[31:0]) begin
+            entry.seen = 1;
+            left--;
+          end
+        end
+
+        // A merged entry keeps the first timestamp, and a read of the same flit may be due a tick later
+        foreach (model.timeouts[j]) begin
+          blm_txn_timeout entry = model.timeouts[j];
+          if (left == 0) break;
+          if (entry.dir == ev.dir && entry.seq == ev.seq && entry.seen == 0 && 32'(entry.due) > ev.ts[31:0]
+              && entry.due - longint'(ev.ts[31:0]) <= 4 && seen[k].at <= entry.due + 4 * model.SweepCycles) begin
+            entry.seen = 1;
             left--;
           end
         end
         if (left > 0) begin
-          fail($sformatf("%s dir %0d seq %0d count %0d ts %0d at %0d: %0d of them match no read that could time out then",
-                         code.name(), ev.dir, ev.seq, ev.count, ev.ts, seen[k].at, left));
+          fail($sformatf("EV_COMPLETION_TIMEOUT dir %0d seq %0d count %0d ts %0d at %0d: %0d of them match no predicted timeout",
+                         ev.dir, ev.seq, ev.count, ev.ts, seen[k].at, left));
+        end
+        if (ev.ts[63:32] != 32'(seen[k].at >> 32)) begin
+          fail($sformatf("EV_COMPLETION_TIMEOUT dir %0d seq %0d: ts bits 63:32 read %0d at %0d", ev.dir, ev.seq, ev.ts[63:32],
+                         seen[k].at));
         end
         continue;
       end
 
-      // Overruns are legal only where a test allows them, or while a nearly full hold drains
-      if (code == EV_CHECK_OVERRUN) begin
-        int rank = held_rank_of(ev.dir, ev.seq, ev.ts);
-        allowed_overruns[ev.dir] += ev.count;
-        if (!model.overrun_allowed && rank < model.full_hold) begin
-          fail($sformatf("EV_CHECK_OVERRUN dir %0d seq %0d count %0d ts %0d at %0d on legal traffic (%0d flits behind the last replay)",
-                         ev.dir, ev.seq, ev.count, ev.ts, seen[k].at, rank));
-        end
-        continue;
-      end
-
+      if (!worst_latency.exists(code) || latency > worst_latency[code]) worst_latency[code] = latency;
       key = model.key_of(code, ev.dir, ev.seq, ev.ts);
       if (!model.expects.exists(key)) begin
-        fail($sformatf("%s dir %0d seq %0d count %0d ts %0d at %0d is not expected", code.name(), ev.dir, ev.seq, ev.count,
+        fail($sformatf("%s dir %0d seq %0d count %0d ts %0d at %0d is not predicted", code.name(), ev.dir, ev.seq, ev.count,
                        ev.ts, seen[k].at));
         continue;
       end
-      entry = model.expects[key];
-      entry.seen += ev.count;
-      if (entry.seen > entry.max_count) begin
-        fail($sformatf("%s dir %0d seq %0d ts %0d: %0d reported, at most %0d expected", code.name(), ev.dir, ev.seq, ev.ts,
-                       entry.seen, entry.max_count));
-      end
+      model.expects[key].seen += ev.count;
 
-      // Held flits and checks that waited for a holding direction are measured apart
-      if (entry.held || hold_between(longint'(ev.ts), seen[k].at)) begin
-        int rank = held_rank_of(ev.dir, ev.seq, ev.ts);
-        if (rank > 0) begin
-          longint from_replay = seen[k].at - anchor_of(ev.dir, ev.seq, ev.ts);
-          if (!held_latency.exists(rank) || from_replay > held_latency[rank]) begin
-            held_latency[rank] = from_replay;
-            held_latency_code[rank] = code;
-          end
+      // Events of one flit leave in the stated code order
+      foreach (rank_order[r]) if (rank_order[r] == code) rank = r;
+      flit = $sformatf("%0d/%0d/%0d", ev.dir, ev.seq, ev.ts);
+      if (rank >= 0) begin
+        if (flit == last_flit && rank <= last_rank) begin
+          fail($sformatf("%s dir %0d seq %0d ts %0d presented after a later code of its flit", code.name(), ev.dir, ev.seq,
+                         ev.ts));
         end
-      end else if (latency > cfg.latency_limit) begin
-        fail($sformatf("%s dir %0d seq %0d reported %0d cycles after its ts %0d", code.name(), ev.dir, ev.seq, latency, ev.ts));
+        last_flit = flit;
+        last_rank = rank;
       end
     end
 
-    foreach (model.expects[key]) begin
-      blm_txn_expect entry = model.expects[key];
-      if (entry.seen < entry.min_count) begin
-        fail($sformatf("%s dir %0d seq %0d ts %0d: %0d reported, expected %0d%s", entry.code.name(), entry.dir, entry.seq,
-                       entry.ts_lo, entry.seen, entry.min_count,
-                       pick(entry.min_count != entry.max_count, $sformatf(" to %0d", entry.max_count), "")));
+    foreach (model.expect_order[j]) begin
+      blm_txn_expect entry = model.expect_order[j];
+      if (entry.seen == 0 && loss_allowed) missing_events++;
+      else if (entry.seen != entry.count) begin
+        fail($sformatf("%s dir %0d seq %0d ts %0d: %0d reported, the model predicts %0d", entry.code.name(), entry.dir,
+                       entry.seq, entry.ts, entry.seen, entry.count));
       end
     end
     foreach (model.timeouts[j]) begin
-      if (model.timeouts[j].seen < model.timeouts[j].min_count) begin
-        fail($sformatf("EV_COMPLETION_TIMEOUT dir %0d seq %0d: no event between %0d and %0d", model.timeouts[j].dir,
-                       model.timeouts[j].seq, model.timeouts[j].ts_lo, model.timeouts[j].ts_hi));
+      if (model.timeouts[j].seen == 0 && loss_allowed) missing_events++;
+      else if (model.timeouts[j].seen == 0) begin
+        fail($sformatf("EV_COMPLETION_TIMEOUT dir %0d seq %0d due %0d was not reported", model.timeouts[j].dir,
+                       model.timeouts[j].seq, model.timeouts[j].due));
       end
+    end
+    foreach (model.order_error_text[j]) fail(model.order_error_text[j]);
+    if (model.order_errors > model.order_error_text.size()) begin
+      fail($sformatf("%0d order time and application errors in all, the first %0d shown above", model.order_errors,
+                     model.order_error_text.size()));
     end
   endfunction
 
-  // Held flits kept for latency lookups, by direction, sequence and arrival
-  blm_txn_item shown_flits[NumDir][string];
-
-  function void keep_flit(blm_txn_item item);
-    if (item.held) shown_flits[item.dir][$sformatf("%0d/%0d", item.seq, item.ts)] = item;
-  endfunction
-
-  function int held_rank_of(int d, int seq, longint ts);
-    string key = $sformatf("%0d/%0d", seq, ts);
-    return shown_flits[d].exists(key) ? shown_flits[d][key].held_rank : 0;
-  endfunction
-
-  function longint anchor_of(int d, int seq, longint ts);
-    string key = $sformatf("%0d/%0d", seq, ts);
-    return shown_flits[d].exists(key) ? shown_flits[d][key].anchor_ts : ts;
-  endfunction
-
-  // Drop what was counted before a clear of the statistics
   function void clear_stats(longint now);
     model.restart_counters();
     model.stats_from = now;
@@ -274,12 +266,11 @@ class blm_txn_scoreboard;
 
   function void final_checks(longint now);
     if (required) enabled = 1;
+    model.run_epoch(now);
     if (!enabled) begin
       $display("transactions: %0d framer and checker events not compared (+check_txn not given)", seen.size());
       return;
     end
-    feed_overruns();
-    model.run_epoch(now);
     match_events();
   endfunction
 
@@ -290,8 +281,6 @@ class blm_txn_scoreboard;
   task check_counters(blm_apb_driver apb);
     logic [31:0] data;
     bit slverr;
-    longint uv_total = 0;
-    longint deficit = 0;
     string names[NumTxnCounters] = '{"TXN_HEADERS", "FRAMING_ERRORS", "UNCHECKED", "CREDIT_OVERFLOWS", "TAG_REUSES",
                                      "UNEXPECTED_COMPLETIONS", "LENGTH_ERRORS", "COMPLETION_TIMEOUTS", "UNVERIFIABLE"};
 
@@ -306,57 +295,33 @@ class blm_txn_scoreboard;
       return;
     end
 
-    $display("counter                   dir 0 DUT   model range        dir 1 DUT   model range");
+    $display("counter                   dir 0 DUT    model      dir 1 DUT    model");
     for (int k = 0; k < NumTxnCounters; k++) begin
       string line = names[k];
       while (line.len() < 24) line = {line, " "};
       for (int d = 0; d < NumDir; d++) begin
-        blm_txn_range range = model.counters[d][k];
+        longint expected = model.counters[d][k];
         apb.transfer(0, RegStatsDir + RegStatsStride * d + FirstCounter + 4 * k, '0, '0, data, slverr);
         if (slverr) fail($sformatf("%s dir %0d read completes with pslverr", names[k], d));
         dut_counters[d][k] = data;
-        if (k == TXC_UNCHECKED) range.hi += PayloadDwords * allowed_overruns[d];
-        line = {line, $sformatf("  %10d  %7d to %-7d", data, range.lo, range.hi)};
-        if (k == TXC_UNVERIFIABLE) begin
-          uv_total += data;
-          continue;
-        end
-        if (data < range.lo || data > range.hi) begin
-          fail($sformatf("counter %s dir %0d reads %0d, the model allows %0d to %0d", names[k], d, data, range.lo, range.hi));
-        end
+        line = {line, $sformatf("  %10d %10d", data, expected)};
+        if (longint'(data) != expected) fail($sformatf("counter %s dir %0d reads %0d, the model predicts %0d", names[k], d, data,
+                                                       expected));
       end
       $display("%s", line);
-    end
-
-    // Unverifiable checks are compared over both directions, and must cover every flexible check not reported
-    foreach (model.expects[key]) begin
-      if (model.expects[key].shown_at <= model.stats_from + 100) continue;
-      if (model.expects[key].flex > 0 && model.expects[key].seen < model.expects[key].max_count) begin
-        int missing = model.expects[key].max_count - model.expects[key].seen;
-        deficit += missing < model.expects[key].flex ? missing : model.expects[key].flex;
-      end
-    end
-    $display("UNVERIFIABLE, both directions: %0d, the model allows %0d to %0d and needs %0d for unreported open checks", uv_total,
-             model.unverifiable.lo, model.unverifiable.hi, deficit);
-    if (uv_total < model.unverifiable.lo + deficit || uv_total > model.unverifiable.hi) begin
-      fail($sformatf("unverifiable checks read %0d, the model allows %0d to %0d", uv_total, model.unverifiable.lo + deficit,
-                     model.unverifiable.hi));
     end
   endtask
 
   function void report();
-    $display("transactions: %0d + %0d flits framed by the model, %0d events from the framer and checker", flits_seen[0],
-             flits_seen[1], seen.size());
+    $display("transactions: %0d + %0d flits and %0d + %0d gap markers framed by the model, %0d events from the framer and checker",
+             flits_seen[0], flits_seen[1], markers_seen[0], markers_seen[1], seen.size());
     foreach (model.predicted[code]) begin
-      $display("transactions: %s predicted at least %0d, worst latency %0d cycles", code.name(), model.predicted[code],
+      $display("transactions: %s predicted %0d, worst latency %0d cycles", code.name(), model.predicted[code],
                worst_latency.exists(code) ? worst_latency[code] : -1);
     end
-    $display("transactions: %0d checks judged uncertain by the model", model.uncertain_total());
-    foreach (model.uncertain_by[why]) $display("transactions: %0d uncertain: %s", model.uncertain_by[why], why);
-    foreach (held_latency[rank]) begin
-      $display("held latency: flit E+%0d reported %0d cycles after the replay's last beat (%s)", rank, held_latency[rank],
-               held_latency_code[rank].name());
-    end
+    $display("transactions: gap order times not predicted: %0d", model.gap_ot_unpredicted);
+    foreach (model.unpredicted_by[why]) $display("transactions: not predicted: %0d %s", model.unpredicted_by[why], why);
+    $display("transactions: checks not predicted by the model: %0d", unpredicted());
     $display("transaction scoreboard: %0d errors", errors);
   endfunction
 

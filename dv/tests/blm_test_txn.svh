@@ -1,13 +1,11 @@
 // Transaction and protocol checker tests
 
-localparam logic [11:0] RegCplTick = 12'h044;
-
 class blm_test_txn_base extends blm_test_directed_base;
 
   int new_flits = 1500;
 
-  // Set on a clean link with no hold, where every check has one outcome
-  bit certain;
+  // Set where the stimulus is meant to overrun the checker
+  bit overruns_expected;
 
   function new(string name, virtual blm_tb_if vif);
     super.new(name, vif);
@@ -17,7 +15,6 @@ class blm_test_txn_base extends blm_test_directed_base;
     cfg.new_flits = new_flits;
     cfg.density = 100;
     max_cycles = 200_000;
-    certain = 1;
   endfunction
 
   function blm_txn_engine engine(int d);
@@ -43,7 +40,6 @@ class blm_test_txn_base extends blm_test_directed_base;
   // Set the aging tick of the outstanding-read tables
   task set_cpl_tick(int unsigned cycles);
     expect_write(RegCplTick, cycles);
-    env.txn_sb.model.cpl_tick = cycles;
     $display("[%0d] %s: CPL_TICK set to %0d cycles", env.now, name, cycles);
   endtask
 
@@ -80,6 +76,23 @@ class blm_test_txn_base extends blm_test_directed_base;
     return found;
   endfunction
 
+  // Predicted violations of flits that waited in the hold, and how many of them were reported
+  function int held_reported();
+    int found = 0;
+    foreach (env.txn_sb.model.expect_order[k]) begin
+      if (env.txn_sb.model.expect_order[k].held && env.txn_sb.model.expect_order[k].seen > 0) found++;
+    end
+    return found;
+  endfunction
+
+  // Latest flit of a direction shown with a sequence number
+  function blm_txn_item shown_flit(int d, int seq);
+    for (int k = env.txn_sb.shown[d].size() - 1; k >= 0; k--) begin
+      if (env.txn_sb.shown[d][k].seq == seq) return env.txn_sb.shown[d][k];
+    end
+    return null;
+  endfunction
+
   function void expect_clean();
     event_code_e codes[] = '{EV_FRAMING_ERROR, EV_CHECK_OVERRUN, EV_CREDIT_OVERFLOW, EV_TAG_REUSE,
                              EV_UNEXPECTED_COMPLETION, EV_LENGTH_ERROR, EV_COMPLETION_TIMEOUT};
@@ -98,13 +111,21 @@ class blm_test_txn_base extends blm_test_directed_base;
   endfunction
 
   virtual task check();
-    int uncertain = env.txn_sb.model.uncertain_total();
+    int unpredicted = env.txn_sb.unpredicted();
     show_traffic();
     for (int d = 0; d < NumDir; d++) begin
       if (env.txn_sb.flits_seen[d] == 0) fail($sformatf("dir %0d showed no flit on the stream", d));
     end
-    $display("%s: the model judged %0d checks uncertain%s", name, uncertain, pick(certain, ", none allowed", ""));
-    if (certain && uncertain != 0) fail($sformatf("the model judged %0d checks uncertain on a clean link with no hold", uncertain));
+    $display("%s: %0d checks not predicted by the model, %0d gap order times not predicted", name, unpredicted,
+             env.txn_sb.model.gap_ot_unpredicted);
+    if (unpredicted != 0) fail($sformatf("the model could not predict %0d checks", unpredicted));
+    if (!overruns_expected) begin
+      for (int d = 0; d < NumDir; d++) begin
+        if (presented(EV_CHECK_OVERRUN, d) != 0) fail($sformatf("dir %0d presented %0d EV_CHECK_OVERRUN", d,
+                                                                presented(EV_CHECK_OVERRUN, d)));
+      end
+      if (predicted(EV_CHECK_OVERRUN) != 0) fail($sformatf("the model predicts %0d overruns", predicted(EV_CHECK_OVERRUN)));
+    end
   endtask
 
 endclass
@@ -144,7 +165,6 @@ class blm_test_txn_link_errors extends blm_test_txn_base;
   virtual function void configure();
     super.configure();
     cfg.new_flits = 3000;
-    certain = 0;
     for (int d = 0; d < NumDir; d++) begin
       cfg.error_ppm[d][SEG_TX_RETIMER] = 3000;
       cfg.error_ppm[d][SEG_TAP] = 2000;
@@ -232,7 +252,6 @@ class blm_test_txn_review_r11 extends blm_test_txn_base;
     cfg.new_flits = 1200;
     cfg.initial_credit[CLASS_POSTED] = 80;
     cfg.credit_step = 8;
-    certain = 0;
   endfunction
 
   virtual task traffic();
@@ -306,7 +325,6 @@ class blm_test_txn_break extends blm_test_txn_base;
     env.partners[0].plan_flit(lost + 2).reuse = 1;
     race_flit = (lost + 2) % SeqMod;
     race_from = env.now;
-    certain = 0;
     fork
       hold32(0, lost, 0, 8);
       begin
@@ -363,7 +381,7 @@ class blm_test_txn_break extends blm_test_txn_base;
     super.body();
     if (rule == BREAK_NO_ANSWER) begin
       $display("[%0d] %s: waiting four aging ticks for the abandoned reads", env.now, name);
-      env.run_cycles(4 * env.txn_sb.model.cpl_tick + 1000);
+      env.run_cycles(4 * env.txn_sb.model.period() + 1000);
     end
   endtask
 
@@ -388,7 +406,6 @@ class blm_test_txn_framing extends blm_test_txn_base;
 
   virtual function void configure();
     super.configure();
-    certain = !with_gaps;
   endfunction
 
   virtual task traffic();
@@ -450,7 +467,7 @@ class blm_test_txn_review_s6 extends blm_test_txn_base;
 
   virtual task body();
     super.body();
-    env.run_cycles(4 * env.txn_sb.model.cpl_tick + 1000);
+    env.run_cycles(4 * env.txn_sb.model.period() + 1000);
   endtask
 
   virtual task check();
@@ -509,12 +526,12 @@ class blm_test_txn_dense extends blm_test_txn_base;
       longint unchecked = env.txn_sb.dut_counters[d][TXC_UNCHECKED];
       longint unverifiable = env.txn_sb.dut_counters[d][TXC_UNVERIFIABLE];
       $display("%s: dir %0d framed %0d headers (model %0d), %0d unchecked, %0d unverifiable, %0d overrun events", name, d,
-               framed, env.txn_sb.model.counters[d][TXC_HEADERS].lo, unchecked, unverifiable,
+               framed, env.txn_sb.model.counters[d][TXC_HEADERS], unchecked, unverifiable,
                presented(EV_CHECK_OVERRUN, d));
-      if (env.txn_sb.model.counters[d][TXC_HEADERS].lo < (reads ? 10_000 : 25_000)) begin
-        fail($sformatf("dir %0d carried only %0d headers", d, env.txn_sb.model.counters[d][TXC_HEADERS].lo));
+      if (env.txn_sb.model.counters[d][TXC_HEADERS] < (reads ? 10_000 : 25_000)) begin
+        fail($sformatf("dir %0d carried only %0d headers", d, env.txn_sb.model.counters[d][TXC_HEADERS]));
       end
-      if (env.txn_sb.model.counters[d][TXC_UNCHECKED].hi != 0) fail($sformatf("dir %0d: the model allows unchecked headers", d));
+      if (env.txn_sb.model.counters[d][TXC_UNCHECKED] != 0) fail($sformatf("dir %0d: the model predicts unchecked headers", d));
       if (unchecked != 0 || presented(EV_CHECK_OVERRUN, d) != 0) fail($sformatf("dir %0d left headers unchecked", d));
       if (unverifiable != 0) fail($sformatf("dir %0d counted %0d checks unverifiable on a clean link", d, unverifiable));
     end
@@ -555,7 +572,6 @@ class blm_test_txn_table_rate extends blm_test_txn_base;
       cfg.weight_read = 100;
       cfg.weight_write = 0;
       cfg.max_len = 1;
-      certain = 0;
     end else begin
       // About 16 reads and 14 writes of two dwords on average a flit: 30 headers, 32 entries
       cfg.weight_read = 53;
@@ -568,7 +584,10 @@ class blm_test_txn_table_rate extends blm_test_txn_base;
   virtual task traffic();
     engine(0).read_len = 1;
     engine(1).generate_new = 0;
-    if (over) env.txn_sb.model.overrun_allowed = 1;
+    if (over) begin
+      env.txn_sb.model.overrun_allowed = 1;
+      overruns_expected = 1;
+    end
     $display("[%0d] %s: dir 0 sends one-dword reads%s, dir 1 answers them", env.now, name, pick(over, "", " and writes"));
   endtask
 
@@ -663,7 +682,6 @@ class blm_test_txn_hold_answers extends blm_test_txn_base;
     cfg.weight_write = 30;
     cfg.initial_credit[CLASS_NONPOSTED] = 512;
     cfg.initial_credit[CLASS_COMPLETION] = 8192;
-    certain = 0;
   endfunction
 
   // Let dir 1 owe many answers, then lose a flit of dir 0 and let dir 1 answer during the hold. The
@@ -731,7 +749,6 @@ class blm_test_txn_credit_wrap extends blm_test_txn_base;
     cfg.credit_step = 8;
     cfg.far_delay[0] = 100;
     cfg.far_delay[1] = 100;
-    certain = 0;
   endfunction
 
   // Lose three flits in a row, so that the count after the gap falls their credits short and the
@@ -779,7 +796,6 @@ class blm_test_txn_review_s3 extends blm_test_txn_base;
     cfg.far_delay[0] = 100;
     cfg.far_delay[1] = 100;
     cfg.initial_credit[CLASS_NONPOSTED] = 128;
-    certain = 0;
   endfunction
 
   // Lose a flit of each direction before the far ends, and plan a tag reuse and a short
@@ -810,7 +826,7 @@ class blm_test_txn_review_s3 extends blm_test_txn_base;
       expect_broken(d, BREAK_TAG_REUSE, EV_TAG_REUSE, 0);
       expect_broken(d, BREAK_SHORT, EV_LENGTH_ERROR, 6);
     end
-    if (env.txn_sb.held_latency.size() == 0) fail("no violation was reported from a held flit");
+    if (held_reported() == 0) fail("no violation was reported from a held flit");
   endtask
 
 endclass
@@ -833,7 +849,6 @@ class blm_test_txn_review_r5 extends blm_test_txn_base;
     cfg.weight_write = 40;
     cfg.initial_credit[CLASS_COMPLETION] = 8192;
     max_cycles = 150_000;
-    certain = 0;
   endfunction
 
   // Every held flit carries a completion half the length of its read. A wrong start would serve
@@ -859,13 +874,29 @@ class blm_test_txn_review_r5 extends blm_test_txn_base;
     engine(1).read_len = 0;
   endtask
 
-  // Check that the model requires a report from every held flit
-  function bit model_requires(int rank);
-    foreach (env.txn_sb.model.expects[key]) begin
-      blm_txn_expect entry = env.txn_sb.model.expects[key];
-      if (entry.held && entry.min_count > 0 && env.txn_sb.held_rank_of(entry.dir, entry.seq, entry.ts_lo) == rank) return 1;
+  // Check that the model requires a report from held flit E+k
+  function bit model_requires(int k);
+    int seq = (lost + k) % SeqMod;
+    foreach (env.txn_sb.model.expect_order[j]) begin
+      blm_txn_expect entry = env.txn_sb.model.expect_order[j];
+      if (entry.dir == 0 && entry.seq == seq && entry.held && entry.count > 0) return 1;
     end
     return 0;
+  endfunction
+
+  // Cycles from the replay's last beat to the latest event of held flit E+k, -1 when none was shown
+  function longint held_latency(int k);
+    blm_txn_item replay = shown_flit(0, lost % SeqMod);
+    int seq = (lost + k) % SeqMod;
+    longint latency = -1;
+    if (replay == null) return -1;
+    foreach (env.txn_sb.seen[j]) begin
+      event_t ev = env.txn_sb.seen[j].ev;
+      if (ev.dir == 0 && ev.seq == seq && ev.code != EV_COMPLETION_TIMEOUT && env.txn_sb.seen[j].at - replay.ts > latency) begin
+        latency = env.txn_sb.seen[j].at - replay.ts;
+      end
+    end
+    return latency;
   endfunction
 
   virtual task check();
@@ -875,16 +906,17 @@ class blm_test_txn_review_r5 extends blm_test_txn_base;
     super.check();
     if (hold_max[0] != 32) fail($sformatf("the far receiver held %0d flits, the case needs 32", hold_max[0]));
     for (int k = 1; k <= 32; k++) begin
+      longint latency = held_latency(k);
       if (!model_requires(k)) fail($sformatf("the model requires no violation report from held flit E+%0d", k));
-      if (!env.txn_sb.held_latency.exists(k)) begin
+      if (latency < 0) begin
         fail($sformatf("no violation of held flit E+%0d was reported", k));
         continue;
       end
-      if (env.txn_sb.held_latency[k] > worst) worst = env.txn_sb.held_latency[k];
-      if (env.txn_sb.held_latency[k] > cfg.latency_limit) late++;
-      if (env.txn_sb.held_latency[k] > 37 + 4 * k) beyond_estimate++;
+      if (latency > worst) worst = latency;
+      if (latency > cfg.latency_limit) late++;
+      if (latency > 37 + 4 * k) beyond_estimate++;
       $display("review R5: held flit E+%0d reported %0d cycles after the replay's last beat (about 37 + 4k = %0d)", k,
-               env.txn_sb.held_latency[k], 37 + 4 * k);
+               latency, 37 + 4 * k);
     end
     $display("review R5: worst %0d cycles from the replay's last beat, %0d of 32 held flits beyond %0d cycles, %0d beyond 37 + 4k",
              worst, late, cfg.latency_limit, beyond_estimate);
@@ -989,7 +1021,7 @@ class blm_test_txn_review_r6 extends blm_test_txn_base;
   virtual task body();
     env.merger_loss_allowed = 1;
     super.body();
-    env.run_cycles(4 * env.txn_sb.model.cpl_tick + 1000);
+    env.run_cycles(4 * env.txn_sb.model.period() + 1000);
   endtask
 
   // Every violation that a counter holds and no presented event carries must sit in an event the
@@ -1021,6 +1053,10 @@ class blm_test_txn_review_r6 extends blm_test_txn_base;
     end
     $display("review R6: %0d events lost in the merger queues, %0d counted violations in no presented event", merger_lost,
              missing_total);
+    $display("review R6: %0d predicted checker events were never presented", env.txn_sb.missing_events);
+    if (env.txn_sb.missing_events > merger_lost) begin
+      fail($sformatf("%0d predicted events are missing, but the merger lost only %0d", env.txn_sb.missing_events, merger_lost));
+    end
     if (merger_lost < missing_kinds || merger_lost > missing_total) begin
       fail($sformatf("%0d events lost in the merger cannot hold the %0d counted violations of %0d kinds that no event shows",
                      merger_lost, missing_total, missing_kinds));
