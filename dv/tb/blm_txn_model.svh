@@ -562,11 +562,19 @@ class blm_txn_model;
     count(t, TXC_TIMEOUT, sweep_at);
   endfunction
 
-  // Find the reads of both tables that are due at or before t
+  // Find the reads of both tables that are due at or before t. next_due is a lower bound on the
+  // due time of every read in the tables.
+  longint next_due;
+
   function void sweep(longint t);
+    if (t < next_due) return;
+    next_due = 64'h7FFF_FFFF_FFFF_FFFF;
     for (int table_dir = 0; table_dir < NumDir; table_dir++) begin
       for (int tag = 0; tag < 256; tag++) begin
-        if (tables[table_dir][tag] != null && period() != 0 && tables[table_dir][tag].due <= t) time_out(table_dir, tag);
+        blm_txn_read read = tables[table_dir][tag];
+        if (read == null) continue;
+        if (read.due <= t) time_out(table_dir, tag);
+        else if (read.due < next_due) next_due = read.due;
       end
     end
   endfunction
@@ -593,6 +601,7 @@ class blm_txn_model;
     read.ot = header.ot;
     read.due = p == 0 ? 64'h7FFF_FFFF_FFFF_FFFF : (tick_of(header.ot, p) + 4) * p;
     tables[t][tag] = read;
+    if (read.due < next_due) next_due = read.due;
   endfunction
 
   function void completion_check(blm_txn_header header, ref int unexpected, ref int length_errors);
@@ -618,25 +627,27 @@ class blm_txn_model;
 
   // Apply one epoch
 
-  int flit_overruns;
-  int flit_overflows;
-  int flit_reuses;
-  int flit_unexpected;
-  int flit_length;
+  // Violations of the flit of each direction whose headers are being applied
+  int flit_overruns[NumDir];
+  int flit_overflows[NumDir];
+  int flit_reuses[NumDir];
+  int flit_unexpected[NumDir];
+  int flit_length[NumDir];
 
   function void close_flit(blm_txn_item flit);
-    expect_event(EV_CHECK_OVERRUN, flit, flit_overruns > 255 ? 255 : flit_overruns);
-    if (credit_en) expect_event(EV_CREDIT_OVERFLOW, flit, flit_overflows);
+    int d = flit.dir;
+    expect_event(EV_CHECK_OVERRUN, flit, flit_overruns[d] > 255 ? 255 : flit_overruns[d]);
+    if (credit_en) expect_event(EV_CREDIT_OVERFLOW, flit, flit_overflows[d]);
     if (tag_en) begin
-      expect_event(EV_TAG_REUSE, flit, flit_reuses);
-      expect_event(EV_UNEXPECTED_COMPLETION, flit, flit_unexpected);
-      expect_event(EV_LENGTH_ERROR, flit, flit_length);
+      expect_event(EV_TAG_REUSE, flit, flit_reuses[d]);
+      expect_event(EV_UNEXPECTED_COMPLETION, flit, flit_unexpected[d]);
+      expect_event(EV_LENGTH_ERROR, flit, flit_length[d]);
     end
-    flit_overruns = 0;
-    flit_overflows = 0;
-    flit_reuses = 0;
-    flit_unexpected = 0;
-    flit_length = 0;
+    flit_overruns[d] = 0;
+    flit_overflows[d] = 0;
+    flit_reuses[d] = 0;
+    flit_unexpected[d] = 0;
+    flit_length[d] = 0;
   endfunction
 
   function void apply_order();
@@ -653,22 +664,23 @@ class blm_txn_model;
       end
       for (int h = 0; h < applied_count; h++) begin
         blm_txn_header header = beat.headers[h];
+        int d = header.dir;
         case (header.dword[31:30])
           TXN_CREDIT: credit_update(header);
           TXN_READ: begin
-            credit_check(header, flit_overflows);
-            read_check(header, flit_reuses);
+            credit_check(header, flit_overflows[d]);
+            read_check(header, flit_reuses[d]);
           end
           TXN_COMPLETION: begin
-            credit_check(header, flit_overflows);
-            completion_check(header, flit_unexpected, flit_length);
+            credit_check(header, flit_overflows[d]);
+            completion_check(header, flit_unexpected[d], flit_length[d]);
           end
-          default: credit_check(header, flit_overflows);
+          default: credit_check(header, flit_overflows[d]);
         endcase
       end
       if (beat.unchecked > 0) begin
         count(beat.dir, TXC_UNCHECKED, beat.shown_at, beat.unchecked);
-        flit_overruns += beat.unchecked;
+        flit_overruns[beat.dir] += beat.unchecked;
         add_cause(beat.ot);
         lose_credits(beat.dir);
       end
@@ -707,7 +719,13 @@ class blm_txn_model;
   function void run(longint end_at, bit dry);
     epoch_end = end_at;
     foreach (tables[t, tag]) tables[t][tag] = null;
+    next_due = 64'h7FFF_FFFF_FFFF_FFFF;
     for (int d = 0; d < NumDir; d++) begin
+      flit_overruns[d] = 0;
+      flit_overflows[d] = 0;
+      flit_reuses[d] = 0;
+      flit_unexpected[d] = 0;
+      flit_length[d] = 0;
       headers[d].delete();
       beats[d].delete();
       for (int k = 0; k < 3; k++) begin

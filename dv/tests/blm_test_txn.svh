@@ -1119,6 +1119,318 @@ class blm_test_txn_review_r6 extends blm_test_txn_base;
 
 endclass
 
+// Cases worked by hand from the specification, fed straight to the transaction model
+class blm_test_txn_model_cases extends blm_test_base;
+
+  blm_txn_model model;
+  int checks;
+
+  function new(virtual blm_tb_if vif);
+    super.new("txn_model_cases", vif);
+  endfunction
+
+  // No traffic, and no register write beyond the reset values
+  virtual function void configure();
+    cfg.new_flits = 0;
+    cfg.program_pools = 0;
+  endfunction
+
+  function void fresh(int unsigned pool = 16'h7FFF, int unsigned tick = 256);
+    model = new();
+    model.credit_pool = '{default: pool};
+    model.cpl_tick = tick;
+  endfunction
+
+  function logic [31:0] write_hdr(int len_m1, int tag = 0, int requester = 0);
+    return {2'(TXN_WRITE), 6'(len_m1), 8'(tag), 16'(requester)};
+  endfunction
+
+  function logic [31:0] read_hdr(int tag, int len_m1 = 0, int requester = 16'h0101);
+    return {2'(TXN_READ), 6'(len_m1), 8'(tag), 16'(requester)};
+  endfunction
+
+  function logic [31:0] completion_hdr(int tag, int len_m1 = 0, int requester = 16'h0101);
+    return {2'(TXN_COMPLETION), 6'(len_m1), 8'(tag), 16'(requester)};
+  endfunction
+
+  function logic [31:0] update_hdr(int cls, int limit);
+    return {2'(TXN_CREDIT), 2'(cls), 12'd0, 16'(limit)};
+  endfunction
+
+  // Flit of direction d arriving at ts, with its headers from payload dword 0, shown 20 cycles
+  // later and applied in full unless `applied` says how many of its headers the checker showed
+  function blm_txn_item flit(int d, int seq, longint ts, logic [31:0] hdrs[$], int applied = -1, longint shown = -1);
+    blm_txn_item item = new();
+    longint last = 0;
+    int pos = 0;
+    item.dir = d;
+    item.seq = seq;
+    item.ts = ts;
+    item.start = 0;
+    if (shown < 0) shown = ts + 20;
+    for (int k = 0; k < PayloadDwords; k++) item.dwords[k] = NopDwordInt;
+    foreach (hdrs[h]) begin
+      item.dwords[pos++] = hdrs[h];
+      if (hdrs[h][31:30] inside {TXN_WRITE, TXN_COMPLETION}) pos += hdrs[h][29:24] + 1;
+      if (applied < 0 || h < applied) begin
+        model.applied[d].push_back(hdrs[h]);
+        model.applied_cycle[d].push_back(shown + 10);
+      end
+    end
+    for (int n = model.items[d].size() - 1; n >= 0 && last == 0; n--) begin
+      last = model.items[d][n].gap ? model.items[d][n].ot_seen[0] : model.items[d][n].ot_seen[3];
+    end
+    for (int k = 0; k < 4; k++) begin
+      item.beat_shown[k] = shown + k;
+      item.ot_seen[k] = ts - 2 * (3 - k) > last ? ts - 2 * (3 - k) : last;
+      last = item.ot_seen[k];
+    end
+    item.shown_at = shown + 3;
+    model.items[d].push_back(item);
+    return item;
+  endfunction
+
+  function blm_txn_item marker(int d, int seq, longint decided, longint shown);
+    blm_txn_item item = new();
+    longint last = 0;
+    item.dir = d;
+    item.gap = 1;
+    item.seq = seq;
+    item.count = 1;
+    item.reason = GAP_LOST;
+    item.ts = shown;
+    item.shown_at = shown;
+    item.decided_ts = decided;
+    for (int n = model.items[d].size() - 1; n >= 0 && last == 0; n--) begin
+      last = model.items[d][n].gap ? model.items[d][n].ot_seen[0] : model.items[d][n].ot_seen[3];
+    end
+    item.ot_seen[0] = decided - 7 > last ? decided - 7 : last;
+    model.items[d].push_back(item);
+    return item;
+  endfunction
+
+  function int expected(event_code_e code, blm_txn_item item);
+    string key = model.key_of(code, item.dir, item.seq, item.ts);
+    return model.expects.exists(key) ? model.expects[key].count : 0;
+  endfunction
+
+  function void same(string what, longint seen, longint wanted);
+    checks++;
+    if (seen != wanted) fail($sformatf("%s: the model gives %0d, the specification %0d", what, seen, wanted));
+  endfunction
+
+  function void finish(string what);
+    model.run_epoch(1_000_000);
+    same({what, ": order errors"}, model.order_errors, 0);
+    foreach (model.order_error_text[k]) $display("%s: %s", what, model.order_error_text[k]);
+    same({what, ": checks not predicted"}, model.unpredicted_total(), 0);
+  endfunction
+
+  // Order times of a held flit, a replay and gap markers
+  function void order_times();
+    blm_txn_item held;
+    blm_txn_item replay;
+    blm_txn_item late;
+    blm_txn_item early;
+    fresh();
+    replay = flit(0, 10, 120, '{});
+    held = flit(0, 11, 50, '{});
+    late = marker(0, 12, 200, 230);
+    early = marker(0, 13, 110, 231);
+    finish("order times");
+    same("replay beat 0", replay.ot[0], 114);
+    same("replay beat 3", replay.ot[3], 120);
+    same("held flit beat 0, raised to the replay", held.ot[0], 120);
+    same("marker decided by arrival 200", late.ot[0], 193);
+    same("marker decided by arrival 110, raised", early.ot[0], 193);
+  endfunction
+
+  // Exact count from the pool: 5-credit writes against a limit of 10
+  function void credit_exact();
+    blm_txn_item writes;
+    fresh(10);
+    void'(flit(1, 0, 100, '{update_hdr(CLASS_POSTED, 10)}));
+    writes = flit(0, 0, 200, '{write_hdr(3), write_hdr(3), write_hdr(3)});
+    finish("credit exact");
+    same("overflows in the flit of three 5-credit writes", expected(EV_CREDIT_OVERFLOW, writes), 1);
+    same("CREDIT_OVERFLOWS dir 0", model.counters[0][TXC_CREDIT], 1);
+    same("UNVERIFIABLE dir 0", model.counters[0][TXC_UNVERIFIABLE], 0);
+  endfunction
+
+  // The update comes after the write in the common order, so the write finds no limit
+  function void credit_order();
+    fresh(10);
+    void'(flit(0, 0, 100, '{write_hdr(0)}));
+    void'(flit(1, 0, 104, '{update_hdr(CLASS_POSTED, 10)}));
+    finish("credit order");
+    same("UNVERIFIABLE dir 0", model.counters[0][TXC_UNVERIFIABLE], 1);
+  endfunction
+
+  // Equal order times: direction 0 first
+  function void ties();
+    blm_txn_item answer;
+    fresh(10);
+    void'(flit(1, 0, 100, '{update_hdr(CLASS_POSTED, 10)}));
+    void'(flit(0, 0, 100, '{write_hdr(0)}));
+    finish("tie, update of dir 1");
+    same("UNVERIFIABLE dir 0", model.counters[0][TXC_UNVERIFIABLE], 1);
+
+    fresh();
+    void'(flit(1, 0, 100, '{read_hdr(7)}));
+    answer = flit(0, 0, 100, '{completion_hdr(7)});
+    finish("tie, read of dir 1");
+    same("unexpected completion of dir 0 at the read's order time", expected(EV_UNEXPECTED_COMPLETION, answer), 1);
+    same("TAG_REUSES dir 1", model.counters[1][TXC_TAG_REUSE], 0);
+  endfunction
+
+  // A limit above the pool gives a lower count: limit 15, pool 10, count from 5
+  function void credit_lower();
+    blm_txn_item over;
+    fresh(10);
+    void'(flit(1, 0, 100, '{update_hdr(CLASS_POSTED, 15)}));
+    void'(flit(0, 0, 200, '{write_hdr(3)}));
+    over = flit(0, 1, 300, '{write_hdr(4)});
+    finish("credit lower");
+    same("UNVERIFIABLE dir 0 (count 10 of 15, lower)", model.counters[0][TXC_UNVERIFIABLE], 1);
+    same("overflow at 16 of 15", expected(EV_CREDIT_OVERFLOW, over), 1);
+  endfunction
+
+  // A gap in dir 0 takes the base of its counts and forgets the limits that its updates carried
+  function void credit_gap();
+    fresh(10);
+    void'(flit(1, 0, 100, '{update_hdr(CLASS_POSTED, 10)}));
+    void'(flit(0, 0, 150, '{update_hdr(CLASS_POSTED, 10), write_hdr(3)}));
+    void'(marker(0, 1, 300, 320));
+    void'(flit(1, 1, 400, '{write_hdr(0)}));
+    void'(flit(0, 2, 500, '{update_hdr(CLASS_POSTED, 15), write_hdr(3)}));
+    finish("credit gap");
+    same("UNVERIFIABLE dir 1 (limit forgotten at the gap of dir 0)", model.counters[1][TXC_UNVERIFIABLE], 1);
+    same("UNVERIFIABLE dir 0 (count seeded by the write from limit 10 and pool 10)", model.counters[0][TXC_UNVERIFIABLE], 0);
+    same("CREDIT_OVERFLOWS dir 0", model.counters[0][TXC_CREDIT], 0);
+  endfunction
+
+  // Completions against their reads, with the 12-bit requester fold
+  function void lengths();
+    blm_txn_item fold_same;
+    blm_txn_item fold_differs;
+    blm_txn_item short_answer;
+    blm_txn_item again;
+    fresh();
+    void'(flit(0, 0, 100, '{read_hdr(1, 3, 16'h1234), read_hdr(2, 3, 16'h1234), read_hdr(3, 3)}));
+    fold_same = flit(1, 0, 200, '{completion_hdr(1, 3, 16'h0235)});
+    fold_differs = flit(1, 1, 300, '{completion_hdr(2, 3, 16'h2234)});
+    short_answer = flit(1, 2, 400, '{completion_hdr(3, 1)});
+    again = flit(1, 3, 500, '{completion_hdr(3, 1)});
+    finish("lengths");
+    same("requester 0x0235 folds like 0x1234", expected(EV_LENGTH_ERROR, fold_same), 0);
+    same("requester 0x2234 folds apart from 0x1234", expected(EV_LENGTH_ERROR, fold_differs), 1);
+    same("len_m1 1 for a read of len_m1 3", expected(EV_LENGTH_ERROR, short_answer), 1);
+    same("second completion of a freed tag", expected(EV_UNEXPECTED_COMPLETION, again), 1);
+    same("LENGTH_ERRORS dir 1", model.counters[1][TXC_LENGTH], 2);
+  endfunction
+
+  // Tag reuse, and timeouts at the due time (floor(r / P) + 4) P with P 256 for CPL_TICK 200.
+  // Reads at order time 1000 are due at 1792, and the reused tag's read at 1110 at 2048.
+  function void tags();
+    blm_txn_item reuse;
+    blm_txn_item before_due;
+    blm_txn_item at_due;
+    fresh(16'h7FFF, 200);
+    model.credit_en = 0;
+    void'(flit(0, 0, 1006, '{read_hdr(1), read_hdr(3)}));
+    void'(flit(0, 1, 1106, '{read_hdr(5)}));
+    reuse = flit(0, 2, 1116, '{read_hdr(5)});
+    before_due = flit(1, 0, 1797, '{completion_hdr(1)});
+    at_due = flit(1, 1, 1798, '{completion_hdr(3)});
+    finish("tags");
+    same("tag reuse in flit 2", expected(EV_TAG_REUSE, reuse), 1);
+    same("completion at order time 1791, one before the due time", expected(EV_UNEXPECTED_COMPLETION, before_due), 0);
+    same("completion at the due time 1792", expected(EV_UNEXPECTED_COMPLETION, at_due), 1);
+    same("timeouts", model.timeouts.size(), 2);
+    if (model.timeouts.size() == 2) begin
+      same("first timeout due time", model.timeouts[0].due, 1792);
+      same("first timeout flit", model.timeouts[0].seq, 0);
+      same("second timeout due time", model.timeouts[1].due, 2048);
+      same("second timeout flit", model.timeouts[1].seq, 2);
+    end
+    same("COMPLETION_TIMEOUTS dir 0", model.counters[0][TXC_TIMEOUT], 2);
+    same("UNVERIFIABLE dir 0 with the credit checks off", model.counters[0][TXC_UNVERIFIABLE], 0);
+  endfunction
+
+  // Doubt from a gap at c = 2000 with P 256 lasts to the end of tick 14, order time 3839
+  function void doubt();
+    blm_txn_item in_doubt;
+    blm_txn_item past_doubt;
+    fresh(16'h7FFF, 256);
+    model.credit_en = 0;
+    void'(marker(1, 0, 2007, 2030));
+    in_doubt = flit(1, 1, 3845, '{completion_hdr(9)});
+    past_doubt = flit(1, 2, 3846, '{completion_hdr(9)});
+    finish("doubt");
+    same("unexpected completion at 3839", expected(EV_UNEXPECTED_COMPLETION, in_doubt), 0);
+    same("unexpected completion at 3840", expected(EV_UNEXPECTED_COMPLETION, past_doubt), 1);
+    same("UNVERIFIABLE dir 1", model.counters[1][TXC_UNVERIFIABLE], 1);
+
+    // A read due inside the doubt times out unverifiable, counted for its own direction
+    fresh(16'h7FFF, 256);
+    model.credit_en = 0;
+    void'(flit(0, 0, 1006, '{read_hdr(4)}));
+    void'(marker(1, 0, 1600, 1620));
+    void'(flit(1, 1, 5000, '{}));
+    finish("timeout in doubt");
+    same("timeouts reported", model.timeouts.size(), 0);
+    same("UNVERIFIABLE dir 0", model.counters[0][TXC_UNVERIFIABLE], 1);
+  endfunction
+
+  // An overrun leaves the last two headers of a beat unchecked, and they are a cause of doubt
+  function void overrun();
+    blm_txn_item evicted;
+    blm_txn_item answer;
+    fresh(16'h7FFF, 256);
+    model.credit_en = 0;
+    model.overrun_allowed = 1;
+    evicted = flit(0, 0, 1006, '{read_hdr(1), read_hdr(2), read_hdr(3)}, 1);
+    answer = flit(1, 0, 1100, '{completion_hdr(2)});
+    finish("overrun");
+    same("EV_CHECK_OVERRUN count", expected(EV_CHECK_OVERRUN, evicted), 2);
+    same("UNCHECKED dir 0", model.counters[0][TXC_UNCHECKED], 2);
+    same("completion of an unchecked read", expected(EV_UNEXPECTED_COMPLETION, answer), 0);
+    same("UNVERIFIABLE dir 1", model.counters[1][TXC_UNVERIFIABLE], 1);
+  endfunction
+
+  // A wrong start in step is a framing error, and its flit loses transactions like a gap
+  function void framing();
+    blm_txn_item wrong;
+    blm_txn_item answer;
+    fresh(16'h7FFF, 256);
+    void'(flit(0, 0, 1006, '{read_hdr(1)}));
+    wrong = flit(0, 1, 1100, '{read_hdr(2)});
+    wrong.start = 1;
+    model.applied[0].pop_back();
+    model.applied_cycle[0].pop_back();
+    answer = flit(1, 0, 1200, '{completion_hdr(3)});
+    finish("framing");
+    same("EV_FRAMING_ERROR", expected(EV_FRAMING_ERROR, wrong), 1);
+    same("unexpected completion in the doubt of the framing error", expected(EV_UNEXPECTED_COMPLETION, answer), 0);
+  endfunction
+
+  virtual task body();
+    order_times();
+    credit_exact();
+    credit_order();
+    ties();
+    credit_lower();
+    credit_gap();
+    lengths();
+    tags();
+    doubt();
+    overrun();
+    framing();
+    $display("[%0d] %s: %0d hand-worked checks compared with the model", env.now, name, checks);
+  endtask
+
+endclass
+
 function automatic blm_test_base make_txn_test(string name, virtual blm_tb_if vif);
   case (name)
     "txn_traffic": begin
@@ -1211,6 +1523,10 @@ function automatic blm_test_base make_txn_test(string name, virtual blm_tb_if vi
     end
     "txn_review_r5": begin
       blm_test_txn_review_r5 test = new(vif);
+      return test;
+    end
+    "txn_model_cases": begin
+      blm_test_txn_model_cases test = new(vif);
       return test;
     end
     "txn_review_r6": begin
