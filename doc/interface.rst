@@ -1258,9 +1258,12 @@ Each item applies as follows, in the common order.
    * - Posted write, read or completion of direction d in class k
      - Its credits are added to the count of d and k (when the count has a
        base), and the check is decided on the count after the addition
-   * - Gap marker, or unchecked headers of an overrun, in direction d
+   * - Gap marker, framing error, or unchecked headers of an overrun, in
+       direction d
      - Every count of d loses its base, and the limits of direction 1-d (those
        that d's updates carried) are forgotten
+   * - Credit update of class 3 that is not a NOP
+     - None
 
 .. list-table::
    :header-rows: 1
@@ -1333,21 +1336,27 @@ watermarks passes its due time.
 Gaps, overruns and doubt
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-A gap marker in direction d, and the unchecked headers of an overrun in d,
-mean that transactions of d are missing. Reads of d that the checker never
-saw make later completions of direction 1-d look unexpected, and completions
-of d that it never saw leave reads of 1-d to time out. Each such item is a
-cause at its order time c (the marker's, or that of the beat whose headers
-were left unchecked), and puts both tables in doubt for every order time t
-from c up to the end of tick ``floor(c / P) + 7``. A flush clears the tables
+A gap marker in direction d, a framing error in d (beat 0 of a flit whose
+``start`` does not match, which the framer shows with ``gap`` set), and the
+unchecked headers of an overrun in d mean that transactions of d are missing.
+Reads of d that the checker never saw make later completions of direction 1-d
+look unexpected, and completions of d that it never saw leave reads of 1-d to
+time out. Each such item is a cause at its order time c (the marker's, or
+that of the beat with ``gap`` set or whose headers were left unchecked), and
+puts both tables in doubt for every check that comes after it in the common
+order at an order time up to the end of tick ``floor(c / P) + 7``. A check of
+the other direction at order time c that comes before the cause, because
+direction 0 wins the tie, is not in doubt. The unchecked headers of a beat
+come after the headers of that beat that the checker applied. A flush clears the tables
 and counts and is a cause for both tables with every order time after it up
 to the end of tick ``floor(f / P) + 7``, where f is the cycle of the flush.
 Reset is no cause, because the link is taken to start after the reset. While
 aging is stopped, P is 256 for doubt.
 
-A tag reuse, unexpected completion or length error found at an order time in
-doubt, and a completion timeout whose due time is in doubt, is counted as
-unverifiable and not reported. A read whose completion was lost in a gap is
+A tag reuse, unexpected completion or length error found in doubt, and a
+completion timeout whose due time D lies from c to the end of tick
+``floor(c / P) + 7`` of a cause at c, is counted as unverifiable and not
+reported. A read whose completion was lost in a gap is
 due within four ticks of the gap, and a completion of a read lost in a gap
 comes before the read is due on a legal link, so the doubt covers both. A
 link with no gap, overrun or flush shows no unverifiable check once every

@@ -138,8 +138,10 @@ class blm_env;
     for (int k = 0; k < 3; k++) begin
       apb.write(pool_regs[k], {16'(cfg.initial_credit[k]), 16'(cfg.initial_credit[k])});
     end
+
+    // Hand the next cycle to the caller's own step loop, so that no cycle goes unstepped
     background_done = 1;
-    @(negedge vif.clk);
+    background_id++;
     $display("[%0d] CREDIT_POOL set to %0d, %0d and %0d credits in both directions", now, cfg.initial_credit[0],
              cfg.initial_credit[1], cfg.initial_credit[2]);
   endtask
@@ -319,11 +321,13 @@ class blm_env;
 
   // Step the link while another task uses the APB port
   bit background_done;
+  int background_id;
 
   task background_steps();
-    while (!background_done) begin
+    int id = background_id;
+    while (!background_done && id == background_id) begin
       @(negedge vif.clk);
-      if (!background_done) cycle_step();
+      if (!background_done && id == background_id) cycle_step();
     end
   endtask
 

@@ -84,6 +84,9 @@ class blm_txn_engine;
 
   bit generate_new;
 
+  // First credit update of each class sent
+  bit update_sent[3];
+
   // Totals
   int unsigned sent_count[4];
   int unsigned received_count[4];
@@ -143,6 +146,7 @@ class blm_txn_engine;
   function void take(int cls, int unsigned cost);
     int room_before = room(cls);
     int beyond;
+    if (!limit_known[cls]) $error("partner %0d: %0d credits of class %0d consumed before its first update", side, cost, cls);
     if (room_before < int'(cost)) begin
       beyond = int'(cost) - (room_before > 0 ? room_before : 0);
       overdraw_left[cls] -= beyond > int'(overdraw_left[cls]) ? overdraw_left[cls] : beyond;
@@ -338,6 +342,10 @@ class blm_txn_engine;
     // Send credit updates next
     for (int c = 0; c < 3; c++) begin
       if (advertise_due[c]) begin
+        if (!update_sent[c] && granted[c] != cfg.initial_credit[c]) begin
+          $error("partner %0d: first update of class %0d grants %0d, the pool is %0d", side, c, granted[c], cfg.initial_credit[c]);
+        end
+        update_sent[c] = 1;
         advertise_due[c] = 0;
         advertised[c] = granted[c];
         dwords.push_back({2'(TXN_CREDIT), 2'(c), 12'd0, 16'(granted[c])});

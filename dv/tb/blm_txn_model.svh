@@ -540,11 +540,25 @@ class blm_txn_model;
 
   // Outstanding-read tables
 
-  // Report a read that timed out, judged at its due time
+  // Free a read that timed out. Its doubt is judged at the end of the epoch, against every cause
+  // at or before its due time.
+  blm_txn_read timed_out[$];
+  int timed_out_dir[$];
+
   function void time_out(int t, int tag);
-    blm_txn_read read = tables[t][tag];
-    longint sweep_at = read.due + OrderLag;
+    timed_out.push_back(tables[t][tag]);
+    timed_out_dir.push_back(t);
     tables[t][tag] = null;
+  endfunction
+
+  function void judge_timeouts();
+    foreach (timed_out[k]) judge_timeout(timed_out_dir[k], timed_out[k]);
+    timed_out.delete();
+    timed_out_dir.delete();
+  endfunction
+
+  function void judge_timeout(int t, blm_txn_read read);
+    longint sweep_at = read.due + OrderLag;
     if (!tag_en) return;
     if (in_doubt(read.due)) begin
       count(t, TXC_UNVERIFIABLE, sweep_at);
@@ -737,6 +751,8 @@ class blm_txn_model;
     end
     cause_from.delete();
     cause_to.delete();
+    timed_out.delete();
+    timed_out_dir.delete();
     if (flush_cause >= 0) begin
       longint p = period() == 0 ? 256 : period();
       cause_from.push_back(flush_cause + 1);
@@ -778,6 +794,7 @@ class blm_txn_model;
     epoch_cut = flushed;
     run(end_at, 0);
     close_tables();
+    judge_timeouts();
     for (int d = 0; d < NumDir; d++) begin
       items[d].delete();
       applied[d].delete();

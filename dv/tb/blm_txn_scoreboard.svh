@@ -35,8 +35,9 @@ class blm_txn_scoreboard;
   blm_ref_code_pkg::flit_t flit_data[NumDir];
   longint flits_seen[NumDir];
 
-  // Every flit shown, for the tests
+  // Every flit shown, for the tests, and by direction, sequence and arrival
   blm_txn_item shown[NumDir][$];
+  blm_txn_item shown_by_key[string];
   longint markers_seen[NumDir];
 
   // Arrival times of deciding flits reported before their markers were shown, by direction and sequence
@@ -120,6 +121,7 @@ class blm_txn_scoreboard;
     end
     model.items[d].push_back(item);
     shown[d].push_back(item);
+    shown_by_key[$sformatf("%0d/%0d/%0d", d, item.seq, item.ts)] = item;
     building[d] = null;
     flits_seen[d]++;
   endfunction
@@ -216,6 +218,10 @@ class blm_txn_scoreboard;
       end
 
       if (!worst_latency.exists(code) || latency > worst_latency[code]) worst_latency[code] = latency;
+      if (latency > cfg.latency_limit && !waited_for_hold(ev.dir, ev.seq, ev.ts, seen[k].at)) begin
+        fail($sformatf("%s dir %0d seq %0d reported %0d cycles after its ts %0d, with no hold on the way", code.name(), ev.dir,
+                       ev.seq, latency, ev.ts));
+      end
       key = model.key_of(code, ev.dir, ev.seq, ev.ts);
       if (!model.expects.exists(key)) begin
         fail($sformatf("%s dir %0d seq %0d count %0d ts %0d at %0d is not predicted", code.name(), ev.dir, ev.seq, ev.count,
@@ -257,6 +263,18 @@ class blm_txn_scoreboard;
       fail($sformatf("%0d order time and application errors in all, the first %0d shown above", model.order_errors,
                      model.order_error_text.size()));
     end
+  endfunction
+
+  // Whether a flit waited in the hold, or behind a held flit of the other direction shown before
+  // its event, in which cases its latency is measured apart
+  function bit waited_for_hold(int d, int seq, longint ts, longint at);
+    string key = $sformatf("%0d/%0d/%0d", d, seq, ts);
+    if (shown_by_key.exists(key) && shown_by_key[key].beat_shown[0] - ts > OrderLag) return 1;
+    foreach (shown[1-d][k]) begin
+      blm_txn_item other = shown[1-d][k];
+      if (other.beat_shown[0] >= ts && other.beat_shown[0] <= at && other.beat_shown[0] - other.ts > OrderLag) return 1;
+    end
+    return 0;
   endfunction
 
   function void clear_stats(longint now);
