@@ -86,6 +86,7 @@ class blm_env;
     in_flight[rec.dir].push_back(rec);
     sb.record_arrival(rec);
     sb.shadow.record_arrival(rec);
+    txn_sb.flit_arrived(rec);
     last_flit_end[rec.dir] = cycle;
   endfunction
 

@@ -48,6 +48,11 @@ class blm_txn_beat;
   bit loss;
   blm_txn_header headers[$];
   int unchecked;
+
+  // How the unchecked headers are reported: -1 in an event of the beat's own flit with a cause of
+  // their own, above 0 the count of an event that also carries later beats, 0 for a beat merged
+  // into an earlier entry, -2 for a cause of its own counted in an earlier beat's event
+  int overrun = -1;
 endclass
 
 // Predicted count of one flit-shown event
@@ -121,6 +126,9 @@ class blm_txn_model;
   logic [31:0] applied[NumDir][$];
   longint applied_cycle[NumDir][$];
 
+  // EV_CHECK_OVERRUN events of the epoch as presented, which show how evicted beats were merged
+  event_t overruns[NumDir][$];
+
   // Cause of doubt left by the last flush, at its cycle
   longint flush_cause = -1;
 
@@ -141,9 +149,18 @@ class blm_txn_model;
   int order_errors;
   string order_error_text[$];
 
-  // Counts that land within `clear_margin` cycles of a clear of the statistics are not predicted
+  // Cycle of the last clear of the statistics. A count whose increment may land on either side of
+  // it is not predicted.
   longint stats_from = -1000000;
-  localparam int ClearMargin = 128;
+  localparam int ClearSlack = 4;
+
+  // Latest cycles after its cause at which a unit's increment reaches the counters: a framer count
+  // once its beat is first shown at the framer's output, a checker count once its header is
+  // applied, a timeout once the sweep finds it
+  localparam int FrameLag = 3;
+  localparam int FrameStall = 64;
+  localparam int CheckLag = 8;
+  localparam int SweepCycles = 64;
 
   bit debug = $test$plusargs("txn_debug");
 
@@ -203,15 +220,20 @@ class blm_txn_model;
     if (order_error_text.size() < 20) order_error_text.push_back(text);
   endfunction
 
-  // Count a statistics increment made near cycle `at`
-  function void count(int d, txn_counter_e counter, longint at, int amount = 1);
+  // Count a statistics increment made between cycles lo and hi
+  function void count(int d, txn_counter_e counter, longint lo, longint hi, int amount = 1);
     if (amount == 0) return;
-    if (at < stats_from - ClearMargin) return;
-    if (at <= stats_from + ClearMargin) begin
-      not_predicted($sformatf("%s counted within %0d cycles of a clear", counter.name(), ClearMargin), at);
+    if (hi < stats_from - ClearSlack) return;
+    if (lo <= stats_from + ClearSlack) begin
+      not_predicted($sformatf("%s counted from %0d to %0d, across a clear", counter.name(), lo, hi), lo);
       return;
     end
     counters[d][counter] += amount;
+  endfunction
+
+  // Count a checker increment of a header
+  function void count_check(int d, txn_counter_e counter, blm_txn_header header);
+    count(d, counter, header.applied_at, header.applied_at + CheckLag);
   endfunction
 
   function string key_of(event_code_e code, int dir, int seq, longint ts);
@@ -247,6 +269,8 @@ class blm_txn_model;
       if (item.gap) begin
         if (item.decided_ts >= 0) begin
           item.ot[0] = item.decided_ts - 7 > last ? item.decided_ts - 7 : last;
+          if (debug) $display("txn model: dir %0d %s marker at %0d shown %0d, decided by the flit that arrived at %0d", d,
+                              item.reason.name(), item.seq, item.shown_at, item.decided_ts);
           if (item.ot[0] != item.ot_seen[0]) begin
             order_error($sformatf("dir %0d gap marker at %0d shown %0d: ot %0d, the model forms %0d", d, item.seq,
                                   item.shown_at, item.ot_seen[0], item.ot[0]));
@@ -343,8 +367,9 @@ class blm_txn_model;
           if (debug) $display("txn model: dir %0d flit %0d ts %0d start %0d, expected %0d", d, item.seq, item.ts,
                               item.start, expected);
           expect_event(EV_FRAMING_ERROR, item, 1);
-          count(d, TXC_FRAMING, item.beat_shown[3]);
-          count(d, TXC_UNCHECKED, item.beat_shown[0], item.start < PayloadDwords ? headers_from(item, item.start) : 0);
+          count(d, TXC_FRAMING, item.beat_shown[3] + FrameLag, item.beat_shown[3] + FrameLag + FrameStall);
+          count(d, TXC_UNCHECKED, item.beat_shown[0] + FrameLag, item.beat_shown[0] + FrameLag + FrameStall,
+                item.start < PayloadDwords ? headers_from(item, item.start) : 0);
           flit_beats[0].loss = 1;
           in_step = 0;
         end else if (data_left >= PayloadDwords) begin
@@ -374,7 +399,6 @@ class blm_txn_model;
           header.flit = item;
           headers[d].push_back(header);
           flit_beats[beat].headers.push_back(header);
-          count(d, TXC_HEADERS, header.shown_at);
         end
         data_left = dword[31:30] inside {TXN_WRITE, TXN_COMPLETION} ? dword[29:24] + 1 : 0;
         take = data_left < PayloadDwords - pos ? data_left : PayloadDwords - pos;
@@ -440,6 +464,49 @@ class blm_txn_model;
     if (!overrun_allowed && waiting < 30) begin
       order_error($sformatf("dir %0d flit %0d beat shown %0d: %0d headers unchecked with only %0d flits waiting in the hold",
                             beat.dir, beat.item.seq, beat.shown_at, beat.unchecked, waiting));
+    end
+  endfunction
+
+  // Merge evicted beats as the overrun events show. The unchecked headers of beats evicted behind a
+  // full group queue share one entry, reported in the event of the first of them.
+  function void merge_overruns(int d);
+    int next = 0;
+    foreach (overruns[d][k]) begin
+      event_t ev = overruns[d][k];
+      int total = 0;
+      int first = -1;
+      for (int b = next; b < beats[d].size(); b++) begin
+        if (beats[d][b].unchecked == 0) continue;
+        if (!beats[d][b].item.gap && beats[d][b].item.seq == ev.seq && beats[d][b].item.ts == longint'(ev.ts)) begin
+          first = b;
+          break;
+        end
+        order_error($sformatf("dir %0d flit %0d ts %0d: %0d unchecked headers that no EV_CHECK_OVERRUN reports", d,
+                              beats[d][b].item.seq, beats[d][b].item.ts, beats[d][b].unchecked));
+        beats[d][b].overrun = beats[d][b].unchecked;
+      end
+      if (first < 0) begin
+        order_error($sformatf("EV_CHECK_OVERRUN dir %0d seq %0d ts %0d count %0d matches no evicted beat", d, ev.seq, ev.ts,
+                              ev.count));
+        continue;
+      end
+      beats[d][first].overrun = 0;
+      next = first;
+      while (next < beats[d].size() && total < ev.count) begin
+        blm_txn_beat beat = beats[d][next];
+        if (beat.unchecked > 0) begin
+          total += beat.unchecked;
+
+          // A beat that took a group found room in the queue, so its rest is an entry of its own
+          beat.overrun = next != first && beat.unchecked < beat.headers.size() ? -2 : 0;
+        end
+        next++;
+      end
+      beats[d][first].overrun = total;
+      if (total != ev.count && !(ev.count == 255 && total > 255)) begin
+        order_error($sformatf("EV_CHECK_OVERRUN dir %0d seq %0d ts %0d counts %0d, the evicted beats from it leave %0d unchecked",
+                              d, ev.seq, ev.ts, ev.count, total));
+      end
     end
   endfunction
 
@@ -529,12 +596,14 @@ class blm_txn_model;
     if (base[d][k] != BASE_NONE && limit_known[d][k] && 16'(limit[d][k] - used[d][k]) >= 32000) wrap_exposed[d]++;
     if (!credit_en) return;
     if (base[d][k] == BASE_NONE || !limit_known[d][k]) begin
-      count(d, TXC_UNVERIFIABLE, header.applied_at);
+      count_check(d, TXC_UNVERIFIABLE, header);
     end else if (beyond(used[d][k], limit[d][k])) begin
+      if (debug) $display("txn model: dir %0d flit %0d ts %0d ot %0d class %0d count %0d (%s) beyond limit %0d", d, header.seq,
+                          header.ts, header.ot, k, used[d][k], base[d][k].name(), limit[d][k]);
       overflows++;
-      count(d, TXC_CREDIT, header.applied_at);
+      count_check(d, TXC_CREDIT, header);
     end else if (base[d][k] == BASE_LOWER) begin
-      count(d, TXC_UNVERIFIABLE, header.applied_at);
+      count_check(d, TXC_UNVERIFIABLE, header);
     end
   endfunction
 
@@ -561,7 +630,7 @@ class blm_txn_model;
     longint sweep_at = read.due + OrderLag;
     if (!tag_en) return;
     if (in_doubt(read.due)) begin
-      count(t, TXC_UNVERIFIABLE, sweep_at);
+      count(t, TXC_UNVERIFIABLE, sweep_at - 8, sweep_at + SweepCycles + 16);
       return;
     end
     begin
@@ -573,7 +642,7 @@ class blm_txn_model;
       if (!predicted.exists(EV_COMPLETION_TIMEOUT)) predicted[EV_COMPLETION_TIMEOUT] = 0;
       predicted[EV_COMPLETION_TIMEOUT]++;
     end
-    count(t, TXC_TIMEOUT, sweep_at);
+    count(t, TXC_TIMEOUT, sweep_at - 8, sweep_at + SweepCycles + 16);
   endfunction
 
   // Find the reads of both tables that are due at or before t. next_due is a lower bound on the
@@ -603,10 +672,10 @@ class blm_txn_model;
     blm_txn_read read = new();
     longint p = period();
     if (tables[t][tag] != null && tag_en) begin
-      if (in_doubt(header.ot)) count(header.dir, TXC_UNVERIFIABLE, header.applied_at);
+      if (in_doubt(header.ot)) count_check(header.dir, TXC_UNVERIFIABLE, header);
       else begin
         reuses++;
-        count(header.dir, TXC_TAG_REUSE, header.applied_at);
+        count_check(header.dir, TXC_TAG_REUSE, header);
       end
     end
     read.seq = header.seq;
@@ -625,16 +694,16 @@ class blm_txn_model;
     tables[t][tag] = null;
     if (!tag_en) return;
     if (read == null) begin
-      if (in_doubt(header.ot)) count(header.dir, TXC_UNVERIFIABLE, header.applied_at);
+      if (in_doubt(header.ot)) count_check(header.dir, TXC_UNVERIFIABLE, header);
       else begin
         unexpected++;
-        count(header.dir, TXC_UNEXPECTED, header.applied_at);
+        count_check(header.dir, TXC_UNEXPECTED, header);
       end
     end else if (read.len != header.dword[29:24] || read.fold != fold_of(header.dword[15:0])) begin
-      if (in_doubt(header.ot)) count(header.dir, TXC_UNVERIFIABLE, header.applied_at);
+      if (in_doubt(header.ot)) count_check(header.dir, TXC_UNVERIFIABLE, header);
       else begin
         length_errors++;
-        count(header.dir, TXC_LENGTH, header.applied_at);
+        count_check(header.dir, TXC_LENGTH, header);
       end
     end
   endfunction
@@ -693,8 +762,12 @@ class blm_txn_model;
         endcase
       end
       if (beat.unchecked > 0) begin
-        count(beat.dir, TXC_UNCHECKED, beat.shown_at, beat.unchecked);
-        flit_overruns[beat.dir] += beat.unchecked;
+        count(beat.dir, TXC_UNCHECKED, beat.shown_at + FrameLag, beat.shown_at + FrameLag + FrameStall, beat.unchecked);
+      end
+      if (beat.overrun > 0 || (beat.overrun == -1 && beat.unchecked > 0)) begin
+        flit_overruns[beat.dir] += beat.overrun > 0 ? beat.overrun : beat.unchecked;
+      end
+      if (beat.overrun > 0 || (beat.overrun < 0 && beat.unchecked > 0)) begin
         add_cause(beat.ot);
         lose_credits(beat.dir);
       end
@@ -703,7 +776,6 @@ class blm_txn_model;
   endfunction
 
   // Reads whose due time falls near the end of the epoch may or may not have been swept
-  localparam int SweepCycles = 64;
 
   function void close_tables();
     longint sure = epoch_end - OrderLag - SweepCycles - 16;
@@ -765,6 +837,7 @@ class blm_txn_model;
         shadow.items[d] = items[d];
         shadow.applied[d] = applied[d];
         shadow.applied_cycle[d] = applied_cycle[d];
+        shadow.overruns[d] = overruns[d];
       end
       shadow.flush_cause = flush_cause;
       shadow.run(end_at, 0);
@@ -774,7 +847,14 @@ class blm_txn_model;
     for (int d = 0; d < NumDir; d++) form_order_times(d);
     for (int d = 0; d < NumDir; d++) frame_direction(d);
     for (int d = 0; d < NumDir; d++) match_applied(d);
+    for (int d = 0; d < NumDir; d++) begin
+      foreach (headers[d][h]) begin
+        longint first = headers[d][h].shown_at + FrameLag;
+        count(d, TXC_HEADERS, first, headers[d][h].applied_at >= 0 ? headers[d][h].applied_at : first + FrameStall);
+      end
+    end
     for (int d = 0; d < NumDir; d++) foreach (beats[d][b]) judge_unchecked(beats[d][b]);
+    for (int d = 0; d < NumDir; d++) merge_overruns(d);
     sort_order();
     apply_order();
   endfunction
@@ -799,6 +879,7 @@ class blm_txn_model;
       items[d].delete();
       applied[d].delete();
       applied_cycle[d].delete();
+      overruns[d].delete();
     end
     flush_cause = flushed ? end_at : -1;
   endfunction

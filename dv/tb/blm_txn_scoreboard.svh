@@ -1,5 +1,14 @@
 // Framer and checker scoreboard
 
+// Flit that reached the monitor's input, as the testbench sent it
+class blm_txn_arrival;
+  longint ts;
+  int seq;
+  int ack;
+  bit payload;
+  bit good;
+endclass
+
 // Event of the framer or checker as presented
 class blm_txn_seen;
   event_t ev;
@@ -13,6 +22,7 @@ class blm_txn_scoreboard;
   //   observe_trig(d, slots, now)       every cycle, check_trig_txn of direction d
   //   observe_event(ev, now)            every event of the framer and checker
   //   marker_decided(d, seq, arrival)   arrival time of the flit that decided a gap marker
+  //   flit_arrived(rec)                 every flit at the monitor's input, with its arrival time
   //   on_reset(why, now)                "reset" or "flush", closes the epoch
   //   settle_cycles(now)                cycles to run before final_checks so that no timeout is open
   //   final_checks(now), check_counters(apb), report()
@@ -42,6 +52,11 @@ class blm_txn_scoreboard;
 
   // Arrival times of deciding flits reported before their markers were shown, by direction and sequence
   longint decided_pending[NumDir][int];
+
+  // Flits that reached the monitor since the last reset, and the markers whose deciding flit was
+  // found among them
+  blm_txn_arrival arrivals[NumDir][$];
+  int markers_inferred;
 
   // Events of the framer and checker
   blm_txn_seen seen[$];
@@ -95,6 +110,9 @@ class blm_txn_scoreboard;
       if (decided_pending[d].exists(item.seq)) begin
         item.decided_ts = decided_pending[d][item.seq];
         decided_pending[d].delete(item.seq);
+      end else begin
+        item.decided_ts = deciding_arrival(d, item, now);
+        if (item.decided_ts >= 0) markers_inferred++;
       end
       model.items[d].push_back(item);
       markers_seen[d]++;
@@ -126,6 +144,46 @@ class blm_txn_scoreboard;
     flits_seen[d]++;
   endfunction
 
+  function void flit_arrived(blm_flit_rec rec);
+    blm_txn_arrival entry = new();
+    entry.ts = rec.arrival_ts;
+    entry.seq = rec.hdr.seq;
+    entry.ack = rec.hdr.ack;
+    entry.payload = rec.payload;
+    entry.good = rec.tap_good && !rec.forged_ack;
+    arrivals[rec.dir].push_back(entry);
+  endfunction
+
+  // Arrival of the flit that decided a gap marker shown at `now`, or -1 where the testbench cannot
+  // tell. A lost gap is decided by the earliest good flit of the other direction in the run of
+  // flits whose ack is not behind the marker's sequence. An overflow gap is decided by the earliest
+  // good payload flit of the direction, within the last 4,000 cycles, beyond the window from it.
+  // The flit whose ack placed a realigned direction is not known.
+  function longint deciding_arrival(int d, blm_txn_item marker, longint now);
+    longint found = -1;
+    case (marker.reason)
+      GAP_LOST: begin
+        for (int n = arrivals[1-d].size() - 1; n >= 0; n--) begin
+          blm_txn_arrival flit = arrivals[1-d][n];
+          if (flit.ts > now || !flit.good) continue;
+          if (seq_behind(flit.ack, marker.seq)) break;
+          found = flit.ts;
+        end
+      end
+      GAP_OVERFLOW: begin
+        for (int n = arrivals[d].size() - 1; n >= 0; n--) begin
+          blm_txn_arrival flit = arrivals[d][n];
+          int ahead = seq_dist(flit.seq, marker.seq);
+          if (flit.ts < now - 4000) break;
+          if (flit.ts > now || !flit.good || !flit.payload) continue;
+          if (ahead >= HoldWindow && ahead < 512) found = flit.ts;
+        end
+      end
+      default: found = -1;
+    endcase
+    return found;
+  endfunction
+
   function void observe_trig(int d, txn_slots_t slots, longint now);
     for (int k = 0; k < CheckSlots; k++) begin
       if (slots.valid[k] !== 1'b1) continue;
@@ -150,6 +208,7 @@ class blm_txn_scoreboard;
     entry.ev = ev;
     entry.at = now;
     seen.push_back(entry);
+    if (ev.code == EV_CHECK_OVERRUN) model.overruns[ev.dir].push_back(ev);
   endfunction
 
   // Close the epoch at a reset or flush
@@ -159,6 +218,7 @@ class blm_txn_scoreboard;
     for (int d = 0; d < NumDir; d++) begin
       building[d] = null;
       decided_pending[d].delete();
+      if (why == "reset") arrivals[d].delete();
     end
   endfunction
 
@@ -290,6 +350,7 @@ class blm_txn_scoreboard;
       return;
     end
     match_events();
+    if (unpredicted() != 0) fail($sformatf("the model could not predict %0d checks", unpredicted()));
   endfunction
 
   // Compare the framer and checker counters with the model
@@ -337,7 +398,8 @@ class blm_txn_scoreboard;
       $display("transactions: %s predicted %0d, worst latency %0d cycles", code.name(), model.predicted[code],
                worst_latency.exists(code) ? worst_latency[code] : -1);
     end
-    $display("transactions: gap order times not predicted: %0d", model.gap_ot_unpredicted);
+    $display("transactions: gap order times not predicted: %0d, %0d found from the flits at the input",
+             model.gap_ot_unpredicted, markers_inferred);
     foreach (model.unpredicted_by[why]) $display("transactions: not predicted: %0d %s", model.unpredicted_by[why], why);
     $display("transactions: checks not predicted by the model: %0d", unpredicted());
     $display("transaction scoreboard: %0d errors", errors);
