@@ -1398,6 +1398,41 @@ class blm_test_txn_model_cases extends blm_test_base;
     same("UNVERIFIABLE dir 1", model.counters[1][TXC_UNVERIFIABLE], 1);
   endfunction
 
+  // Beats evicted behind a full group queue share one entry, reported in the event of the first
+  function void merged_overrun();
+    blm_txn_item first;
+    blm_txn_item second;
+    event_t ev = '0;
+    fresh(16'h7FFF, 256);
+    model.credit_en = 0;
+    model.overrun_allowed = 1;
+    first = flit(0, 0, 1006, '{read_hdr(1), read_hdr(2), read_hdr(3)}, 1);
+    second = flit(0, 1, 1015, '{read_hdr(4), read_hdr(5)}, 0);
+    ev.code = EV_CHECK_OVERRUN;
+    ev.seq = 0;
+    ev.ts = 1006;
+    ev.count = 4;
+    model.overruns[0].push_back(ev);
+    finish("merged overrun");
+    same("EV_CHECK_OVERRUN of the first flit", expected(EV_CHECK_OVERRUN, first), 4);
+    same("EV_CHECK_OVERRUN of the second flit", expected(EV_CHECK_OVERRUN, second), 0);
+    same("UNCHECKED dir 0", model.counters[0][TXC_UNCHECKED], 4);
+
+    fresh(16'h7FFF, 256);
+    model.credit_en = 0;
+    model.overrun_allowed = 1;
+    first = flit(0, 0, 1006, '{read_hdr(1), read_hdr(2), read_hdr(3)}, 1);
+    second = flit(0, 1, 1015, '{read_hdr(4), read_hdr(5)}, 0);
+    ev.count = 2;
+    model.overruns[0].push_back(ev);
+    ev.seq = 1;
+    ev.ts = 1015;
+    model.overruns[0].push_back(ev);
+    finish("separate overruns");
+    same("EV_CHECK_OVERRUN of the first flit", expected(EV_CHECK_OVERRUN, first), 2);
+    same("EV_CHECK_OVERRUN of the second flit", expected(EV_CHECK_OVERRUN, second), 2);
+  endfunction
+
   // A wrong start in step is a framing error, and its flit loses transactions like a gap
   function void framing();
     blm_txn_item wrong;
@@ -1425,6 +1460,7 @@ class blm_test_txn_model_cases extends blm_test_base;
     tags();
     doubt();
     overrun();
+    merged_overrun();
     framing();
     $display("[%0d] %s: %0d hand-worked checks compared with the model", env.now, name, checks);
   endtask
