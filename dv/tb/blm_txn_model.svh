@@ -49,6 +49,15 @@ class blm_txn_beat;
   blm_txn_header headers[$];
   int unchecked;
 
+  // Framer results of the beat's flit: a framing error shown with beat 3, skipped headers with beat 0
+  bit framing_error;
+  int skipped;
+
+  // Cycles in which the beat was first shown at the framer's output and left it, -1 if never
+  longint first_shown = -1;
+  longint left_at = -1;
+  bit evicted;
+
   // How the unchecked headers are reported: -1 in an event of the beat's own flit with a cause of
   // their own, above 0 the count of an event that also carries later beats, 0 for a beat merged
   // into an earlier entry, -2 for a cause of its own counted in an earlier beat's event
@@ -126,6 +135,10 @@ class blm_txn_model;
   logic [31:0] applied[NumDir][$];
   longint applied_cycle[NumDir][$];
 
+  // Cycles in which an item left the framer of each direction, and whether it was evicted
+  longint leave_cycle[NumDir][$];
+  bit leave_evict[NumDir][$];
+
   // EV_CHECK_OVERRUN events of the epoch as presented, which show how evicted beats were merged
   event_t overruns[NumDir][$];
 
@@ -134,6 +147,9 @@ class blm_txn_model;
 
   // Overruns are legal only where a test allows them or the rebuilder must make room
   bit overrun_allowed;
+
+  // Judge the framer's ready and evictions from its arrivals and departures
+  bit check_framer = 1;
 
   // Results
   blm_txn_expect expects[string];
@@ -154,11 +170,8 @@ class blm_txn_model;
   longint stats_from = -1000000;
   localparam int ClearSlack = 4;
 
-  // Latest cycles after its cause at which a unit's increment reaches the counters: a framer count
-  // once its beat is first shown at the framer's output, a checker count once its header is
-  // applied, a timeout once the sweep finds it
-  localparam int FrameLag = 3;
-  localparam int FrameStall = 64;
+  // Latest cycles after its cause at which a checker increment reaches the counters: once its
+  // header is applied, or once the sweep finds a timeout
   localparam int CheckLag = 8;
   localparam int SweepCycles = 64;
 
@@ -225,7 +238,9 @@ class blm_txn_model;
     if (amount == 0) return;
     if (hi < stats_from - ClearSlack) return;
     if (lo <= stats_from + ClearSlack) begin
-      not_predicted($sformatf("%s counted from %0d to %0d, across a clear", counter.name(), lo, hi), lo);
+      if (debug) $display("txn model: %s of dir %0d counted from %0d to %0d, across the clear at %0d", counter.name(), d, lo,
+                          hi, stats_from);
+      not_predicted($sformatf("%s counted across a clear of the statistics", counter.name()), lo);
       return;
     end
     counters[d][counter] += amount;
@@ -366,10 +381,8 @@ class blm_txn_model;
         if (item.start != expected) begin
           if (debug) $display("txn model: dir %0d flit %0d ts %0d start %0d, expected %0d", d, item.seq, item.ts,
                               item.start, expected);
-          expect_event(EV_FRAMING_ERROR, item, 1);
-          count(d, TXC_FRAMING, item.beat_shown[3] + FrameLag, item.beat_shown[3] + FrameLag + FrameStall);
-          count(d, TXC_UNCHECKED, item.beat_shown[0] + FrameLag, item.beat_shown[0] + FrameLag + FrameStall,
-                item.start < PayloadDwords ? headers_from(item, item.start) : 0);
+          flit_beats[3].framing_error = 1;
+          flit_beats[0].skipped = item.start < PayloadDwords ? headers_from(item, item.start) : 0;
           flit_beats[0].loss = 1;
           in_step = 0;
         end else if (data_left >= PayloadDwords) begin
@@ -448,22 +461,103 @@ class blm_txn_model;
     return found > farthest ? found : farthest;
   endfunction
 
-  // Judge the unchecked headers of a beat. The release goes ahead without the ready only while the
-  // rebuilder must make room, which needs at least 34 flits waiting or a window nearly full. A beat
-  // released that way can be evicted a few cycles later, so four flits of margin are allowed.
+  // Follow the framer's output from the cycles in which items reached it (the stream) and left it
+  // (check_frame_take or frame_check_evict). An item is first shown at max(a + 2, L + 1), and the
+  // ready of cycle t + 1 is high when the items held at the end of cycle t and the ready of cycle t
+  // are at most three. An item that reached the framer while the ready of the cycle before was low
+  // was released without the ready, which the rebuilder does only to make room, and an eviction
+  // must meet an arrival while the framer holds four.
+  function void time_framer(int d, bit judge);
+    int arrived = 0;
+    int left = 0;
+    bit ready = 1;
+    bit ready_before = 1;
+    longint last_left = -1000;
+    longint t;
+    longint last;
+
+    foreach (beats[d][b]) begin
+      blm_txn_beat beat = beats[d][b];
+      if (b < leave_cycle[d].size()) begin
+        beat.left_at = leave_cycle[d][b];
+        beat.evicted = leave_evict[d][b];
+      end
+      beat.first_shown = beat.shown_at + 2 > last_left + 1 ? beat.shown_at + 2 : last_left + 1;
+      if (beat.left_at < 0) begin
+        // Items behind one that never left were never shown
+        for (int k = b + 1; k < beats[d].size(); k++) beats[d][k].first_shown = -1;
+        break;
+      end
+      if (beat.left_at < beat.first_shown) begin
+        order_error($sformatf("dir %0d flit %0d: an item left the framer at %0d, before it could be shown at %0d", d,
+                              beat.item.seq, beat.left_at, beat.first_shown));
+      end
+      last_left = beat.left_at;
+    end
+    if (leave_cycle[d].size() > beats[d].size()) begin
+      order_error($sformatf("dir %0d: %0d items left the framer, %0d reached it", d, leave_cycle[d].size(), beats[d].size()));
+    end
+
+    if (beats[d].size() == 0 || !judge) return;
+    t = beats[d][0].shown_at;
+    last = epoch_end;
+    while (t <= last && (arrived < beats[d].size() || left < leave_cycle[d].size())) begin
+      int held;
+      bit arrives = arrived < beats[d].size() && beats[d][arrived].shown_at == t;
+
+      // Judge an item released while the ready was low
+      if (arrives && !ready_before && !overrun_allowed) begin
+        blm_txn_beat beat = beats[d][arrived];
+        int waiting = waiting_at(d, t);
+        if (waiting < 30) begin
+          order_error($sformatf("dir %0d flit %0d: released at %0d without the framer's ready with only %0d flits waiting in the hold",
+                                d, beat.item.seq, t - 1, waiting));
+        end
+      end
+
+      // An eviction needs an arrival while four items are held
+      if (left < leave_cycle[d].size() && leave_cycle[d][left] == t && leave_evict[d][left]) begin
+        if (!arrives || arrived - left != 4) begin
+          order_error($sformatf("dir %0d: frame_check_evict at %0d with %0d items held and %s", d, t, arrived - left,
+                                arrives ? "an arrival" : "no arrival"));
+        end
+      end
+      if (arrives) arrived++;
+      if (left < leave_cycle[d].size() && leave_cycle[d][left] == t) left++;
+      held = arrived - left;
+      if (held > 4) begin
+        order_error($sformatf("dir %0d: the framer holds %0d items at %0d", d, held, t));
+        break;
+      end
+      ready_before = ready;
+      ready = held + ready <= 3;
+
+      // Skip idle stretches
+      if (held == 0 && ready) begin
+        longint next = last + 1;
+        if (arrived < beats[d].size() && beats[d][arrived].shown_at < next) next = beats[d][arrived].shown_at;
+        if (left < leave_cycle[d].size() && leave_cycle[d][left] < next) next = leave_cycle[d][left];
+        t = next > t + 1 ? next : t + 1;
+        ready_before = 1;
+      end else begin
+        t++;
+      end
+    end
+  endfunction
+
+  // Headers of a beat that never left the framer were discarded by the flush or are still held,
+  // and only an evicted beat can leave headers unchecked
   function void judge_unchecked(blm_txn_beat beat);
-    int waiting;
     if (beat.unchecked == 0) return;
-    if (epoch_cut && beat.shown_at >= epoch_end - 8) begin
-      // The flush discards what the framer holds, so these headers are neither checked nor counted
-      not_predicted("headers shown within 8 cycles of a flush", beat.shown_at);
+    if (beat.left_at < 0) begin
+      if (!epoch_cut) order_error($sformatf("dir %0d flit %0d: %0d headers never left the framer", beat.dir, beat.item.seq,
+                                            beat.unchecked));
       beat.unchecked = 0;
       return;
     end
-    waiting = waiting_at(beat.dir, beat.shown_at);
-    if (!overrun_allowed && waiting < 30) begin
-      order_error($sformatf("dir %0d flit %0d beat shown %0d: %0d headers unchecked with only %0d flits waiting in the hold",
-                            beat.dir, beat.item.seq, beat.shown_at, beat.unchecked, waiting));
+    if (!beat.evicted) begin
+      order_error($sformatf("dir %0d flit %0d: the checker took a beat at %0d and applied only %0d of its %0d headers",
+                            beat.dir, beat.item.seq, beat.left_at, beat.headers.size() - beat.unchecked, beat.headers.size()));
     end
   endfunction
 
@@ -762,7 +856,7 @@ class blm_txn_model;
         endcase
       end
       if (beat.unchecked > 0) begin
-        count(beat.dir, TXC_UNCHECKED, beat.shown_at + FrameLag, beat.shown_at + FrameLag + FrameStall, beat.unchecked);
+        count(beat.dir, TXC_UNCHECKED, beat.left_at, beat.left_at + CheckLag, beat.unchecked);
       end
       if (beat.overrun > 0 || (beat.overrun == -1 && beat.unchecked > 0)) begin
         flit_overruns[beat.dir] += beat.overrun > 0 ? beat.overrun : beat.unchecked;
@@ -838,6 +932,8 @@ class blm_txn_model;
         shadow.applied[d] = applied[d];
         shadow.applied_cycle[d] = applied_cycle[d];
         shadow.overruns[d] = overruns[d];
+        shadow.leave_cycle[d] = leave_cycle[d];
+        shadow.leave_evict[d] = leave_evict[d];
       end
       shadow.flush_cause = flush_cause;
       shadow.run(end_at, 0);
@@ -847,10 +943,17 @@ class blm_txn_model;
     for (int d = 0; d < NumDir; d++) form_order_times(d);
     for (int d = 0; d < NumDir; d++) frame_direction(d);
     for (int d = 0; d < NumDir; d++) match_applied(d);
+    for (int d = 0; d < NumDir; d++) time_framer(d, check_framer);
     for (int d = 0; d < NumDir; d++) begin
-      foreach (headers[d][h]) begin
-        longint first = headers[d][h].shown_at + FrameLag;
-        count(d, TXC_HEADERS, first, headers[d][h].applied_at >= 0 ? headers[d][h].applied_at : first + FrameStall);
+      foreach (beats[d][b]) begin
+        blm_txn_beat beat = beats[d][b];
+        if (beat.first_shown < 0 || (epoch_cut && beat.first_shown >= epoch_end)) continue;
+        count(d, TXC_HEADERS, beat.first_shown + 1, beat.first_shown + 1, beat.headers.size());
+        count(d, TXC_UNCHECKED, beat.first_shown + 1, beat.first_shown + 1, beat.skipped);
+        if (beat.framing_error) begin
+          expect_event(EV_FRAMING_ERROR, beat.item, 1);
+          count(d, TXC_FRAMING, beat.first_shown + 1, beat.first_shown + 1);
+        end
       end
     end
     for (int d = 0; d < NumDir; d++) foreach (beats[d][b]) judge_unchecked(beats[d][b]);
@@ -865,6 +968,7 @@ class blm_txn_model;
     tag_en = from.tag_en;
     credit_pool = from.credit_pool;
     overrun_allowed = from.overrun_allowed;
+    check_framer = from.check_framer;
     stats_from = from.stats_from;
   endfunction
 
@@ -880,6 +984,8 @@ class blm_txn_model;
       applied[d].delete();
       applied_cycle[d].delete();
       overruns[d].delete();
+      leave_cycle[d].delete();
+      leave_evict[d].delete();
     end
     flush_cause = flushed ? end_at : -1;
   endfunction

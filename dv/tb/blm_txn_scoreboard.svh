@@ -20,6 +20,7 @@ class blm_txn_scoreboard;
   // Entry points
   //   observe_stream(d, beat, now)      every cycle, the rebuilt stream of direction d
   //   observe_trig(d, slots, now)       every cycle, check_trig_txn of direction d
+  //   observe_leave(d, take, evict, now) every cycle, check_frame_take and frame_check_evict of d
   //   observe_event(ev, now)            every event of the framer and checker
   //   marker_decided(d, seq, arrival)   arrival time of the flit that decided a gap marker
   //   flit_arrived(rec)                 every flit at the monitor's input, with its arrival time
@@ -190,6 +191,12 @@ class blm_txn_scoreboard;
       model.applied[d].push_back(slots.hdr[k]);
       model.applied_cycle[d].push_back(now);
     end
+  endfunction
+
+  function void observe_leave(int d, logic take, logic evict, longint now);
+    if (take !== 1'b1 && evict !== 1'b1) return;
+    model.leave_cycle[d].push_back(now);
+    model.leave_evict[d].push_back(evict === 1'b1);
   endfunction
 
   // Arrival of the flit whose ack or overflow decided the gap marker of direction d at seq

@@ -1135,8 +1135,11 @@ class blm_test_txn_model_cases extends blm_test_base;
     cfg.program_pools = 0;
   endfunction
 
+  // The cases leave every beat two cycles after it reached the framer, as with the take always high,
+  // and evict the beats that leave headers unchecked
   function void fresh(int unsigned pool = 16'h7FFF, int unsigned tick = 256);
     model = new();
+    model.check_framer = 0;
     model.credit_pool = '{default: pool};
     model.cpl_tick = tick;
   endfunction
@@ -1168,6 +1171,7 @@ class blm_test_txn_model_cases extends blm_test_base;
     item.ts = ts;
     item.start = 0;
     if (shown < 0) shown = ts + 20;
+    if (model.items[d].size() > 0 && shown <= model.items[d][$].shown_at) shown = model.items[d][$].shown_at + 1;
     for (int k = 0; k < PayloadDwords; k++) item.dwords[k] = NopDwordInt;
     foreach (hdrs[h]) begin
       item.dwords[pos++] = hdrs[h];
@@ -1184,6 +1188,8 @@ class blm_test_txn_model_cases extends blm_test_base;
       item.beat_shown[k] = shown + k;
       item.ot_seen[k] = ts - 2 * (3 - k) > last ? ts - 2 * (3 - k) : last;
       last = item.ot_seen[k];
+      model.leave_cycle[d].push_back(shown + k + 2);
+      model.leave_evict[d].push_back(k == 0 && applied >= 0 && applied < hdrs.size());
     end
     item.shown_at = shown + 3;
     model.items[d].push_back(item);
@@ -1206,6 +1212,8 @@ class blm_test_txn_model_cases extends blm_test_base;
     end
     item.ot_seen[0] = decided - 7 > last ? decided - 7 : last;
     model.items[d].push_back(item);
+    model.leave_cycle[d].push_back(shown + 2);
+    model.leave_evict[d].push_back(0);
     return item;
   endfunction
 
@@ -1433,6 +1441,28 @@ class blm_test_txn_model_cases extends blm_test_base;
     same("EV_CHECK_OVERRUN of the second flit", expected(EV_CHECK_OVERRUN, second), 2);
   endfunction
 
+  // Eight beats reach the framer on consecutive cycles while the checker takes nothing. The ready
+  // falls after the third, the fifth to eighth are released without it and each evicts the held
+  // output, and the framer then drains by takes.
+  function void framer_timing(bit allowed);
+    longint leaves[8] = '{104, 105, 106, 107, 108, 109, 110, 111};
+    fresh();
+    model.check_framer = 1;
+    model.overrun_allowed = allowed;
+    void'(flit(0, 0, 80, '{}, -1, 100));
+    void'(flit(0, 1, 84, '{}, -1, 104));
+    model.leave_cycle[0].delete();
+    model.leave_evict[0].delete();
+    foreach (leaves[k]) begin
+      model.leave_cycle[0].push_back(leaves[k]);
+      model.leave_evict[0].push_back(k < 4);
+    end
+    model.run_epoch(1_000_000);
+    same($sformatf("releases without the ready judged as errors, overruns %s", allowed ? "allowed" : "not allowed"),
+         model.order_errors, allowed ? 0 : 4);
+    foreach (model.order_error_text[k]) $display("framer timing: %s", model.order_error_text[k]);
+  endfunction
+
   // A wrong start in step is a framing error, and its flit loses transactions like a gap
   function void framing();
     blm_txn_item wrong;
@@ -1461,6 +1491,8 @@ class blm_test_txn_model_cases extends blm_test_base;
     doubt();
     overrun();
     merged_overrun();
+    framer_timing(0);
+    framer_timing(1);
     framing();
     $display("[%0d] %s: %0d hand-worked checks compared with the model", env.now, name, checks);
   endtask
