@@ -164,6 +164,8 @@ class blm_txn_model;
   int wrap_exposed[NumDir];
   int order_errors;
   string order_error_text[$];
+  int ot_errors;
+  string ot_error_text[$];
 
   // Cycle of the last clear of the statistics. A count whose increment may land on either side of
   // it is not predicted.
@@ -227,10 +229,15 @@ class blm_txn_model;
     return total;
   endfunction
 
-  // Keep the first order errors in full, and count the rest
+  // Keep the first errors of each kind in full, and count the rest
   function void order_error(string text);
     order_errors++;
     if (order_error_text.size() < 20) order_error_text.push_back(text);
+  endfunction
+
+  function void ot_error(string text);
+    ot_errors++;
+    if (ot_error_text.size() < 10) ot_error_text.push_back(text);
   endfunction
 
   // Count a statistics increment made between cycles lo and hi
@@ -287,14 +294,14 @@ class blm_txn_model;
           if (debug) $display("txn model: dir %0d %s marker at %0d shown %0d, decided by the flit that arrived at %0d", d,
                               item.reason.name(), item.seq, item.shown_at, item.decided_ts);
           if (item.ot[0] != item.ot_seen[0]) begin
-            order_error($sformatf("dir %0d gap marker at %0d shown %0d: ot %0d, the model forms %0d", d, item.seq,
+            ot_error($sformatf("dir %0d gap marker at %0d shown %0d: ot %0d, the model forms %0d", d, item.seq,
                                   item.shown_at, item.ot_seen[0], item.ot[0]));
           end
         end else begin
           item.ot[0] = item.ot_seen[0];
           gap_ot_unpredicted++;
           if (item.ot[0] < last) begin
-            order_error($sformatf("dir %0d gap marker at %0d shown %0d: ot %0d below the item before it (%0d)", d,
+            ot_error($sformatf("dir %0d gap marker at %0d shown %0d: ot %0d below the item before it (%0d)", d,
                                   item.seq, item.shown_at, item.ot[0], last));
           end
           check_marker_bound(d, item);
@@ -307,7 +314,7 @@ class blm_txn_model;
         item.ot[k] = base > last ? base : last;
         last = item.ot[k];
         if (item.ot[k] != item.ot_seen[k]) begin
-          order_error($sformatf("dir %0d flit %0d ts %0d beat %0d shown %0d: ot %0d, the model forms %0d", d, item.seq,
+          ot_error($sformatf("dir %0d flit %0d ts %0d beat %0d shown %0d: ot %0d, the model forms %0d", d, item.seq,
                                 item.ts, k, item.beat_shown[k], item.ot_seen[k], item.ot[k]));
         end
       end
@@ -321,7 +328,7 @@ class blm_txn_model;
       blm_txn_item other = items[1-d][n];
       if (other.gap || other.beat_shown[0] <= marker.shown_at) continue;
       if (marker.ot[0] > other.ot_seen[0]) begin
-        order_error($sformatf("dir %0d gap marker at %0d shown %0d: ot %0d above beat 0 of dir %0d flit %0d (ot %0d)", d,
+        ot_error($sformatf("dir %0d gap marker at %0d shown %0d: ot %0d above beat 0 of dir %0d flit %0d (ot %0d)", d,
                               marker.seq, marker.shown_at, marker.ot[0], 1 - d, other.seq, other.ot_seen[0]));
       end
       return;
@@ -552,6 +559,12 @@ class blm_txn_model;
     if (beat.left_at < 0) begin
       if (!epoch_cut) order_error($sformatf("dir %0d flit %0d: %0d headers never left the framer", beat.dir, beat.item.seq,
                                             beat.unchecked));
+      beat.unchecked = 0;
+      return;
+    end
+    if (epoch_cut && beat.left_at >= epoch_end - 2) begin
+      // The trigger port shows nothing in the flush cycle, and the flush clears what was applied
+      not_predicted("headers applied in the cycles of a flush", beat.left_at);
       beat.unchecked = 0;
       return;
     end

@@ -237,6 +237,21 @@ class blm_txn_scoreboard;
     return due + margin - now;
   endfunction
 
+  // Report the order time, framer and eviction errors first, because they explain the rest
+  function void order_errors();
+    $display("transactions: %0d order time errors, %0d framer, eviction and application errors", model.ot_errors,
+             model.order_errors);
+    foreach (model.order_error_text[j]) fail(model.order_error_text[j]);
+    if (model.order_errors > model.order_error_text.size()) begin
+      fail($sformatf("%0d framer, eviction and application errors in all, the first %0d shown above", model.order_errors,
+                     model.order_error_text.size()));
+    end
+    foreach (model.ot_error_text[j]) fail(model.ot_error_text[j]);
+    if (model.ot_errors > model.ot_error_text.size()) begin
+      fail($sformatf("%0d order time errors in all, the first %0d shown above", model.ot_errors, model.ot_error_text.size()));
+    end
+  endfunction
+
   // Match the presented events with the predictions
   function void match_events();
     string last_flit = "";
@@ -325,11 +340,6 @@ class blm_txn_scoreboard;
                        model.timeouts[j].seq, model.timeouts[j].due));
       end
     end
-    foreach (model.order_error_text[j]) fail(model.order_error_text[j]);
-    if (model.order_errors > model.order_error_text.size()) begin
-      fail($sformatf("%0d order time and application errors in all, the first %0d shown above", model.order_errors,
-                     model.order_error_text.size()));
-    end
   endfunction
 
   // Whether a flit waited in the hold, or behind a held flit of the other direction shown before
@@ -356,6 +366,7 @@ class blm_txn_scoreboard;
       $display("transactions: %0d framer and checker events not compared (+check_txn not given)", seen.size());
       return;
     end
+    order_errors();
     match_events();
     if (unpredicted() != 0) fail($sformatf("the model could not predict %0d checks", unpredicted()));
   endfunction

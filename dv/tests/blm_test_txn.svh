@@ -1229,8 +1229,9 @@ class blm_test_txn_model_cases extends blm_test_base;
 
   function void finish(string what);
     model.run_epoch(1_000_000);
-    same({what, ": order errors"}, model.order_errors, 0);
+    same({what, ": order errors"}, model.order_errors + model.ot_errors, 0);
     foreach (model.order_error_text[k]) $display("%s: %s", what, model.order_error_text[k]);
+    foreach (model.ot_error_text[k]) $display("%s: %s", what, model.ot_error_text[k]);
     same({what, ": checks not predicted"}, model.unpredicted_total(), 0);
   endfunction
 
