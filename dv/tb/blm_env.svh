@@ -129,22 +129,24 @@ class blm_env;
     if (cfg.program_pools) program_pools();
   endtask
 
-  // Set every CREDIT_POOL field to the far end's pool, with the link stepped meanwhile
+  // Set every CREDIT_POOL field to the far end's pool. The link is not stepped meanwhile, as in the
+  // rest of the reset, because the PCS inputs stay idle until the test starts, so the model takes
+  // the pools from each write that completes without an error.
   task program_pools();
     logic [11:0] pool_regs[3] = '{RegCreditPoolPosted, RegCreditPoolNonposted, RegCreditPoolCompletion};
-    background_done = 0;
-    fork
-      background_steps();
-    join_none
+    logic [31:0] unused;
+    bit slverr;
     for (int k = 0; k < 3; k++) begin
-      apb.write(pool_regs[k], {16'(cfg.initial_credit[k]), 16'(cfg.initial_credit[k])});
+      logic [31:0] value = {16'(cfg.initial_credit[k]), 16'(cfg.initial_credit[k])};
+      apb.transfer(1, pool_regs[k], value, 4'hF, unused, slverr);
+      if (slverr !== 1'b0) begin
+        sb.fail($sformatf("CREDIT_POOL write at 0x%03h completes with pslverr", pool_regs[k]));
+        continue;
+      end
+      for (int d = 0; d < NumDir; d++) txn_sb.model.credit_pool[k][d] = cfg.initial_credit[k];
     end
-
-    // Hand the next cycle to the caller's own step loop, so that no cycle goes unstepped
-    background_done = 1;
-    background_id++;
-    $display("[%0d] CREDIT_POOL set to %0d, %0d and %0d credits in both directions", now, cfg.initial_credit[0],
-             cfg.initial_credit[1], cfg.initial_credit[2]);
+    $display("CREDIT_POOL set to %0d, %0d and %0d credits in both directions", cfg.initial_credit[0], cfg.initial_credit[1],
+             cfg.initial_credit[2]);
   endtask
 
   // Watch the APB pins for writes that the model must follow
@@ -325,13 +327,11 @@ class blm_env;
 
   // Step the link while another task uses the APB port
   bit background_done;
-  int background_id;
 
   task background_steps();
-    int id = background_id;
-    while (!background_done && id == background_id) begin
+    while (!background_done) begin
       @(negedge vif.clk);
-      if (!background_done && id == background_id) cycle_step();
+      if (!background_done) cycle_step();
     end
   endtask
 
