@@ -204,8 +204,10 @@ class blm_env;
 
     // Sample the outputs
     if (was_released) begin
-      for (int d = 0; d < NumDir; d++) sb.observe_stream(d, vif.lmon_host_stream[d], now);
+      // The transaction scoreboard reads the link model's expected gaps before the link scoreboard
+      // takes them off its queue
       for (int d = 0; d < NumDir; d++) txn_sb.observe_stream(d, vif.lmon_host_stream[d], now);
+      for (int d = 0; d < NumDir; d++) sb.observe_stream(d, vif.lmon_host_stream[d], now);
       for (int d = 0; d < NumDir; d++) txn_sb.observe_trig(d, $root.blm_tb_top.u_dut.check_trig_txn[d], now);
       for (int d = 0; d < NumDir; d++) begin
         txn_sb.observe_leave(d, $root.blm_tb_top.u_dut.check_frame_take[d], $root.blm_tb_top.u_dut.frame_check_evict[d], now);

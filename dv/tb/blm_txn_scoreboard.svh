@@ -58,6 +58,8 @@ class blm_txn_scoreboard;
   // found among them
   blm_txn_arrival arrivals[NumDir][$];
   int markers_inferred;
+  int markers_from_model;
+  int markers_disagree;
 
   // Events of the framer and checker
   blm_txn_seen seen[$];
@@ -112,8 +114,12 @@ class blm_txn_scoreboard;
         item.decided_ts = decided_pending[d][item.seq];
         decided_pending[d].delete(item.seq);
       end else begin
-        item.decided_ts = deciding_arrival(d, item, now);
-        if (item.decided_ts >= 0) markers_inferred++;
+        longint inferred = deciding_arrival(d, item, now);
+        item.decided_ts = expected_decider(d, item);
+        if (item.decided_ts >= 0) markers_from_model++;
+        if (item.decided_ts >= 0 && inferred >= 0 && inferred != item.decided_ts) markers_disagree++;
+        if (item.decided_ts < 0) item.decided_ts = inferred;
+        if (item.decided_ts >= 0 && inferred == item.decided_ts) markers_inferred++;
       end
       model.items[d].push_back(item);
       markers_seen[d]++;
@@ -153,6 +159,19 @@ class blm_txn_scoreboard;
     entry.payload = rec.payload;
     entry.good = rec.tap_good && !rec.forged_ack;
     arrivals[rec.dir].push_back(entry);
+  endfunction
+
+  // Arrival of the flit that decided a gap marker, as the link model expects the marker. The link
+  // model stamps each expected gap with the arrival time of the flit whose header it was handling,
+  // which is the flit whose ack or overflow decided it. This runs before the link scoreboard takes
+  // the marker, over the same 64 items that it searches.
+  function longint expected_decider(int d, blm_txn_item marker);
+    for (int k = 0; k < sb.expected_items[d].size() && k < 64; k++) begin
+      blm_stream_item expected = sb.expected_items[d][k];
+      if (!expected.gap || expected.reason != marker.reason) continue;
+      if (marker.reason == GAP_REALIGN || expected.seq == marker.seq) return expected.ts;
+    end
+    return -1;
   endfunction
 
   // Arrival of the flit that decided a gap marker shown at `now`, or -1 where the testbench cannot
@@ -416,8 +435,8 @@ class blm_txn_scoreboard;
       $display("transactions: %s predicted %0d, worst latency %0d cycles", code.name(), model.predicted[code],
                worst_latency.exists(code) ? worst_latency[code] : -1);
     end
-    $display("transactions: gap order times not predicted: %0d, %0d found from the flits at the input",
-             model.gap_ot_unpredicted, markers_inferred);
+    $display("transactions: gap order times not predicted: %0d; deciding flits from the link model %0d, found again from the flits at the input %0d, found apart %0d",
+             model.gap_ot_unpredicted, markers_from_model, markers_inferred, markers_disagree);
     foreach (model.unpredicted_by[why]) $display("transactions: not predicted: %0d %s", model.unpredicted_by[why], why);
     $display("transactions: checks not predicted by the model: %0d", unpredicted());
     $display("transaction scoreboard: %0d errors", errors);
