@@ -117,12 +117,20 @@ typedef enum int {
 
 class blm_txn_model;
 
-  // Entry points
-  //   items[d]           rebuilt stream of direction d in stream order, pushed by the scoreboard
-  //   applied[d]         headers of check_trig_txn of direction d in order, with their cycles
-  //   run_epoch(end, f)  applies one epoch at a reset or flush (f set) or at the end of the test,
-  //                      adds to expects, timeouts and counters, and clears the streams
-  //   unpredicted_by     checks whose outcome the model could not predict, by reason
+  // Entry points, fed by the scoreboard or by a test that builds the streams itself
+  //   items[d]                   rebuilt stream of direction d in stream order, with ot as shown
+  //   applied[d], applied_cycle  headers of check_trig_txn of direction d in order, and their cycles
+  //   leave_cycle[d], leave_evict  cycles in which items left the framer of d, and which were evicted
+  //   overruns[d]                EV_CHECK_OVERRUN events of d as presented
+  //   cpl_tick, credit_en, tag_en, credit_pool, overrun_allowed, check_framer
+  //   run_epoch(end, flushed)    applies one epoch at a reset, a flush or the end of the test and
+  //                              clears the inputs above
+  // Results
+  //   expects, expect_order      flit-shown events by code, direction, sequence and arrival
+  //   timeouts                   completion timeouts with their due times
+  //   counters[d][k]             statistics of the framer and checker
+  //   headers[d], beats[d]       the last epoch as framed, with order times and outcomes
+  //   unpredicted_by, gap_ot_unpredicted, ot_errors, order_errors
 
   // Configuration in force, followed by the environment from the register writes
   int unsigned cpl_tick = 32'h1000;

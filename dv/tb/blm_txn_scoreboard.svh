@@ -18,11 +18,11 @@ endclass
 class blm_txn_scoreboard;
 
   // Entry points
-  //   observe_stream(d, beat, now)      every cycle, the rebuilt stream of direction d
+  //   observe_stream(d, beat, now)      every cycle, the rebuilt stream of direction d, ahead of the
+  //                                     link scoreboard, whose expected gaps it reads
   //   observe_trig(d, slots, now)       every cycle, check_trig_txn of direction d
   //   observe_leave(d, take, evict, now) every cycle, check_frame_take and frame_check_evict of d
   //   observe_event(ev, now)            every event of the framer and checker
-  //   marker_decided(d, seq, arrival)   arrival time of the flit that decided a gap marker
   //   flit_arrived(rec)                 every flit at the monitor's input, with its arrival time
   //   on_reset(why, now)                "reset" or "flush", closes the epoch
   //   settle_cycles(now)                cycles to run before final_checks so that no timeout is open
@@ -50,9 +50,6 @@ class blm_txn_scoreboard;
   blm_txn_item shown[NumDir][$];
   blm_txn_item shown_by_key[string];
   longint markers_seen[NumDir];
-
-  // Arrival times of deciding flits reported before their markers were shown, by direction and sequence
-  longint decided_pending[NumDir][int];
 
   // Flits that reached the monitor since the last reset, and the markers whose deciding flit was
   // found among them
@@ -110,10 +107,7 @@ class blm_txn_scoreboard;
       item.ts = beat.ts;
       item.shown_at = now;
       item.ot_seen[0] = beat.ot;
-      if (decided_pending[d].exists(item.seq)) begin
-        item.decided_ts = decided_pending[d][item.seq];
-        decided_pending[d].delete(item.seq);
-      end else begin
+      begin
         longint inferred = deciding_arrival(d, item, now);
         item.decided_ts = expected_decider(d, item);
         if (item.decided_ts >= 0) markers_from_model++;
@@ -218,17 +212,6 @@ class blm_txn_scoreboard;
     model.leave_evict[d].push_back(evict === 1'b1);
   endfunction
 
-  // Arrival of the flit whose ack or overflow decided the gap marker of direction d at seq
-  function void marker_decided(int d, int seq, longint arrival);
-    for (int n = model.items[d].size() - 1; n >= 0; n--) begin
-      if (model.items[d][n].gap && model.items[d][n].seq == seq && model.items[d][n].decided_ts < 0) begin
-        model.items[d][n].decided_ts = arrival;
-        return;
-      end
-    end
-    decided_pending[d][seq] = arrival;
-  endfunction
-
   function void observe_event(event_t ev, longint now);
     blm_txn_seen entry = new();
     entry.ev = ev;
@@ -243,7 +226,6 @@ class blm_txn_scoreboard;
     if (why == "reset") model.flush_cause = -1;
     for (int d = 0; d < NumDir; d++) begin
       building[d] = null;
-      decided_pending[d].delete();
       if (why == "reset") arrivals[d].delete();
     end
   endfunction
