@@ -261,8 +261,12 @@ class blm_txn_model;
     counters[d][counter] += amount;
   endfunction
 
-  // Count a checker increment of a header
+  // Count a checker increment of a header. One still on its way at a flush may be lost with it.
   function void count_check(int d, txn_counter_e counter, blm_txn_header header);
+    if (epoch_cut && header.applied_at + CheckLag >= epoch_end) begin
+      not_predicted($sformatf("%s counted within %0d cycles of a flush", counter.name(), CheckLag), header.applied_at);
+      return;
+    end
     count(d, counter, header.applied_at, header.applied_at + CheckLag);
   endfunction
 
@@ -832,8 +836,23 @@ class blm_txn_model;
   int flit_unexpected[NumDir];
   int flit_length[NumDir];
 
+  // Latest cycle in which a header of the open flit of each direction was applied
+  longint flit_applied[NumDir];
+
   function void close_flit(blm_txn_item flit);
     int d = flit.dir;
+    if (epoch_cut && flit_applied[d] + CheckLag >= epoch_end
+        && flit_overruns[d] + flit_overflows[d] + flit_reuses[d] + flit_unexpected[d] + flit_length[d] > 0) begin
+      // The flush may cut off the events of a flit applied in its last cycles
+      not_predicted("events of a flit applied within 8 cycles of a flush", flit_applied[d]);
+      flit_overruns[d] = 0;
+      flit_overflows[d] = 0;
+      flit_reuses[d] = 0;
+      flit_unexpected[d] = 0;
+      flit_length[d] = 0;
+      flit_applied[d] = -1;
+      return;
+    end
     expect_event(EV_CHECK_OVERRUN, flit, flit_overruns[d] > 255 ? 255 : flit_overruns[d]);
     if (credit_en) expect_event(EV_CREDIT_OVERFLOW, flit, flit_overflows[d]);
     if (tag_en) begin
@@ -846,6 +865,7 @@ class blm_txn_model;
     flit_reuses[d] = 0;
     flit_unexpected[d] = 0;
     flit_length[d] = 0;
+    flit_applied[d] = -1;
   endfunction
 
   function void apply_order();
@@ -863,6 +883,7 @@ class blm_txn_model;
       for (int h = 0; h < applied_count; h++) begin
         blm_txn_header header = beat.headers[h];
         int d = header.dir;
+        if (header.applied_at > flit_applied[d]) flit_applied[d] = header.applied_at;
         case (header.dword[31:30])
           TXN_CREDIT: credit_update(header);
           TXN_READ: begin
@@ -876,7 +897,9 @@ class blm_txn_model;
           default: credit_check(header, flit_overflows[d]);
         endcase
       end
-      if (beat.unchecked > 0) begin
+      if (beat.unchecked > 0 && epoch_cut && beat.left_at + CheckLag >= epoch_end) begin
+        not_predicted("unchecked headers counted within 8 cycles of a flush", beat.left_at);
+      end else if (beat.unchecked > 0) begin
         count(beat.dir, TXC_UNCHECKED, beat.left_at, beat.left_at + CheckLag, beat.unchecked);
       end
       if (beat.overrun > 0 || (beat.overrun == -1 && beat.unchecked > 0)) begin
@@ -927,6 +950,7 @@ class blm_txn_model;
       flit_reuses[d] = 0;
       flit_unexpected[d] = 0;
       flit_length[d] = 0;
+      flit_applied[d] = -1;
       headers[d].delete();
       beats[d].delete();
       for (int k = 0; k < 3; k++) begin
