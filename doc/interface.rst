@@ -1341,26 +1341,26 @@ A gap marker in direction d, a framing error in d (beat 0 of a flit whose
 unchecked headers of an overrun in d mean that transactions of d are missing.
 Reads of d that the checker never saw make later completions of direction 1-d
 look unexpected, and completions of d that it never saw leave reads of 1-d to
-time out. Each such item is a cause at its order time c (the marker's, or
-that of the beat with ``gap`` set or whose headers were left unchecked), and
-puts both tables in doubt for every check that comes after it in the common
-order at an order time up to the end of tick ``floor(c / P) + 7``. A check of
-the other direction at order time c that comes before the cause, because
-direction 0 wins the tie, is not in doubt. The unchecked headers of a beat
-come after the headers of that beat that the checker applied. A flush clears the tables
-and counts and is a cause for both tables with every order time after it up
-to the end of tick ``floor(f / P) + 7``, where f is the cycle of the flush.
-Reset is no cause, because the link is taken to start after the reset. While
-aging is stopped, P is 256 for doubt.
+time out. Each such item is a cause at its order time c (the marker's, or that
+of the beat with ``gap`` set or whose headers were left unchecked), and puts
+both tables in doubt for every check that comes after it in the common order
+at an order time up to the end of tick ``floor(c / P) + 7``. A check of the
+other direction at order time c that comes before the cause, because direction
+0 wins the tie, is not in doubt. The unchecked headers of a beat come after
+the headers of that beat that the checker applied. A flush clears the tables
+and counts and is a cause for both tables with every order time after it up to
+the end of tick ``floor(f / P) + 7``, where f is the cycle of the flush. Reset
+is no cause, because the link is taken to start after the reset. While aging
+is stopped, P is 256 for doubt.
 
 A tag reuse, unexpected completion or length error found in doubt, and a
 completion timeout whose due time D lies from c to the end of tick
 ``floor(c / P) + 7`` of a cause at c, is counted as unverifiable and not
-reported. A read whose completion was lost in a gap is
-due within four ticks of the gap, and a completion of a read lost in a gap
-comes before the read is due on a legal link, so the doubt covers both. A
-link with no gap, overrun or flush shows no unverifiable check once every
-``CREDIT_POOL`` field is set to the far end's pool.
+reported. A read whose completion was lost in a gap is due within four ticks
+of the gap, and a completion of a read lost in a gap comes before the read is
+due on a legal link, so the doubt covers both. A link with no gap, overrun or
+flush shows no unverifiable check once every ``CREDIT_POOL`` field is set to
+the far end's pool.
 
 Overruns
 ~~~~~~~~
