@@ -210,7 +210,8 @@ class blm_env;
       for (int d = 0; d < NumDir; d++) sb.observe_stream(d, vif.lmon_host_stream[d], now);
       for (int d = 0; d < NumDir; d++) txn_sb.observe_trig(d, $root.blm_tb_top.u_dut.check_trig_txn[d], now);
       for (int d = 0; d < NumDir; d++) begin
-        txn_sb.observe_leave(d, $root.blm_tb_top.u_dut.check_frame_take[d], $root.blm_tb_top.u_dut.frame_check_evict[d], now);
+        txn_sb.observe_leave(d, $root.blm_tb_top.u_dut.frame_check_beat[d].valid, $root.blm_tb_top.u_dut.check_frame_take[d],
+                             $root.blm_tb_top.u_dut.frame_check_evict[d], now);
       end
       sb.observe_event(vif.lmon_host_event, now);
       sb.observe_replay(vif.lmon_host_replay, now);

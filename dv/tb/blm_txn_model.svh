@@ -143,9 +143,11 @@ class blm_txn_model;
   logic [31:0] applied[NumDir][$];
   longint applied_cycle[NumDir][$];
 
-  // Cycles in which an item left the framer of each direction, and whether it was evicted
+  // Cycles in which an item left the framer of each direction, and whether it was evicted, and the
+  // cycles in which the beats of a flit cut off by a reset or flush reached it
   longint leave_cycle[NumDir][$];
   bit leave_evict[NumDir][$];
+  longint partial_shown[NumDir][$];
 
   // EV_CHECK_OVERRUN events of the epoch as presented, which show how evicted beats were merged
   event_t overruns[NumDir][$];
@@ -494,6 +496,7 @@ class blm_txn_model;
     longint last_left = -1000;
     longint t;
     longint last;
+    longint reached[$];
 
     foreach (beats[d][b]) begin
       blm_txn_beat beat = beats[d][b];
@@ -513,24 +516,27 @@ class blm_txn_model;
       end
       last_left = beat.left_at;
     end
-    if (leave_cycle[d].size() > beats[d].size()) begin
-      order_error($sformatf("dir %0d: %0d items left the framer, %0d reached it", d, leave_cycle[d].size(), beats[d].size()));
+    foreach (beats[d][b]) reached.push_back(beats[d][b].shown_at);
+    foreach (partial_shown[d][k]) reached.push_back(partial_shown[d][k]);
+    if (leave_cycle[d].size() > reached.size()) begin
+      order_error($sformatf("dir %0d: %0d items left the framer, %0d reached it, the last at %0d; last departures at %0d, epoch end %0d",
+                            d, leave_cycle[d].size(), reached.size(), reached.size() > 0 ? reached[$] : -1, leave_cycle[d][$],
+                            epoch_end));
     end
 
-    if (beats[d].size() == 0 || !judge) return;
-    t = beats[d][0].shown_at;
+    if (reached.size() == 0 || !judge) return;
+    t = reached[0];
     last = epoch_end;
-    while (t <= last && (arrived < beats[d].size() || left < leave_cycle[d].size())) begin
+    while (t <= last && (arrived < reached.size() || left < leave_cycle[d].size())) begin
       int held;
-      bit arrives = arrived < beats[d].size() && beats[d][arrived].shown_at == t;
+      bit arrives = arrived < reached.size() && reached[arrived] == t;
 
       // Judge an item released while the ready was low
       if (arrives && !ready_before && !overrun_allowed) begin
-        blm_txn_beat beat = beats[d][arrived];
         int waiting = waiting_at(d, t);
         if (waiting < 30) begin
-          order_error($sformatf("dir %0d flit %0d: released at %0d without the framer's ready with only %0d flits waiting in the hold",
-                                d, beat.item.seq, t - 1, waiting));
+          order_error($sformatf("dir %0d: an item released at %0d without the framer's ready with only %0d flits waiting in the hold",
+                                d, t - 1, waiting));
         end
       end
 
@@ -554,7 +560,7 @@ class blm_txn_model;
       // Skip idle stretches
       if (held == 0 && ready) begin
         longint next = last + 1;
-        if (arrived < beats[d].size() && beats[d][arrived].shown_at < next) next = beats[d][arrived].shown_at;
+        if (arrived < reached.size() && reached[arrived] < next) next = reached[arrived];
         if (left < leave_cycle[d].size() && leave_cycle[d][left] < next) next = leave_cycle[d][left];
         t = next > t + 1 ? next : t + 1;
         ready_before = 1;
@@ -979,6 +985,7 @@ class blm_txn_model;
         shadow.overruns[d] = overruns[d];
         shadow.leave_cycle[d] = leave_cycle[d];
         shadow.leave_evict[d] = leave_evict[d];
+        shadow.partial_shown[d] = partial_shown[d];
       end
       shadow.flush_cause = flush_cause;
       shadow.run(end_at, 0);
@@ -1031,6 +1038,7 @@ class blm_txn_model;
       overruns[d].delete();
       leave_cycle[d].delete();
       leave_evict[d].delete();
+      partial_shown[d].delete();
     end
     flush_cause = flushed ? end_at : -1;
   endfunction

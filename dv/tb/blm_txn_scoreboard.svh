@@ -21,7 +21,8 @@ class blm_txn_scoreboard;
   //   observe_stream(d, beat, now)      every cycle, the rebuilt stream of direction d, ahead of the
   //                                     link scoreboard, whose expected gaps it reads
   //   observe_trig(d, slots, now)       every cycle, check_trig_txn of direction d
-  //   observe_leave(d, take, evict, now) every cycle, check_frame_take and frame_check_evict of d
+  //   observe_leave(d, shown, take, evict, now)  every cycle, frame_check_beat.valid,
+  //                                     check_frame_take and frame_check_evict of d
   //   observe_event(ev, now)            every event of the framer and checker
   //   flit_arrived(rec)                 every flit at the monitor's input, with its arrival time
   //   on_reset(why, now)                "reset" or "flush", closes the epoch
@@ -206,8 +207,9 @@ class blm_txn_scoreboard;
     end
   endfunction
 
-  function void observe_leave(int d, logic take, logic evict, longint now);
-    if (take !== 1'b1 && evict !== 1'b1) return;
+  // The take may be high while the framer shows nothing, so an item leaves only while one is shown
+  function void observe_leave(int d, logic shown, logic take, logic evict, longint now);
+    if (shown !== 1'b1 || (take !== 1'b1 && evict !== 1'b1)) return;
     model.leave_cycle[d].push_back(now);
     model.leave_evict[d].push_back(evict === 1'b1);
   endfunction
@@ -221,9 +223,19 @@ class blm_txn_scoreboard;
   endfunction
 
   // Close the epoch at a reset or flush
+  // A reset also clears the statistics and restarts the timestamp, and cuts off what the checker
+  // had in flight as a flush does
   function void on_reset(string why, longint now);
-    model.run_epoch(now, why == "flush");
-    if (why == "reset") model.flush_cause = -1;
+    for (int d = 0; d < NumDir; d++) begin
+      if (building[d] == null) continue;
+      for (int k = 0; k < 4 && building[d].beat_shown[k] > 0; k++) model.partial_shown[d].push_back(building[d].beat_shown[k]);
+    end
+    model.run_epoch(now, 1);
+    if (why == "reset") begin
+      model.flush_cause = -1;
+      model.restart_counters();
+      model.stats_from = -1000000;
+    end
     for (int d = 0; d < NumDir; d++) begin
       building[d] = null;
       if (why == "reset") arrivals[d].delete();
