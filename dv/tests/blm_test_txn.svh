@@ -7,6 +7,10 @@ class blm_test_txn_base extends blm_test_directed_base;
   // Set where the stimulus is meant to overrun the checker
   bit overruns_expected;
 
+  // Set where the link shows no gap, framing error, overrun or flush, so that no check may be
+  // unverifiable once the pools are programmed
+  bit certain;
+
   function new(string name, virtual blm_tb_if vif);
     super.new(name, vif);
   endfunction
@@ -15,6 +19,7 @@ class blm_test_txn_base extends blm_test_directed_base;
     cfg.new_flits = new_flits;
     cfg.density = 100;
     max_cycles = 200_000;
+    certain = 1;
   endfunction
 
   function blm_txn_engine engine(int d);
@@ -119,7 +124,13 @@ class blm_test_txn_base extends blm_test_directed_base;
     $display("%s: %0d checks not predicted by the model, %0d gap order times not predicted", name, unpredicted,
              env.txn_sb.model.gap_ot_unpredicted);
     if (unpredicted != 0) fail($sformatf("the model could not predict %0d checks", unpredicted));
-    if (!overruns_expected) begin
+    for (int d = 0; d < NumDir; d++) begin
+      if (certain && env.txn_sb.model.counters[d][TXC_UNVERIFIABLE] != 0) begin
+        fail($sformatf("the model counts %0d checks of dir %0d unverifiable on a link with no gap, overrun or flush",
+                       env.txn_sb.model.counters[d][TXC_UNVERIFIABLE], d));
+      end
+    end
+    if (!overruns_expected && !env.txn_sb.model.overrun_allowed) begin
       for (int d = 0; d < NumDir; d++) begin
         if (presented(EV_CHECK_OVERRUN, d) != 0) fail($sformatf("dir %0d presented %0d EV_CHECK_OVERRUN", d,
                                                                 presented(EV_CHECK_OVERRUN, d)));
@@ -165,6 +176,7 @@ class blm_test_txn_link_errors extends blm_test_txn_base;
   virtual function void configure();
     super.configure();
     cfg.new_flits = 3000;
+    certain = 0;
     for (int d = 0; d < NumDir; d++) begin
       cfg.error_ppm[d][SEG_TX_RETIMER] = 3000;
       cfg.error_ppm[d][SEG_TAP] = 2000;
@@ -404,8 +416,10 @@ class blm_test_txn_framing extends blm_test_txn_base;
     this.with_gaps = with_gaps;
   endfunction
 
+  // A framing error is a cause of doubt as a gap is
   virtual function void configure();
     super.configure();
+    certain = 0;
   endfunction
 
   virtual task traffic();
@@ -572,6 +586,7 @@ class blm_test_txn_table_rate extends blm_test_txn_base;
       cfg.weight_read = 100;
       cfg.weight_write = 0;
       cfg.max_len = 1;
+      certain = 0;
     end else begin
       // About 16 reads and 14 writes of two dwords on average a flit: 30 headers, 32 entries
       cfg.weight_read = 53;
@@ -749,6 +764,7 @@ class blm_test_txn_credit_wrap extends blm_test_txn_base;
     cfg.credit_step = 8;
     cfg.far_delay[0] = 100;
     cfg.far_delay[1] = 100;
+    certain = 0;
   endfunction
 
   // Lose three flits in a row, so that the count after the gap falls their credits short and the
