@@ -448,22 +448,52 @@ class blm_txn_model;
   // every beat in slot order, so a header that does not match leaves the rest of its beat unchecked.
   function void match_applied(int d);
     int next = 0;
+    int extra = 0;
     foreach (beats[d][b]) begin
       blm_txn_beat beat = beats[d][b];
-      foreach (beat.headers[h]) begin
+      for (int h = 0; h < beat.headers.size(); h++) begin
+        // The port does not order the headers of one cycle, so take them in stream order
+        for (int k = next + 1; k < applied[d].size() && applied_cycle[d][k] == applied_cycle[d][next]; k++) begin
+          if (applied[d][next] == beat.headers[h].dword) break;
+          if (applied[d][k] == beat.headers[h].dword) begin
+            logic [31:0] swap = applied[d][k];
+            applied[d][k] = applied[d][next];
+            applied[d][next] = swap;
+          end
+        end
         if (next < applied[d].size() && applied[d][next] == beat.headers[h].dword) begin
           beat.headers[h].applied_at = applied_cycle[d][next];
           next++;
+        end else if (next < applied[d].size() && !starts_later_beat(d, b, applied[d][next])) begin
+          // Skip a header that no beat ahead can show, so that one error is not carried on
+          if (extra++ < 4) begin
+            order_error($sformatf("dir %0d: check_trig_txn shows %08h at %0d, where flit %0d expects %08h", d, applied[d][next],
+                                  applied_cycle[d][next], beat.item.seq, beat.headers[h].dword));
+          end
+          next++;
+          h--;
         end else begin
           beat.unchecked = beat.headers.size() - h;
           break;
         end
       end
     end
+    if (extra > 4) order_error($sformatf("dir %0d: %0d headers of check_trig_txn match no framed header in all", d, extra));
     if (next < applied[d].size()) begin
-      order_error($sformatf("dir %0d: check_trig_txn showed %0d headers that match no framed header in order, first %08h at %0d",
-                            d, applied[d].size() - next, applied[d][next], applied_cycle[d][next]));
+      order_error($sformatf("dir %0d: check_trig_txn showed %0d headers after the last framed one, first %08h at %0d", d,
+                            applied[d].size() - next, applied[d][next], applied_cycle[d][next]));
     end
+  endfunction
+
+  // Whether a header is the first of one of the next eight beats with headers after beat b
+  function bit starts_later_beat(int d, int b, logic [31:0] dword);
+    int found = 0;
+    for (int k = b + 1; k < beats[d].size() && found < 8; k++) begin
+      if (beats[d][k].headers.size() == 0) continue;
+      found++;
+      if (beats[d][k].headers[0].dword == dword) return 1;
+    end
+    return 0;
   endfunction
 
   // Room pressure of a direction at cycle t: the flits that arrived and were not yet shown, or the

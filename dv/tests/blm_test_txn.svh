@@ -1423,6 +1423,18 @@ class blm_test_txn_model_cases extends blm_test_base;
     same("UNVERIFIABLE dir 1", model.counters[1][TXC_UNVERIFIABLE], 1);
   endfunction
 
+  // The trigger port may show the headers of one cycle in any order
+  function void trigger_order();
+    blm_txn_item reads;
+    fresh();
+    model.credit_en = 0;
+    reads = flit(0, 0, 1006, '{read_hdr(1), read_hdr(2), read_hdr(3)});
+    model.applied[0].reverse();
+    finish("trigger order");
+    same("UNCHECKED dir 0 with the headers of one cycle reversed", model.counters[0][TXC_UNCHECKED], 0);
+    same("EV_CHECK_OVERRUN", expected(EV_CHECK_OVERRUN, reads), 0);
+  endfunction
+
   // Beats evicted behind a full group queue share one entry, reported in the event of the first
   function void merged_overrun();
     blm_txn_item first;
@@ -1508,6 +1520,7 @@ class blm_test_txn_model_cases extends blm_test_base;
     doubt();
     overrun();
     merged_overrun();
+    trigger_order();
     framer_timing(0);
     framer_timing(1);
     framing();
