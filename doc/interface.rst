@@ -1284,10 +1284,12 @@ Each item applies as follows, in the common order.
    * - Posted write, read or completion of direction d in class k
      - Its credits are added to the count of d and k (when the count has a
        base), and the check is decided on the count after the addition
-   * - A beat or marker with the framer's ``gap`` flag, or unchecked headers
-       of an overrun, in direction d
+   * - A beat or marker with the framer's ``gap`` flag (a gap marker or a
+       framing error), or unchecked headers of an overrun, in direction d
      - Every count of d loses its base, and the limits of direction 1-d (those
        that d's updates carried) are forgotten
+   * - Credit update of class 3 that is not a NOP
+     - None
 
 .. list-table::
    :header-rows: 1
@@ -1383,26 +1385,30 @@ violations that a flit shows.
 Gaps, overruns and doubt
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-A gap marker in direction d, a beat of d whose ``start`` did not match (both
-carry the framer's ``gap`` flag), and the unchecked headers of an overrun in
-d, mean that transactions of d are missing. Reads of d that the checker never
-saw make later completions of direction 1-d look unexpected, and completions
-of d that it never saw leave reads of 1-d to time out. Each such item is a
-cause at its order time c (that of the marker or flagged beat, or that of the
-beat whose headers were left unchecked, also when the item is evicted), and puts both tables in doubt for every order time t
-from c up to the end of tick ``floor(c / P) + 7``. A flush clears the tables
-and counts and is a cause for both tables with every order time after it up
-to the end of tick ``floor(f / P) + 7``, where f is the cycle of the flush.
-The events collected for a flit whose last headers were not applied before
-the flush, and the timeouts waiting in the timer queues, are discarded. Their
-violations stay counted in the statistics.
-Reset is no cause, because the link is taken to start after the reset. While
-aging is stopped, P is 256 for doubt.
+A gap marker in direction d, a framing error in d (beat 0 of a flit whose
+``start`` does not match, which the framer shows with ``gap`` set), and the
+unchecked headers of an overrun in d mean that transactions of d are missing.
+Reads of d that the checker never saw make later completions of direction 1-d
+look unexpected, and completions of d that it never saw leave reads of 1-d to
+time out. Each such item is a cause at its order time c (the marker's, or that
+of the beat with ``gap`` set or whose headers were left unchecked, also when
+the item is evicted), and puts both tables in doubt for every check that comes
+after it in the common order at an order time up to the end of tick
+``floor(c / P) + 7``. A check of the other direction at order time c that
+comes before the cause, because direction 0 wins the tie, is not in doubt.
+The unchecked headers of a beat come after the headers of that beat that the
+checker applied. A flush clears the tables and counts and is a cause for both
+tables with every order time after it up to the end of tick
+``floor(f / P) + 7``, where f is the cycle of the flush. The events collected
+for a flit whose last headers were not applied before the flush, and the
+timeouts waiting in the timer queues, are discarded, and their violations
+stay counted in the statistics. Reset is no cause, because the link is taken
+to start after the reset. While aging is stopped, P is 256 for doubt.
 
-A tag reuse, unexpected completion or length error found at an order time in
-doubt, and a completion timeout whose due time is in doubt, is counted as
-unverifiable and not reported. A timeout is ordered before every item at its
-due time D. It is in doubt when a cause at an order time c below D covers D
+A tag reuse, unexpected completion or length error found in doubt, and a
+completion timeout whose due time is in doubt, is counted as unverifiable and
+not reported. A timeout is ordered before every item at its due time D. It is
+in doubt when a cause at an order time c below D covers D
 (``floor(D / P) <= floor(c / P) + 7``), and a cause at D itself leaves it
 out. The timeout can then be decided as soon as the lower watermark or a
 read or completion of its tag reaches D, because every cause that comes

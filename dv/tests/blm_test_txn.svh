@@ -1,12 +1,14 @@
 // Transaction and protocol checker tests
 
-localparam logic [11:0] RegCplTick = 12'h044;
-
 class blm_test_txn_base extends blm_test_directed_base;
 
   int new_flits = 1500;
 
-  // Set on a clean link with no hold, where every check has one outcome
+  // Set where the stimulus is meant to overrun the checker
+  bit overruns_expected;
+
+  // Set where the link shows no gap, framing error, overrun or flush, so that no check may be
+  // unverifiable once the pools are programmed
   bit certain;
 
   function new(string name, virtual blm_tb_if vif);
@@ -43,7 +45,6 @@ class blm_test_txn_base extends blm_test_directed_base;
   // Set the aging tick of the outstanding-read tables
   task set_cpl_tick(int unsigned cycles);
     expect_write(RegCplTick, cycles);
-    env.txn_sb.model.cpl_tick = cycles;
     $display("[%0d] %s: CPL_TICK set to %0d cycles", env.now, name, cycles);
   endtask
 
@@ -80,6 +81,23 @@ class blm_test_txn_base extends blm_test_directed_base;
     return found;
   endfunction
 
+  // Predicted violations of flits that waited in the hold, and how many of them were reported
+  function int held_reported();
+    int found = 0;
+    foreach (env.txn_sb.model.expect_order[k]) begin
+      if (env.txn_sb.model.expect_order[k].held && env.txn_sb.model.expect_order[k].seen > 0) found++;
+    end
+    return found;
+  endfunction
+
+  // Latest flit of a direction shown with a sequence number
+  function blm_txn_item shown_flit(int d, int seq);
+    for (int k = env.txn_sb.shown[d].size() - 1; k >= 0; k--) begin
+      if (env.txn_sb.shown[d][k].seq == seq) return env.txn_sb.shown[d][k];
+    end
+    return null;
+  endfunction
+
   function void expect_clean();
     event_code_e codes[] = '{EV_FRAMING_ERROR, EV_CHECK_OVERRUN, EV_CREDIT_OVERFLOW, EV_TAG_REUSE,
                              EV_UNEXPECTED_COMPLETION, EV_LENGTH_ERROR, EV_COMPLETION_TIMEOUT};
@@ -98,13 +116,27 @@ class blm_test_txn_base extends blm_test_directed_base;
   endfunction
 
   virtual task check();
-    int uncertain = env.txn_sb.model.uncertain_total();
+    int unpredicted = env.txn_sb.unpredicted();
     show_traffic();
     for (int d = 0; d < NumDir; d++) begin
       if (env.txn_sb.flits_seen[d] == 0) fail($sformatf("dir %0d showed no flit on the stream", d));
     end
-    $display("%s: the model judged %0d checks uncertain%s", name, uncertain, pick(certain, ", none allowed", ""));
-    if (certain && uncertain != 0) fail($sformatf("the model judged %0d checks uncertain on a clean link with no hold", uncertain));
+    $display("%s: %0d checks not predicted by the model, %0d gap order times not predicted", name, unpredicted,
+             env.txn_sb.model.gap_ot_unpredicted);
+    if (unpredicted != 0) fail($sformatf("the model could not predict %0d checks", unpredicted));
+    for (int d = 0; d < NumDir; d++) begin
+      if (certain && env.txn_sb.model.counters[d][TXC_UNVERIFIABLE] != 0) begin
+        fail($sformatf("the model counts %0d checks of dir %0d unverifiable on a link with no gap, overrun or flush",
+                       env.txn_sb.model.counters[d][TXC_UNVERIFIABLE], d));
+      end
+    end
+    if (!overruns_expected && !env.txn_sb.model.overrun_allowed) begin
+      for (int d = 0; d < NumDir; d++) begin
+        if (presented(EV_CHECK_OVERRUN, d) != 0) fail($sformatf("dir %0d presented %0d EV_CHECK_OVERRUN", d,
+                                                                presented(EV_CHECK_OVERRUN, d)));
+      end
+      if (predicted(EV_CHECK_OVERRUN) != 0) fail($sformatf("the model predicts %0d overruns", predicted(EV_CHECK_OVERRUN)));
+    end
   endtask
 
 endclass
@@ -232,7 +264,6 @@ class blm_test_txn_review_r11 extends blm_test_txn_base;
     cfg.new_flits = 1200;
     cfg.initial_credit[CLASS_POSTED] = 80;
     cfg.credit_step = 8;
-    certain = 0;
   endfunction
 
   virtual task traffic();
@@ -306,7 +337,6 @@ class blm_test_txn_break extends blm_test_txn_base;
     env.partners[0].plan_flit(lost + 2).reuse = 1;
     race_flit = (lost + 2) % SeqMod;
     race_from = env.now;
-    certain = 0;
     fork
       hold32(0, lost, 0, 8);
       begin
@@ -363,7 +393,7 @@ class blm_test_txn_break extends blm_test_txn_base;
     super.body();
     if (rule == BREAK_NO_ANSWER) begin
       $display("[%0d] %s: waiting four aging ticks for the abandoned reads", env.now, name);
-      env.run_cycles(4 * env.txn_sb.model.cpl_tick + 1000);
+      env.run_cycles(4 * env.txn_sb.model.period() + 1000);
     end
   endtask
 
@@ -386,9 +416,10 @@ class blm_test_txn_framing extends blm_test_txn_base;
     this.with_gaps = with_gaps;
   endfunction
 
+  // A framing error is a cause of doubt as a gap is
   virtual function void configure();
     super.configure();
-    certain = !with_gaps;
+    certain = 0;
   endfunction
 
   virtual task traffic();
@@ -450,7 +481,7 @@ class blm_test_txn_review_s6 extends blm_test_txn_base;
 
   virtual task body();
     super.body();
-    env.run_cycles(4 * env.txn_sb.model.cpl_tick + 1000);
+    env.run_cycles(4 * env.txn_sb.model.period() + 1000);
   endtask
 
   virtual task check();
@@ -509,12 +540,12 @@ class blm_test_txn_dense extends blm_test_txn_base;
       longint unchecked = env.txn_sb.dut_counters[d][TXC_UNCHECKED];
       longint unverifiable = env.txn_sb.dut_counters[d][TXC_UNVERIFIABLE];
       $display("%s: dir %0d framed %0d headers (model %0d), %0d unchecked, %0d unverifiable, %0d overrun events", name, d,
-               framed, env.txn_sb.model.counters[d][TXC_HEADERS].lo, unchecked, unverifiable,
+               framed, env.txn_sb.model.counters[d][TXC_HEADERS], unchecked, unverifiable,
                presented(EV_CHECK_OVERRUN, d));
-      if (env.txn_sb.model.counters[d][TXC_HEADERS].lo < (reads ? 10_000 : 25_000)) begin
-        fail($sformatf("dir %0d carried only %0d headers", d, env.txn_sb.model.counters[d][TXC_HEADERS].lo));
+      if (env.txn_sb.model.counters[d][TXC_HEADERS] < (reads ? 10_000 : 25_000)) begin
+        fail($sformatf("dir %0d carried only %0d headers", d, env.txn_sb.model.counters[d][TXC_HEADERS]));
       end
-      if (env.txn_sb.model.counters[d][TXC_UNCHECKED].hi != 0) fail($sformatf("dir %0d: the model allows unchecked headers", d));
+      if (env.txn_sb.model.counters[d][TXC_UNCHECKED] != 0) fail($sformatf("dir %0d: the model predicts unchecked headers", d));
       if (unchecked != 0 || presented(EV_CHECK_OVERRUN, d) != 0) fail($sformatf("dir %0d left headers unchecked", d));
       if (unverifiable != 0) fail($sformatf("dir %0d counted %0d checks unverifiable on a clean link", d, unverifiable));
     end
@@ -568,7 +599,10 @@ class blm_test_txn_table_rate extends blm_test_txn_base;
   virtual task traffic();
     engine(0).read_len = 1;
     engine(1).generate_new = 0;
-    if (over) env.txn_sb.model.overrun_allowed = 1;
+    if (over) begin
+      env.txn_sb.model.overrun_allowed = 1;
+      overruns_expected = 1;
+    end
     $display("[%0d] %s: dir 0 sends one-dword reads%s, dir 1 answers them", env.now, name, pick(over, "", " and writes"));
   endtask
 
@@ -663,7 +697,6 @@ class blm_test_txn_hold_answers extends blm_test_txn_base;
     cfg.weight_write = 30;
     cfg.initial_credit[CLASS_NONPOSTED] = 512;
     cfg.initial_credit[CLASS_COMPLETION] = 8192;
-    certain = 0;
   endfunction
 
   // Let dir 1 owe many answers, then lose a flit of dir 0 and let dir 1 answer during the hold. The
@@ -779,7 +812,6 @@ class blm_test_txn_review_s3 extends blm_test_txn_base;
     cfg.far_delay[0] = 100;
     cfg.far_delay[1] = 100;
     cfg.initial_credit[CLASS_NONPOSTED] = 128;
-    certain = 0;
   endfunction
 
   // Lose a flit of each direction before the far ends, and plan a tag reuse and a short
@@ -810,7 +842,7 @@ class blm_test_txn_review_s3 extends blm_test_txn_base;
       expect_broken(d, BREAK_TAG_REUSE, EV_TAG_REUSE, 0);
       expect_broken(d, BREAK_SHORT, EV_LENGTH_ERROR, 6);
     end
-    if (env.txn_sb.held_latency.size() == 0) fail("no violation was reported from a held flit");
+    if (held_reported() == 0) fail("no violation was reported from a held flit");
   endtask
 
 endclass
@@ -833,7 +865,6 @@ class blm_test_txn_review_r5 extends blm_test_txn_base;
     cfg.weight_write = 40;
     cfg.initial_credit[CLASS_COMPLETION] = 8192;
     max_cycles = 150_000;
-    certain = 0;
   endfunction
 
   // Every held flit carries a completion half the length of its read. A wrong start would serve
@@ -859,13 +890,29 @@ class blm_test_txn_review_r5 extends blm_test_txn_base;
     engine(1).read_len = 0;
   endtask
 
-  // Check that the model requires a report from every held flit
-  function bit model_requires(int rank);
-    foreach (env.txn_sb.model.expects[key]) begin
-      blm_txn_expect entry = env.txn_sb.model.expects[key];
-      if (entry.held && entry.min_count > 0 && env.txn_sb.held_rank_of(entry.dir, entry.seq, entry.ts_lo) == rank) return 1;
+  // Check that the model requires a report from held flit E+k
+  function bit model_requires(int k);
+    int seq = (lost + k) % SeqMod;
+    foreach (env.txn_sb.model.expect_order[j]) begin
+      blm_txn_expect entry = env.txn_sb.model.expect_order[j];
+      if (entry.dir == 0 && entry.seq == seq && entry.held && entry.count > 0) return 1;
     end
     return 0;
+  endfunction
+
+  // Cycles from the replay's last beat to the latest event of held flit E+k, -1 when none was shown
+  function longint held_latency(int k);
+    blm_txn_item replay = shown_flit(0, lost % SeqMod);
+    int seq = (lost + k) % SeqMod;
+    longint latency = -1;
+    if (replay == null) return -1;
+    foreach (env.txn_sb.seen[j]) begin
+      event_t ev = env.txn_sb.seen[j].ev;
+      if (ev.dir == 0 && ev.seq == seq && ev.code != EV_COMPLETION_TIMEOUT && env.txn_sb.seen[j].at - replay.ts > latency) begin
+        latency = env.txn_sb.seen[j].at - replay.ts;
+      end
+    end
+    return latency;
   endfunction
 
   virtual task check();
@@ -875,16 +922,17 @@ class blm_test_txn_review_r5 extends blm_test_txn_base;
     super.check();
     if (hold_max[0] != 32) fail($sformatf("the far receiver held %0d flits, the case needs 32", hold_max[0]));
     for (int k = 1; k <= 32; k++) begin
+      longint latency = held_latency(k);
       if (!model_requires(k)) fail($sformatf("the model requires no violation report from held flit E+%0d", k));
-      if (!env.txn_sb.held_latency.exists(k)) begin
+      if (latency < 0) begin
         fail($sformatf("no violation of held flit E+%0d was reported", k));
         continue;
       end
-      if (env.txn_sb.held_latency[k] > worst) worst = env.txn_sb.held_latency[k];
-      if (env.txn_sb.held_latency[k] > cfg.latency_limit) late++;
-      if (env.txn_sb.held_latency[k] > 37 + 4 * k) beyond_estimate++;
+      if (latency > worst) worst = latency;
+      if (latency > cfg.latency_limit) late++;
+      if (latency > 37 + 4 * k) beyond_estimate++;
       $display("review R5: held flit E+%0d reported %0d cycles after the replay's last beat (about 37 + 4k = %0d)", k,
-               env.txn_sb.held_latency[k], 37 + 4 * k);
+               latency, 37 + 4 * k);
     end
     $display("review R5: worst %0d cycles from the replay's last beat, %0d of 32 held flits beyond %0d cycles, %0d beyond 37 + 4k",
              worst, late, cfg.latency_limit, beyond_estimate);
@@ -989,7 +1037,7 @@ class blm_test_txn_review_r6 extends blm_test_txn_base;
   virtual task body();
     env.merger_loss_allowed = 1;
     super.body();
-    env.run_cycles(4 * env.txn_sb.model.cpl_tick + 1000);
+    env.run_cycles(4 * env.txn_sb.model.period() + 1000);
   endtask
 
   // Every violation that a counter holds and no presented event carries must sit in an event the
@@ -1021,6 +1069,10 @@ class blm_test_txn_review_r6 extends blm_test_txn_base;
     end
     $display("review R6: %0d events lost in the merger queues, %0d counted violations in no presented event", merger_lost,
              missing_total);
+    $display("review R6: %0d predicted checker events were never presented", env.txn_sb.missing_events);
+    if (env.txn_sb.missing_events > merger_lost) begin
+      fail($sformatf("%0d predicted events are missing, but the merger lost only %0d", env.txn_sb.missing_events, merger_lost));
+    end
     if (merger_lost < missing_kinds || merger_lost > missing_total) begin
       fail($sformatf("%0d events lost in the merger cannot hold the %0d counted violations of %0d kinds that no event shows",
                      merger_lost, missing_total, missing_kinds));
@@ -1079,6 +1131,400 @@ class blm_test_txn_review_r6 extends blm_test_txn_base;
              timeouts_from, timeouts_to, beside);
     if (beside == 0) fail("no flit-shown violation was presented while the timeouts were");
     check_merger_losses();
+  endtask
+
+endclass
+
+// Cases worked by hand from the specification, fed straight to the transaction model
+class blm_test_txn_model_cases extends blm_test_base;
+
+  blm_txn_model model;
+  int checks;
+
+  function new(virtual blm_tb_if vif);
+    super.new("txn_model_cases", vif);
+  endfunction
+
+  // No traffic, and no register write beyond the reset values
+  virtual function void configure();
+    cfg.new_flits = 0;
+    cfg.program_pools = 0;
+  endfunction
+
+  // The cases leave every beat two cycles after it reached the framer, as with the take always high,
+  // and evict the beats that leave headers unchecked
+  function void fresh(int unsigned pool = 16'h7FFF, int unsigned tick = 256);
+    model = new();
+    model.check_framer = 0;
+    model.credit_pool = '{default: pool};
+    model.cpl_tick = tick;
+  endfunction
+
+  function logic [31:0] write_hdr(int len_m1, int tag = 0, int requester = 0);
+    return {2'(TXN_WRITE), 6'(len_m1), 8'(tag), 16'(requester)};
+  endfunction
+
+  function logic [31:0] read_hdr(int tag, int len_m1 = 0, int requester = 16'h0101);
+    return {2'(TXN_READ), 6'(len_m1), 8'(tag), 16'(requester)};
+  endfunction
+
+  function logic [31:0] completion_hdr(int tag, int len_m1 = 0, int requester = 16'h0101);
+    return {2'(TXN_COMPLETION), 6'(len_m1), 8'(tag), 16'(requester)};
+  endfunction
+
+  function logic [31:0] update_hdr(int cls, int limit);
+    return {2'(TXN_CREDIT), 2'(cls), 12'd0, 16'(limit)};
+  endfunction
+
+  // Flit of direction d arriving at ts, with its headers from payload dword 0, shown 20 cycles
+  // later and applied in full unless `applied` says how many of its headers the checker showed
+  function blm_txn_item flit(int d, int seq, longint ts, logic [31:0] hdrs[$], int applied = -1, longint shown = -1);
+    blm_txn_item item = new();
+    longint last = 0;
+    int pos = 0;
+    item.dir = d;
+    item.seq = seq;
+    item.ts = ts;
+    item.start = 0;
+    if (shown < 0) shown = ts + 20;
+    if (model.items[d].size() > 0 && shown <= model.items[d][$].shown_at) shown = model.items[d][$].shown_at + 1;
+    for (int k = 0; k < PayloadDwords; k++) item.dwords[k] = NopDwordInt;
+    foreach (hdrs[h]) begin
+      item.dwords[pos++] = hdrs[h];
+      if (hdrs[h][31:30] inside {TXN_WRITE, TXN_COMPLETION}) pos += hdrs[h][29:24] + 1;
+      if (applied < 0 || h < applied) begin
+        model.applied[d].push_back(hdrs[h]);
+        model.applied_cycle[d].push_back(shown + 10);
+      end
+    end
+    for (int n = model.items[d].size() - 1; n >= 0 && last == 0; n--) begin
+      last = model.items[d][n].gap ? model.items[d][n].ot_seen[0] : model.items[d][n].ot_seen[3];
+    end
+    for (int k = 0; k < 4; k++) begin
+      item.beat_shown[k] = shown + k;
+      item.ot_seen[k] = ts - 2 * (3 - k) > last ? ts - 2 * (3 - k) : last;
+      last = item.ot_seen[k];
+      model.leave_cycle[d].push_back(shown + k + 2);
+      model.leave_evict[d].push_back(k == 0 && applied >= 0 && applied < hdrs.size());
+    end
+    item.shown_at = shown + 3;
+    model.items[d].push_back(item);
+    return item;
+  endfunction
+
+  function blm_txn_item marker(int d, int seq, longint decided, longint shown);
+    blm_txn_item item = new();
+    longint last = 0;
+    item.dir = d;
+    item.gap = 1;
+    item.seq = seq;
+    item.count = 1;
+    item.reason = GAP_LOST;
+    item.ts = shown;
+    item.shown_at = shown;
+    item.decided_ts = decided;
+    for (int n = model.items[d].size() - 1; n >= 0 && last == 0; n--) begin
+      last = model.items[d][n].gap ? model.items[d][n].ot_seen[0] : model.items[d][n].ot_seen[3];
+    end
+    item.ot_seen[0] = decided - 7 > last ? decided - 7 : last;
+    model.items[d].push_back(item);
+    model.leave_cycle[d].push_back(shown + 2);
+    model.leave_evict[d].push_back(0);
+    return item;
+  endfunction
+
+  function int expected(event_code_e code, blm_txn_item item);
+    string key = model.key_of(code, item.dir, item.seq, item.ts);
+    return model.expects.exists(key) ? model.expects[key].count : 0;
+  endfunction
+
+  function void same(string what, longint seen, longint wanted);
+    checks++;
+    if (seen != wanted) fail($sformatf("%s: the model gives %0d, the specification %0d", what, seen, wanted));
+  endfunction
+
+  function void finish(string what);
+    model.run_epoch(1_000_000);
+    same({what, ": order errors"}, model.order_errors + model.ot_errors, 0);
+    foreach (model.order_error_text[k]) $display("%s: %s", what, model.order_error_text[k]);
+    foreach (model.ot_error_text[k]) $display("%s: %s", what, model.ot_error_text[k]);
+    same({what, ": checks not predicted"}, model.unpredicted_total(), 0);
+  endfunction
+
+  // Order times of a held flit, a replay and gap markers
+  function void order_times();
+    blm_txn_item held;
+    blm_txn_item replay;
+    blm_txn_item late;
+    blm_txn_item early;
+    fresh();
+    replay = flit(0, 10, 120, '{});
+    held = flit(0, 11, 50, '{});
+    late = marker(0, 12, 200, 230);
+    early = marker(0, 13, 110, 231);
+    finish("order times");
+    same("replay beat 0", replay.ot[0], 114);
+    same("replay beat 3", replay.ot[3], 120);
+    same("held flit beat 0, raised to the replay", held.ot[0], 120);
+    same("marker decided by arrival 200", late.ot[0], 193);
+    same("marker decided by arrival 110, raised", early.ot[0], 193);
+  endfunction
+
+  // Exact count from the pool: 5-credit writes against a limit of 10
+  function void credit_exact();
+    blm_txn_item writes;
+    fresh(10);
+    void'(flit(1, 0, 100, '{update_hdr(CLASS_POSTED, 10)}));
+    writes = flit(0, 0, 200, '{write_hdr(3), write_hdr(3), write_hdr(3)});
+    finish("credit exact");
+    same("overflows in the flit of three 5-credit writes", expected(EV_CREDIT_OVERFLOW, writes), 1);
+    same("CREDIT_OVERFLOWS dir 0", model.counters[0][TXC_CREDIT], 1);
+    same("UNVERIFIABLE dir 0", model.counters[0][TXC_UNVERIFIABLE], 0);
+  endfunction
+
+  // The update comes after the write in the common order, so the write finds no limit
+  function void credit_order();
+    fresh(10);
+    void'(flit(0, 0, 100, '{write_hdr(0)}));
+    void'(flit(1, 0, 104, '{update_hdr(CLASS_POSTED, 10)}));
+    finish("credit order");
+    same("UNVERIFIABLE dir 0", model.counters[0][TXC_UNVERIFIABLE], 1);
+  endfunction
+
+  // Equal order times: direction 0 first
+  function void ties();
+    blm_txn_item answer;
+    fresh(10);
+    void'(flit(1, 0, 100, '{update_hdr(CLASS_POSTED, 10)}));
+    void'(flit(0, 0, 100, '{write_hdr(0)}));
+    finish("tie, update of dir 1");
+    same("UNVERIFIABLE dir 0", model.counters[0][TXC_UNVERIFIABLE], 1);
+
+    fresh();
+    void'(flit(1, 0, 100, '{read_hdr(7)}));
+    answer = flit(0, 0, 100, '{completion_hdr(7)});
+    finish("tie, read of dir 1");
+    same("unexpected completion of dir 0 at the read's order time", expected(EV_UNEXPECTED_COMPLETION, answer), 1);
+    same("TAG_REUSES dir 1", model.counters[1][TXC_TAG_REUSE], 0);
+  endfunction
+
+  // A limit above the pool gives a lower count: limit 15, pool 10, count from 5
+  function void credit_lower();
+    blm_txn_item over;
+    fresh(10);
+    void'(flit(1, 0, 100, '{update_hdr(CLASS_POSTED, 15)}));
+    void'(flit(0, 0, 200, '{write_hdr(3)}));
+    over = flit(0, 1, 300, '{write_hdr(4)});
+    finish("credit lower");
+    same("UNVERIFIABLE dir 0 (count 10 of 15, lower)", model.counters[0][TXC_UNVERIFIABLE], 1);
+    same("overflow at 16 of 15", expected(EV_CREDIT_OVERFLOW, over), 1);
+  endfunction
+
+  // A gap in dir 0 takes the base of its counts and forgets the limits that its updates carried
+  function void credit_gap();
+    fresh(10);
+    void'(flit(1, 0, 100, '{update_hdr(CLASS_POSTED, 10)}));
+    void'(flit(0, 0, 150, '{update_hdr(CLASS_POSTED, 10), write_hdr(3)}));
+    void'(marker(0, 1, 300, 320));
+    void'(flit(1, 1, 400, '{write_hdr(0)}));
+    void'(flit(0, 2, 500, '{update_hdr(CLASS_POSTED, 15), write_hdr(3)}));
+    finish("credit gap");
+    same("UNVERIFIABLE dir 1 (limit forgotten at the gap of dir 0)", model.counters[1][TXC_UNVERIFIABLE], 1);
+    same("UNVERIFIABLE dir 0 (count seeded by the write from limit 10 and pool 10)", model.counters[0][TXC_UNVERIFIABLE], 0);
+    same("CREDIT_OVERFLOWS dir 0", model.counters[0][TXC_CREDIT], 0);
+  endfunction
+
+  // Completions against their reads, with the 12-bit requester fold
+  function void lengths();
+    blm_txn_item fold_same;
+    blm_txn_item fold_differs;
+    blm_txn_item short_answer;
+    blm_txn_item again;
+    fresh();
+    void'(flit(0, 0, 100, '{read_hdr(1, 3, 16'h1234), read_hdr(2, 3, 16'h1234), read_hdr(3, 3)}));
+    fold_same = flit(1, 0, 200, '{completion_hdr(1, 3, 16'h0235)});
+    fold_differs = flit(1, 1, 300, '{completion_hdr(2, 3, 16'h2234)});
+    short_answer = flit(1, 2, 400, '{completion_hdr(3, 1)});
+    again = flit(1, 3, 500, '{completion_hdr(3, 1)});
+    finish("lengths");
+    same("requester 0x0235 folds like 0x1234", expected(EV_LENGTH_ERROR, fold_same), 0);
+    same("requester 0x2234 folds apart from 0x1234", expected(EV_LENGTH_ERROR, fold_differs), 1);
+    same("len_m1 1 for a read of len_m1 3", expected(EV_LENGTH_ERROR, short_answer), 1);
+    same("second completion of a freed tag", expected(EV_UNEXPECTED_COMPLETION, again), 1);
+    same("LENGTH_ERRORS dir 1", model.counters[1][TXC_LENGTH], 2);
+  endfunction
+
+  // Tag reuse, and timeouts at the due time (floor(r / P) + 4) P with P 256 for CPL_TICK 200.
+  // Reads at order time 1000 are due at 1792, and the reused tag's read at 1110 at 2048.
+  function void tags();
+    blm_txn_item reuse;
+    blm_txn_item before_due;
+    blm_txn_item at_due;
+    fresh(16'h7FFF, 200);
+    model.credit_en = 0;
+    void'(flit(0, 0, 1006, '{read_hdr(1), read_hdr(3)}));
+    void'(flit(0, 1, 1106, '{read_hdr(5)}));
+    reuse = flit(0, 2, 1116, '{read_hdr(5)});
+    before_due = flit(1, 0, 1797, '{completion_hdr(1)});
+    at_due = flit(1, 1, 1798, '{completion_hdr(3)});
+    finish("tags");
+    same("tag reuse in flit 2", expected(EV_TAG_REUSE, reuse), 1);
+    same("completion at order time 1791, one before the due time", expected(EV_UNEXPECTED_COMPLETION, before_due), 0);
+    same("completion at the due time 1792", expected(EV_UNEXPECTED_COMPLETION, at_due), 1);
+    same("timeouts", model.timeouts.size(), 2);
+    if (model.timeouts.size() == 2) begin
+      same("first timeout due time", model.timeouts[0].due, 1792);
+      same("first timeout flit", model.timeouts[0].seq, 0);
+      same("second timeout due time", model.timeouts[1].due, 2048);
+      same("second timeout flit", model.timeouts[1].seq, 2);
+    end
+    same("COMPLETION_TIMEOUTS dir 0", model.counters[0][TXC_TIMEOUT], 2);
+    same("UNVERIFIABLE dir 0 with the credit checks off", model.counters[0][TXC_UNVERIFIABLE], 0);
+  endfunction
+
+  // Doubt from a gap at c = 2000 with P 256 lasts to the end of tick 14, order time 3839
+  function void doubt();
+    blm_txn_item in_doubt;
+    blm_txn_item past_doubt;
+    fresh(16'h7FFF, 256);
+    model.credit_en = 0;
+    void'(marker(1, 0, 2007, 2030));
+    in_doubt = flit(1, 1, 3845, '{completion_hdr(9)});
+    past_doubt = flit(1, 2, 3846, '{completion_hdr(9)});
+    finish("doubt");
+    same("unexpected completion at 3839", expected(EV_UNEXPECTED_COMPLETION, in_doubt), 0);
+    same("unexpected completion at 3840", expected(EV_UNEXPECTED_COMPLETION, past_doubt), 1);
+    same("UNVERIFIABLE dir 1", model.counters[1][TXC_UNVERIFIABLE], 1);
+
+    // A read due inside the doubt times out unverifiable, counted for its own direction
+    fresh(16'h7FFF, 256);
+    model.credit_en = 0;
+    void'(flit(0, 0, 1006, '{read_hdr(4)}));
+    void'(marker(1, 0, 1600, 1620));
+    void'(flit(1, 1, 5000, '{}));
+    finish("timeout in doubt");
+    same("timeouts reported", model.timeouts.size(), 0);
+    same("UNVERIFIABLE dir 0", model.counters[0][TXC_UNVERIFIABLE], 1);
+  endfunction
+
+  // An overrun leaves the last two headers of a beat unchecked, and they are a cause of doubt
+  function void overrun();
+    blm_txn_item evicted;
+    blm_txn_item answer;
+    fresh(16'h7FFF, 256);
+    model.credit_en = 0;
+    model.overrun_allowed = 1;
+    evicted = flit(0, 0, 1006, '{read_hdr(1), read_hdr(2), read_hdr(3)}, 1);
+    answer = flit(1, 0, 1100, '{completion_hdr(2)});
+    finish("overrun");
+    same("EV_CHECK_OVERRUN count", expected(EV_CHECK_OVERRUN, evicted), 2);
+    same("UNCHECKED dir 0", model.counters[0][TXC_UNCHECKED], 2);
+    same("completion of an unchecked read", expected(EV_UNEXPECTED_COMPLETION, answer), 0);
+    same("UNVERIFIABLE dir 1", model.counters[1][TXC_UNVERIFIABLE], 1);
+  endfunction
+
+  // The trigger port may show the headers of one cycle in any order
+  function void trigger_order();
+    blm_txn_item reads;
+    fresh();
+    model.credit_en = 0;
+    reads = flit(0, 0, 1006, '{read_hdr(1), read_hdr(2), read_hdr(3)});
+    model.applied[0].reverse();
+    finish("trigger order");
+    same("UNCHECKED dir 0 with the headers of one cycle reversed", model.counters[0][TXC_UNCHECKED], 0);
+    same("EV_CHECK_OVERRUN", expected(EV_CHECK_OVERRUN, reads), 0);
+  endfunction
+
+  // Beats evicted behind a full group queue share one entry, reported in the event of the first
+  function void merged_overrun();
+    blm_txn_item first;
+    blm_txn_item second;
+    event_t ev = '0;
+    fresh(16'h7FFF, 256);
+    model.credit_en = 0;
+    model.overrun_allowed = 1;
+    first = flit(0, 0, 1006, '{read_hdr(1), read_hdr(2), read_hdr(3)}, 1);
+    second = flit(0, 1, 1015, '{read_hdr(4), read_hdr(5)}, 0);
+    ev.code = EV_CHECK_OVERRUN;
+    ev.seq = 0;
+    ev.ts = 1006;
+    ev.count = 4;
+    model.overruns[0].push_back(ev);
+    finish("merged overrun");
+    same("EV_CHECK_OVERRUN of the first flit", expected(EV_CHECK_OVERRUN, first), 4);
+    same("EV_CHECK_OVERRUN of the second flit", expected(EV_CHECK_OVERRUN, second), 0);
+    same("UNCHECKED dir 0", model.counters[0][TXC_UNCHECKED], 4);
+
+    fresh(16'h7FFF, 256);
+    model.credit_en = 0;
+    model.overrun_allowed = 1;
+    first = flit(0, 0, 1006, '{read_hdr(1), read_hdr(2), read_hdr(3)}, 1);
+    second = flit(0, 1, 1015, '{read_hdr(4), read_hdr(5)}, 0);
+    ev.count = 2;
+    model.overruns[0].push_back(ev);
+    ev.seq = 1;
+    ev.ts = 1015;
+    model.overruns[0].push_back(ev);
+    finish("separate overruns");
+    same("EV_CHECK_OVERRUN of the first flit", expected(EV_CHECK_OVERRUN, first), 2);
+    same("EV_CHECK_OVERRUN of the second flit", expected(EV_CHECK_OVERRUN, second), 2);
+  endfunction
+
+  // Eight beats reach the framer on consecutive cycles while the checker takes nothing. The ready
+  // falls after the third, the fifth to eighth are released without it and each evicts the held
+  // output, and the framer then drains by takes.
+  function void framer_timing(bit allowed);
+    longint leaves[8] = '{104, 105, 106, 107, 108, 109, 110, 111};
+    fresh();
+    model.check_framer = 1;
+    model.overrun_allowed = allowed;
+    void'(flit(0, 0, 80, '{}, -1, 100));
+    void'(flit(0, 1, 84, '{}, -1, 104));
+    model.leave_cycle[0].delete();
+    model.leave_evict[0].delete();
+    foreach (leaves[k]) begin
+      model.leave_cycle[0].push_back(leaves[k]);
+      model.leave_evict[0].push_back(k < 4);
+    end
+    model.run_epoch(1_000_000);
+    same($sformatf("releases without the ready judged as errors, overruns %s", allowed ? "allowed" : "not allowed"),
+         model.order_errors, allowed ? 0 : 4);
+    foreach (model.order_error_text[k]) $display("framer timing: %s", model.order_error_text[k]);
+  endfunction
+
+  // A wrong start in step is a framing error, and its flit loses transactions like a gap
+  function void framing();
+    blm_txn_item wrong;
+    blm_txn_item answer;
+    fresh(16'h7FFF, 256);
+    void'(flit(0, 0, 1006, '{read_hdr(1)}));
+    wrong = flit(0, 1, 1100, '{read_hdr(2)});
+    wrong.start = 1;
+    model.applied[0].pop_back();
+    model.applied_cycle[0].pop_back();
+    answer = flit(1, 0, 1200, '{completion_hdr(3)});
+    finish("framing");
+    same("EV_FRAMING_ERROR", expected(EV_FRAMING_ERROR, wrong), 1);
+    same("unexpected completion in the doubt of the framing error", expected(EV_UNEXPECTED_COMPLETION, answer), 0);
+  endfunction
+
+  virtual task body();
+    order_times();
+    credit_exact();
+    credit_order();
+    ties();
+    credit_lower();
+    credit_gap();
+    lengths();
+    tags();
+    doubt();
+    overrun();
+    merged_overrun();
+    trigger_order();
+    framer_timing(0);
+    framer_timing(1);
+    framing();
+    $display("[%0d] %s: %0d hand-worked checks compared with the model", env.now, name, checks);
   endtask
 
 endclass
@@ -1175,6 +1621,10 @@ function automatic blm_test_base make_txn_test(string name, virtual blm_tb_if vi
     end
     "txn_review_r5": begin
       blm_test_txn_review_r5 test = new(vif);
+      return test;
+    end
+    "txn_model_cases": begin
+      blm_test_txn_model_cases test = new(vif);
       return test;
     end
     "txn_review_r6": begin
