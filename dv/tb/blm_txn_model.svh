@@ -136,7 +136,7 @@ class blm_txn_model;
   int unsigned cpl_tick = 32'h1000;
   bit credit_en = 1;
   bit tag_en = 1;
-  int unsigned credit_pool[3][NumDir] = '{default: 16'h7FFF};
+  int unsigned credit_pool[3][NumDir] = '{default: 16'h4000};
 
   // One epoch of both streams
   blm_txn_item items[NumDir][$];
@@ -202,9 +202,11 @@ class blm_txn_model;
   int unsigned used[NumDir][3];
   credit_base_e base[NumDir][3];
   bit consumed_unbased[NumDir][3];
+  bit fresh[NumDir][3];
 
   // Causes of doubt of this epoch, by order time
   longint cause_from[$];
+  longint cause_at[$];
   longint cause_to[$];
 
   function new();
@@ -685,11 +687,18 @@ class blm_txn_model;
   function void add_cause(longint c);
     longint p = period() == 0 ? 256 : period();
     cause_from.push_back(c);
+    cause_at.push_back(c);
     cause_to.push_back((tick_of(c, p) + 8) * p - 1);
   endfunction
 
   function bit in_doubt(longint t);
     foreach (cause_from[k]) if (t >= cause_from[k] && t <= cause_to[k]) return 1;
+    return 0;
+  endfunction
+
+  // A timeout comes before every item at its due time, so a cause at the due time leaves it out
+  function bit due_in_doubt(longint due);
+    foreach (cause_from[k]) if (due > cause_at[k] && due <= cause_to[k]) return 1;
     return 0;
   endfunction
 
@@ -699,12 +708,16 @@ class blm_txn_model;
     for (int k = 0; k < 3; k++) begin
       base[d][k] = BASE_NONE;
       consumed_unbased[d][k] = 0;
+      fresh[d][k] = 0;
       limit_known[1-d][k] = 0;
     end
   endfunction
 
-  function void seed_count(int d, int k);
-    if (limit[d][k] == credit_pool[k][d] && !consumed_unbased[d][k]) begin
+  // Only the first update since reset can give an exact base
+  function void seed_count(int d, int k, bit by_update);
+    bit exact = by_update && fresh[d][k] && limit[d][k] == credit_pool[k][d] && !consumed_unbased[d][k];
+    fresh[d][k] = 0;
+    if (exact) begin
       base[d][k] = BASE_EXACT;
       used[d][k] = 0;
     end else begin
@@ -724,7 +737,8 @@ class blm_txn_model;
     if (k == CLASS_NOP) return;
     limit[d][k] = header.dword[15:0];
     limit_known[d][k] = 1;
-    if (base[d][k] == BASE_NONE) seed_count(d, k);
+    if (base[d][k] == BASE_NONE) seed_count(d, k, 1);
+    fresh[d][k] = 0;
   endfunction
 
   function void credit_check(blm_txn_header header, ref int overflows);
@@ -745,7 +759,7 @@ class blm_txn_model;
         cost = header.dword[29:24] + 2;
       end
     endcase
-    if (base[d][k] == BASE_NONE && limit_known[d][k]) seed_count(d, k);
+    if (base[d][k] == BASE_NONE && limit_known[d][k]) seed_count(d, k, 0);
     if (base[d][k] == BASE_NONE) consumed_unbased[d][k] = 1;
     else used[d][k] = 16'(used[d][k] + cost);
     if (base[d][k] != BASE_NONE && limit_known[d][k] && 16'(limit[d][k] - used[d][k]) >= 32000) wrap_exposed[d]++;
@@ -784,7 +798,7 @@ class blm_txn_model;
   function void judge_timeout(int t, blm_txn_read read);
     longint sweep_at = read.due + OrderLag;
     if (!tag_en) return;
-    if (in_doubt(read.due)) begin
+    if (due_in_doubt(read.due)) begin
       count(t, TXC_UNVERIFIABLE, sweep_at - 8, sweep_at + SweepCycles + 16);
       return;
     end
@@ -993,16 +1007,19 @@ class blm_txn_model;
         base[d][k] = BASE_NONE;
         limit_known[d][k] = 0;
         consumed_unbased[d][k] = 0;
+        fresh[d][k] = flush_cause < 0;
         used[d][k] = 0;
       end
     end
     cause_from.delete();
+    cause_at.delete();
     cause_to.delete();
     timed_out.delete();
     timed_out_dir.delete();
     if (flush_cause >= 0) begin
       longint p = period() == 0 ? 256 : period();
       cause_from.push_back(flush_cause + 1);
+      cause_at.push_back(flush_cause);
       cause_to.push_back((tick_of(flush_cause, p) + 8) * p - 1);
     end
     if (dry) begin

@@ -233,6 +233,7 @@ class blm_txn_scoreboard;
     model.run_epoch(now, 1);
     if (why == "reset") begin
       model.flush_cause = -1;
+      model.credit_pool = '{default: 16'h4000};
       model.restart_counters();
       model.stats_from = -1000000;
     end
