@@ -15,16 +15,22 @@ package blm_check_pkg;
   localparam int unsigned TagRows = TagEntries / TagBanks;
   localparam int unsigned RowW = $clog2(TagRows);
   localparam int unsigned AgeW = 3;
-  localparam int unsigned WatchPlaces = 2;
   localparam int unsigned ReportDepth = 2;
   localparam int unsigned TimerDepth = 4;
-  localparam int unsigned EarlyDepth = 16;
-  localparam int unsigned EarlyMerge = 4;
-  localparam int unsigned RepeatW = 3;
 
-  // Coarse arrival time of an early completion: stamp bits CoarseLsb + 2 to CoarseLsb
-  localparam int unsigned CoarseLsb = 10;
-  localparam int unsigned ShortStampW = 12;
+  // Order times are compared on their low bits, modulo 2^16
+  localparam int unsigned OrderCmpW = 16;
+
+  // Tick periods of order time, as powers of two
+  localparam int unsigned TickShiftW = 5;
+  localparam int unsigned TickShiftMin = 8;
+  localparam int unsigned TickShiftMax = 24;
+
+  // Ticks from a cause to the end of its doubt
+  localparam int unsigned DoubtTicks = 7;
+
+  // Entries of a direction's group queue; the last one only ever holds an eviction
+  localparam int unsigned GroupDepth = 3;
 
   typedef logic [StampW-1:0] stamp_t;
   typedef logic [TagW-1:0] tag_t;
@@ -35,32 +41,44 @@ package blm_check_pkg;
   typedef logic [AgeW-1:0] age_t;
   typedef logic [$clog2(Lanes)-1:0] lane_t;
   typedef logic [WireSeqW-1:0] wire_seq_t;
+  typedef logic [TickShiftW-1:0] tick_shift_t;
 
-  // One header in the check stage
+  // One group of up to four headers of a beat, in slot order, with the marks of its beat. A
+  // cause (gap or unchecked headers) applies after the group's headers.
   typedef struct packed {
-    logic        valid;
-    logic [31:0] hdr;
-  } lane_hdr_t;
+    logic                    valid;
+    logic [Lanes-1:0]        hdr_valid;
+    logic [Lanes-1:0][31:0]  hdr;
+    logic                    flit_end;
+    logic                    cause;
+    count_t                  unchecked;
+    wire_seq_t               seq;
+    ts_t                     ts;
+    order_t                  ot;
+  } group_t;
 
-  // The beat of a group, with the flit marks that travel behind its headers
+  // The part of a group applied in one cycle
   typedef struct packed {
-    logic      valid;
-    logic      flit_end;
-    logic      gap;
-    logic [4:0] unchecked;
-    wire_seq_t seq;
-    stamp_t    stamp;
-  } lane_mark_t;
+    logic                    valid;
+    logic [Lanes-1:0]        hdr_valid;
+    logic [Lanes-1:0][31:0]  hdr;
+    logic                    flit_end;
+    logic                    cause;
+    count_t                  unchecked;
+    wire_seq_t               seq;
+    ts_t                     ts;
+    order_t                  ot;
+  } applied_t;
 
-  // Per-tag state in flops
-  typedef enum logic [1:0] {
-    TAG_FREE = 2'd0,
-    TAG_READ = 2'd1,
-    TAG_EARLY = 2'd2
-  } tag_state_e;
+  // Credits of one header
+  typedef struct packed {
+    logic                    use_credit;
+    logic [1:0]              credit_class;
+    logic [6:0]              amount;
+    logic                    update;
+  } credit_use_t;
 
-  // Per-tag data kept in SRAM. An early completion keeps bits 11:0 of its arrival time in place
-  // of the requester fold.
+  // Per-read data kept in SRAM
   typedef struct packed {
     logic [5:0]       len_m1;
     logic [FoldW-1:0] fold;
@@ -68,33 +86,6 @@ package blm_check_pkg;
   } tag_data_t;
 
   localparam int unsigned TagDataW = $bits(tag_data_t);
-
-  // Watch records
-  typedef enum logic [1:0] {
-    WATCH_EARLY = 2'd0,
-    WATCH_ANSWERED = 2'd1,
-    WATCH_REUSE = 2'd2
-  } watch_kind_e;
-
-  typedef struct packed {
-    logic        valid;
-    watch_kind_e kind;
-    tag_t        tag;
-    stamp_t      stamp;
-    tag_data_t   data;
-    logic        settled;
-    logic        length_fail;
-    logic        cancelled;
-  } watch_t;
-
-  // An early completion without a watch record, waiting for its decision
-  typedef struct packed {
-    logic      valid;
-    tag_t      tag;
-    stamp_t    stamp;
-    wire_seq_t seq;
-    logic      reported;
-  } early_wait_t;
 
   // Outcome of one check
   typedef enum logic [1:0] {
@@ -112,7 +103,28 @@ package blm_check_pkg;
     stamp_t      stamp;
   } late_event_t;
 
-  // Modular order of arrival times, exact while they lie within 2^31 cycles of each other
+  // Order time a before b in the common order, on bits 15:0 modulo 2^16
+  function automatic logic order_before(input order_t a, input order_t b);
+    logic [OrderCmpW-1:0] diff;
+    diff = a[OrderCmpW-1:0] - b[OrderCmpW-1:0];
+    return diff[OrderCmpW-1];
+  endfunction
+
+  // Order time a not after b
+  function automatic logic order_not_after(input order_t a, input order_t b);
+    return !order_before(b, a);
+  endfunction
+
+  function automatic order_t order_min(input order_t a, input order_t b);
+    return order_before(b, a) ? b : a;
+  endfunction
+
+  // Tick of an order time for a period of 2^shift
+  function automatic order_t order_tick(input order_t t, input tick_shift_t shift);
+    return t >> shift;
+  endfunction
+
+  // Modular order of arrival times
   function automatic logic stamp_lt(input stamp_t a, input stamp_t b);
     stamp_t diff;
     diff = a - b;
@@ -130,15 +142,17 @@ package blm_check_pkg;
     return requester[FoldW-1:0] ^ FoldW'(requester[15:FoldW]);
   endfunction
 
-  function automatic age_t coarse_of(input stamp_t stamp);
-    return stamp[CoarseLsb+:AgeW];
-  endfunction
-
-  // Coarse time a after coarse time b, modulo 8
-  function automatic logic coarse_after(input age_t a, input age_t b);
-    age_t diff;
-    diff = a - b;
-    return diff inside {3'd1, 3'd2, 3'd3};
+  // Credits that one header consumes or grants
+  function automatic credit_use_t credit_use_of(input logic [31:0] hdr);
+    credit_use_t use_of;
+    use_of = '0;
+    unique case (hdr[31:30])
+      TXN_WRITE: use_of = '{use_credit: 1'b1, credit_class: 2'd0, amount: 7'(hdr[29:24]) + 7'd2, update: 1'b0};
+      TXN_READ: use_of = '{use_credit: 1'b1, credit_class: 2'd1, amount: 7'd1, update: 1'b0};
+      TXN_COMPLETION: use_of = '{use_credit: 1'b1, credit_class: 2'd2, amount: 7'(hdr[29:24]) + 7'd2, update: 1'b0};
+      default: use_of = '{use_credit: 1'b0, credit_class: hdr[29:28], amount: '0, update: hdr[29:28] != 2'd3};
+    endcase
+    return use_of;
   endfunction
 
   // Rebuild a full timestamp from its low bits, for a time at most 2^StampW cycles in the past
@@ -147,16 +161,6 @@ package blm_check_pkg;
     full = {now[TsW-1:StampW], stamp};
     if (stamp > now[StampW-1:0]) begin
       full = full - (ts_t'(1) << StampW);
-    end
-    return full;
-  endfunction
-
-  // Rebuild a stamp from its bits 11:0, for a time at most 2^12 cycles before the reference
-  function automatic stamp_t short_to_stamp(input logic [ShortStampW-1:0] short, input stamp_t ref_stamp);
-    stamp_t full;
-    full = {ref_stamp[StampW-1:ShortStampW], short};
-    if (short > ref_stamp[ShortStampW-1:0]) begin
-      full = full - (stamp_t'(1) << ShortStampW);
     end
     return full;
   endfunction
