@@ -53,22 +53,12 @@ package blm_check_pkg;
     logic                    cause;
     count_t                  unchecked;
     wire_seq_t               seq;
-    ts_t                     ts;
+    stamp_t                  stamp;
     order_t                  ot;
   } group_t;
 
   // The part of a group applied in one cycle
-  typedef struct packed {
-    logic                    valid;
-    logic [Lanes-1:0]        hdr_valid;
-    logic [Lanes-1:0][31:0]  hdr;
-    logic                    flit_end;
-    logic                    cause;
-    count_t                  unchecked;
-    wire_seq_t               seq;
-    ts_t                     ts;
-    order_t                  ot;
-  } applied_t;
+  typedef group_t applied_t;
 
   // Credits of one header
   typedef struct packed {

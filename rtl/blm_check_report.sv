@@ -4,35 +4,32 @@ module blm_check_report
   import blm_pkg::*;
   import blm_check_pkg::*;
 #(
-    parameter blm_pkg::dir_t Dir = 1'b0,
-    parameter int unsigned Sources = 3
+    parameter blm_pkg::dir_t Dir = 1'b0
 ) (
-    input  logic                      clk,
-    input  logic                      rst_n,
-    input  logic                      clear,
-    input  ts_t                       now,
-    input  logic                      flit_end,
-    input  wire_seq_t                 flit_seq,
-    input  stamp_t                    flit_stamp,
-    input  logic        [        4:0] add_unchecked,
-    input  logic        [        2:0] add_credit,
-    input  logic        [        2:0] add_reuse,
-    input  logic        [        2:0] add_unexpected,
-    input  logic        [        2:0] add_length,
-    input  logic        [        1:0] ends_in_flight,
-    input  late_event_t [Sources-1:0] late_event,
-    output logic        [Sources-1:0] late_taken,
-    output logic                      room,
-    output event_t                    check_event
+    input  logic         clk,
+    input  logic         rst_n,
+    input  logic         clear,
+    input  ts_t          now,
+    input  logic         flit_end,
+    input  wire_seq_t    flit_seq,
+    input  stamp_t       flit_stamp,
+    input  count_t       add_unchecked,
+    input  logic   [2:0] add_credit,
+    input  logic   [2:0] add_reuse,
+    input  logic   [2:0] add_unexpected,
+    input  logic   [2:0] add_length,
+    input  logic   [1:0] ends_in_flight,
+    output logic         room,
+    output event_t       check_event
 );
 
   localparam int unsigned Codes = 5;
   localparam int unsigned DepthW = $clog2(ReportDepth + 1);
 
   typedef struct packed {
-    wire_seq_t                seq;
-    stamp_t                   stamp;
-    count_t [Codes-1:0]       count;
+    wire_seq_t          seq;
+    stamp_t             stamp;
+    count_t [Codes-1:0] count;
   } report_t;
 
   localparam event_code_e CodeOrder[Codes] = '{
@@ -43,41 +40,32 @@ module blm_check_report
       EV_LENGTH_ERROR
   };
 
-  count_t  [Codes-1:0]             acc_q;
-  count_t  [Codes-1:0]             acc_next;
-  report_t [ReportDepth-1:0]       queue_q;
-  logic    [DepthW-1:0]            count_q;
-  logic                            late_any;
-  logic    [$clog2(Codes)-1:0]     head_code;
-  logic                            head_any;
+  count_t  [      Codes-1:0] acc_q;
+  count_t  [      Codes-1:0] acc_next;
+  report_t [ReportDepth-1:0] queue_q;
+  logic    [     DepthW-1:0] count_q;
+  logic    [$clog2(Codes)-1:0] head_code;
+  logic                      head_any;
 
-  function automatic count_t add_saturate(input count_t base, input logic [7:0] amount);
-    logic [8:0] total;
-    total = 9'(base) + 9'(amount);
-    return total[8] ? 8'hFF : total[7:0];
+  function automatic count_t add_saturate(input count_t base, input count_t amount);
+    logic [CountW:0] total;
+    total = (CountW + 1)'(base) + (CountW + 1)'(amount);
+    return total[CountW] ? '1 : total[CountW-1:0];
   endfunction
 
   // Collect the violations of the current flit
   always_comb begin
-    acc_next[0] = add_saturate(acc_q[0], 8'(add_unchecked));
-    acc_next[1] = add_saturate(acc_q[1], 8'(add_credit));
-    acc_next[2] = add_saturate(acc_q[2], 8'(add_reuse));
-    acc_next[3] = add_saturate(acc_q[3], 8'(add_unexpected));
-    acc_next[4] = add_saturate(acc_q[4], 8'(add_length));
+    acc_next[0] = add_saturate(acc_q[0], add_unchecked);
+    acc_next[1] = add_saturate(acc_q[1], count_t'(add_credit));
+    acc_next[2] = add_saturate(acc_q[2], count_t'(add_reuse));
+    acc_next[3] = add_saturate(acc_q[3], count_t'(add_unexpected));
+    acc_next[4] = add_saturate(acc_q[4], count_t'(add_length));
   end
 
   assign room = (DepthW + 1)'(count_q) + (DepthW + 1)'(ends_in_flight) < (DepthW + 1)'(ReportDepth);
 
-  // Pick what leaves: late events first, then the head flit's codes in order
+  // Show the head flit's codes in order, one a cycle
   always_comb begin
-    late_any = 1'b0;
-    late_taken = '0;
-    for (int source = Sources - 1; source >= 0; source--) begin
-      if (late_event[source].valid) begin
-        late_any = 1'b1;
-        late_taken = Sources'(1) << source;
-      end
-    end
     head_any = 1'b0;
     head_code = '0;
     for (int code = Codes - 1; code >= 0; code--) begin
@@ -90,20 +78,11 @@ module blm_check_report
 
   always_comb begin
     check_event = '0;
-    if (late_any) begin
-      for (int source = 0; source < Sources; source++) begin
-        if (late_taken[source]) begin
-          check_event = '{valid: 1'b1, code: late_event[source].code, dir: Dir,
-                          seq: seq_t'(late_event[source].seq), count: 8'd1,
-                          ts: stamp_to_ts(late_event[source].stamp, now)};
-        end
-      end
-    end else if (head_any) begin
+    if (head_any && !clear) begin
       check_event = '{valid: 1'b1, code: CodeOrder[head_code], dir: Dir,
                       seq: seq_t'(queue_q[0].seq), count: queue_q[0].count[head_code],
                       ts: stamp_to_ts(queue_q[0].stamp, now)};
     end
-    if (clear) check_event = '0;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -122,9 +101,9 @@ module blm_check_report
       count = count_q;
 
       // Retire the code shown, and the head once it has nothing left
-      if (!late_any && count != '0) begin
+      if (count != '0) begin
         if (head_any) queue[0].count[head_code] = '0;
-        if (!head_any || queue[0].count == '0) begin
+        if (queue[0].count == '0) begin
           for (int index = 0; index < ReportDepth - 1; index++) queue[index] = queue[index+1];
           queue[ReportDepth-1] = '0;
           count = count - 1'b1;

@@ -4,53 +4,58 @@ module blm_check_take
   import blm_pkg::*;
   import blm_check_pkg::*;
 (
-    input  logic                          clk,
-    input  logic                          rst_n,
-    input  logic                          clear,
-    input  frame_beat_t                   frame_check_beat,
-    input  logic                          frame_check_evict,
-    input  logic                          report_room,
-    input  logic        [    Lanes-1:0]   served,
-    output logic                          check_frame_take,
-    output logic        [    Lanes-1:0]   group_pending,
-    output logic        [    Lanes-1:0][1:0] group_ttype,
-    output tag_t        [    Lanes-1:0]   group_tag,
-    output stamp_t                        group_stamp,
-    output logic                          group_end,
-    output lane_hdr_t   [    Lanes-1:0]   s1_lane_q,
-    output lane_mark_t                    s1_mark_q
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  logic                   clear,
+    input  frame_beat_t            frame_check_beat,
+    input  logic                   frame_check_evict,
+    input  logic       [Lanes-1:0] served,
+    input  logic                   head_done,
+    output logic                   check_frame_take,
+    output logic       [4:0]       evict_unchecked,
+    output group_t                 head,
+    output logic                   second_valid,
+    output order_t                 second_ot
 );
 
   localparam int unsigned RankW = $clog2(Lanes) + 1;
   localparam int unsigned SlotCountW = $clog2(FrameSlots) + 1;
+  localparam int unsigned DepthW = $clog2(GroupDepth + 1);
 
-  // The group waits in its own registers until every header of it is served
-  logic        [ Lanes-1:0][31:0]           group_hdr_q;
-  logic        [ Lanes-1:0]                 pending_q;
-  lane_mark_t                               group_mark_q;
-  logic                                     group_first_q;
-
-  logic [FrameSlots-1:0]                  taken_q;
+  group_t [GroupDepth-1:0]                queue_q;
+  logic   [    DepthW-1:0]                count_q;
+  logic   [FrameSlots-1:0]                taken_q;
   logic                                   started_q;
-  logic [FrameSlots-1:0]                  remaining;
-  logic [FrameSlots-1:0][RankW-1:0]       rank;
-  logic [     Lanes-1:0][FrameSlots-1:0]  select;
-  logic [FrameSlots-1:0]                  load_slots;
-  logic [SlotCountW-1:0]                  remaining_count;
-  logic [     Lanes-1:0][31:0]            next_hdr;
-  logic [     Lanes-1:0]                  next_valid;
-  logic                                   group_done;
+
+  logic   [FrameSlots-1:0]                remaining;
+  logic   [FrameSlots-1:0][RankW-1:0]     rank;
+  logic   [SlotCountW-1:0]                remaining_count;
+  logic   [     Lanes-1:0][31:0]          next_hdr;
+  logic   [     Lanes-1:0]                next_valid;
+  logic   [FrameSlots-1:0]                load_slots;
+  logic                                   room;
+  logic                                   shown;
+  logic                                   gap_first;
   logic                                   load;
   logic                                   last_group;
-  logic                                   leave;
-  logic [SlotCountW-1:0]                  unchecked;
   logic                                   evict_now;
-  logic [$clog2(Lanes):0]                 abandoned;
+  logic                                   leave;
+  logic   [SlotCountW-1:0]                unchecked;
+  group_t                                 loaded;
 
-  assign remaining = (frame_check_beat.valid && !clear) ?
-      (frame_check_beat.hdr_valid & ~taken_q) : '0;
+  function automatic count_t add_saturate(input count_t base, input logic [SlotCountW-1:0] amount);
+    logic [CountW:0] total;
+    total = (CountW + 1)'(base) + (CountW + 1)'(amount);
+    return total[CountW] ? '1 : total[CountW-1:0];
+  endfunction
 
-  // Rank every remaining header in slot order, saturating at the group size
+  assign shown = frame_check_beat.valid && !clear;
+  assign remaining = shown ? (frame_check_beat.hdr_valid & ~taken_q) : '0;
+
+  // A gap is applied on its own, ahead of the headers of its beat
+  assign gap_first = frame_check_beat.gap && !started_q;
+
+  // Rank the remaining headers in slot order
   always_comb begin
     logic [RankW-1:0] count;
     count = '0;
@@ -66,27 +71,42 @@ module blm_check_take
   always_comb begin
     load_slots = '0;
     for (int lane = 0; lane < Lanes; lane++) begin
+      logic [FrameSlots-1:0] select;
       next_hdr[lane] = '0;
       for (int slot = 0; slot < FrameSlots; slot++) begin
-        select[lane][slot] = remaining[slot] && rank[slot] == RankW'(lane);
-        next_hdr[lane] = next_hdr[lane] | ({32{select[lane][slot]}} & frame_check_beat.hdr[slot]);
+        select[slot] = !gap_first && remaining[slot] && rank[slot] == RankW'(lane);
+        next_hdr[lane] = next_hdr[lane] | ({32{select[slot]}} & frame_check_beat.hdr[slot]);
       end
-      next_valid[lane] = select[lane] != '0;
-      load_slots = load_slots | select[lane];
+      next_valid[lane] = select != '0;
+      load_slots = load_slots | select;
     end
   end
 
-  // The group registers take the next group once the one they hold is served. The beat is taken
-  // with its last group, and a flit end waits for room in the report queue. An eviction ends the
-  // group at once: what it still holds is unchecked, and the evicted beat's first group loads.
-  assign evict_now = frame_check_beat.valid && frame_check_evict && !clear;
-  assign abandoned = evict_now ? ($clog2(Lanes) + 1)'($countones(pending_q & ~served)) : '0;
-  assign group_done = (pending_q & ~served) == '0 || evict_now;
-  assign load = group_done && frame_check_beat.valid && !clear;
-  assign last_group = remaining_count <= SlotCountW'(Lanes);
-  assign check_frame_take = load && last_group && (!frame_check_beat.flit_end || report_room);
-  assign leave = check_frame_take || (frame_check_beat.valid && frame_check_evict);
-  assign unchecked = check_frame_take ? '0 : remaining_count - SlotCountW'($countones(next_valid));
+  // Load a group while the queue holds at most one. The beat is taken with its last group, so the
+  // take depends only on the held beat and the queue count.
+  assign room = count_q < DepthW'(GroupDepth - 1);
+  assign last_group = gap_first ? (remaining_count == '0) : (remaining_count <= SlotCountW'(Lanes));
+  assign load = shown && room;
+  assign check_frame_take = load && last_group;
+  assign evict_now = shown && frame_check_evict;
+  assign leave = check_frame_take || evict_now;
+  assign unchecked = gap_first ? remaining_count :
+      remaining_count - SlotCountW'($countones(next_valid));
+  assign evict_unchecked = (evict_now && !check_frame_take) ? 5'(unchecked) : '0;
+
+  // Mark the loaded group; an eviction leaves the rest of its beat unchecked
+  always_comb begin
+    loaded = '0;
+    loaded.valid = 1'b1;
+    loaded.hdr_valid = next_valid;
+    loaded.hdr = next_hdr;
+    loaded.flit_end = frame_check_beat.flit_end && leave;
+    loaded.cause = gap_first || (evict_now && !check_frame_take && unchecked != '0);
+    loaded.unchecked = (evict_now && !check_frame_take) ? add_saturate('0, unchecked) : '0;
+    loaded.seq = wire_seq_t'(frame_check_beat.seq);
+    loaded.stamp = frame_check_beat.ts[StampW-1:0];
+    loaded.ot = frame_check_beat.ot;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -101,64 +121,64 @@ module blm_check_take
     end
   end
 
+  // Pop the head once it is done, then append a loaded group or an eviction. The third entry only
+  // ever holds an eviction that found the queue full, and later evictions merge into it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pending_q <= '0;
-      group_mark_q <= '0;
-      group_first_q <= 1'b0;
+      queue_q <= '0;
+      count_q <= '0;
     end else if (clear) begin
-      pending_q <= '0;
-      group_mark_q <= '0;
-      group_first_q <= 1'b0;
-    end else if (group_done) begin
-      pending_q <= load ? next_valid : '0;
-      group_first_q <= load && !started_q;
-      group_mark_q <= '{
-          valid: load,
-          flit_end: load && frame_check_beat.flit_end && leave,
-          gap: load && frame_check_beat.gap && !started_q,
-          unchecked: evict_now ? 5'(unchecked) : '0,
-          seq: wire_seq_t'(frame_check_beat.seq),
-          stamp: frame_check_beat.ts[StampW-1:0]
-      };
+      queue_q <= '0;
+      count_q <= '0;
     end else begin
-      pending_q <= pending_q & ~served;
-      group_first_q <= 1'b0;
-    end
-  end
+      group_t [GroupDepth-1:0] queue;
+      logic [DepthW-1:0] count;
+      queue = queue_q;
+      count = count_q;
 
-  always_ff @(posedge clk) begin
-    if (load) group_hdr_q <= next_hdr;
-  end
-
-  always_comb begin
-    for (int lane = 0; lane < Lanes; lane++) begin
-      group_ttype[lane] = group_hdr_q[lane][31:30];
-      group_tag[lane] = group_hdr_q[lane][23:16];
-    end
-  end
-
-  assign group_pending = pending_q;
-  assign group_stamp = group_mark_q.stamp;
-  assign group_end = group_mark_q.flit_end;
-
-  // Check stage registers. Marks leave with the group's last headers; a gap goes with its first.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s1_lane_q <= '0;
-      s1_mark_q <= '0;
-    end else begin
-      for (int lane = 0; lane < Lanes; lane++) begin
-        s1_lane_q[lane].valid <= served[lane] && pending_q[lane] && !clear;
-        s1_lane_q[lane].hdr <= group_hdr_q[lane];
+      // Retire the served headers of the head
+      queue[0].hdr_valid = queue[0].hdr_valid & ~served;
+      if (head_done && count != '0) begin
+        for (int index = 0; index < GroupDepth - 1; index++) queue[index] = queue[index+1];
+        queue[GroupDepth-1] = '0;
+        count = count - 1'b1;
       end
-      s1_mark_q.valid <= group_mark_q.valid && !clear;
-      s1_mark_q.flit_end <= group_mark_q.flit_end && group_done && !clear;
-      s1_mark_q.gap <= group_mark_q.gap && group_first_q && !clear;
-      s1_mark_q.unchecked <= (group_done && !clear) ? group_mark_q.unchecked + 5'(abandoned) : '0;
-      s1_mark_q.seq <= group_mark_q.seq;
-      s1_mark_q.stamp <= group_mark_q.stamp;
+
+      // Append
+      if (load) begin
+        if (count == '0) queue[0] = loaded;
+        else queue[1] = loaded;
+        count = count + 1'b1;
+      end else if (evict_now && (unchecked != '0 || gap_first || frame_check_beat.flit_end)) begin
+        if (count_q == DepthW'(GroupDepth - 1)) begin
+          group_t record;
+          record = '{
+              valid: 1'b1,
+              hdr_valid: '0,
+              hdr: '0,
+              flit_end: frame_check_beat.flit_end,
+              cause: unchecked != '0 || gap_first,
+              unchecked: add_saturate('0, unchecked),
+              seq: wire_seq_t'(frame_check_beat.seq),
+              stamp: frame_check_beat.ts[StampW-1:0],
+              ot: frame_check_beat.ot
+          };
+          if (count == DepthW'(GroupDepth - 1)) queue[GroupDepth-1] = record;
+          else queue[GroupDepth-2] = record;
+          count = count + 1'b1;
+        end else begin
+          queue[count-1].flit_end = queue[count-1].flit_end || frame_check_beat.flit_end;
+          queue[count-1].cause = queue[count-1].cause || unchecked != '0 || gap_first;
+          queue[count-1].unchecked = add_saturate(queue[count-1].unchecked, unchecked);
+        end
+      end
+      queue_q <= queue;
+      count_q <= count;
     end
   end
+
+  assign head = queue_q[0];
+  assign second_valid = queue_q[1].valid;
+  assign second_ot = queue_q[1].ot;
 
 endmodule

@@ -437,6 +437,7 @@ package blm_pkg;
     logic [3:0] length_error;
     logic       timeout;
     logic [3:0] unverifiable;
+    logic       event_lost;
   } check_stat_t;
 
   // Matcher and checker configuration

@@ -11,7 +11,7 @@ module blm_proto_check
     input  ts_t                      now,
     input  frame_beat_t [NumDir-1:0] frame_check_beat,
     input  logic        [NumDir-1:0] frame_check_evict,
-    input  ts_t         [NumDir-1:0] rebuild_check_mark,
+    input  order_t      [NumDir-1:0] frame_check_bound,
     output logic        [NumDir-1:0] check_frame_take,
     output txn_slots_t  [NumDir-1:0] check_trig_txn,
     output check_stat_t [NumDir-1:0] check_regs_stat,
@@ -20,128 +20,109 @@ module blm_proto_check
 );
 
   localparam int unsigned TickW = $bits(cfg_check.cpl_tick);
-  localparam int unsigned TickMin = 256;
-  localparam int unsigned MarkDelay = 4;
-  localparam int unsigned DoubtTicks = 8;
-  localparam int unsigned LateSources = 3;
 
-  typedef logic [3:0] small_count_t;
-
-  logic                                                flush_q;
-  logic        [ TickW-1:0]                            tick_count_q;
-  logic                                                tick;
-  logic        [ TickW-1:0]                            tick_period;
-  age_t                                                tick_mod_q;
-  ts_t                                                 tick_ts_q;
-  logic                                                priority_q;
+  logic                                              flush_q;
+  order_t                                            clear_ot_q;
+  tick_shift_t                                       tick_shift_q;
+  logic                                              aging_on_q;
 
   // Intake
-  logic        [NumDir-1:0][ Lanes-1:0]                served;
-  logic        [NumDir-1:0][ Lanes-1:0]                group_pending;
-  stamp_t      [NumDir-1:0]                            group_stamp;
-  logic        [NumDir-1:0][ Lanes-1:0][1:0]           group_ttype;
-  tag_t        [NumDir-1:0][ Lanes-1:0]                group_tag;
-  lane_hdr_t   [NumDir-1:0][ Lanes-1:0]                s1_lane;
-  lane_mark_t  [NumDir-1:0]                            s1_mark;
-  logic        [NumDir-1:0]                            report_room;
-  logic        [NumDir-1:0]                            group_end;
+  group_t        [NumDir-1:0]                        head;
+  logic          [NumDir-1:0]                        second_valid;
+  order_t        [NumDir-1:0]                        second_ot;
+  logic          [NumDir-1:0][Lanes-1:0]             served;
+  logic          [NumDir-1:0]                        head_done;
+  logic          [NumDir-1:0][4:0]                   evict_unchecked;
 
-  // Watermarks
-  stamp_t      [NumDir-1:0][MarkDelay-1:0]             mark_q;
-  stamp_t      [NumDir-1:0]                            watermark_d;
-  stamp_t      [NumDir-1:0]                            watermark_q;
+  // Order
+  order_t        [NumDir-1:0]                        watermark;
+  order_t        [NumDir-1:0]                        behind;
+  logic          [NumDir-1:0]                        report_room;
+  applied_t      [NumDir-1:0]                        applied_d;
+  dir_t                                              first_d;
 
-  // Banks of both tables
-  logic        [NumDir-1:0][TagBanks-1:0]              service_reserve;
-  logic        [NumDir-1:0][TagBanks-1:0]              bank_valid_d;
-  logic        [NumDir-1:0][TagBanks-1:0]              bank_cpl_d;
-  lane_t       [NumDir-1:0][TagBanks-1:0]              bank_lane_d;
-  logic        [NumDir-1:0][TagBanks-1:0]              bank_valid_q;
-  logic        [NumDir-1:0][TagBanks-1:0]              bank_cpl_q;
-  lane_t       [NumDir-1:0][TagBanks-1:0]              bank_lane_q;
+  // Accesses of both tables, indexed by table and bank
+  logic          [NumDir-1:0][TagBanks-1:0]          service_reserve;
+  logic          [NumDir-1:0][TagBanks-1:0]          access_valid_d;
+  logic          [NumDir-1:0][TagBanks-1:0]          access_cpl_d;
+  logic          [NumDir-1:0][TagBanks-1:0][31:0]    access_hdr_d;
+  wire_seq_t     [NumDir-1:0][TagBanks-1:0]          access_seq_d;
+  order_t        [NumDir-1:0][TagBanks-1:0]          access_ot_d;
 
-  // Check results
-  check_result_e [NumDir-1:0][Lanes-1:0]               credit_result;
-  check_result_e [NumDir-1:0][Lanes-1:0]               read_result;
-  check_result_e [NumDir-1:0][Lanes-1:0]               cpl_result;
-  check_result_e [NumDir-1:0][Lanes-1:0]               cpl_length_result;
-  logic        [NumDir-1:0]                            gap_now;
-  logic        [NumDir-1:0]                            table_clear;
-  logic        [NumDir-1:0]                            read_doubt;
-  logic        [NumDir-1:0][3:0]                       doubt_q;
-  late_event_t [NumDir-1:0]                            credit_record_event;
-  logic        [NumDir-1:0]                            credit_record_unverifiable;
-  late_event_t [NumDir-1:0]                            credit_event_q;
-  late_event_t [NumDir-1:0]                            record_event;
-  logic        [NumDir-1:0][NumDir-1:0]                record_unverifiable;
-  late_event_t [NumDir-1:0]                            timer_event;
-  logic        [NumDir-1:0][RepeatW-1:0]               timer_repeat;
-  logic        [NumDir-1:0][NumDir-1:0]                timer_unverifiable;
-  logic        [NumDir-1:0]                            record_taken;
-  logic        [NumDir-1:0]                            timer_taken;
-  late_event_t [NumDir-1:0][LateSources-1:0]           late_event;
-  logic        [NumDir-1:0][LateSources-1:0]           late_taken;
-  logic                                                timer_turn_q;
+  // Check stage
+  applied_t      [NumDir-1:0]                        applied_q;
+  dir_t                                              first_q;
+  logic          [NumDir-1:0][TagBanks-1:0]          access_valid_q;
+  logic          [NumDir-1:0][TagBanks-1:0]          access_cpl_q;
+  logic          [NumDir-1:0][TagBanks-1:0][31:0]    access_hdr_q;
+  wire_seq_t     [NumDir-1:0][TagBanks-1:0]          access_seq_q;
+  order_t        [NumDir-1:0][TagBanks-1:0]          access_ot_q;
+  logic                                              cause_valid_q;
+  order_t                                            cause_ot_q;
+  order_t                                            sweep_bound_q;
+  check_result_e [NumDir-1:0][Lanes-1:0]             credit_result;
+  check_result_e [NumDir-1:0][TagBanks-1:0]          access_result;
+  logic          [NumDir-1:0][TagBanks-1:0]          length_valid;
+  check_result_e [NumDir-1:0][TagBanks-1:0]          length_result;
+  late_event_t   [NumDir-1:0]                        timer_event;
+  order_t        [NumDir-1:0]                        timer_due;
+  logic          [NumDir-1:0]                        timer_unverifiable;
+  logic          [NumDir-1:0]                        timer_lost;
+  logic          [NumDir-1:0]                        timer_taken;
+  logic                                              timer_turn_q;
 
-  // Flit stage
-  lane_mark_t  [NumDir-1:0]                            s2_mark_q;
-  logic        [NumDir-1:0][2:0]                       s2_credit_q;
-  logic        [NumDir-1:0][2:0]                       s2_reuse_q;
-  logic        [NumDir-1:0][2:0]                       s2_unexpected_q;
-  logic        [NumDir-1:0][3:0]                       s2_unverifiable_q;
-  logic        [NumDir-1:0][2:0]                       s2_length;
-  logic        [NumDir-1:0][2:0]                       s2_length_unverifiable;
-  check_stat_t [NumDir-1:0]                            stat_q;
+  // Report stage
+  logic          [NumDir-1:0]                        r_flit_end_q;
+  wire_seq_t     [NumDir-1:0]                        r_seq_q;
+  stamp_t        [NumDir-1:0]                        r_stamp_q;
+  count_t        [NumDir-1:0]                        r_unchecked_q;
+  logic          [NumDir-1:0][2:0]                   r_credit_q;
+  logic          [NumDir-1:0][2:0]                   r_reuse_q;
+  logic          [NumDir-1:0][2:0]                   r_unexpected_q;
+  logic          [NumDir-1:0][3:0]                   r_unverifiable_q;
+  logic          [NumDir-1:0][2:0]                   r_length;
+  logic          [NumDir-1:0][2:0]                   r_length_unverifiable;
+  logic          [NumDir-1:0][4:0]                   r_evict_unchecked_q;
+  check_stat_t   [NumDir-1:0]                        stat_q;
 
-  function automatic stamp_t stamp_min(input stamp_t a, input stamp_t b);
-    return stamp_lt(a, b) ? a : b;
-  endfunction
-
-  function automatic logic [2:0] count_result(input check_result_e [Lanes-1:0] result,
-                                              input check_result_e match);
+  function automatic logic [2:0] count_lanes(input check_result_e [Lanes-1:0] result,
+                                             input check_result_e match);
     logic [2:0] total;
     total = '0;
     for (int lane = 0; lane < Lanes; lane++) total = total + 3'(result[lane] == match);
     return total;
   endfunction
 
-  // Register the flush, which reaches several thousand flops. The checker clears a cycle after
-  // the rest of the block and takes nothing in that cycle.
+  // Period of a tick as a power of two, 2^8 to 2^24; 256 while aging is stopped
+  function automatic tick_shift_t tick_shift_of(input logic [TickW-1:0] cycles);
+    logic [TickW-1:0] below;
+    tick_shift_t shift;
+    below = cycles - 1'b1;
+    shift = tick_shift_t'(TickShiftMin);
+    for (int bit_index = TickShiftMin; bit_index < TickW; bit_index++) begin
+      if (below[bit_index]) shift = tick_shift_t'(bit_index + 1);
+    end
+    return (cycles == '0) ? tick_shift_t'(TickShiftMin) : shift;
+  endfunction
+
+  // Register the flush, its time and the tick period, which reach many flops. The checker
+  // clears a cycle after the rest of the block and applies nothing in that cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flush_q <= 1'b0;
+      clear_ot_q <= '0;
+      tick_shift_q <= tick_shift_t'(TickShiftMin);
+      aging_on_q <= 1'b0;
     end else begin
       flush_q <= flush;
-    end
-  end
-
-  // Count the aging tick; a period of zero stops aging. Periods below TickMin age as TickMin,
-  // because the sweep must reach every read before its tick count wraps.
-  assign tick_period = (cfg_check.cpl_tick < TickW'(TickMin)) ? TickW'(TickMin) : cfg_check.cpl_tick;
-  assign tick = (cfg_check.cpl_tick != '0) && (tick_count_q >= tick_period - 1'b1);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tick_count_q <= '0;
-      tick_mod_q <= '0;
-      tick_ts_q <= '0;
-      priority_q <= 1'b0;
-    end else begin
-      priority_q <= !priority_q;
-      if (flush_q || tick) begin
-        tick_count_q <= '0;
-      end else begin
-        tick_count_q <= tick_count_q + 1'b1;
-      end
-      if (tick && !flush_q) begin
-        tick_mod_q <= tick_mod_q + 1'b1;
-        tick_ts_q <= now;
-      end
+      if (flush) clear_ot_q <= now[OrderW-1:0];
+      tick_shift_q <= tick_shift_of(cfg_check.cpl_tick);
+      aging_on_q <= cfg_check.cpl_tick != '0;
     end
   end
 
   //--------------------------------------------------------------------------------------------
-  // Intake and bank arbitration
+  // Intake
   //--------------------------------------------------------------------------------------------
 
   for (genvar dir = 0; dir < NumDir; dir++) begin : g_take
@@ -151,113 +132,127 @@ module blm_proto_check
         .clear            (flush_q),
         .frame_check_beat (frame_check_beat[dir]),
         .frame_check_evict(frame_check_evict[dir]),
-        .report_room      (report_room[dir]),
         .served           (served[dir]),
+        .head_done        (head_done[dir]),
         .check_frame_take (check_frame_take[dir]),
-        .group_pending    (group_pending[dir]),
-        .group_ttype      (group_ttype[dir]),
-        .group_tag        (group_tag[dir]),
-        .group_stamp      (group_stamp[dir]),
-        .group_end        (group_end[dir]),
-        .s1_lane_q        (s1_lane[dir]),
-        .s1_mark_q        (s1_mark[dir])
+        .evict_unchecked  (evict_unchecked[dir]),
+        .head             (head[dir]),
+        .second_valid     (second_valid[dir]),
+        .second_ot        (second_ot[dir])
     );
+
+    // Bound the order times of a direction's items not yet applied, and of those behind its head
+    assign watermark[dir] = head[dir].valid ? head[dir].ot :
+        frame_check_beat[dir].valid ? frame_check_beat[dir].ot : frame_check_bound[dir];
+    assign behind[dir] = second_valid[dir] ? second_ot[dir] :
+        frame_check_beat[dir].valid ? frame_check_beat[dir].ot : frame_check_bound[dir];
   end
 
-  // Serve each group in slot order up to the first header whose bank is taken. The service
-  // accesses reserved a cycle ahead go first. The direction without priority also stays off every
-  // bank that the other direction's waiting headers use, so the two groups are served apart.
+  //--------------------------------------------------------------------------------------------
+  // Common order and banks
+  //--------------------------------------------------------------------------------------------
+
+  // Apply the earlier head in the common order, then the other one in the same cycle when the
+  // first completes without a cause and the other comes before everything behind the first.
+  // Headers are applied in slot order up to the first one whose bank is taken.
   always_comb begin
-    logic [NumDir-1:0][NumDir-1:0][TagBanks-1:0] claimed;
-    claimed = '0;
+    logic [NumDir-1:0] allow;
+    logic [NumDir-1:0] go;
+    logic [NumDir-1:0][TagBanks-1:0] used;
+    dir_t first;
+    dir_t second;
+
     for (int dir = 0; dir < NumDir; dir++) begin
-      for (int lane = 0; lane < Lanes; lane++) begin
-        if (group_pending[dir][lane] && group_ttype[dir][lane] == TXN_READ) begin
-          claimed[dir][dir][group_tag[dir][lane][BankW-1:0]] = 1'b1;
-        end
-        if (group_pending[dir][lane] && group_ttype[dir][lane] == TXN_COMPLETION) begin
-          claimed[dir][1-dir][group_tag[dir][lane][BankW-1:0]] = 1'b1;
-        end
-      end
+      allow[dir] = head[dir].valid && !flush_q && (!head[dir].flit_end || report_room[dir]);
     end
-    bank_valid_d = '0;
-    bank_cpl_d = '0;
-    bank_lane_d = '0;
+    allow[0] = allow[0] && order_not_after(head[0].ot, watermark[1]);
+    allow[1] = allow[1] && order_before(head[1].ot, watermark[0]);
+    first = allow[0] ? 1'b0 : 1'b1;
+    second = !first;
+
+    go = '0;
     served = '0;
-    for (int dir = 0; dir < NumDir; dir++) begin
-      logic [NumDir-1:0][TagBanks-1:0] used;
+    head_done = '0;
+    used = service_reserve;
+    access_valid_d = '0;
+    access_cpl_d = '0;
+    access_hdr_d = '0;
+    access_seq_d = '0;
+    access_ot_d = '0;
+    go[first] = allow[first];
+
+    for (int turn = 0; turn < NumDir; turn++) begin
+      dir_t dir;
       logic stopped;
-      used = service_reserve;
-      if (dir_t'(dir) != priority_q) used = used | claimed[1-dir];
-      stopped = 1'b0;
+      dir = (turn == 0) ? first : second;
+      if (turn == 1) begin
+        go[dir] = allow[dir] && head_done[first] && !head[first].cause &&
+            ((dir == 1'b0) ? order_not_after(head[dir].ot, behind[first]) :
+                             order_before(head[dir].ot, behind[first]));
+      end
+      stopped = !go[dir];
       for (int lane = 0; lane < Lanes; lane++) begin
+        logic [1:0] ttype;
         logic uses;
-        int table_dir;
+        dir_t table_dir;
         bank_t bank;
-        uses = 1'b0;
-        table_dir = 0;
-        bank = '0;
-        if (!stopped && group_pending[dir][lane]) begin
-          uses = group_ttype[dir][lane] == TXN_READ || group_ttype[dir][lane] == TXN_COMPLETION;
-          table_dir = (group_ttype[dir][lane] == TXN_READ) ? dir : 1 - dir;
-          bank = group_tag[dir][lane][BankW-1:0];
+        ttype = head[dir].hdr[lane][31:30];
+        uses = ttype == TXN_READ || ttype == TXN_COMPLETION;
+        table_dir = (ttype == TXN_READ) ? dir : !dir;
+        bank = head[dir].hdr[lane][16+:BankW];
+        if (head[dir].hdr_valid[lane] && !stopped) begin
           if (uses && used[table_dir][bank]) begin
             stopped = 1'b1;
           end else begin
             served[dir][lane] = 1'b1;
             if (uses) begin
               used[table_dir][bank] = 1'b1;
-              bank_valid_d[table_dir][bank] = 1'b1;
-              bank_cpl_d[table_dir][bank] = table_dir != dir;
-              bank_lane_d[table_dir][bank] = lane_t'(lane);
+              access_valid_d[table_dir][bank] = 1'b1;
+              access_cpl_d[table_dir][bank] = table_dir != dir;
+              access_hdr_d[table_dir][bank] = head[dir].hdr[lane];
+              access_seq_d[table_dir][bank] = head[dir].seq;
+              access_ot_d[table_dir][bank] = head[dir].ot;
             end
           end
         end
       end
+      head_done[dir] = go[dir] && !stopped;
     end
-    if (flush_q) served = '0;
-  end
+    first_d = first;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bank_valid_q <= '0;
-      bank_cpl_q <= '0;
-      bank_lane_q <= '0;
-    end else begin
-      bank_valid_q <= flush_q ? '0 : bank_valid_d;
-      bank_cpl_q <= bank_cpl_d;
-      bank_lane_q <= bank_lane_d;
-    end
-  end
-
-  //--------------------------------------------------------------------------------------------
-  // Watermarks
-  //--------------------------------------------------------------------------------------------
-
-  always_comb begin
     for (int dir = 0; dir < NumDir; dir++) begin
-      stamp_t lowest;
-      lowest = mark_q[dir][MarkDelay-1];
-      if (frame_check_beat[dir].valid) begin
-        lowest = stamp_min(lowest, frame_check_beat[dir].ts[StampW-1:0]);
-      end
-      if (s1_mark[dir].valid) lowest = stamp_min(lowest, s1_mark[dir].stamp);
-      if (group_pending[dir] != '0) lowest = stamp_min(lowest, group_stamp[dir]);
-      watermark_d[dir] = lowest;
+      applied_d[dir] = head[dir];
+      applied_d[dir].valid = go[dir];
+      applied_d[dir].hdr_valid = served[dir];
+      applied_d[dir].flit_end = head_done[dir] && head[dir].flit_end;
+      applied_d[dir].cause = head_done[dir] && head[dir].cause;
+      applied_d[dir].unchecked = head_done[dir] ? head[dir].unchecked : '0;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mark_q <= '0;
-      watermark_q <= '0;
+      applied_q <= '0;
+      first_q <= 1'b0;
+      access_valid_q <= '0;
+      cause_valid_q <= 1'b0;
+      cause_ot_q <= '0;
+      sweep_bound_q <= '0;
     end else begin
-      for (int dir = 0; dir < NumDir; dir++) begin
-        mark_q[dir][0] <= rebuild_check_mark[dir][StampW-1:0];
-        for (int stage = 1; stage < MarkDelay; stage++) mark_q[dir][stage] <= mark_q[dir][stage-1];
-      end
-      watermark_q <= watermark_d;
+      applied_q <= flush_q ? '0 : applied_d;
+      first_q <= first_d;
+      access_valid_q <= flush_q ? '0 : access_valid_d;
+      cause_valid_q <= !flush_q && (applied_d[0].cause || applied_d[1].cause);
+      cause_ot_q <= applied_d[0].cause ? applied_d[0].ot : applied_d[1].ot;
+      sweep_bound_q <= order_min(watermark[0], watermark[1]);
     end
+  end
+
+  always_ff @(posedge clk) begin
+    access_cpl_q <= access_cpl_d;
+    access_hdr_q <= access_hdr_d;
+    access_seq_q <= access_seq_d;
+    access_ot_q <= access_ot_d;
   end
 
   //--------------------------------------------------------------------------------------------
@@ -265,156 +260,144 @@ module blm_proto_check
   //--------------------------------------------------------------------------------------------
 
   for (genvar dir = 0; dir < NumDir; dir++) begin : g_dir
-    assign gap_now[dir] = s1_mark[dir].gap || s1_mark[dir].unchecked != '0;
+    credit_t [CreditClasses-1:0] pool;
 
-    // A gap or lost headers in one direction clear the table of the other direction's reads
-    assign table_clear[dir] = flush_q || gap_now[1-dir];
+    for (genvar k = 0; k < CreditClasses; k++) begin : g_pool
+      assign pool[k] = cfg_check.credit_pool[k][dir];
+    end
 
-    blm_check_credit #(
-        .Dir(dir_t'(dir))
-    ) u_credit (
-        .clk                (clk),
-        .rst_n              (rst_n),
-        .clear              (flush_q),
-        .lane               (s1_lane[dir]),
-        .mark               (s1_mark[dir]),
-        .grant_lane         (s1_lane[1-dir]),
-        .grant_mark         (s1_mark[1-dir]),
-        .own_watermark      (watermark_q[dir]),
-        .watermark          (watermark_q[1-dir]),
-        .lower_set          (gap_now[dir]),
-        .forget             (gap_now[1-dir]),
-        .event_free         (!credit_event_q[dir].valid),
-        .lane_result        (credit_result[dir]),
-        .record_event       (credit_record_event[dir]),
-        .record_unverifiable(credit_record_unverifiable[dir])
+    blm_check_credit u_credit (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .clear      (flush_q),
+        .pool       (pool),
+        .own        (applied_q[dir]),
+        .grant      (applied_q[1-dir]),
+        .own_first  (first_q == dir_t'(dir)),
+        .lane_result(credit_result[dir])
     );
 
     blm_check_tags #(
         .Dir(dir_t'(dir))
     ) u_tags (
-        .clk                (clk),
-        .rst_n              (rst_n),
-        .clear              (table_clear[dir]),
-        .tag_en             (cfg_check.tag_en),
-        .doubt              (doubt_q[dir] != '0),
-        .tick_count         (tick_mod_q),
-        .tick_stamp         (tick_ts_q[StampW-1:0]),
-        .read_lane          (s1_lane[dir]),
-        .read_mark          (s1_mark[dir]),
-        .cpl_lane           (s1_lane[1-dir]),
-        .cpl_mark           (s1_mark[1-dir]),
-        .bank_valid         (bank_valid_q[dir]),
-        .bank_cpl           (bank_cpl_q[dir]),
-        .bank_lane          (bank_lane_q[dir]),
-        .read_watermark     (watermark_q[dir]),
-        .read_watermark_next(watermark_d[dir]),
-        .cpl_watermark      (watermark_q[1-dir]),
-        .record_taken       (record_taken[dir]),
-        .timer_taken        (timer_taken[dir]),
-        .service_reserve    (service_reserve[dir]),
-        .read_result        (read_result[dir]),
-        .cpl_result         (cpl_result[dir]),
-        .cpl_length_result  (cpl_length_result[dir]),
-        .read_doubt         (read_doubt[dir]),
-        .record_event       (record_event[dir]),
-        .record_unverifiable(record_unverifiable[dir]),
-        .timer_event        (timer_event[dir]),
-        .timer_repeat       (timer_repeat[dir]),
-        .timer_unverifiable (timer_unverifiable[dir])
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .clear             (flush_q),
+        .clear_ot          (clear_ot_q),
+        .tag_en            (cfg_check.tag_en),
+        .aging_on          (aging_on_q),
+        .tick_shift        (tick_shift_q),
+        .access_valid      (access_valid_q[dir]),
+        .access_cpl        (access_cpl_q[dir]),
+        .access_hdr        (access_hdr_q[dir]),
+        .access_seq        (access_seq_q[dir]),
+        .access_ot         (access_ot_q[dir]),
+        .cause_valid       (cause_valid_q),
+        .cause_ot          (cause_ot_q),
+        .sweep_bound       (sweep_bound_q),
+        .timer_taken       (timer_taken[dir]),
+        .service_reserve   (service_reserve[dir]),
+        .access_result     (access_result[dir]),
+        .length_valid      (length_valid[dir]),
+        .length_result     (length_result[dir]),
+        .timer_event       (timer_event[dir]),
+        .timer_due         (timer_due[dir]),
+        .timer_unverifiable(timer_unverifiable[dir]),
+        .timer_lost        (timer_lost[dir])
     );
+  end
 
-    // Keep a table in doubt for eight ticks after its last cause
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        doubt_q[dir] <= '0;
-      end else if (flush_q || gap_now[0] || gap_now[1] || read_doubt[dir]) begin
-        doubt_q[dir] <= 4'(DoubtTicks);
-      end else if (tick && doubt_q[dir] != '0) begin
-        doubt_q[dir] <= doubt_q[dir] - 1'b1;
-      end
-    end
+  //--------------------------------------------------------------------------------------------
+  // Results and reports
+  //--------------------------------------------------------------------------------------------
 
-    // Hold a decided credit record until its port takes it
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        credit_event_q[dir] <= '0;
-      end else if (flush_q) begin
-        credit_event_q[dir] <= '0;
-      end else if (credit_record_event[dir].valid && cfg_check.credit_en) begin
-        credit_event_q[dir] <= credit_record_event[dir];
-      end else if (late_taken[dir][0]) begin
-        credit_event_q[dir] <= '0;
+  // Count the results of a cycle under the direction of the transaction that shows them
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_flit_end_q <= '0;
+      r_seq_q <= '0;
+      r_stamp_q <= '0;
+      r_unchecked_q <= '0;
+      r_credit_q <= '0;
+      r_reuse_q <= '0;
+      r_unexpected_q <= '0;
+      r_unverifiable_q <= '0;
+      r_evict_unchecked_q <= '0;
+    end else begin
+      for (int dir = 0; dir < NumDir; dir++) begin
+        logic [2:0] reuse;
+        logic [2:0] unexpected;
+        logic [3:0] unverifiable;
+        reuse = '0;
+        unexpected = '0;
+        unverifiable = cfg_check.credit_en ?
+            4'(count_lanes(credit_result[dir], CHECK_UNVERIFIABLE)) : '0;
+        for (int bank = 0; bank < TagBanks; bank++) begin
+          if (access_valid_q[dir][bank] && !access_cpl_q[dir][bank]) begin
+            reuse = reuse + 3'(access_result[dir][bank] == CHECK_FAIL);
+            unverifiable = unverifiable + 4'(access_result[dir][bank] == CHECK_UNVERIFIABLE);
+          end
+          if (access_valid_q[1-dir][bank] && access_cpl_q[1-dir][bank]) begin
+            unexpected = unexpected + 3'(access_result[1-dir][bank] == CHECK_FAIL);
+            unverifiable = unverifiable + 4'(access_result[1-dir][bank] == CHECK_UNVERIFIABLE);
+          end
+        end
+        r_flit_end_q[dir] <= !flush_q && applied_q[dir].flit_end;
+        r_seq_q[dir] <= applied_q[dir].seq;
+        r_stamp_q[dir] <= applied_q[dir].stamp;
+        r_unchecked_q[dir] <= flush_q ? '0 : applied_q[dir].unchecked;
+        r_credit_q[dir] <= (cfg_check.credit_en && !flush_q) ?
+            count_lanes(credit_result[dir], CHECK_FAIL) : '0;
+        r_reuse_q[dir] <= flush_q ? '0 : reuse;
+        r_unexpected_q[dir] <= flush_q ? '0 : unexpected;
+        r_unverifiable_q[dir] <= flush_q ? '0 : unverifiable;
+        r_evict_unchecked_q[dir] <= flush_q ? '0 : evict_unchecked[dir];
       end
     end
   end
 
-  //--------------------------------------------------------------------------------------------
-  // Flit stage and reports
-  //--------------------------------------------------------------------------------------------
-
-  for (genvar dir = 0; dir < NumDir; dir++) begin : g_report
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        s2_mark_q[dir] <= '0;
-        s2_credit_q[dir] <= '0;
-        s2_reuse_q[dir] <= '0;
-        s2_unexpected_q[dir] <= '0;
-        s2_unverifiable_q[dir] <= '0;
-      end else begin
-        s2_mark_q[dir] <= flush_q ? '0 : s1_mark[dir];
-        s2_credit_q[dir] <= cfg_check.credit_en ? count_result(credit_result[dir], CHECK_FAIL) : '0;
-        s2_reuse_q[dir] <= count_result(read_result[dir], CHECK_FAIL);
-        s2_unexpected_q[dir] <= count_result(cpl_result[1-dir], CHECK_FAIL);
-        s2_unverifiable_q[dir] <=
-            (cfg_check.credit_en ? 4'(count_result(credit_result[dir], CHECK_UNVERIFIABLE)) : '0) +
-            4'(count_result(read_result[dir], CHECK_UNVERIFIABLE)) +
-            4'(count_result(cpl_result[1-dir], CHECK_UNVERIFIABLE));
+  // Length results of table T belong to completions of direction 1-T
+  for (genvar dir = 0; dir < NumDir; dir++) begin : g_length
+    always_comb begin
+      r_length[dir] = '0;
+      r_length_unverifiable[dir] = '0;
+      for (int bank = 0; bank < TagBanks; bank++) begin
+        if (length_valid[1-dir][bank]) begin
+          r_length[dir] = r_length[dir] + 3'(length_result[1-dir][bank] == CHECK_FAIL);
+          r_length_unverifiable[dir] = r_length_unverifiable[dir] +
+              3'(length_result[1-dir][bank] == CHECK_UNVERIFIABLE);
+        end
       end
     end
+  end
 
-    assign s2_length[dir] = count_result(cpl_length_result[1-dir], CHECK_FAIL);
-    assign s2_length_unverifiable[dir] = count_result(cpl_length_result[1-dir], CHECK_UNVERIFIABLE);
-
-    // Late events of this direction: its credit records, then the records of both tables
-    assign late_event[dir][0] = credit_event_q[dir];
-    assign late_event[dir][1] = (record_event[dir].valid && record_event[dir].dir == dir_t'(dir)) ?
-        record_event[dir] : '0;
-    assign late_event[dir][2] = (record_event[1-dir].valid && record_event[1-dir].dir == dir_t'(dir)) ?
-        record_event[1-dir] : '0;
-
+  for (genvar dir = 0; dir < NumDir; dir++) begin : g_report
     blm_check_report #(
-        .Dir    (dir_t'(dir)),
-        .Sources(LateSources)
+        .Dir(dir_t'(dir))
     ) u_report (
         .clk           (clk),
         .rst_n         (rst_n),
         .clear         (flush_q),
         .now           (now),
-        .flit_end      (s2_mark_q[dir].flit_end),
-        .flit_seq      (s2_mark_q[dir].seq),
-        .flit_stamp    (s2_mark_q[dir].stamp),
-        .add_unchecked (s2_mark_q[dir].unchecked),
-        .add_credit    (s2_credit_q[dir]),
-        .add_reuse     (s2_reuse_q[dir]),
-        .add_unexpected(s2_unexpected_q[dir]),
-        .add_length    (s2_length[dir]),
-        .ends_in_flight(2'(s1_mark[dir].flit_end) + 2'(s2_mark_q[dir].flit_end) +
-                        2'(group_end[dir])),
-        .late_event    (late_event[dir]),
-        .late_taken    (late_taken[dir]),
+        .flit_end      (r_flit_end_q[dir]),
+        .flit_seq      (r_seq_q[dir]),
+        .flit_stamp    (r_stamp_q[dir]),
+        .add_unchecked (r_unchecked_q[dir]),
+        .add_credit    (r_credit_q[dir]),
+        .add_reuse     (r_reuse_q[dir]),
+        .add_unexpected(r_unexpected_q[dir]),
+        .add_length    (r_length[dir]),
+        .ends_in_flight(2'(applied_q[dir].flit_end) + 2'(r_flit_end_q[dir])),
         .room          (report_room[dir]),
         .check_event   (check_event[dir])
     );
   end
 
-  // A table's record event is taken by the port of its direction
-  for (genvar dir = 0; dir < NumDir; dir++) begin : g_taken
-    assign record_taken[dir] = record_event[dir].dir == dir_t'(dir) ? late_taken[dir][1] :
-        late_taken[1-dir][2];
-  end
+  //--------------------------------------------------------------------------------------------
+  // Timer port
+  //--------------------------------------------------------------------------------------------
 
-  // Timer events of the two tables take turns
+  // Take the two tables' timeouts in turn
   always_comb begin
     timer_taken = '0;
     if (timer_event[timer_turn_q].valid) begin
@@ -436,10 +419,10 @@ module blm_proto_check
   always_comb begin
     check_timer_event = '0;
     for (int dir = 0; dir < NumDir; dir++) begin
-      if (timer_taken[dir]) begin
+      if (timer_taken[dir] && cfg_check.tag_en) begin
         check_timer_event = '{valid: 1'b1, code: timer_event[dir].code, dir: timer_event[dir].dir,
-                              seq: seq_t'(timer_event[dir].seq), count: 8'(timer_repeat[dir]),
-                              ts: stamp_to_ts(timer_event[dir].stamp, now)};
+                              seq: seq_t'(timer_event[dir].seq), count: 8'd1,
+                              ts: {now[TsW-1:OrderW], timer_due[dir]}};
       end
     end
   end
@@ -451,8 +434,9 @@ module blm_proto_check
   for (genvar dir = 0; dir < NumDir; dir++) begin : g_trig
     always_comb begin
       for (int lane = 0; lane < Lanes; lane++) begin
-        check_trig_txn[dir].valid[lane] = s1_lane[dir][lane].valid && !flush_q;
-        check_trig_txn[dir].hdr[lane] = s1_lane[dir][lane].hdr;
+        check_trig_txn[dir].valid[lane] = applied_q[dir].valid && applied_q[dir].hdr_valid[lane] &&
+            !flush_q;
+        check_trig_txn[dir].hdr[lane] = applied_q[dir].hdr[lane];
       end
     end
   end
@@ -463,38 +447,16 @@ module blm_proto_check
     end else begin
       for (int dir = 0; dir < NumDir; dir++) begin
         logic [5:0] unverifiable;
-        logic [3:0] late_reuse;
-        logic [3:0] late_unexpected;
-        logic [3:0] late_length;
-        late_reuse = '0;
-        late_unexpected = '0;
-        late_length = '0;
-        for (int source = 1; source < LateSources; source++) begin
-          if (late_taken[dir][source]) begin
-            late_reuse = late_reuse + 4'(late_event[dir][source].code == EV_TAG_REUSE);
-            late_unexpected = late_unexpected +
-                4'(late_event[dir][source].code == EV_UNEXPECTED_COMPLETION);
-            late_length = late_length + 4'(late_event[dir][source].code == EV_LENGTH_ERROR);
-          end
-        end
-        if (check_timer_event.valid && check_timer_event.dir == dir_t'(dir)) begin
-          if (check_timer_event.code == EV_UNEXPECTED_COMPLETION) begin
-            late_unexpected = late_unexpected + 4'(check_timer_event.count);
-          end
-          late_length = late_length + 4'(check_timer_event.code == EV_LENGTH_ERROR);
-        end
-        unverifiable = 6'(s2_unverifiable_q[dir]) + 6'(s2_length_unverifiable[dir]) +
-            6'(record_unverifiable[0][dir]) + 6'(record_unverifiable[1][dir]) +
-            6'(timer_unverifiable[0][dir]) + 6'(timer_unverifiable[1][dir]) +
-            6'(credit_record_unverifiable[dir] && cfg_check.credit_en);
-        stat_q[dir].unchecked <= s2_mark_q[dir].unchecked;
-        stat_q[dir].credit_overflow <= 4'(s2_credit_q[dir]) + 4'(late_taken[dir][0]);
-        stat_q[dir].tag_reuse <= 4'(s2_reuse_q[dir]) + late_reuse;
-        stat_q[dir].unexpected <= 4'(s2_unexpected_q[dir]) + late_unexpected;
-        stat_q[dir].length_error <= 4'(s2_length[dir]) + late_length;
-        stat_q[dir].timeout <= check_timer_event.valid && check_timer_event.dir == dir_t'(dir) &&
-            check_timer_event.code == EV_COMPLETION_TIMEOUT;
+        unverifiable = 6'(r_unverifiable_q[dir]) + 6'(r_length_unverifiable[dir]) +
+            6'(timer_unverifiable[dir] && cfg_check.tag_en);
+        stat_q[dir].unchecked <= r_evict_unchecked_q[dir];
+        stat_q[dir].credit_overflow <= 4'(r_credit_q[dir]);
+        stat_q[dir].tag_reuse <= 4'(r_reuse_q[dir]);
+        stat_q[dir].unexpected <= 4'(r_unexpected_q[dir]);
+        stat_q[dir].length_error <= 4'(r_length[dir]);
+        stat_q[dir].timeout <= check_timer_event.valid && check_timer_event.dir == dir_t'(dir);
         stat_q[dir].unverifiable <= (unverifiable > 6'd15) ? 4'd15 : unverifiable[3:0];
+        stat_q[dir].event_lost <= timer_lost[dir];
       end
     end
   end

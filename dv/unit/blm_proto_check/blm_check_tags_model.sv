@@ -1,0 +1,103 @@
+// Outstanding-read table model for the checker unit test
+
+// A plain table with no aging, sweep or doubt, so the unit test sees the checker's order and
+// banks alone. The testbench sets the reserved banks through reserve_pattern.
+module blm_check_tags
+  import blm_pkg::*;
+  import blm_check_pkg::*;
+#(
+    parameter blm_pkg::dir_t Dir = 1'b0
+) (
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  logic                                  clear,
+    input  order_t                                clear_ot,
+    input  logic                                  tag_en,
+    input  logic                                  aging_on,
+    input  logic          [TickShiftW-1:0]        tick_shift,
+    input  logic          [TagBanks-1:0]          access_valid,
+    input  logic          [TagBanks-1:0]          access_cpl,
+    input  logic          [TagBanks-1:0][31:0]    access_hdr,
+    input  wire_seq_t     [TagBanks-1:0]          access_seq,
+    input  order_t        [TagBanks-1:0]          access_ot,
+    input  logic                                  cause_valid,
+    input  order_t                                cause_ot,
+    input  order_t                                sweep_bound,
+    input  logic                                  timer_taken,
+    output logic          [TagBanks-1:0]          service_reserve,
+    output check_result_e [TagBanks-1:0]          access_result,
+    output logic          [TagBanks-1:0]          length_valid,
+    output check_result_e [TagBanks-1:0]          length_result,
+    output late_event_t                           timer_event,
+    output order_t                                timer_due,
+    output logic                                  timer_unverifiable,
+    output logic                                  timer_lost
+);
+
+  logic [TagEntries-1:0] outstanding;
+  logic [TagEntries-1:0][31:0] read_hdr;
+  logic [TagBanks-1:0] reserve_pattern = '0;
+  logic [TagBanks-1:0] length_fail;
+  int accesses = 0;
+  int causes = 0;
+  order_t last_ot = '0;
+  bit seen_access = 1'b0;
+
+  assign service_reserve = reserve_pattern;
+  assign timer_event = '0;
+  assign timer_due = '0;
+  assign timer_unverifiable = 1'b0;
+  assign timer_lost = 1'b0;
+
+  always_comb begin
+    for (int bank = 0; bank < TagBanks; bank++) begin
+      logic [7:0] tag;
+      tag = access_hdr[bank][23:16];
+      access_result[bank] = CHECK_PASS;
+      if (access_valid[bank] && tag_en) begin
+        if (!access_cpl[bank] && outstanding[tag]) access_result[bank] = CHECK_FAIL;
+        if (access_cpl[bank] && !outstanding[tag]) access_result[bank] = CHECK_FAIL;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding <= '0;
+      length_valid <= '0;
+      length_fail <= '0;
+    end else if (clear) begin
+      outstanding <= '0;
+      length_valid <= '0;
+      length_fail <= '0;
+    end else begin
+      length_valid <= '0;
+      for (int bank = 0; bank < TagBanks; bank++) begin
+        logic [7:0] tag;
+        tag = access_hdr[bank][23:16];
+        if (access_valid[bank]) begin
+          accesses <= accesses + 1;
+          if (access_hdr[bank][17:16] != 2'(bank)) $error("tags %0d: tag %0h on bank %0d", Dir, tag, bank);
+          if (reserve_pattern[bank]) $error("tags %0d: access on reserved bank %0d", Dir, bank);
+          if (!access_cpl[bank]) begin
+            outstanding[tag] <= 1'b1;
+            read_hdr[tag] <= access_hdr[bank];
+          end else if (outstanding[tag]) begin
+            outstanding[tag] <= 1'b0;
+            length_valid[bank] <= tag_en;
+            length_fail[bank] <= read_hdr[tag][29:24] != access_hdr[bank][29:24] ||
+                fold_requester(read_hdr[tag][15:0]) != fold_requester(access_hdr[bank][15:0]);
+          end
+        end
+      end
+      if (cause_valid) causes <= causes + 1;
+    end
+  end
+
+  always_comb begin
+    for (int bank = 0; bank < TagBanks; bank++) begin
+      length_result[bank] = length_fail[bank] ? CHECK_FAIL : CHECK_PASS;
+    end
+  end
+
+endmodule
