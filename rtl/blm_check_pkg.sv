@@ -68,6 +68,20 @@ package blm_check_pkg;
     logic                    update;
   } credit_use_t;
 
+  // Credits of a group worked out ahead of its check: each transaction's class and running sum
+  // within its class in slot order, and per class the group's first update with its seed
+  localparam int unsigned PrefixW = 9;
+
+  typedef struct packed {
+    logic [Lanes-1:0]                      use_credit;
+    logic [Lanes-1:0][1:0]                 credit_class;
+    logic [Lanes-1:0][6:0]                 amount;
+    logic [Lanes-1:0][PrefixW-1:0]         prefix;
+    logic [Lanes-1:0]                      update;
+    logic [CreditClasses-1:0]              first_is_pool;
+    logic [CreditClasses-1:0][CreditLimitW-1:0] first_seed;
+  } credit_plan_t;
+
   // Per-read data kept in SRAM
   typedef struct packed {
     logic [5:0]       len_m1;
@@ -143,6 +157,40 @@ package blm_check_pkg;
       default: use_of = '{use_credit: 1'b0, credit_class: hdr[29:28], amount: '0, update: hdr[29:28] != 2'd3};
     endcase
     return use_of;
+  endfunction
+
+  // Plan the credits of a group's pending headers, with the pools of the direction they limit
+  function automatic credit_plan_t credit_plan_of(
+      input logic [Lanes-1:0] pending, input logic [Lanes-1:0][31:0] hdr,
+      input logic [CreditClasses-1:0][CreditLimitW-1:0] granted_pool);
+    credit_plan_t plan;
+    logic [CreditClasses-1:0][PrefixW-1:0] running;
+    logic [CreditClasses-1:0] found;
+    plan = '0;
+    running = '0;
+    found = '0;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      credit_use_t use_of;
+      use_of = credit_use_of(hdr[lane]);
+      plan.credit_class[lane] = use_of.credit_class;
+      plan.amount[lane] = use_of.amount;
+      for (int k = 0; k < CreditClasses; k++) begin
+        if (pending[lane] && use_of.use_credit && use_of.credit_class == 2'(k)) begin
+          running[k] = running[k] + PrefixW'(use_of.amount);
+          plan.use_credit[lane] = 1'b1;
+          plan.prefix[lane] = running[k];
+        end
+        if (pending[lane] && use_of.update && use_of.credit_class == 2'(k)) begin
+          plan.update[lane] = 1'b1;
+          if (!found[k]) begin
+            plan.first_is_pool[k] = hdr[lane][15:0] == granted_pool[k];
+            plan.first_seed[k] = hdr[lane][15:0] - granted_pool[k];
+          end
+          found[k] = 1'b1;
+        end
+      end
+    end
+    return plan;
   endfunction
 
   // Rebuild a full timestamp from its low bits, for a time at most 2^StampW cycles in the past

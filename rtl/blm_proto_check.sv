@@ -36,24 +36,33 @@ module blm_proto_check
 
   // Order
   order_t        [NumDir-1:0]                        watermark;
-  order_t        [NumDir-1:0]                        behind;
   logic          [NumDir-1:0]                        report_room;
   applied_t      [NumDir-1:0]                        applied_d;
   dir_t                                              first_d;
 
   // Accesses of both tables, indexed by table and bank
+  logic          [NumDir-1:0]                        allow;
+  logic          [NumDir-1:0]                        follow;
+  logic          [NumDir-1:0][Lanes-1:0]             lane_uses;
+  dir_t          [NumDir-1:0][Lanes-1:0]             lane_table;
+  bank_t         [NumDir-1:0][Lanes-1:0]             lane_bank;
+  logic          [NumDir-1:0][Lanes-1:0]             serve_alone;
+  logic          [NumDir-1:0][Lanes-1:0]             serve_after;
+  logic          [NumDir-1:0]                        done_alone;
+  logic          [NumDir-1:0]                        done_after;
   logic          [NumDir-1:0][TagBanks-1:0]          service_reserve;
   logic          [NumDir-1:0][TagBanks-1:0]          access_valid_d;
   logic          [NumDir-1:0][TagBanks-1:0]          access_cpl_d;
-  logic          [NumDir-1:0][TagBanks-1:0][31:0]    access_hdr_d;
-  wire_seq_t     [NumDir-1:0][TagBanks-1:0]          access_seq_d;
-  order_t        [NumDir-1:0][TagBanks-1:0]          access_ot_d;
+  lane_t         [NumDir-1:0][TagBanks-1:0]          access_lane_d;
+  credit_plan_t  [NumDir-1:0]                        plan_d;
 
   // Check stage
   applied_t      [NumDir-1:0]                        applied_q;
+  credit_plan_t  [NumDir-1:0]                        plan_q;
   dir_t                                              first_q;
   logic          [NumDir-1:0][TagBanks-1:0]          access_valid_q;
   logic          [NumDir-1:0][TagBanks-1:0]          access_cpl_q;
+  lane_t         [NumDir-1:0][TagBanks-1:0]          access_lane_q;
   logic          [NumDir-1:0][TagBanks-1:0][31:0]    access_hdr_q;
   wire_seq_t     [NumDir-1:0][TagBanks-1:0]          access_seq_q;
   order_t        [NumDir-1:0][TagBanks-1:0]          access_ot_q;
@@ -141,10 +150,8 @@ module blm_proto_check
         .second_ot        (second_ot[dir])
     );
 
-    // Bound the order times of a direction's items not yet applied, and of those behind its head
+    // Bound the order times of a direction's items not yet applied
     assign watermark[dir] = head[dir].valid ? head[dir].ot :
-        frame_check_beat[dir].valid ? frame_check_beat[dir].ot : frame_check_bound[dir];
-    assign behind[dir] = second_valid[dir] ? second_ot[dir] :
         frame_check_beat[dir].valid ? frame_check_beat[dir].ot : frame_check_bound[dir];
   end
 
@@ -152,72 +159,92 @@ module blm_proto_check
   // Common order and banks
   //--------------------------------------------------------------------------------------------
 
-  // Apply the earlier head in the common order, then the other one in the same cycle when the
-  // first completes without a cause and the other comes before everything behind the first.
-  // Headers are applied in slot order up to the first one whose bank is taken.
+  // Compare each head with every bound of the other direction at once, then pick
   always_comb begin
-    logic [NumDir-1:0] allow;
-    logic [NumDir-1:0] go;
-    logic [NumDir-1:0][TagBanks-1:0] used;
-    dir_t first;
-    dir_t second;
+    logic head0_first;
+    logic [NumDir-1:0] beat_later;
+    logic [NumDir-1:0] bound_later;
+    logic [NumDir-1:0] second_later;
+
+    head0_first = order_not_after(head[0].ot, head[1].ot);
+    beat_later[0] = order_not_after(head[0].ot, frame_check_beat[1].ot);
+    bound_later[0] = order_not_after(head[0].ot, frame_check_bound[1]);
+    second_later[0] = order_not_after(head[0].ot, second_ot[1]);
+    beat_later[1] = order_before(head[1].ot, frame_check_beat[0].ot);
+    bound_later[1] = order_before(head[1].ot, frame_check_bound[0]);
+    second_later[1] = order_before(head[1].ot, second_ot[0]);
 
     for (int dir = 0; dir < NumDir; dir++) begin
-      allow[dir] = head[dir].valid && !flush_q && (!head[dir].flit_end || report_room[dir]);
+      logic room;
+      room = !flush_q && (!head[dir].flit_end || report_room[dir]);
+      allow[dir] = head[dir].valid && room &&
+          (head[1-dir].valid ? ((dir == 0) ? head0_first : !head0_first) :
+           frame_check_beat[1-dir].valid ? beat_later[dir] : bound_later[dir]);
+      follow[dir] = head[dir].valid && room &&
+          (second_valid[1-dir] ? second_later[dir] :
+           frame_check_beat[1-dir].valid ? beat_later[dir] : bound_later[dir]);
     end
-    allow[0] = allow[0] && order_not_after(head[0].ot, watermark[1]);
-    allow[1] = allow[1] && order_before(head[1].ot, watermark[0]);
-    first = allow[0] ? 1'b0 : 1'b1;
-    second = !first;
+  end
 
+  // Find the bank conflicts of both heads for either order. Served headers are a prefix of the
+  // pending ones, so each lane needs only the lanes before it.
+  always_comb begin
+    for (int dir = 0; dir < NumDir; dir++) begin
+      for (int lane = 0; lane < Lanes; lane++) begin
+        logic [1:0] ttype;
+        ttype = head[dir].hdr[lane][31:30];
+        lane_uses[dir][lane] = head[dir].hdr_valid[lane] &&
+            (ttype == TXN_READ || ttype == TXN_COMPLETION);
+        lane_table[dir][lane] = (ttype == TXN_READ) ? dir_t'(dir) : !dir_t'(dir);
+        lane_bank[dir][lane] = head[dir].hdr[lane][16+:BankW];
+      end
+    end
+    for (int dir = 0; dir < NumDir; dir++) begin
+      logic own_clear;
+      logic cross_clear;
+      own_clear = 1'b1;
+      cross_clear = 1'b1;
+      for (int lane = 0; lane < Lanes; lane++) begin
+        logic own_conflict;
+        logic cross_conflict;
+        own_conflict = lane_uses[dir][lane] &&
+            service_reserve[lane_table[dir][lane]][lane_bank[dir][lane]];
+        for (int earlier = 0; earlier < lane; earlier++) begin
+          own_conflict = own_conflict || (lane_uses[dir][lane] && lane_uses[dir][earlier] &&
+              lane_table[dir][lane] == lane_table[dir][earlier] &&
+              lane_bank[dir][lane] == lane_bank[dir][earlier]);
+        end
+        cross_conflict = 1'b0;
+        for (int other = 0; other < Lanes; other++) begin
+          cross_conflict = cross_conflict || (lane_uses[dir][lane] && lane_uses[1-dir][other] &&
+              lane_table[dir][lane] == lane_table[1-dir][other] &&
+              lane_bank[dir][lane] == lane_bank[1-dir][other]);
+        end
+        own_clear = own_clear && !own_conflict;
+        cross_clear = cross_clear && !own_conflict && !cross_conflict;
+        serve_alone[dir][lane] = head[dir].hdr_valid[lane] && own_clear;
+        serve_after[dir][lane] = head[dir].hdr_valid[lane] && cross_clear;
+      end
+      done_alone[dir] = own_clear;
+      done_after[dir] = cross_clear;
+    end
+  end
+
+  // Apply the earlier head in the common order, then the other one in the same cycle when the
+  // first completes without a cause and the other comes before everything behind the first
+  always_comb begin
+    logic [NumDir-1:0] go;
+    dir_t first;
+    first = allow[0] ? 1'b0 : 1'b1;
     go = '0;
     served = '0;
     head_done = '0;
-    used = service_reserve;
-    access_valid_d = '0;
-    access_cpl_d = '0;
-    access_hdr_d = '0;
-    access_seq_d = '0;
-    access_ot_d = '0;
     go[first] = allow[first];
-
-    for (int turn = 0; turn < NumDir; turn++) begin
-      dir_t dir;
-      logic stopped;
-      dir = (turn == 0) ? first : second;
-      if (turn == 1) begin
-        go[dir] = allow[dir] && head_done[first] && !head[first].cause &&
-            ((dir == 1'b0) ? order_not_after(head[dir].ot, behind[first]) :
-                             order_before(head[dir].ot, behind[first]));
-      end
-      stopped = !go[dir];
-      for (int lane = 0; lane < Lanes; lane++) begin
-        logic [1:0] ttype;
-        logic uses;
-        dir_t table_dir;
-        bank_t bank;
-        ttype = head[dir].hdr[lane][31:30];
-        uses = ttype == TXN_READ || ttype == TXN_COMPLETION;
-        table_dir = (ttype == TXN_READ) ? dir : !dir;
-        bank = head[dir].hdr[lane][16+:BankW];
-        if (head[dir].hdr_valid[lane] && !stopped) begin
-          if (uses && used[table_dir][bank]) begin
-            stopped = 1'b1;
-          end else begin
-            served[dir][lane] = 1'b1;
-            if (uses) begin
-              used[table_dir][bank] = 1'b1;
-              access_valid_d[table_dir][bank] = 1'b1;
-              access_cpl_d[table_dir][bank] = table_dir != dir;
-              access_hdr_d[table_dir][bank] = head[dir].hdr[lane];
-              access_seq_d[table_dir][bank] = head[dir].seq;
-              access_ot_d[table_dir][bank] = head[dir].ot;
-            end
-          end
-        end
-      end
-      head_done[dir] = go[dir] && !stopped;
-    end
+    served[first] = go[first] ? serve_alone[first] : '0;
+    head_done[first] = go[first] && done_alone[first];
+    go[!first] = head_done[first] && !head[first].cause && follow[!first];
+    served[!first] = go[!first] ? serve_after[!first] : '0;
+    head_done[!first] = go[!first] && done_after[!first];
     first_d = first;
 
     for (int dir = 0; dir < NumDir; dir++) begin
@@ -228,31 +255,61 @@ module blm_proto_check
       applied_d[dir].cause = head_done[dir] && head[dir].cause;
       applied_d[dir].unchecked = head_done[dir] ? head[dir].unchecked : '0;
     end
+
+    // Note the lane that each bank serves; the header itself is taken after the register
+    access_valid_d = '0;
+    access_lane_d = '0;
+    access_cpl_d = '0;
+    for (int dir = 0; dir < NumDir; dir++) begin
+      for (int lane = 0; lane < Lanes; lane++) begin
+        if (served[dir][lane] && lane_uses[dir][lane]) begin
+          access_valid_d[lane_table[dir][lane]][lane_bank[dir][lane]] = 1'b1;
+          access_lane_d[lane_table[dir][lane]][lane_bank[dir][lane]] = lane_t'(lane);
+          access_cpl_d[lane_table[dir][lane]][lane_bank[dir][lane]] =
+              lane_table[dir][lane] != dir_t'(dir);
+        end
+      end
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       applied_q <= '0;
+      plan_q <= '0;
       first_q <= 1'b0;
       access_valid_q <= '0;
+      access_lane_q <= '0;
+      access_cpl_q <= '0;
       cause_valid_q <= 1'b0;
       cause_ot_q <= '0;
       sweep_bound_q <= '0;
     end else begin
       applied_q <= flush_q ? '0 : applied_d;
+      plan_q <= plan_d;
       first_q <= first_d;
       access_valid_q <= flush_q ? '0 : access_valid_d;
+      access_lane_q <= access_lane_d;
+      access_cpl_q <= access_cpl_d;
       cause_valid_q <= !flush_q && (applied_d[0].cause || applied_d[1].cause);
       cause_ot_q <= applied_d[0].cause ? applied_d[0].ot : applied_d[1].ot;
       sweep_bound_q <= order_min(watermark[0], watermark[1]);
     end
   end
 
-  always_ff @(posedge clk) begin
-    access_cpl_q <= access_cpl_d;
-    access_hdr_q <= access_hdr_d;
-    access_seq_q <= access_seq_d;
-    access_ot_q <= access_ot_d;
+  // Take each access from the lane it noted. A read of table T comes from direction T and a
+  // completion from direction 1-T.
+  for (genvar table_dir = 0; table_dir < NumDir; table_dir++) begin : g_access
+    for (genvar bank = 0; bank < TagBanks; bank++) begin : g_bank
+      logic source;
+      logic [31:0] hdr0;
+      logic [31:0] hdr1;
+      assign hdr0 = applied_q[0].hdr[access_lane_q[table_dir][bank]];
+      assign hdr1 = applied_q[1].hdr[access_lane_q[table_dir][bank]];
+      assign access_hdr_q[table_dir][bank] = source ? hdr1 : hdr0;
+      assign source = access_cpl_q[table_dir][bank] ? 1'(1 - table_dir) : 1'(table_dir);
+      assign access_seq_q[table_dir][bank] = applied_q[source].seq;
+      assign access_ot_q[table_dir][bank] = applied_q[source].ot;
+    end
   end
 
   //--------------------------------------------------------------------------------------------
@@ -261,10 +318,15 @@ module blm_proto_check
 
   for (genvar dir = 0; dir < NumDir; dir++) begin : g_dir
     credit_t [CreditClasses-1:0] pool;
+    credit_t [CreditClasses-1:0] granted_pool;
 
     for (genvar k = 0; k < CreditClasses; k++) begin : g_pool
       assign pool[k] = cfg_check.credit_pool[k][dir];
+      assign granted_pool[k] = cfg_check.credit_pool[k][1-dir];
     end
+
+    // Plan the credits of the head ahead of its check
+    assign plan_d[dir] = credit_plan_of(head[dir].hdr_valid, head[dir].hdr, granted_pool);
 
     blm_check_credit u_credit (
         .clk        (clk),
@@ -272,7 +334,9 @@ module blm_proto_check
         .clear      (flush_q),
         .pool       (pool),
         .own        (applied_q[dir]),
+        .own_plan   (plan_q[dir]),
         .grant      (applied_q[1-dir]),
+        .grant_plan (plan_q[1-dir]),
         .own_first  (first_q == dir_t'(dir)),
         .lane_result(credit_result[dir])
     );
