@@ -59,6 +59,7 @@ module blm_apb_regs
   localparam logic [9:0] WordNakTimeout = 10'h010;
   localparam logic [9:0] WordCplTick = 10'h011;
   localparam logic [9:0] WordCheckCtrl = 10'h012;
+  localparam logic [9:0] WordCreditPool = 10'h013;
 
   // Blocks answered by the trigger and the capture ring, selected by paddr[11:8]
   localparam logic [3:0] BlockTrigger = 4'h1;
@@ -79,6 +80,8 @@ module blm_apb_regs
   localparam int unsigned TimerW = 24;
   localparam logic [TimerW-1:0] NakTimeoutReset = 24'h004000;
   localparam logic [TimerW-1:0] CplTickReset = 24'h001000;
+  localparam logic [CreditLimitW-1:0] CreditPoolReset = 16'h7FFF;
+  localparam int unsigned PoolClasses = 3;
 
   // CHECK_CTRL bits
   localparam int unsigned CheckCreditEn = 0;
@@ -103,7 +106,7 @@ module blm_apb_regs
   localparam int unsigned LogDepth = 4;
   localparam int unsigned LogPtrW = $clog2(LogDepth);
   localparam int unsigned LogFillW = LogPtrW + 1;
-  localparam int unsigned LostW = $clog2(Sources + 2);
+  localparam int unsigned LostW = $clog2(Sources + NumDir + 2);
   localparam int unsigned StatusDirW = 8;
 
   typedef struct packed {
@@ -141,6 +144,7 @@ module blm_apb_regs
   logic          [           TimerW-1:0] nak_timeout_q;
   logic          [           TimerW-1:0] cpl_tick_q;
   logic          [        CheckBits-1:0] check_ctrl_q;
+  logic [PoolClasses-1:0][NumDir-1:0][CreditLimitW-1:0] credit_pool_q;
 
   // Unit inputs, registered once
   align_status_t [           NumDir-1:0] align_status_s1;
@@ -265,12 +269,26 @@ module blm_apb_regs
     end
   end
 
+  // Write the credit pools byte by byte, one register per class
+  for (genvar k = 0; k < PoolClasses; k++) begin : g_pool
+    for (genvar lane = 0; lane < 4; lane++) begin : g_lane
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          credit_pool_q[k][lane/2][8*(lane%2)+:8] <= CreditPoolReset[8*(lane%2)+:8];
+        end else if (write_access && (word == WordCreditPool + 10'(k)) && pstrb[lane]) begin
+          credit_pool_q[k][lane/2][8*(lane%2)+:8] <= pwdata[8*lane+:8];
+        end
+      end
+    end
+  end
+
   assign regs_all_cfg_check = '{
           nak_timeout: nak_timeout_q,
           cpl_tick: cpl_tick_q,
           credit_en: check_ctrl_q[CheckCreditEn],
           tag_en: check_ctrl_q[CheckTagEn],
-          seq_en: check_ctrl_q[CheckSeqEn]
+          seq_en: check_ctrl_q[CheckSeqEn],
+          credit_pool: credit_pool_q
       };
 
   // Pass transfers of the trigger and capture blocks to their units
@@ -337,7 +355,8 @@ module blm_apb_regs
   always_comb begin
     irq_set = '0;
     irq_set[IrqEventLogged] = log_push;
-    irq_set[IrqEventLost] = (merge_regs_lost != '0) || log_lost;
+    irq_set[IrqEventLost] = (merge_regs_lost != '0) || log_lost || check_stat_s1[0].event_lost ||
+        check_stat_s1[1].event_lost;
     irq_set[IrqTriggerFired] = trig_fired_s1;
     irq_set[IrqCaptureStopped] = cap_stopped_s1;
     for (int unsigned d = 0; d < NumDir; d++) begin
@@ -447,6 +466,9 @@ module blm_apb_regs
     for (int unsigned s = 0; s < Sources; s++) begin
       lost_increment = lost_increment + LostW'(merge_regs_lost[s]);
     end
+    for (int unsigned d = 0; d < NumDir; d++) begin
+      lost_increment = lost_increment + LostW'(check_stat_s1[d].event_lost);
+    end
   end
 
   blm_stat_counters #(
@@ -508,6 +530,9 @@ module blm_apb_regs
       WordNakTimeout: read_data[TimerW-1:0] = nak_timeout_q;
       WordCplTick: read_data[TimerW-1:0] = cpl_tick_q;
       WordCheckCtrl: read_data[CheckBits-1:0] = check_ctrl_q;
+      WordCreditPool: read_data = credit_pool_q[0];
+      WordCreditPool + 10'd1: read_data = credit_pool_q[1];
+      WordCreditPool + 10'd2: read_data = credit_pool_q[2];
       default: read_hit = stat_regs_hit;
     endcase
   end

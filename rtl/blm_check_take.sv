@@ -90,7 +90,7 @@ module blm_check_take
   assign check_frame_take = load && last_group;
   assign evict_now = shown && frame_check_evict;
   assign leave = check_frame_take || evict_now;
-  assign unchecked = gap_first ? remaining_count :
+  assign unchecked = (gap_first || !room) ? remaining_count :
       remaining_count - SlotCountW'($countones(next_valid));
   assign evict_unchecked = (evict_now && !check_frame_take) ? 5'(unchecked) : '0;
 

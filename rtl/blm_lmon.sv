@@ -90,7 +90,8 @@ module blm_lmon
   stream_t        [      NumDir-1:0] rebuild_host_stream;
   rebuild_stat_t  [      NumDir-1:0] rebuild_regs_stat;
   event_t         [      NumDir-1:0] rebuild_event;
-  ts_t            [      NumDir-1:0] rebuild_check_mark;
+  order_t         [      NumDir-1:0] rebuild_frame_bound;
+  order_t         [      NumDir-1:0] frame_check_bound;
 
   frame_beat_t    [      NumDir-1:0] frame_check_beat;
   logic           [      NumDir-1:0] frame_check_evict;
@@ -256,7 +257,7 @@ module blm_lmon
         .rebuild_host_stream  (rebuild_host_stream[d]),
         .rebuild_regs_stat    (rebuild_regs_stat[d]),
         .rebuild_event        (rebuild_event[d]),
-        .rebuild_check_mark   (rebuild_check_mark[d])
+        .rebuild_frame_bound  (rebuild_frame_bound[d])
     );
 
     blm_txn_frame #(
@@ -266,10 +267,12 @@ module blm_lmon
         .rst_n               (rst_sync_n),
         .flush               (regs_all_flush),
         .rebuild_frame_stream(rebuild_host_stream[d]),
+        .rebuild_frame_bound (rebuild_frame_bound[d]),
         .check_frame_take    (check_frame_take[d]),
         .frame_rebuild_ready (frame_rebuild_ready[d]),
         .frame_check_beat    (frame_check_beat[d]),
         .frame_check_evict   (frame_check_evict[d]),
+        .frame_check_bound   (frame_check_bound[d]),
         .frame_regs_stat     (frame_regs_stat[d]),
         .frame_event         (frame_event[d])
     );
@@ -296,7 +299,7 @@ module blm_lmon
       .now                (now_q),
       .frame_check_beat   (frame_check_beat),
       .frame_check_evict  (frame_check_evict),
-      .rebuild_check_mark (rebuild_check_mark),
+      .frame_check_bound  (frame_check_bound),
       .check_frame_take   (check_frame_take),
       .check_trig_txn     (check_trig_txn),
       .check_regs_stat    (check_regs_stat),
