@@ -1048,8 +1048,8 @@ port.
      - The held beat leaves at the end of this cycle, taken or not
    * - ``check_frame_take[d]``
      - out
-     - The checker takes the last headers of the held beat in this cycle, or
-       takes a beat that has none
+     - The checker takes the last headers of the held beat into its group
+       queue in this cycle, or takes a beat that has none
    * - ``frame_check_bound[d]``
      - in
      - A lower bound on the order time of every item of direction d behind the
@@ -1059,7 +1059,7 @@ port.
      - ``CPL_TICK``, ``CHECK_CTRL`` and ``CREDIT_POOL``
    * - ``check_trig_txn[d]``
      - out
-     - The headers checked in this cycle (taken in the cycle before), for the
+     - The headers checked in this cycle (applied in the cycle before), for the
        trigger
    * - ``check_regs_stat[d]``
      - out
@@ -1175,22 +1175,29 @@ the other.
 The framer drives ``frame_check_bound``, the lowest order time of its items
 behind the one at its output, or ``rebuild_frame_bound`` when it holds none
 behind the output. The watermark of direction d is the order time of the
-beat at the framer's output when one is shown, and ``frame_check_bound[d]``
-otherwise.
+first group in the checker's group queue of d when it holds one, else that of
+the beat at the framer's output when one is shown, and
+``frame_check_bound[d]`` otherwise.
 
 Applying the headers
 ~~~~~~~~~~~~~~~~~~~~
 
-The checker applies the headers of the beat at a framer's output, at most
-four in a cycle in slot order, and a group of headers never spans two
-beats. A beat of direction 0 is applied when its order time is not above the
-watermark of direction 1, and a beat of direction 1 when its order time is
-below the watermark of direction 0. When both framers show beats, the earlier
+The checker takes the headers of the beat at a framer's output in groups of
+at most four in slot order, and a group of headers never spans two beats.
+Each direction has a group queue of two groups, and a group is taken while
+the queue holds at most one, whatever the order allows, so the take never
+waits on the order or the banks. The checker applies the first group of each
+queue. A group of direction 0 is applied when its order time is not above the
+watermark of direction 1, and a group of direction 1 when its order time is
+below the watermark of direction 0. When both queues hold groups, the earlier
 one in the common order is applied first, and the other one follows in the
-same cycle when the first beat's last headers are applied in that cycle and
-the other beat is below (or, for direction 0, not above) the bound of the
-first direction's items behind its output. A gap marker or a beat without
-headers is applied in the same way and takes a cycle of its direction.
+same cycle when the first group is applied whole in that cycle without a
+cause and the other group is below (or, for direction 0, not above) the
+bound of the first direction's items behind that group. A gap marker or a
+beat without headers is a group without headers, is applied in the same way
+and takes a cycle of its direction. A beat whose ``gap`` is set is taken as
+a group without headers ahead of its own headers, and is a cause as a gap
+marker is.
 
 The checker compares bits 15:0 of the order times in modular order. The two
 times that it compares always lie within a few hundred cycles of each other,
@@ -1325,7 +1332,7 @@ or completion of its tag that finds it first reports it in the same way. The
 event is the same either way and leaves on ``check_timer_event``:
 ``EV_COMPLETION_TIMEOUT`` with the read's direction, its flit sequence, a
 count of 1 and bits 31:0 of its due time in bits 31:0 of ``ts`` (bits 63:32
-of ``ts`` are those of ``now`` when the event leaves). Each table is swept one
+of ``ts`` are those of ``now`` in the cycle before the event leaves). Each table is swept one
 row of four tags a cycle, so a sweep of the table takes 64 cycles, and every
 timed-out read is found within 64 cycles after the lower of the two
 watermarks passes its due time.
@@ -1357,13 +1364,20 @@ Overruns
 ~~~~~~~~
 
 When ``frame_check_evict[d]`` is high, the beat at the framer's output
-leaves at the end of the cycle. The checker applies in that cycle what the
-common order allows of the beat, and every header of the beat that it has
-not applied is unchecked. The unchecked headers are a cause of doubt and
-take the base of the counts of d, as a gap would, at the beat's order time.
-The flit that holds them reports one ``EV_CHECK_OVERRUN`` with the number of
-its unchecked headers as the count, saturating at 255. A take and an
-eviction in one cycle leave no header of the beat unchecked. The rebuilder
+leaves at the end of the cycle. The checker takes one more group of the beat
+in that cycle when its group queue has room, and every header of the beat
+that it has not taken is unchecked. Headers already in the group queue are
+applied in the common order as usual. The unchecked headers are a cause of
+doubt and take the base of the counts of d, as a gap would, at the beat's
+order time, after the headers of the beat that were taken. The flit that
+holds them reports one ``EV_CHECK_OVERRUN`` with the number of its unchecked
+headers as the count, saturating at 255. A take and an eviction in one cycle
+leave no header of the beat unchecked. When a beat is evicted while the group
+queue is full, its unchecked headers wait in one extra entry behind the
+queue, and the unchecked headers of further beats evicted before that entry
+is applied are added to it. They are then reported in one
+``EV_CHECK_OVERRUN`` of the first of those flits and are one cause at its
+order time. The rebuilder
 releases without the ready only when it must make room (see "Release and
 the framer's ready"), so which beats are evicted depends on timing, and the
 checker's trigger port (``check_trig_txn``) shows which headers were applied.
@@ -1393,7 +1407,8 @@ transaction that shows it, and a completion timeout for the direction of
 the read.
 
 A flit's events leave the checker within eight cycles after its last headers
-are applied. On a link without holds, a beat of direction d waits for the
+are applied, plus one cycle for each event of earlier flits of its direction
+that is still waiting. On a link without holds, a beat of direction d waits for the
 watermark of the other direction, which follows ``now`` minus ``OrderLag``
 while that direction is idle, so a violation is reported within
 ``OrderLag`` plus about 16 cycles of the last lane beat of its flit.
@@ -2229,18 +2244,32 @@ While a group is disabled, its checks set no interrupt bit.
      - The same for direction 1
    * - 0x050
      - CREDIT_POOL_NONPOSTED
-     - DIR0, DIR1
-     - 15:0, 31:16
+     - DIR0
+     - 15:0
      - RW
      - 0x7FFF
-     - Pools of non-posted credits, in the same layout
+     - Pool of non-posted credits of direction 0
+   * -
+     -
+     - DIR1
+     - 31:16
+     - RW
+     - 0x7FFF
+     - Pool of non-posted credits of direction 1
    * - 0x054
      - CREDIT_POOL_COMPLETION
-     - DIR0, DIR1
-     - 15:0, 31:16
+     - DIR0
+     - 15:0
      - RW
      - 0x7FFF
-     - Pools of completion credits, in the same layout
+     - Pool of completion credits of direction 0
+   * -
+     -
+     - DIR1
+     - 31:16
+     - RW
+     - 0x7FFF
+     - Pool of completion credits of direction 1
 
 The pools set how the checker gives a credit count its base (see
 "Credits"). With a pool above the far end's true pool, counts stay lower
@@ -4279,6 +4308,18 @@ made because a concrete case failed under the plan's rule.
        bits saved 689 cells, one ring for the flit-rate counters of both
        directions instead of one per direction saved 157, and dropping the
        saturation flags saved 325.
+   * - The checker takes groups of headers into a queue of two per direction
+       and applies them from there
+     - The framer stalls on ``check_frame_take``. Deciding the take from the
+       order comparisons and the bank conflicts of both directions made that
+       path too long for 425 MHz, so the take depends only on the held beat
+       and the queue count. An eviction therefore leaves unchecked only the
+       headers that the queue could not take.
+   * - Unchecked headers of beats evicted behind a full group queue are added
+       into one entry
+     - Each evicted beat would otherwise need a queue entry of its own while
+       the checker waits for the other direction. The merged entry keeps the
+       first beat's order time, so the doubt starts no later than it should.
    * - Full records are written into four spare slots of the capture ring and
        enter the ring through a slot map when their flit record keeps them, so
        the ring holds 124 full records instead of 128

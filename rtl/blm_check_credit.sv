@@ -4,20 +4,20 @@ module blm_check_credit
   import blm_pkg::*;
   import blm_check_pkg::*;
 (
-    input  logic                                clk,
-    input  logic                                rst_n,
-    input  logic                                clear,
-    input  credit_t       [CreditClasses-1:0]   pool,
-    input  applied_t                            own,
-    input  credit_plan_t                        own_plan,
-    input  applied_t                            grant,
-    input  credit_plan_t                        grant_plan,
-    input  logic                                own_first,
-    output check_result_e [        Lanes-1:0]   lane_result
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              clear,
+    input  credit_t       [CreditClasses-1:0] pool,
+    input  applied_t                          own,
+    input  credit_plan_t                      own_plan,
+    input  applied_t                          grant,
+    input  credit_plan_t                      grant_plan,
+    input  logic                              own_first,
+    output check_result_e [        Lanes-1:0] lane_result
 );
 
   typedef enum logic [1:0] {
-    BASE_NONE = 2'd0,
+    BASE_NONE  = 2'd0,
     BASE_EXACT = 2'd1,
     BASE_LOWER = 2'd2
   } base_e;
@@ -32,12 +32,12 @@ module blm_check_credit
     credit_t seed;
   } class_state_t;
 
-  class_state_t [CreditClasses-1:0] state_q;
-  class_state_t [CreditClasses-1:0] state_next;
-  class_state_t [CreditClasses-1:0] before_own;
-  logic         [CreditClasses-1:0] grant_any;
-  credit_t      [CreditClasses-1:0] grant_last;
-  logic         [CreditClasses-1:0] own_any;
+  class_state_t [CreditClasses-1:0]              state_q;
+  class_state_t [CreditClasses-1:0]              state_next;
+  class_state_t [CreditClasses-1:0]              before_own;
+  logic         [CreditClasses-1:0]              grant_any;
+  credit_t      [CreditClasses-1:0]              grant_last;
+  logic         [CreditClasses-1:0]              own_any;
   logic         [CreditClasses-1:0][PrefixW-1:0] own_total;
 
   // Find each class's served updates and transactions
@@ -50,12 +50,12 @@ module blm_check_credit
       for (int lane = 0; lane < Lanes; lane++) begin
         if (grant.valid && grant.hdr_valid[lane] && grant_plan.update[lane] &&
             grant_plan.credit_class[lane] == 2'(k)) begin
-          grant_any[k] = 1'b1;
+          grant_any[k]  = 1'b1;
           grant_last[k] = grant.hdr[lane][15:0];
         end
         if (own.valid && own.hdr_valid[lane] && own_plan.use_credit[lane] &&
             own_plan.credit_class[lane] == 2'(k)) begin
-          own_any[k] = 1'b1;
+          own_any[k]   = 1'b1;
           own_total[k] = own_plan.prefix[lane];
         end
       end
@@ -64,18 +64,17 @@ module blm_check_credit
 
   // Apply a group's updates: a count without a base takes one from the first update
   function automatic class_state_t apply_grant(input class_state_t state, input logic any,
-                                               input logic first_is_pool,
-                                               input credit_t first_seed, input credit_t last,
-                                               input credit_t class_pool);
+                                               input logic first_is_pool, input credit_t first_seed,
+                                               input credit_t last, input credit_t class_pool);
     class_state_t next;
     next = state;
     if (any) begin
       if (state.base == BASE_NONE) begin
         if (first_is_pool && !state.consumed) begin
-          next.base = BASE_EXACT;
+          next.base  = BASE_EXACT;
           next.count = '0;
         end else begin
-          next.base = BASE_LOWER;
+          next.base  = BASE_LOWER;
           next.count = first_seed;
         end
       end
@@ -89,11 +88,16 @@ module blm_check_credit
   // State that the own transactions find
   always_comb begin
     for (int k = 0; k < CreditClasses; k++) begin
-      before_own[k] = own_first ? state_q[k] :
-          apply_grant(state_q[k], grant_any[k], grant_plan.first_is_pool[k],
-                      grant_plan.first_seed[k], grant_last[k], pool[k]);
+      before_own[k] = own_first ? state_q[k] : apply_grant(
+        state_q[k],
+        grant_any[k],
+        grant_plan.first_is_pool[k],
+        grant_plan.first_seed[k],
+        grant_last[k],
+        pool[k]
+      );
       if (own_any[k] && before_own[k].base == BASE_NONE && before_own[k].limit_known) begin
-        before_own[k].base = BASE_LOWER;
+        before_own[k].base  = BASE_LOWER;
         before_own[k].count = before_own[k].seed;
       end
     end
@@ -127,8 +131,14 @@ module blm_check_credit
       if (own_any[k] && state.base == BASE_NONE) state.consumed = 1'b1;
       if (state.base != BASE_NONE) state.count = state.count + credit_t'(own_total[k]);
       if (own_first) begin
-        state = apply_grant(state, grant_any[k], grant_plan.first_is_pool[k],
-                            grant_plan.first_seed[k], grant_last[k], pool[k]);
+        state = apply_grant(
+          state,
+          grant_any[k],
+          grant_plan.first_is_pool[k],
+          grant_plan.first_seed[k],
+          grant_last[k],
+          pool[k]
+        );
       end
       if (own.valid && own.cause) begin
         state.base = BASE_NONE;

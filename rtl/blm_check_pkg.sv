@@ -46,15 +46,15 @@ package blm_check_pkg;
   // One group of up to four headers of a beat, in slot order, with the marks of its beat. A
   // cause (gap or unchecked headers) applies after the group's headers.
   typedef struct packed {
-    logic                    valid;
-    logic [Lanes-1:0]        hdr_valid;
-    logic [Lanes-1:0][31:0]  hdr;
-    logic                    flit_end;
-    logic                    cause;
-    count_t                  unchecked;
-    wire_seq_t               seq;
-    stamp_t                  stamp;
-    order_t                  ot;
+    logic                   valid;
+    logic [Lanes-1:0]       hdr_valid;
+    logic [Lanes-1:0][31:0] hdr;
+    logic                   flit_end;
+    logic                   cause;
+    count_t                 unchecked;
+    wire_seq_t              seq;
+    stamp_t                 stamp;
+    order_t                 ot;
   } group_t;
 
   // The part of a group applied in one cycle
@@ -62,10 +62,10 @@ package blm_check_pkg;
 
   // Credits of one header
   typedef struct packed {
-    logic                    use_credit;
-    logic [1:0]              credit_class;
-    logic [6:0]              amount;
-    logic                    update;
+    logic       use_credit;
+    logic [1:0] credit_class;
+    logic [6:0] amount;
+    logic       update;
   } credit_use_t;
 
   // Credits of a group worked out ahead of its check: each transaction's class and running sum
@@ -73,12 +73,12 @@ package blm_check_pkg;
   localparam int unsigned PrefixW = 9;
 
   typedef struct packed {
-    logic [Lanes-1:0]                      use_credit;
-    logic [Lanes-1:0][1:0]                 credit_class;
-    logic [Lanes-1:0][6:0]                 amount;
-    logic [Lanes-1:0][PrefixW-1:0]         prefix;
-    logic [Lanes-1:0]                      update;
-    logic [CreditClasses-1:0]              first_is_pool;
+    logic [Lanes-1:0]                           use_credit;
+    logic [Lanes-1:0][1:0]                      credit_class;
+    logic [Lanes-1:0][6:0]                      amount;
+    logic [Lanes-1:0][PrefixW-1:0]              prefix;
+    logic [Lanes-1:0]                           update;
+    logic [CreditClasses-1:0]                   first_is_pool;
     logic [CreditClasses-1:0][CreditLimitW-1:0] first_seed;
   } credit_plan_t;
 
@@ -151,10 +151,28 @@ package blm_check_pkg;
     credit_use_t use_of;
     use_of = '0;
     unique case (hdr[31:30])
-      TXN_WRITE: use_of = '{use_credit: 1'b1, credit_class: 2'd0, amount: 7'(hdr[29:24]) + 7'd2, update: 1'b0};
+      TXN_WRITE:
+      use_of = '{
+          use_credit: 1'b1,
+          credit_class: 2'd0,
+          amount: 7'(hdr[29:24]) + 7'd2,
+          update: 1'b0
+      };
       TXN_READ: use_of = '{use_credit: 1'b1, credit_class: 2'd1, amount: 7'd1, update: 1'b0};
-      TXN_COMPLETION: use_of = '{use_credit: 1'b1, credit_class: 2'd2, amount: 7'(hdr[29:24]) + 7'd2, update: 1'b0};
-      default: use_of = '{use_credit: 1'b0, credit_class: hdr[29:28], amount: '0, update: hdr[29:28] != 2'd3};
+      TXN_COMPLETION:
+      use_of = '{
+          use_credit: 1'b1,
+          credit_class: 2'd2,
+          amount: 7'(hdr[29:24]) + 7'd2,
+          update: 1'b0
+      };
+      default:
+      use_of = '{
+          use_credit: 1'b0,
+          credit_class: hdr[29:28],
+          amount: '0,
+          update: hdr[29:28] != 2'd3
+      };
     endcase
     return use_of;
   endfunction

@@ -6,21 +6,21 @@ module blm_check_report
 #(
     parameter blm_pkg::dir_t Dir = 1'b0
 ) (
-    input  logic         clk,
-    input  logic         rst_n,
-    input  logic         clear,
-    input  ts_t          now,
-    input  logic         flit_end,
-    input  wire_seq_t    flit_seq,
-    input  stamp_t       flit_stamp,
-    input  count_t       add_unchecked,
-    input  logic   [2:0] add_credit,
-    input  logic   [2:0] add_reuse,
-    input  logic   [2:0] add_unexpected,
-    input  logic   [2:0] add_length,
-    input  logic   [1:0] ends_in_flight,
-    output logic         room,
-    output event_t       check_event
+    input  logic            clk,
+    input  logic            rst_n,
+    input  logic            clear,
+    input  ts_t             now,
+    input  logic            flit_end,
+    input  wire_seq_t       flit_seq,
+    input  stamp_t          flit_stamp,
+    input  count_t          add_unchecked,
+    input  logic      [2:0] add_credit,
+    input  logic      [2:0] add_reuse,
+    input  logic      [2:0] add_unexpected,
+    input  logic      [2:0] add_length,
+    input  logic      [1:0] ends_in_flight,
+    output logic            room,
+    output event_t          check_event
 );
 
   localparam int unsigned Codes = 5;
@@ -40,12 +40,12 @@ module blm_check_report
       EV_LENGTH_ERROR
   };
 
-  count_t  [      Codes-1:0] acc_q;
-  count_t  [      Codes-1:0] acc_next;
-  report_t [ReportDepth-1:0] queue_q;
-  logic    [     DepthW-1:0] count_q;
+  count_t  [        Codes-1:0] acc_q;
+  count_t  [        Codes-1:0] acc_next;
+  report_t [  ReportDepth-1:0] queue_q;
+  logic    [       DepthW-1:0] count_q;
   logic    [$clog2(Codes)-1:0] head_code;
-  logic                      head_any;
+  logic                        head_any;
 
   function automatic count_t add_saturate(input count_t base, input count_t amount);
     logic [CountW:0] total;
@@ -66,32 +66,41 @@ module blm_check_report
 
   // Show the head flit's codes in order, one a cycle
   always_comb begin
-    head_any = 1'b0;
+    head_any  = 1'b0;
     head_code = '0;
     for (int code = Codes - 1; code >= 0; code--) begin
       if (count_q != '0 && queue_q[0].count[code] != '0) begin
-        head_any = 1'b1;
+        head_any  = 1'b1;
         head_code = ($clog2(Codes))'(code);
       end
     end
   end
 
-  always_comb begin
-    check_event = '0;
-    if (head_any && !clear) begin
-      check_event = '{valid: 1'b1, code: CodeOrder[head_code], dir: Dir,
-                      seq: seq_t'(queue_q[0].seq), count: queue_q[0].count[head_code],
-                      ts: stamp_to_ts(queue_q[0].stamp, now)};
+  // Show the event from a flop
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_event <= '0;
+    end else if (head_any && !clear) begin
+      check_event <= '{
+          valid: 1'b1,
+          code: CodeOrder[head_code],
+          dir: Dir,
+          seq: seq_t'(queue_q[0].seq),
+          count: queue_q[0].count[head_code],
+          ts: stamp_to_ts(queue_q[0].stamp, now)
+      };
+    end else begin
+      check_event <= '0;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      acc_q <= '0;
+      acc_q   <= '0;
       queue_q <= '0;
       count_q <= '0;
     end else if (clear) begin
-      acc_q <= '0;
+      acc_q   <= '0;
       queue_q <= '0;
       count_q <= '0;
     end else begin

@@ -4,44 +4,44 @@ module blm_check_take
   import blm_pkg::*;
   import blm_check_pkg::*;
 (
-    input  logic                   clk,
-    input  logic                   rst_n,
-    input  logic                   clear,
-    input  frame_beat_t            frame_check_beat,
-    input  logic                   frame_check_evict,
-    input  logic       [Lanes-1:0] served,
-    input  logic                   head_done,
-    output logic                   check_frame_take,
-    output logic       [4:0]       evict_unchecked,
-    output group_t                 head,
-    output logic                   second_valid,
-    output order_t                 second_ot
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  logic                    clear,
+    input  frame_beat_t             frame_check_beat,
+    input  logic                    frame_check_evict,
+    input  logic        [Lanes-1:0] served,
+    input  logic                    head_done,
+    output logic                    check_frame_take,
+    output logic        [      4:0] evict_unchecked,
+    output group_t                  head,
+    output logic                    second_valid,
+    output order_t                  second_ot
 );
 
   localparam int unsigned RankW = $clog2(Lanes) + 1;
   localparam int unsigned SlotCountW = $clog2(FrameSlots) + 1;
   localparam int unsigned DepthW = $clog2(GroupDepth + 1);
 
-  group_t [GroupDepth-1:0]                queue_q;
-  logic   [    DepthW-1:0]                count_q;
-  logic   [FrameSlots-1:0]                taken_q;
-  logic                                   started_q;
+  group_t [GroupDepth-1:0]            queue_q;
+  logic   [    DepthW-1:0]            count_q;
+  logic   [FrameSlots-1:0]            taken_q;
+  logic                               started_q;
 
-  logic   [FrameSlots-1:0]                remaining;
-  logic   [FrameSlots-1:0][RankW-1:0]     rank;
-  logic   [SlotCountW-1:0]                remaining_count;
-  logic   [     Lanes-1:0][31:0]          next_hdr;
-  logic   [     Lanes-1:0]                next_valid;
-  logic   [FrameSlots-1:0]                load_slots;
-  logic                                   room;
-  logic                                   shown;
-  logic                                   gap_first;
-  logic                                   load;
-  logic                                   last_group;
-  logic                                   evict_now;
-  logic                                   leave;
-  logic   [SlotCountW-1:0]                unchecked;
-  group_t                                 loaded;
+  logic   [FrameSlots-1:0]            remaining;
+  logic   [FrameSlots-1:0][RankW-1:0] rank;
+  logic   [SlotCountW-1:0]            remaining_count;
+  logic   [     Lanes-1:0][     31:0] next_hdr;
+  logic   [     Lanes-1:0]            next_valid;
+  logic   [FrameSlots-1:0]            load_slots;
+  logic                               room;
+  logic                               shown;
+  logic                               gap_first;
+  logic                               load;
+  logic                               last_group;
+  logic                               evict_now;
+  logic                               leave;
+  logic   [SlotCountW-1:0]            unchecked;
+  group_t                             loaded;
 
   function automatic count_t add_saturate(input count_t base, input logic [SlotCountW-1:0] amount);
     logic [CountW:0] total;
@@ -74,7 +74,7 @@ module blm_check_take
       logic [FrameSlots-1:0] select;
       next_hdr[lane] = '0;
       for (int slot = 0; slot < FrameSlots; slot++) begin
-        select[slot] = !gap_first && remaining[slot] && rank[slot] == RankW'(lane);
+        select[slot]   = !gap_first && remaining[slot] && rank[slot] == RankW'(lane);
         next_hdr[lane] = next_hdr[lane] | ({32{select[slot]}} & frame_check_beat.hdr[slot]);
       end
       next_valid[lane] = select != '0;
@@ -90,8 +90,9 @@ module blm_check_take
   assign check_frame_take = load && last_group;
   assign evict_now = shown && frame_check_evict;
   assign leave = check_frame_take || evict_now;
+  // A load takes up to four headers, so the rest of an evicted beat follows from its count alone
   assign unchecked = (gap_first || !room) ? remaining_count :
-      remaining_count - SlotCountW'($countones(next_valid));
+      (remaining_count > SlotCountW'(Lanes)) ? remaining_count - SlotCountW'(Lanes) : '0;
   assign evict_unchecked = (evict_now && !check_frame_take) ? 5'(unchecked) : '0;
 
   // Mark the loaded group; an eviction leaves the rest of its beat unchecked
@@ -110,13 +111,13 @@ module blm_check_take
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      taken_q <= '0;
+      taken_q   <= '0;
       started_q <= 1'b0;
     end else if (clear || leave) begin
-      taken_q <= '0;
+      taken_q   <= '0;
       started_q <= 1'b0;
     end else if (load) begin
-      taken_q <= taken_q | load_slots;
+      taken_q   <= taken_q | load_slots;
       started_q <= 1'b1;
     end
   end
@@ -150,26 +151,30 @@ module blm_check_take
         else queue[1] = loaded;
         count = count + 1'b1;
       end else if (evict_now && (unchecked != '0 || gap_first || frame_check_beat.flit_end)) begin
+        group_t record;
+        record = '{
+            valid: 1'b1,
+            hdr_valid: '0,
+            hdr: '0,
+            flit_end: frame_check_beat.flit_end,
+            cause: unchecked != '0 || gap_first,
+            unchecked: count_t'(unchecked),
+            seq: wire_seq_t'(frame_check_beat.seq),
+            stamp: frame_check_beat.ts[StampW-1:0],
+            ot: frame_check_beat.ot
+        };
         if (count_q == DepthW'(GroupDepth - 1)) begin
-          group_t record;
-          record = '{
-              valid: 1'b1,
-              hdr_valid: '0,
-              hdr: '0,
-              flit_end: frame_check_beat.flit_end,
-              cause: unchecked != '0 || gap_first,
-              unchecked: add_saturate('0, unchecked),
-              seq: wire_seq_t'(frame_check_beat.seq),
-              stamp: frame_check_beat.ts[StampW-1:0],
-              ot: frame_check_beat.ot
-          };
-          if (count == DepthW'(GroupDepth - 1)) queue[GroupDepth-1] = record;
-          else queue[GroupDepth-2] = record;
+          if (head_done) queue[GroupDepth-2] = record;
+          else queue[GroupDepth-1] = record;
           count = count + 1'b1;
+        end else if (head_done) begin
+          queue[GroupDepth-2].flit_end = queue_q[GroupDepth-1].flit_end || record.flit_end;
+          queue[GroupDepth-2].cause = queue_q[GroupDepth-1].cause || record.cause;
+          queue[GroupDepth-2].unchecked = add_saturate(queue_q[GroupDepth-1].unchecked, unchecked);
         end else begin
-          queue[count-1].flit_end = queue[count-1].flit_end || frame_check_beat.flit_end;
-          queue[count-1].cause = queue[count-1].cause || unchecked != '0 || gap_first;
-          queue[count-1].unchecked = add_saturate(queue[count-1].unchecked, unchecked);
+          queue[GroupDepth-1].flit_end = queue_q[GroupDepth-1].flit_end || record.flit_end;
+          queue[GroupDepth-1].cause = queue_q[GroupDepth-1].cause || record.cause;
+          queue[GroupDepth-1].unchecked = add_saturate(queue_q[GroupDepth-1].unchecked, unchecked);
         end
       end
       queue_q <= queue;

@@ -21,78 +21,79 @@ module blm_proto_check
 
   localparam int unsigned TickW = $bits(cfg_check.cpl_tick);
 
-  logic                                              flush_q;
-  order_t                                            clear_ot_q;
-  tick_shift_t                                       tick_shift_q;
-  logic                                              aging_on_q;
+  logic                                           flush_q;
+  ts_t                                            now_q;
+  order_t                                         clear_ot_q;
+  tick_shift_t                                    tick_shift_q;
+  logic                                           aging_on_q;
 
   // Intake
-  group_t        [NumDir-1:0]                        head;
-  logic          [NumDir-1:0]                        second_valid;
-  order_t        [NumDir-1:0]                        second_ot;
-  logic          [NumDir-1:0][Lanes-1:0]             served;
-  logic          [NumDir-1:0]                        head_done;
-  logic          [NumDir-1:0][4:0]                   evict_unchecked;
+  group_t        [NumDir-1:0]                     head;
+  logic          [NumDir-1:0]                     second_valid;
+  order_t        [NumDir-1:0]                     second_ot;
+  logic          [NumDir-1:0][   Lanes-1:0]       served;
+  logic          [NumDir-1:0]                     head_done;
+  logic          [NumDir-1:0][         4:0]       evict_unchecked;
 
   // Order
-  order_t        [NumDir-1:0]                        watermark;
-  logic          [NumDir-1:0]                        report_room;
-  applied_t      [NumDir-1:0]                        applied_d;
-  dir_t                                              first_d;
+  order_t        [NumDir-1:0]                     watermark;
+  logic          [NumDir-1:0]                     report_room;
+  applied_t      [NumDir-1:0]                     applied_d;
+  dir_t                                           first_d;
 
   // Accesses of both tables, indexed by table and bank
-  logic          [NumDir-1:0]                        allow;
-  logic          [NumDir-1:0]                        follow;
-  logic          [NumDir-1:0][Lanes-1:0]             lane_uses;
-  dir_t          [NumDir-1:0][Lanes-1:0]             lane_table;
-  bank_t         [NumDir-1:0][Lanes-1:0]             lane_bank;
-  logic          [NumDir-1:0][Lanes-1:0]             serve_alone;
-  logic          [NumDir-1:0][Lanes-1:0]             serve_after;
-  logic          [NumDir-1:0]                        done_alone;
-  logic          [NumDir-1:0]                        done_after;
-  logic          [NumDir-1:0][TagBanks-1:0]          service_reserve;
-  logic          [NumDir-1:0][TagBanks-1:0]          access_valid_d;
-  logic          [NumDir-1:0][TagBanks-1:0]          access_cpl_d;
-  lane_t         [NumDir-1:0][TagBanks-1:0]          access_lane_d;
-  credit_plan_t  [NumDir-1:0]                        plan_d;
+  logic          [NumDir-1:0]                     allow;
+  logic          [NumDir-1:0]                     follow;
+  logic          [NumDir-1:0][   Lanes-1:0]       lane_uses;
+  dir_t          [NumDir-1:0][   Lanes-1:0]       lane_table;
+  bank_t         [NumDir-1:0][   Lanes-1:0]       lane_bank;
+  logic          [NumDir-1:0][   Lanes-1:0]       serve_alone;
+  logic          [NumDir-1:0][   Lanes-1:0]       serve_after;
+  logic          [NumDir-1:0]                     done_alone;
+  logic          [NumDir-1:0]                     done_after;
+  logic          [NumDir-1:0][TagBanks-1:0]       service_reserve;
+  logic          [NumDir-1:0][TagBanks-1:0]       access_valid_d;
+  logic          [NumDir-1:0][TagBanks-1:0]       access_cpl_d;
+  lane_t         [NumDir-1:0][TagBanks-1:0]       access_lane_d;
+  credit_plan_t  [NumDir-1:0]                     plan_d;
 
   // Check stage
-  applied_t      [NumDir-1:0]                        applied_q;
-  credit_plan_t  [NumDir-1:0]                        plan_q;
-  dir_t                                              first_q;
-  logic          [NumDir-1:0][TagBanks-1:0]          access_valid_q;
-  logic          [NumDir-1:0][TagBanks-1:0]          access_cpl_q;
-  lane_t         [NumDir-1:0][TagBanks-1:0]          access_lane_q;
-  logic          [NumDir-1:0][TagBanks-1:0][31:0]    access_hdr_q;
-  wire_seq_t     [NumDir-1:0][TagBanks-1:0]          access_seq_q;
-  order_t        [NumDir-1:0][TagBanks-1:0]          access_ot_q;
-  logic                                              cause_valid_q;
-  order_t                                            cause_ot_q;
-  order_t                                            sweep_bound_q;
-  check_result_e [NumDir-1:0][Lanes-1:0]             credit_result;
-  check_result_e [NumDir-1:0][TagBanks-1:0]          access_result;
-  logic          [NumDir-1:0][TagBanks-1:0]          length_valid;
-  check_result_e [NumDir-1:0][TagBanks-1:0]          length_result;
-  late_event_t   [NumDir-1:0]                        timer_event;
-  order_t        [NumDir-1:0]                        timer_due;
-  logic          [NumDir-1:0]                        timer_unverifiable;
-  logic          [NumDir-1:0]                        timer_lost;
-  logic          [NumDir-1:0]                        timer_taken;
-  logic                                              timer_turn_q;
+  applied_t      [NumDir-1:0]                     applied_q;
+  credit_plan_t  [NumDir-1:0]                     plan_q;
+  dir_t                                           first_q;
+  logic          [NumDir-1:0][TagBanks-1:0]       access_valid_q;
+  logic          [NumDir-1:0][TagBanks-1:0]       access_cpl_q;
+  lane_t         [NumDir-1:0][TagBanks-1:0]       access_lane_q;
+  logic          [NumDir-1:0][TagBanks-1:0][31:0] access_hdr_q;
+  wire_seq_t     [NumDir-1:0][TagBanks-1:0]       access_seq_q;
+  order_t        [NumDir-1:0][TagBanks-1:0]       access_ot_q;
+  logic                                           cause_valid_q;
+  order_t                                         cause_ot_q;
+  order_t                                         sweep_bound_q;
+  check_result_e [NumDir-1:0][   Lanes-1:0]       credit_result;
+  check_result_e [NumDir-1:0][TagBanks-1:0]       access_result;
+  logic          [NumDir-1:0][TagBanks-1:0]       length_valid;
+  check_result_e [NumDir-1:0][TagBanks-1:0]       length_result;
+  late_event_t   [NumDir-1:0]                     timer_event;
+  order_t        [NumDir-1:0]                     timer_due;
+  logic          [NumDir-1:0]                     timer_unverifiable;
+  logic          [NumDir-1:0]                     timer_lost;
+  logic          [NumDir-1:0]                     timer_taken;
+  logic                                           timer_turn_q;
 
   // Report stage
-  logic          [NumDir-1:0]                        r_flit_end_q;
-  wire_seq_t     [NumDir-1:0]                        r_seq_q;
-  stamp_t        [NumDir-1:0]                        r_stamp_q;
-  count_t        [NumDir-1:0]                        r_unchecked_q;
-  logic          [NumDir-1:0][2:0]                   r_credit_q;
-  logic          [NumDir-1:0][2:0]                   r_reuse_q;
-  logic          [NumDir-1:0][2:0]                   r_unexpected_q;
-  logic          [NumDir-1:0][3:0]                   r_unverifiable_q;
-  logic          [NumDir-1:0][2:0]                   r_length;
-  logic          [NumDir-1:0][2:0]                   r_length_unverifiable;
-  logic          [NumDir-1:0][4:0]                   r_evict_unchecked_q;
-  check_stat_t   [NumDir-1:0]                        stat_q;
+  logic          [NumDir-1:0]                     r_flit_end_q;
+  wire_seq_t     [NumDir-1:0]                     r_seq_q;
+  stamp_t        [NumDir-1:0]                     r_stamp_q;
+  count_t        [NumDir-1:0]                     r_unchecked_q;
+  logic          [NumDir-1:0][         2:0]       r_credit_q;
+  logic          [NumDir-1:0][         2:0]       r_reuse_q;
+  logic          [NumDir-1:0][         2:0]       r_unexpected_q;
+  logic          [NumDir-1:0][         3:0]       r_unverifiable_q;
+  logic          [NumDir-1:0][         2:0]       r_length;
+  logic          [NumDir-1:0][         2:0]       r_length_unverifiable;
+  logic          [NumDir-1:0][         4:0]       r_evict_unchecked_q;
+  check_stat_t   [NumDir-1:0]                     stat_q;
 
   function automatic logic [2:0] count_lanes(input check_result_e [Lanes-1:0] result,
                                              input check_result_e match);
@@ -119,14 +120,16 @@ module blm_proto_check
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flush_q <= 1'b0;
+      now_q <= '0;
       clear_ot_q <= '0;
       tick_shift_q <= tick_shift_t'(TickShiftMin);
       aging_on_q <= 1'b0;
     end else begin
       flush_q <= flush;
+      now_q   <= now;
       if (flush) clear_ot_q <= now[OrderW-1:0];
       tick_shift_q <= tick_shift_of(cfg_check.cpl_tick);
-      aging_on_q <= cfg_check.cpl_tick != '0;
+      aging_on_q   <= cfg_check.cpl_tick != '0;
     end
   end
 
@@ -202,7 +205,7 @@ module blm_proto_check
     for (int dir = 0; dir < NumDir; dir++) begin
       logic own_clear;
       logic cross_clear;
-      own_clear = 1'b1;
+      own_clear   = 1'b1;
       cross_clear = 1'b1;
       for (int lane = 0; lane < Lanes; lane++) begin
         logic own_conflict;
@@ -258,8 +261,8 @@ module blm_proto_check
 
     // Note the lane that each bank serves; the header itself is taken after the register
     access_valid_d = '0;
-    access_lane_d = '0;
-    access_cpl_d = '0;
+    access_lane_d  = '0;
+    access_cpl_d   = '0;
     for (int dir = 0; dir < NumDir; dir++) begin
       for (int lane = 0; lane < Lanes; lane++) begin
         if (served[dir][lane] && lane_uses[dir][lane]) begin
@@ -402,7 +405,7 @@ module blm_proto_check
             unverifiable = unverifiable + 4'(access_result[dir][bank] == CHECK_UNVERIFIABLE);
           end
           if (access_valid_q[1-dir][bank] && access_cpl_q[1-dir][bank]) begin
-            unexpected = unexpected + 3'(access_result[1-dir][bank] == CHECK_FAIL);
+            unexpected   = unexpected + 3'(access_result[1-dir][bank] == CHECK_FAIL);
             unverifiable = unverifiable + 4'(access_result[1-dir][bank] == CHECK_UNVERIFIABLE);
           end
         end
@@ -410,8 +413,9 @@ module blm_proto_check
         r_seq_q[dir] <= applied_q[dir].seq;
         r_stamp_q[dir] <= applied_q[dir].stamp;
         r_unchecked_q[dir] <= flush_q ? '0 : applied_q[dir].unchecked;
-        r_credit_q[dir] <= (cfg_check.credit_en && !flush_q) ?
-            count_lanes(credit_result[dir], CHECK_FAIL) : '0;
+        r_credit_q[dir] <= (cfg_check.credit_en && !flush_q) ? count_lanes(
+            credit_result[dir], CHECK_FAIL
+        ) : '0;
         r_reuse_q[dir] <= flush_q ? '0 : reuse;
         r_unexpected_q[dir] <= flush_q ? '0 : unexpected;
         r_unverifiable_q[dir] <= flush_q ? '0 : unverifiable;
@@ -442,7 +446,7 @@ module blm_proto_check
         .clk           (clk),
         .rst_n         (rst_n),
         .clear         (flush_q),
-        .now           (now),
+        .now           (now_q),
         .flit_end      (r_flit_end_q[dir]),
         .flit_seq      (r_seq_q[dir]),
         .flit_stamp    (r_stamp_q[dir]),
@@ -480,13 +484,23 @@ module blm_proto_check
     end
   end
 
-  always_comb begin
-    check_timer_event = '0;
-    for (int dir = 0; dir < NumDir; dir++) begin
-      if (timer_taken[dir] && cfg_check.tag_en) begin
-        check_timer_event = '{valid: 1'b1, code: timer_event[dir].code, dir: timer_event[dir].dir,
-                              seq: seq_t'(timer_event[dir].seq), count: 8'd1,
-                              ts: {now[TsW-1:OrderW], timer_due[dir]}};
+  // Show the timeout from a flop, with bits 31:0 of its due time
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_timer_event <= '0;
+    end else begin
+      check_timer_event <= '0;
+      for (int dir = 0; dir < NumDir; dir++) begin
+        if (timer_taken[dir] && cfg_check.tag_en) begin
+          check_timer_event <= '{
+              valid: 1'b1,
+              code: timer_event[dir].code,
+              dir: timer_event[dir].dir,
+              seq: seq_t'(timer_event[dir].seq),
+              count: 8'd1,
+              ts: {now_q[TsW-1:OrderW], timer_due[dir]}
+          };
+        end
       end
     end
   end

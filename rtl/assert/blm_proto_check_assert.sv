@@ -8,28 +8,28 @@ module blm_proto_check_assert
   import blm_pkg::*;
   import blm_check_pkg::*;
 (
-    input logic                                    clk,
-    input logic                                    rst_n,
-    input logic                                    flush_q,
-    input frame_beat_t [NumDir-1:0]                frame_check_beat,
-    input logic        [NumDir-1:0]                frame_check_evict,
-    input logic        [NumDir-1:0]                check_frame_take,
-    input event_t      [NumDir-1:0]                check_event,
-    input event_t                                  check_timer_event,
-    input logic        [NumDir-1:0][TagBanks-1:0]  service_reserve,
-    input logic        [NumDir-1:0][TagBanks-1:0]  access_valid_d,
-    input logic        [NumDir-1:0][Lanes-1:0]     served,
-    input logic        [NumDir-1:0][Lanes-1:0]     lane_uses,
-    input dir_t        [NumDir-1:0][Lanes-1:0]     lane_table,
-    input bank_t       [NumDir-1:0][Lanes-1:0]     lane_bank,
-    input applied_t    [NumDir-1:0]                applied_d,
-    input dir_t                                    first_d
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic                                   flush_q,
+    input frame_beat_t [NumDir-1:0]               frame_check_beat,
+    input logic        [NumDir-1:0]               frame_check_evict,
+    input logic        [NumDir-1:0]               check_frame_take,
+    input event_t      [NumDir-1:0]               check_event,
+    input event_t                                 check_timer_event,
+    input logic        [NumDir-1:0][TagBanks-1:0] service_reserve,
+    input logic        [NumDir-1:0][TagBanks-1:0] access_valid_d,
+    input logic        [NumDir-1:0][   Lanes-1:0] served,
+    input logic        [NumDir-1:0][   Lanes-1:0] lane_uses,
+    input dir_t        [NumDir-1:0][   Lanes-1:0] lane_table,
+    input bank_t       [NumDir-1:0][   Lanes-1:0] lane_bank,
+    input applied_t    [NumDir-1:0]               applied_d,
+    input dir_t                                   first_d
 );
 
   // Position of the last applied item in the common order
   order_t last_ot_q;
-  dir_t   last_dir_q;
-  logic   last_valid_q;
+  dir_t last_dir_q;
+  logic last_valid_q;
   logic [NumDir-1:0][TagBanks-1:0][3:0] bank_users;
 
   default clocking cb @(posedge clk);
@@ -38,8 +38,8 @@ module blm_proto_check_assert
 
   function automatic logic in_order(input order_t ot, input dir_t dir, input order_t after_ot,
                                     input dir_t after_dir);
-    return order_before(after_ot, ot) || (ot[OrderCmpW-1:0] == after_ot[OrderCmpW-1:0] &&
-                                          dir >= after_dir);
+    return order_before(after_ot, ot) ||
+        (ot[OrderCmpW-1:0] == after_ot[OrderCmpW-1:0] && dir >= after_dir);
   endfunction
 
   for (genvar dir = 0; dir < NumDir; dir++) begin : g_dir
@@ -51,7 +51,9 @@ module blm_proto_check_assert
     a_beat_held :
     assert property (disable iff (!rst_n || flush_q)
         frame_check_beat[dir].valid && !check_frame_take[dir] && !frame_check_evict[dir] |=>
-        $stable(frame_check_beat[dir]));
+        $stable(
+        frame_check_beat[dir]
+    ));
 
     // A bank reserved for the table's own service serves no header
     a_reserve_kept :
@@ -117,11 +119,14 @@ module blm_proto_check_assert
   a_order_first :
   assert property (disable iff (!rst_n || flush_q)
       applied_d[first_d].valid && last_valid_q |->
-      in_order(applied_d[first_d].ot, first_d, last_ot_q, last_dir_q));
+      in_order(
+      applied_d[first_d].ot, first_d, last_ot_q, last_dir_q
+  ));
 
   a_order_second :
-  assert property (disable iff (!rst_n || flush_q) applied_d[!first_d].valid |->
-      in_order(applied_d[!first_d].ot, !first_d, applied_d[first_d].ot, first_d));
+  assert property (disable iff (!rst_n || flush_q) applied_d[!first_d].valid |-> in_order(
+      applied_d[!first_d].ot, !first_d, applied_d[first_d].ot, first_d
+  ));
 
 endmodule
 
