@@ -26,8 +26,6 @@ package blm_check_pkg;
   localparam int unsigned TickShiftMin = 8;
   localparam int unsigned TickShiftMax = 24;
 
-  // Ticks from a cause to the end of its doubt
-  localparam int unsigned DoubtTicks = 7;
 
   // Entries of a direction's group queue; the last one only ever holds an eviction
   localparam int unsigned GroupDepth = 3;

@@ -86,7 +86,8 @@ module blm_proto_check
   wire_seq_t     [NumDir-1:0]                     r_seq_q;
   stamp_t        [NumDir-1:0]                     r_stamp_q;
   count_t        [NumDir-1:0]                     r_unchecked_q;
-  logic          [NumDir-1:0][         2:0]       r_credit_q;
+  check_result_e [NumDir-1:0][   Lanes-1:0]       r_credit_result_q;
+  logic          [NumDir-1:0][         2:0]       r_credit;
   logic          [NumDir-1:0][         2:0]       r_reuse_q;
   logic          [NumDir-1:0][         2:0]       r_unexpected_q;
   logic          [NumDir-1:0][         3:0]       r_unverifiable_q;
@@ -385,7 +386,7 @@ module blm_proto_check
       r_seq_q <= '0;
       r_stamp_q <= '0;
       r_unchecked_q <= '0;
-      r_credit_q <= '0;
+      r_credit_result_q <= '0;
       r_reuse_q <= '0;
       r_unexpected_q <= '0;
       r_unverifiable_q <= '0;
@@ -397,8 +398,7 @@ module blm_proto_check
         logic [3:0] unverifiable;
         reuse = '0;
         unexpected = '0;
-        unverifiable = cfg_check.credit_en ?
-            4'(count_lanes(credit_result[dir], CHECK_UNVERIFIABLE)) : '0;
+        unverifiable = '0;
         for (int bank = 0; bank < TagBanks; bank++) begin
           if (access_valid_q[dir][bank] && !access_cpl_q[dir][bank]) begin
             reuse = reuse + 3'(access_result[dir][bank] == CHECK_FAIL);
@@ -413,9 +413,10 @@ module blm_proto_check
         r_seq_q[dir] <= applied_q[dir].seq;
         r_stamp_q[dir] <= applied_q[dir].stamp;
         r_unchecked_q[dir] <= flush_q ? '0 : applied_q[dir].unchecked;
-        r_credit_q[dir] <= (cfg_check.credit_en && !flush_q) ? count_lanes(
-            credit_result[dir], CHECK_FAIL
-        ) : '0;
+        for (int lane = 0; lane < Lanes; lane++) begin
+          r_credit_result_q[dir][lane] <= (cfg_check.credit_en && !flush_q) ?
+              credit_result[dir][lane] : CHECK_PASS;
+        end
         r_reuse_q[dir] <= flush_q ? '0 : reuse;
         r_unexpected_q[dir] <= flush_q ? '0 : unexpected;
         r_unverifiable_q[dir] <= flush_q ? '0 : unverifiable;
@@ -426,6 +427,8 @@ module blm_proto_check
 
   // Length results of table T belong to completions of direction 1-T
   for (genvar dir = 0; dir < NumDir; dir++) begin : g_length
+    assign r_credit[dir] = count_lanes(r_credit_result_q[dir], CHECK_FAIL);
+
     always_comb begin
       r_length[dir] = '0;
       r_length_unverifiable[dir] = '0;
@@ -451,7 +454,7 @@ module blm_proto_check
         .flit_seq      (r_seq_q[dir]),
         .flit_stamp    (r_stamp_q[dir]),
         .add_unchecked (r_unchecked_q[dir]),
-        .add_credit    (r_credit_q[dir]),
+        .add_credit    (r_credit[dir]),
         .add_reuse     (r_reuse_q[dir]),
         .add_unexpected(r_unexpected_q[dir]),
         .add_length    (r_length[dir]),
@@ -526,9 +529,10 @@ module blm_proto_check
       for (int dir = 0; dir < NumDir; dir++) begin
         logic [5:0] unverifiable;
         unverifiable = 6'(r_unverifiable_q[dir]) + 6'(r_length_unverifiable[dir]) +
+            6'(count_lanes(r_credit_result_q[dir], CHECK_UNVERIFIABLE)) +
             6'(timer_unverifiable[dir] && cfg_check.tag_en);
         stat_q[dir].unchecked <= r_evict_unchecked_q[dir];
-        stat_q[dir].credit_overflow <= 4'(r_credit_q[dir]);
+        stat_q[dir].credit_overflow <= 4'(r_credit[dir]);
         stat_q[dir].tag_reuse <= 4'(r_reuse_q[dir]);
         stat_q[dir].unexpected <= 4'(r_unexpected_q[dir]);
         stat_q[dir].length_error <= 4'(r_length[dir]);
