@@ -505,6 +505,56 @@ module blm_proto_check_tb;
     check_int("events: length errors counted", length_total[0], 1);
   endtask
 
+  //------------------------------------------------------------------------------------------
+  // Reset and flush in mid-traffic
+  //------------------------------------------------------------------------------------------
+
+  task automatic test_reset();
+    $display("reset: groups taken but not applied are dropped, and counts restart without a base");
+    cfg.credit_pool[0][0] = 16'd10;
+    idle_bound = '{0, 0};
+    push_beat(1, 5, '{update_hdr(0, 10)});
+    push_writes(0, 10, 8, 1, 0);
+    push_writes(0, 11, 8, 2, 0);
+    wait (dut.g_take[0].u_take.count_q == 2);
+    @(negedge clk);
+    rst_n = 1'b0;
+    items[0].delete();
+    items[1].delete();
+    repeat (2) @(negedge clk);
+    clear_records();
+    idle_bound = '{5000, 5000};
+    push_beat(1, 20, '{update_hdr(0, 10)});
+    push_writes(0, 21, 6, 3, 0);
+    rst_n = 1'b1;
+    @(negedge clk);
+    check_int("reset: beat shown in the first cycle after reset", int'(beat[1].valid), 1);
+    drain(30);
+    check_int("reset: headers applied", applied.size(), 7);
+    check_int("reset: overflows", overflow_total[0], 1);
+    check_int("reset: unverifiable", unverifiable_total[0], 0);
+
+    $display("flush: groups waiting are dropped, and a write before the first update is unverifiable");
+    clear_records();
+    idle_bound = '{0, 0};
+    push_writes(0, 100, 8, 4, 0);
+    wait (dut.g_take[0].u_take.count_q == 2);
+    @(negedge clk);
+    flush = 1'b1;
+    items[0].delete();
+    items[1].delete();
+    @(negedge clk);
+    flush = 1'b0;
+    idle_bound = '{5000, 5000};
+    push_writes(0, 200, 1, 5, 0);
+    push_beat(1, 201, '{update_hdr(0, 10)});
+    push_writes(0, 202, 5, 6, 0);
+    drain(30);
+    check_int("flush: headers applied", applied.size(), 7);
+    check_int("flush: overflows", overflow_total[0], 0);
+    check_int("flush: unverifiable", unverifiable_total[0], 6);
+  endtask
+
   initial begin
     string test;
     errors = 0;
@@ -532,6 +582,7 @@ module blm_proto_check_tb;
       "credit": test_credit();
       "overrun": test_overrun();
       "events": test_events();
+      "reset": test_reset();
       default: begin
         $error("unknown test %s", test);
         errors++;
