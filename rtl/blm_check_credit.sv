@@ -108,7 +108,10 @@ module blm_check_credit
     for (int lane = 0; lane < Lanes; lane++) begin
       class_state_t state;
       credit_t count;
-      state = before_own[own_plan.credit_class[lane]];
+      state = before_own[0];
+      for (int k = 1; k < CreditClasses; k++) begin
+        if (own_plan.credit_class[lane] == 2'(k)) state = before_own[k];
+      end
       count = state.count + credit_t'(own_plan.prefix[lane]);
       lane_result[lane] = CHECK_PASS;
       if (own.valid && own.hdr_valid[lane] && own_plan.use_credit[lane]) begin

@@ -27,8 +27,6 @@ package blm_check_pkg;
   localparam int unsigned TickShiftMax = 24;
 
 
-  // Entries of a direction's group queue; the last one only ever holds an eviction
-  localparam int unsigned GroupDepth = 3;
 
   typedef logic [StampW-1:0] stamp_t;
   typedef logic [TagW-1:0] tag_t;

@@ -40,12 +40,14 @@ module blm_check_report
       EV_LENGTH_ERROR
   };
 
-  count_t  [        Codes-1:0] acc_q;
-  count_t  [        Codes-1:0] acc_next;
-  report_t [  ReportDepth-1:0] queue_q;
-  logic    [       DepthW-1:0] count_q;
-  logic    [$clog2(Codes)-1:0] head_code;
-  logic                        head_any;
+  count_t      [      Codes-1:0] acc_q;
+  count_t      [      Codes-1:0] acc_next;
+  report_t     [ReportDepth-1:0] queue_q;
+  logic        [     DepthW-1:0] count_q;
+  logic        [      Codes-1:0] head_pick;
+  event_code_e                   head_event;
+  count_t                        head_count;
+  logic                          head_any;
 
   function automatic count_t add_saturate(input count_t base, input count_t amount);
     logic [CountW:0] total;
@@ -66,12 +68,16 @@ module blm_check_report
 
   // Show the head flit's codes in order, one a cycle
   always_comb begin
-    head_any  = 1'b0;
-    head_code = '0;
-    for (int code = Codes - 1; code >= 0; code--) begin
-      if (count_q != '0 && queue_q[0].count[code] != '0) begin
-        head_any  = 1'b1;
-        head_code = ($clog2(Codes))'(code);
+    head_any   = 1'b0;
+    head_pick  = '0;
+    head_event = EV_NONE;
+    head_count = '0;
+    for (int code = 0; code < Codes; code++) begin
+      if (count_q != '0 && queue_q[0].count[code] != '0 && !head_any) begin
+        head_any = 1'b1;
+        head_pick[code] = 1'b1;
+        head_event = CodeOrder[code];
+        head_count = queue_q[0].count[code];
       end
     end
   end
@@ -83,10 +89,10 @@ module blm_check_report
     end else if (head_any && !clear) begin
       check_event <= '{
           valid: 1'b1,
-          code: CodeOrder[head_code],
+          code: head_event,
           dir: Dir,
           seq: seq_t'(queue_q[0].seq),
-          count: queue_q[0].count[head_code],
+          count: head_count,
           ts: stamp_to_ts(queue_q[0].stamp, now)
       };
     end else begin
@@ -111,7 +117,9 @@ module blm_check_report
 
       // Retire the code shown, and the head once it has nothing left
       if (count != '0) begin
-        if (head_any) queue[0].count[head_code] = '0;
+        for (int code = 0; code < Codes; code++) begin
+          if (head_pick[code]) queue[0].count[code] = '0;
+        end
         if (queue[0].count == '0) begin
           for (int index = 0; index < ReportDepth - 1; index++) queue[index] = queue[index+1];
           queue[ReportDepth-1] = '0;

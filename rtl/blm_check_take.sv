@@ -20,28 +20,46 @@ module blm_check_take
 
   localparam int unsigned RankW = $clog2(Lanes) + 1;
   localparam int unsigned SlotCountW = $clog2(FrameSlots) + 1;
-  localparam int unsigned DepthW = $clog2(GroupDepth + 1);
+  localparam int unsigned Entries = 2;
 
-  group_t [GroupDepth-1:0]            queue_q;
-  logic   [    DepthW-1:0]            count_q;
-  logic   [FrameSlots-1:0]            taken_q;
-  logic                               started_q;
+  // Evicted headers that found the ring full, applied after it
+  typedef struct packed {
+    logic      valid;
+    logic      flit_end;
+    logic      cause;
+    count_t    unchecked;
+    wire_seq_t seq;
+    stamp_t    stamp;
+    order_t    ot;
+  } evicted_t;
 
-  logic   [FrameSlots-1:0]            remaining;
-  logic   [FrameSlots-1:0][RankW-1:0] rank;
-  logic   [SlotCountW-1:0]            remaining_count;
-  logic   [     Lanes-1:0][     31:0] next_hdr;
-  logic   [     Lanes-1:0]            next_valid;
-  logic   [FrameSlots-1:0]            load_slots;
-  logic                               room;
-  logic                               shown;
-  logic                               gap_first;
-  logic                               load;
-  logic                               last_group;
-  logic                               evict_now;
-  logic                               leave;
-  logic   [SlotCountW-1:0]            unchecked;
-  group_t                             loaded;
+  group_t   [   Entries-1:0]            ring_q;
+  logic                                 read_q;
+  logic                                 write_q;
+  logic     [           1:0]            count_q;
+  evicted_t                             evicted_q;
+  logic     [FrameSlots-1:0]            taken_q;
+  logic                                 started_q;
+
+  logic     [FrameSlots-1:0]            remaining;
+  logic     [FrameSlots-1:0][RankW-1:0] rank;
+  logic     [SlotCountW-1:0]            remaining_count;
+  logic     [     Lanes-1:0][     31:0] next_hdr;
+  logic     [     Lanes-1:0]            next_valid;
+  logic     [FrameSlots-1:0]            load_slots;
+  logic                                 room;
+  logic                                 shown;
+  logic                                 gap_first;
+  logic                                 load;
+  logic                                 last_group;
+  logic                                 evict_now;
+  logic                                 leave;
+  logic     [SlotCountW-1:0]            unchecked;
+  logic                                 record;
+  group_t                               loaded;
+  group_t                               ring_head;
+  logic                                 pop_ring;
+  logic                                 pop_evicted;
 
   function automatic count_t add_saturate(input count_t base, input logic [SlotCountW-1:0] amount);
     logic [CountW:0] total;
@@ -51,19 +69,18 @@ module blm_check_take
 
   assign shown = frame_check_beat.valid && !clear;
   assign remaining = shown ? (frame_check_beat.hdr_valid & ~taken_q) : '0;
+  assign remaining_count = SlotCountW'($countones(remaining));
 
   // A gap is applied on its own, ahead of the headers of its beat
   assign gap_first = frame_check_beat.gap && !started_q;
 
-  // Rank the remaining headers in slot order
+  // Rank every remaining header by the headers below it, each count formed on its own so the
+  // ranks do not ripple across the beat
   always_comb begin
-    logic [RankW-1:0] count;
-    count = '0;
-    remaining_count = '0;
     for (int slot = 0; slot < FrameSlots; slot++) begin
-      rank[slot] = count;
-      if (remaining[slot] && count < RankW'(Lanes)) count = count + 1'b1;
-      remaining_count = remaining_count + SlotCountW'(remaining[slot]);
+      logic [SlotCountW-1:0] below;
+      below = SlotCountW'($countones(remaining & ((FrameSlots'(1) << slot) - 1'b1)));
+      rank[slot] = (below > SlotCountW'(Lanes)) ? RankW'(Lanes) : RankW'(below);
     end
   end
 
@@ -82,18 +99,20 @@ module blm_check_take
     end
   end
 
-  // Load a group while the queue holds at most one. The beat is taken with its last group, so the
-  // take depends only on the held beat and the queue count.
-  assign room = count_q < DepthW'(GroupDepth - 1);
+  // Load a group while the ring holds at most one and no eviction waits. The beat is taken with
+  // its last group, so the take depends only on the held beat and the ring's count.
+  assign room = count_q < 2'(Entries) && !evicted_q.valid;
   assign last_group = gap_first ? (remaining_count == '0) : (remaining_count <= SlotCountW'(Lanes));
   assign load = shown && room;
   assign check_frame_take = load && last_group;
   assign evict_now = shown && frame_check_evict;
   assign leave = check_frame_take || evict_now;
+
   // A load takes up to four headers, so the rest of an evicted beat follows from its count alone
   assign unchecked = (gap_first || !room) ? remaining_count :
       (remaining_count > SlotCountW'(Lanes)) ? remaining_count - SlotCountW'(Lanes) : '0;
   assign evict_unchecked = (evict_now && !check_frame_take) ? 5'(unchecked) : '0;
+  assign record = evict_now && !load && (unchecked != '0 || gap_first || frame_check_beat.flit_end);
 
   // Mark the loaded group; an eviction leaves the rest of its beat unchecked
   always_comb begin
@@ -103,7 +122,7 @@ module blm_check_take
     loaded.hdr = next_hdr;
     loaded.flit_end = frame_check_beat.flit_end && leave;
     loaded.cause = gap_first || (evict_now && !check_frame_take && unchecked != '0);
-    loaded.unchecked = (evict_now && !check_frame_take) ? add_saturate('0, unchecked) : '0;
+    loaded.unchecked = (evict_now && !check_frame_take) ? count_t'(unchecked) : '0;
     loaded.seq = wire_seq_t'(frame_check_beat.seq);
     loaded.stamp = frame_check_beat.ts[StampW-1:0];
     loaded.ot = frame_check_beat.ot;
@@ -122,68 +141,75 @@ module blm_check_take
     end
   end
 
-  // Pop the head once it is done, then append a loaded group or an eviction. The third entry only
-  // ever holds an eviction that found the queue full, and later evictions merge into it.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      queue_q <= '0;
-      count_q <= '0;
-    end else if (clear) begin
-      queue_q <= '0;
-      count_q <= '0;
-    end else begin
-      group_t [GroupDepth-1:0] queue;
-      logic [DepthW-1:0] count;
-      queue = queue_q;
-      count = count_q;
+  // Show the ring's oldest group, then the eviction record
+  assign ring_head = ring_q[read_q];
+  assign pop_ring = head_done && count_q != '0;
+  assign pop_evicted = head_done && count_q == '0;
 
-      // Retire the served headers of the head
-      queue[0].hdr_valid = queue[0].hdr_valid & ~served;
-      if (head_done && count != '0) begin
-        for (int index = 0; index < GroupDepth - 1; index++) queue[index] = queue[index+1];
-        queue[GroupDepth-1] = '0;
-        count = count - 1'b1;
-      end
-
-      // Append
-      if (load) begin
-        if (count == '0) queue[0] = loaded;
-        else queue[1] = loaded;
-        count = count + 1'b1;
-      end else if (evict_now && (unchecked != '0 || gap_first || frame_check_beat.flit_end)) begin
-        group_t record;
-        record = '{
-            valid: 1'b1,
-            hdr_valid: '0,
-            hdr: '0,
-            flit_end: frame_check_beat.flit_end,
-            cause: unchecked != '0 || gap_first,
-            unchecked: count_t'(unchecked),
-            seq: wire_seq_t'(frame_check_beat.seq),
-            stamp: frame_check_beat.ts[StampW-1:0],
-            ot: frame_check_beat.ot
-        };
-        if (count_q == DepthW'(GroupDepth - 1)) begin
-          if (head_done) queue[GroupDepth-2] = record;
-          else queue[GroupDepth-1] = record;
-          count = count + 1'b1;
-        end else if (head_done) begin
-          queue[GroupDepth-2].flit_end = queue_q[GroupDepth-1].flit_end || record.flit_end;
-          queue[GroupDepth-2].cause = queue_q[GroupDepth-1].cause || record.cause;
-          queue[GroupDepth-2].unchecked = add_saturate(queue_q[GroupDepth-1].unchecked, unchecked);
-        end else begin
-          queue[GroupDepth-1].flit_end = queue_q[GroupDepth-1].flit_end || record.flit_end;
-          queue[GroupDepth-1].cause = queue_q[GroupDepth-1].cause || record.cause;
-          queue[GroupDepth-1].unchecked = add_saturate(queue_q[GroupDepth-1].unchecked, unchecked);
-        end
-      end
-      queue_q <= queue;
-      count_q <= count;
+  always_comb begin
+    head = ring_head;
+    if (count_q == '0) begin
+      head = '0;
+      head.valid = evicted_q.valid;
+      head.flit_end = evicted_q.flit_end;
+      head.cause = evicted_q.cause;
+      head.unchecked = evicted_q.unchecked;
+      head.seq = evicted_q.seq;
+      head.stamp = evicted_q.stamp;
+      head.ot = evicted_q.ot;
     end
   end
 
-  assign head = queue_q[0];
-  assign second_valid = queue_q[1].valid;
-  assign second_ot = queue_q[1].ot;
+  assign second_valid = (count_q == 2'd2) || (count_q == 2'd1 && evicted_q.valid);
+  assign second_ot = (count_q == 2'd2) ? ring_q[!read_q].ot : evicted_q.ot;
+
+  // Write the ring at its write pointer and retire served headers at its read pointer
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_q  <= '0;
+      read_q  <= 1'b0;
+      write_q <= 1'b0;
+      count_q <= '0;
+    end else if (clear) begin
+      ring_q  <= '0;
+      read_q  <= 1'b0;
+      write_q <= 1'b0;
+      count_q <= '0;
+    end else begin
+      for (int entry = 0; entry < Entries; entry++) begin
+        if (load && write_q == 1'(entry)) begin
+          ring_q[entry] <= loaded;
+        end else if (read_q == 1'(entry) && count_q != '0) begin
+          ring_q[entry].hdr_valid <= ring_q[entry].hdr_valid & ~served;
+        end
+      end
+      if (load) write_q <= !write_q;
+      if (pop_ring) read_q <= !read_q;
+      count_q <= count_q + 2'(load) - 2'(pop_ring);
+    end
+  end
+
+  // Hold evicted headers that found no room; later evictions add to them
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evicted_q <= '0;
+    end else if (clear || pop_evicted) begin
+      evicted_q <= '0;
+    end else if (record && !evicted_q.valid) begin
+      evicted_q <= '{
+          valid: 1'b1,
+          flit_end: frame_check_beat.flit_end,
+          cause: unchecked != '0 || gap_first,
+          unchecked: count_t'(unchecked),
+          seq: wire_seq_t'(frame_check_beat.seq),
+          stamp: frame_check_beat.ts[StampW-1:0],
+          ot: frame_check_beat.ot
+      };
+    end else if (record) begin
+      evicted_q.flit_end <= evicted_q.flit_end || frame_check_beat.flit_end;
+      evicted_q.cause <= evicted_q.cause || unchecked != '0 || gap_first;
+      evicted_q.unchecked <= add_saturate(evicted_q.unchecked, unchecked);
+    end
+  end
 
 endmodule
