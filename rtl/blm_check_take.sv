@@ -112,7 +112,7 @@ module blm_check_take
   assign unchecked = (gap_first || !room) ? remaining_count :
       (remaining_count > SlotCountW'(Lanes)) ? remaining_count - SlotCountW'(Lanes) : '0;
   assign evict_unchecked = (evict_now && !check_frame_take) ? 5'(unchecked) : '0;
-  assign record = evict_now && !load && (unchecked != '0 || gap_first || frame_check_beat.flit_end);
+  assign record = evict_now && !load && (remaining != '0 || gap_first || frame_check_beat.flit_end);
 
   // Mark the loaded group; an eviction leaves the rest of its beat unchecked
   always_comb begin
@@ -121,7 +121,7 @@ module blm_check_take
     loaded.hdr_valid = next_valid;
     loaded.hdr = next_hdr;
     loaded.flit_end = frame_check_beat.flit_end && leave;
-    loaded.cause = gap_first || (evict_now && !check_frame_take && unchecked != '0);
+    loaded.cause = gap_first || (evict_now && !last_group);
     loaded.unchecked = (evict_now && !check_frame_take) ? count_t'(unchecked) : '0;
     loaded.seq = wire_seq_t'(frame_check_beat.seq);
     loaded.stamp = frame_check_beat.ts[StampW-1:0];
@@ -199,7 +199,7 @@ module blm_check_take
       evicted_q <= '{
           valid: 1'b1,
           flit_end: frame_check_beat.flit_end,
-          cause: unchecked != '0 || gap_first,
+          cause: remaining != '0 || gap_first,
           unchecked: count_t'(unchecked),
           seq: wire_seq_t'(frame_check_beat.seq),
           stamp: frame_check_beat.ts[StampW-1:0],
@@ -207,7 +207,7 @@ module blm_check_take
       };
     end else if (record) begin
       evicted_q.flit_end <= evicted_q.flit_end || frame_check_beat.flit_end;
-      evicted_q.cause <= evicted_q.cause || unchecked != '0 || gap_first;
+      evicted_q.cause <= evicted_q.cause || remaining != '0 || gap_first;
       evicted_q.unchecked <= add_saturate(evicted_q.unchecked, unchecked);
     end
   end
