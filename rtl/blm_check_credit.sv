@@ -48,13 +48,11 @@ module blm_check_credit
       own_any[k] = 1'b0;
       own_total[k] = '0;
       for (int lane = 0; lane < Lanes; lane++) begin
-        if (grant.valid && grant.hdr_valid[lane] && grant_plan.update[lane] &&
-            grant_plan.credit_class[lane] == 2'(k)) begin
+        if (grant.hdr_valid[lane] && grant_plan.update[k][lane]) begin
           grant_any[k]  = 1'b1;
           grant_last[k] = grant.hdr[lane][15:0];
         end
-        if (own.valid && own.hdr_valid[lane] && own_plan.use_credit[lane] &&
-            own_plan.credit_class[lane] == 2'(k)) begin
+        if (own.hdr_valid[lane] && own_plan.consume[k][lane]) begin
           own_any[k]   = 1'b1;
           own_total[k] = own_plan.prefix[lane];
         end

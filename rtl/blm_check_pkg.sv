@@ -73,7 +73,8 @@ package blm_check_pkg;
     logic [Lanes-1:0][1:0]                      credit_class;
     logic [Lanes-1:0][6:0]                      amount;
     logic [Lanes-1:0][PrefixW-1:0]              prefix;
-    logic [Lanes-1:0]                           update;
+    logic [CreditClasses-1:0][Lanes-1:0]        update;
+    logic [CreditClasses-1:0][Lanes-1:0]        consume;
     logic [CreditClasses-1:0]                   first_is_pool;
     logic [CreditClasses-1:0][CreditLimitW-1:0] first_seed;
   } credit_plan_t;
@@ -192,10 +193,11 @@ package blm_check_pkg;
         if (pending[lane] && use_of.use_credit && use_of.credit_class == 2'(k)) begin
           running[k] = running[k] + PrefixW'(use_of.amount);
           plan.use_credit[lane] = 1'b1;
+          plan.consume[k][lane] = 1'b1;
           plan.prefix[lane] = running[k];
         end
         if (pending[lane] && use_of.update && use_of.credit_class == 2'(k)) begin
-          plan.update[lane] = 1'b1;
+          plan.update[k][lane] = 1'b1;
           if (!found[k]) begin
             plan.first_is_pool[k] = hdr[lane][15:0] == granted_pool[k];
             plan.first_seed[k] = hdr[lane][15:0] - granted_pool[k];

@@ -38,6 +38,8 @@ module blm_check_take
   logic                                 write_q;
   logic     [           1:0]            count_q;
   evicted_t                             evicted_q;
+  logic     [SlotCountW-1:0]            merge_q;
+  logic                                 merge_valid_q;
   logic     [FrameSlots-1:0]            taken_q;
   logic                                 started_q;
 
@@ -144,13 +146,13 @@ module blm_check_take
   // Show the ring's oldest group, then the eviction record
   assign ring_head = ring_q[read_q];
   assign pop_ring = head_done && count_q != '0;
-  assign pop_evicted = head_done && count_q == '0;
+  assign pop_evicted = head_done && count_q == '0 && evicted_q.valid && !merge_valid_q;
 
   always_comb begin
     head = ring_head;
     if (count_q == '0) begin
       head = '0;
-      head.valid = evicted_q.valid;
+      head.valid = evicted_q.valid && !merge_valid_q;
       head.flit_end = evicted_q.flit_end;
       head.cause = evicted_q.cause;
       head.unchecked = evicted_q.unchecked;
@@ -189,26 +191,39 @@ module blm_check_take
     end
   end
 
-  // Hold evicted headers that found no room; later evictions add to them
+  // Hold evicted headers that found no room. Later evictions add to them a cycle later, and the
+  // record waits until the addition is made.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       evicted_q <= '0;
+      merge_q <= '0;
+      merge_valid_q <= 1'b0;
     end else if (clear || pop_evicted) begin
       evicted_q <= '0;
-    end else if (record && !evicted_q.valid) begin
-      evicted_q <= '{
-          valid: 1'b1,
-          flit_end: frame_check_beat.flit_end,
-          cause: remaining != '0 || gap_first,
-          unchecked: count_t'(unchecked),
-          seq: wire_seq_t'(frame_check_beat.seq),
-          stamp: frame_check_beat.ts[StampW-1:0],
-          ot: frame_check_beat.ot
-      };
-    end else if (record) begin
-      evicted_q.flit_end <= evicted_q.flit_end || frame_check_beat.flit_end;
-      evicted_q.cause <= evicted_q.cause || remaining != '0 || gap_first;
-      evicted_q.unchecked <= add_saturate(evicted_q.unchecked, unchecked);
+      merge_q <= '0;
+      merge_valid_q <= 1'b0;
+    end else begin
+      merge_q <= '0;
+      merge_valid_q <= 1'b0;
+      if (record && !evicted_q.valid) begin
+        evicted_q <= '{
+            valid: 1'b1,
+            flit_end: frame_check_beat.flit_end,
+            cause: remaining != '0 || gap_first,
+            unchecked: count_t'(unchecked),
+            seq: wire_seq_t'(frame_check_beat.seq),
+            stamp: frame_check_beat.ts[StampW-1:0],
+            ot: frame_check_beat.ot
+        };
+      end else begin
+        if (merge_valid_q) evicted_q.unchecked <= add_saturate(evicted_q.unchecked, merge_q);
+        if (record) begin
+          evicted_q.flit_end <= evicted_q.flit_end || frame_check_beat.flit_end;
+          evicted_q.cause <= evicted_q.cause || remaining != '0 || gap_first;
+          merge_q <= unchecked;
+          merge_valid_q <= 1'b1;
+        end
+      end
     end
   end
 
