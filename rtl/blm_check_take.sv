@@ -14,6 +14,7 @@ module blm_check_take
     output logic                    check_frame_take,
     output logic        [      4:0] evict_unchecked,
     output group_t                  head,
+    output logic                    head_present,
     output logic                    second_valid,
     output order_t                  second_ot
 );
@@ -162,6 +163,8 @@ module blm_check_take
     end
   end
 
+  // An eviction record waiting for its addition still bounds the direction's order times
+  assign head_present = count_q != '0 || evicted_q.valid;
   assign second_valid = (count_q == 2'd2) || (count_q == 2'd1 && evicted_q.valid);
   assign second_ot = (count_q == 2'd2) ? ring_q[!read_q].ot : evicted_q.ot;
 

@@ -29,6 +29,7 @@ module blm_proto_check
 
   // Intake
   group_t        [NumDir-1:0]                     head;
+  logic          [NumDir-1:0]                     head_present;
   logic          [NumDir-1:0]                     second_valid;
   order_t        [NumDir-1:0]                     second_ot;
   logic          [NumDir-1:0][   Lanes-1:0]       served;
@@ -150,12 +151,13 @@ module blm_proto_check
         .check_frame_take (check_frame_take[dir]),
         .evict_unchecked  (evict_unchecked[dir]),
         .head             (head[dir]),
+        .head_present     (head_present[dir]),
         .second_valid     (second_valid[dir]),
         .second_ot        (second_ot[dir])
     );
 
     // Bound the order times of a direction's items not yet applied
-    assign watermark[dir] = head[dir].valid ? head[dir].ot :
+    assign watermark[dir] = head_present[dir] ? head[dir].ot :
         frame_check_beat[dir].valid ? frame_check_beat[dir].ot : frame_check_bound[dir];
   end
 
@@ -182,7 +184,7 @@ module blm_proto_check
       logic room;
       room = !flush_q && (!head[dir].flit_end || report_room[dir]);
       allow[dir] = head[dir].valid && room &&
-          (head[1-dir].valid ? ((dir == 0) ? head0_first : !head0_first) :
+          (head_present[1-dir] ? ((dir == 0) ? head0_first : !head0_first) :
            frame_check_beat[1-dir].valid ? beat_later[dir] : bound_later[dir]);
       follow[dir] = head[dir].valid && room &&
           (second_valid[1-dir] ? second_later[dir] :
