@@ -37,6 +37,7 @@ module blm_check_tags
   logic [TagEntries-1:0] outstanding;
   logic [TagEntries-1:0][31:0] read_hdr;
   logic [TagBanks-1:0] reserve_pattern = '0;
+  logic [TagBanks-1:0] reserve_before = '0;
   logic [TagBanks-1:0] length_fail;
   int accesses = 0;
   int causes = 0;
@@ -61,6 +62,8 @@ module blm_check_tags
     end
   end
 
+  always_ff @(posedge clk) reserve_before <= reserve_pattern;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       outstanding <= '0;
@@ -78,7 +81,7 @@ module blm_check_tags
         if (access_valid[bank]) begin
           accesses <= accesses + 1;
           if (access_hdr[bank][17:16] != 2'(bank)) $error("tags %0d: tag %0h on bank %0d", Dir, tag, bank);
-          if (reserve_pattern[bank]) $error("tags %0d: access on reserved bank %0d", Dir, bank);
+          if (reserve_before[bank]) $error("tags %0d: access on reserved bank %0d", Dir, bank);
           if (!access_cpl[bank]) begin
             outstanding[tag] <= 1'b1;
             read_hdr[tag] <= access_hdr[bank];

@@ -578,6 +578,263 @@ module blm_proto_check_tb;
     check_int("flush: unverifiable", unverifiable_total[0], 6);
   endtask
 
+  //------------------------------------------------------------------------------------------
+  // Random traffic against a reference of the common order
+  //------------------------------------------------------------------------------------------
+
+  typedef struct {
+    int           dir;
+    int           ot;
+    int           index;
+    item_s        item;
+  } ordered_s;
+
+  typedef struct {
+    event_code_e code;
+    int          seq;
+    int          count;
+  } expected_event_s;
+
+  // Reference state of the credit rules and a plain table
+  typedef enum int {REF_NONE, REF_EXACT, REF_LOWER} ref_base_e;
+  ref_base_e   ref_base[NumDir][3];
+  int          ref_count[NumDir][3];
+  bit          ref_consumed[NumDir][3];
+  bit          ref_known[NumDir][3];
+  int          ref_limit[NumDir][3];
+  bit          ref_outstanding[NumDir][256];
+  logic [31:0] ref_read[NumDir][256];
+
+  function automatic logic [31:0] random_hdr();
+    int pick;
+    pick = $urandom_range(0, 9);
+    if (pick < 4) return write_hdr($urandom_range(0, 3), $urandom_range(0, 65535));
+    if (pick < 6) return read_hdr($urandom_range(0, 3), $urandom_range(0, 31), $urandom_range(0, 3));
+    if (pick < 8) return cpl_hdr($urandom_range(0, 3), $urandom_range(0, 31), $urandom_range(0, 3));
+    return update_hdr($urandom_range(0, 3), $urandom_range(0, 600));
+  endfunction
+
+  function automatic bit ref_exceeds(int count, int limit);
+    int diff;
+    diff = (count - limit) & 16'hFFFF;
+    return diff >= 1 && diff <= 32767;
+  endfunction
+
+  task automatic test_random();
+    item_s generated[NumDir][$];
+    ordered_s order[$];
+    expected_event_s expected[NumDir][$];
+    int next_index[NumDir];
+    int expected_overflow[NumDir];
+    int expected_unverifiable[NumDir];
+    int expected_reuse[NumDir];
+    int expected_unexpected[NumDir];
+    int expected_length[NumDir];
+    int seen[NumDir];
+    int beats;
+    int pools[3][NumDir];
+
+    beats = 300;
+    $display("random: %0d beats per direction with gaps, bank reserves and bound waits", beats);
+    for (int k = 0; k < 3; k++) begin
+      for (int dir = 0; dir < NumDir; dir++) begin
+        pools[k][dir] = $urandom_range(100, 400);
+        cfg.credit_pool[k][dir] = 16'(pools[k][dir]);
+      end
+    end
+
+    // Generate both streams, order times never falling within a direction
+    for (int dir = 0; dir < NumDir; dir++) begin
+      int ot;
+      ot = 20;
+      for (int index = 0; index < beats; index++) begin
+        item_s item;
+        item = '{default: '0};
+        ot += $urandom_range(0, 5);
+        item.ot = ot;
+        item.seq = index;
+        item.ts = 1000 + index;
+        if ($urandom_range(0, 39) == 0) begin
+          item.gap = 1'b1;
+        end else begin
+          item.flit_end = 1'b1;
+          item.count = $urandom_range(0, 8);
+          for (int slot = 0; slot < item.count; slot++) item.hdr[2+slot] = random_hdr();
+        end
+        generated[dir].push_back(item);
+      end
+    end
+
+    // Work out the common order and the expected outcome
+    for (int dir = 0; dir < NumDir; dir++) begin
+      for (int index = 0; index < beats; index++) begin
+        order.push_back('{dir: dir, ot: generated[dir][index].ot, index: index,
+                          item: generated[dir][index]});
+      end
+    end
+    order.sort() with (item.ot * 4096 + item.dir * 1024 + item.index);
+    for (int dir = 0; dir < NumDir; dir++) begin
+      for (int k = 0; k < 3; k++) begin
+        ref_base[dir][k] = REF_NONE;
+        ref_count[dir][k] = 0;
+        ref_consumed[dir][k] = 0;
+        ref_known[dir][k] = 0;
+        ref_limit[dir][k] = 0;
+      end
+      for (int tag = 0; tag < 256; tag++) ref_outstanding[dir][tag] = 0;
+      expected_overflow[dir] = 0;
+      expected_unverifiable[dir] = 0;
+      expected_reuse[dir] = 0;
+      expected_unexpected[dir] = 0;
+      expected_length[dir] = 0;
+    end
+    foreach (order[position]) begin
+      int dir;
+      item_s item;
+      int credit_fail;
+      int reuse;
+      int unexpected;
+      int length;
+      dir = order[position].dir;
+      item = order[position].item;
+      credit_fail = 0;
+      reuse = 0;
+      unexpected = 0;
+      length = 0;
+      for (int slot = 2; slot < 2 + item.count; slot++) begin
+        logic [31:0] hdr;
+        int ttype;
+        hdr = item.hdr[slot];
+        ttype = hdr[31:30];
+        if (ttype == 3) begin
+          int k;
+          k = hdr[29:28];
+          if (k < 3) begin
+            if (ref_base[1-dir][k] == REF_NONE) begin
+              if (hdr[15:0] == pools[k][1-dir] && !ref_consumed[1-dir][k]) begin
+                ref_base[1-dir][k] = REF_EXACT;
+                ref_count[1-dir][k] = 0;
+              end else begin
+                ref_base[1-dir][k] = REF_LOWER;
+                ref_count[1-dir][k] = (hdr[15:0] - pools[k][1-dir]) & 16'hFFFF;
+              end
+            end
+            ref_known[1-dir][k] = 1;
+            ref_limit[1-dir][k] = hdr[15:0];
+          end
+        end else begin
+          int k;
+          int amount;
+          int table_dir;
+          int tag;
+          k = ttype;
+          amount = (ttype == 1) ? 1 : hdr[29:24] + 2;
+          if (ref_base[dir][k] == REF_NONE && ref_known[dir][k]) begin
+            ref_base[dir][k] = REF_LOWER;
+            ref_count[dir][k] = (ref_limit[dir][k] - pools[k][dir]) & 16'hFFFF;
+          end
+          if (ref_base[dir][k] == REF_NONE) begin
+            ref_consumed[dir][k] = 1;
+            expected_unverifiable[dir]++;
+          end else begin
+            ref_count[dir][k] = (ref_count[dir][k] + amount) & 16'hFFFF;
+            if (!ref_known[dir][k]) expected_unverifiable[dir]++;
+            else if (ref_exceeds(ref_count[dir][k], ref_limit[dir][k])) credit_fail++;
+            else if (ref_base[dir][k] == REF_LOWER) expected_unverifiable[dir]++;
+          end
+          tag = hdr[23:16];
+          if (ttype == 1) begin
+            if (ref_outstanding[dir][tag]) reuse++;
+            ref_outstanding[dir][tag] = 1;
+            ref_read[dir][tag] = hdr;
+          end else if (ttype == 2) begin
+            table_dir = 1 - dir;
+            if (!ref_outstanding[table_dir][tag]) begin
+              unexpected++;
+            end else begin
+              if (ref_read[table_dir][tag][29:24] != hdr[29:24] ||
+                  fold_requester(ref_read[table_dir][tag][15:0]) != fold_requester(hdr[15:0])) begin
+                length++;
+              end
+              ref_outstanding[table_dir][tag] = 0;
+            end
+          end
+        end
+      end
+      if (item.gap) begin
+        for (int k = 0; k < 3; k++) begin
+          ref_base[dir][k] = REF_NONE;
+          ref_consumed[dir][k] = 0;
+          ref_known[1-dir][k] = 0;
+        end
+      end
+      expected_overflow[dir] += credit_fail;
+      expected_reuse[dir] += reuse;
+      expected_unexpected[dir] += unexpected;
+      expected_length[dir] += length;
+      if (credit_fail != 0) expected[dir].push_back('{EV_CREDIT_OVERFLOW, item.seq, credit_fail});
+      if (reuse != 0) expected[dir].push_back('{EV_TAG_REUSE, item.seq, reuse});
+      if (unexpected != 0) expected[dir].push_back('{EV_UNEXPECTED_COMPLETION, item.seq, unexpected});
+      if (length != 0) expected[dir].push_back('{EV_LENGTH_ERROR, item.seq, length});
+    end
+
+    // Release the streams a few beats at a time; each bound is the next order time still to come
+    next_index = '{0, 0};
+    idle_bound = '{generated[0][0].ot, generated[1][0].ot};
+    while (next_index[0] < beats || next_index[1] < beats || items[0].size() != 0 ||
+           items[1].size() != 0) begin
+      @(negedge clk);
+      for (int dir = 0; dir < NumDir; dir++) begin
+        if (next_index[dir] < beats && items[dir].size() < 6 && $urandom_range(0, 2) != 0) begin
+          items[dir].push_back(generated[dir][next_index[dir]]);
+          next_index[dir]++;
+        end
+        idle_bound[dir] = (next_index[dir] < beats) ? generated[dir][next_index[dir]].ot :
+            generated[dir][beats-1].ot + 1000;
+      end
+      dut.g_dir[0].u_tags.reserve_pattern = ($urandom_range(0, 3) == 0) ? 4'($urandom) : '0;
+      dut.g_dir[1].u_tags.reserve_pattern = ($urandom_range(0, 3) == 0) ? 4'($urandom) : '0;
+    end
+    dut.g_dir[0].u_tags.reserve_pattern = '0;
+    dut.g_dir[1].u_tags.reserve_pattern = '0;
+    drain(100);
+
+    for (int dir = 0; dir < NumDir; dir++) begin
+      check_int($sformatf("random: credit overflows of direction %0d", dir), overflow_total[dir],
+                expected_overflow[dir]);
+      check_int($sformatf("random: unverifiable of direction %0d", dir), unverifiable_total[dir],
+                expected_unverifiable[dir]);
+      check_int($sformatf("random: tag reuses of direction %0d", dir), reuse_total[dir],
+                expected_reuse[dir]);
+      check_int($sformatf("random: unexpected completions of direction %0d", dir),
+                unexpected_total[dir], expected_unexpected[dir]);
+      check_int($sformatf("random: length errors of direction %0d", dir), length_total[dir],
+                expected_length[dir]);
+      seen[dir] = 0;
+    end
+    foreach (events[index]) begin
+      int dir;
+      dir = events[index].dir;
+      if (seen[dir] >= expected[dir].size()) begin
+        $error("random: unexpected event %s dir %0d seq %0d", events[index].code.name(), dir,
+               events[index].seq);
+        errors++;
+      end else if (events[index].code != expected[dir][seen[dir]].code ||
+                   int'(events[index].seq) != expected[dir][seen[dir]].seq ||
+                   int'(events[index].count) != expected[dir][seen[dir]].count) begin
+        $error("random: event %0d of dir %0d expected %s seq %0d count %0d, seen %s seq %0d count %0d",
+               seen[dir], dir, expected[dir][seen[dir]].code.name(), expected[dir][seen[dir]].seq,
+               expected[dir][seen[dir]].count, events[index].code.name(), events[index].seq,
+               events[index].count);
+        errors++;
+      end
+      seen[dir]++;
+    end
+    for (int dir = 0; dir < NumDir; dir++) begin
+      check_int($sformatf("random: events of direction %0d", dir), seen[dir], expected[dir].size());
+    end
+  endtask
+
   initial begin
     string test;
     errors = 0;
@@ -606,6 +863,7 @@ module blm_proto_check_tb;
       "overrun": test_overrun();
       "events": test_events();
       "reset": test_reset();
+      "random": test_random();
       default: begin
         $error("unknown test %s", test);
         errors++;
