@@ -1182,22 +1182,21 @@ the beat at the framer's output when one is shown, and
 Applying the headers
 ~~~~~~~~~~~~~~~~~~~~
 
-The checker takes the headers of the beat at a framer's output in groups of
-at most four in slot order, and a group of headers never spans two beats.
-Each direction has a group queue of two groups, and a group is taken while
-the queue holds at most one, whatever the order allows, so the take never
-waits on the order or the banks. The checker applies the first group of each
-queue. A group of direction 0 is applied when its order time is not above the
-watermark of direction 1, and a group of direction 1 when its order time is
-below the watermark of direction 0. When both queues hold groups, the earlier
-one in the common order is applied first, and the other one follows in the
-same cycle when the first group is applied whole in that cycle without a
-cause and the other group is below (or, for direction 0, not above) the
-bound of the first direction's items behind that group. A gap marker or a
-beat without headers is a group without headers, is applied in the same way
-and takes a cycle of its direction. A beat whose ``gap`` is set is taken as
-a group without headers ahead of its own headers, and is a cause as a gap
-marker is.
+The checker takes the headers of the beat at a framer's output in groups of at
+most four in slot order, and a group of headers never spans two beats. Each
+direction has a group queue of two groups, and a group is taken while the
+queue holds at most one, whatever the order allows, so the take never waits on
+the order or the banks. The checker applies the first group of each queue. A
+group of direction 0 is applied when its order time is not above the watermark
+of direction 1, and a group of direction 1 when its order time is below the
+watermark of direction 0. When both queues hold groups, the earlier one in the
+common order is applied first, and the other one follows in the same cycle
+when the first group is applied whole in that cycle without a cause and the
+other group is below (or, for direction 0, not above) the bound of the first
+direction's items behind that group. A gap marker or a beat without headers is
+a group without headers, is applied in the same way and takes a cycle of its
+direction. A beat whose ``gap`` is set is taken as a group without headers
+ahead of its own headers, and is a cause as a gap marker is.
 
 The checker compares bits 15:0 of the order times in modular order. The two
 times that it compares always lie within a few hundred cycles of each other,
@@ -1332,7 +1331,7 @@ or completion of its tag that finds it first reports it in the same way. The
 event is the same either way and leaves on ``check_timer_event``:
 ``EV_COMPLETION_TIMEOUT`` with the read's direction, its flit sequence, a
 count of 1 and bits 31:0 of its due time in bits 31:0 of ``ts`` (bits 63:32
-of ``ts`` are those of ``now`` in the cycle before the event leaves). Each table is swept one
+of ``ts`` are those of ``now`` when the event leaves). Each table is swept one
 row of four tags a cycle, so a sweep of the table takes 64 cycles, and every
 timed-out read is found within 64 cycles after the lower of the two
 watermarks passes its due time.
@@ -1363,24 +1362,23 @@ link with no gap, overrun or flush shows no unverifiable check once every
 Overruns
 ~~~~~~~~
 
-When ``frame_check_evict[d]`` is high, the beat at the framer's output
-leaves at the end of the cycle. The checker takes one more group of the beat
-in that cycle when its group queue has room, and every header of the beat
-that it has not taken is unchecked. Headers already in the group queue are
-applied in the common order as usual. The unchecked headers are a cause of
-doubt and take the base of the counts of d, as a gap would, at the beat's
-order time, after the headers of the beat that were taken. The flit that
-holds them reports one ``EV_CHECK_OVERRUN`` with the number of its unchecked
-headers as the count, saturating at 255. A take and an eviction in one cycle
-leave no header of the beat unchecked. When a beat is evicted while the group
-queue is full, its unchecked headers wait in one extra entry behind the
-queue, and the unchecked headers of further beats evicted before that entry
-is applied are added to it. They are then reported in one
-``EV_CHECK_OVERRUN`` of the first of those flits and are one cause at its
-order time. The rebuilder
-releases without the ready only when it must make room (see "Release and
-the framer's ready"), so which beats are evicted depends on timing, and the
-checker's trigger port (``check_trig_txn``) shows which headers were applied.
+When ``frame_check_evict[d]`` is high, the beat at the framer's output leaves
+at the end of the cycle. The checker takes one more group of the beat in that
+cycle when its group queue has room, and every header of the beat that it has
+not taken is unchecked. Headers already in the group queue are applied in the
+common order as usual. The unchecked headers are a cause of doubt and take the
+base of the counts of d, as a gap would, at the beat's order time, after the
+headers of the beat that were taken. The flit that holds them reports one
+``EV_CHECK_OVERRUN`` with the number of its unchecked headers as the count,
+saturating at 255. A take and an eviction in one cycle leave no header of the
+beat unchecked. When a beat is evicted while the group queue is full, its
+unchecked headers wait in one extra entry behind the queue, and the unchecked
+headers of further beats evicted before that entry is applied are added to it.
+They are then reported in one ``EV_CHECK_OVERRUN`` of the first of those flits
+and are one cause at its order time. The rebuilder releases without the ready
+only when it must make room (see "Release and the framer's ready"), so which
+beats are evicted depends on timing, and the checker's trigger port
+(``check_trig_txn``) shows which headers were applied.
 
 Events and statistics
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1408,9 +1406,9 @@ the read.
 
 A flit's events leave the checker within eight cycles after its last headers
 are applied, plus one cycle for each event of earlier flits of its direction
-that is still waiting. On a link without holds, a beat of direction d waits for the
-watermark of the other direction, which follows ``now`` minus ``OrderLag``
-while that direction is idle, so a violation is reported within
+that is still waiting. On a link without holds, a beat of direction d waits
+for the watermark of the other direction, which follows ``now`` minus
+``OrderLag`` while that direction is idle, so a violation is reported within
 ``OrderLag`` plus about 16 cycles of the last lane beat of its flit.
 
 The checker's sequence rules are those of the tracker and the matcher:

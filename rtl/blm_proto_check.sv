@@ -81,6 +81,7 @@ module blm_proto_check
   logic          [NumDir-1:0]                     timer_lost;
   logic          [NumDir-1:0]                     timer_taken;
   logic                                           timer_turn_q;
+  event_t                                         timer_event_q;
 
   // Report stage
   logic          [NumDir-1:0]                     r_flit_end_q;
@@ -489,25 +490,31 @@ module blm_proto_check
     end
   end
 
-  // Show the timeout from a flop, with bits 31:0 of its due time
+  // Hold the timeout in a flop, with bits 31:0 of its due time. Bits 63:32 of its time are those
+  // of now in the cycle it leaves, taken straight from the input.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      check_timer_event <= '0;
+      timer_event_q <= '0;
     end else begin
-      check_timer_event <= '0;
+      timer_event_q <= '0;
       for (int dir = 0; dir < NumDir; dir++) begin
         if (timer_taken[dir] && cfg_check.tag_en) begin
-          check_timer_event <= '{
+          timer_event_q <= '{
               valid: 1'b1,
               code: timer_event[dir].code,
               dir: timer_event[dir].dir,
               seq: seq_t'(timer_event[dir].seq),
               count: 8'd1,
-              ts: {now_q[TsW-1:OrderW], timer_due[dir]}
+              ts: {32'd0, timer_due[dir]}
           };
         end
       end
     end
+  end
+
+  always_comb begin
+    check_timer_event = timer_event_q;
+    check_timer_event.ts[TsW-1:OrderW] = now[TsW-1:OrderW];
   end
 
   //--------------------------------------------------------------------------------------------
