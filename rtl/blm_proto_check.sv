@@ -82,6 +82,8 @@ module blm_proto_check
   logic          [NumDir-1:0]                     timer_taken;
   logic                                           timer_turn_q;
   event_t                                         timer_event_q;
+  order_t        [NumDir-1:0]                     timer_due_q;
+  logic                                           timer_from_q;
 
   // Report stage
   logic          [NumDir-1:0]                     r_flit_end_q;
@@ -490,13 +492,18 @@ module blm_proto_check
     end
   end
 
-  // Hold the timeout in a flop, with bits 31:0 of its due time. Bits 63:32 of its time are those
-  // of now in the cycle it leaves, taken straight from the input.
+  // Hold the timeout in a flop. Both tables' due times are registered as they are, because the
+  // tables form them late in the cycle, and bits 63:32 of the time are those of now as the event
+  // leaves.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       timer_event_q <= '0;
+      timer_due_q   <= '0;
+      timer_from_q  <= 1'b0;
     end else begin
       timer_event_q <= '0;
+      timer_due_q   <= timer_due;
+      timer_from_q  <= timer_taken[1];
       for (int dir = 0; dir < NumDir; dir++) begin
         if (timer_taken[dir] && cfg_check.tag_en) begin
           timer_event_q <= '{
@@ -505,7 +512,7 @@ module blm_proto_check
               dir: timer_event[dir].dir,
               seq: seq_t'(timer_event[dir].seq),
               count: 8'd1,
-              ts: {32'd0, timer_due[dir]}
+              ts: '0
           };
         end
       end
@@ -514,7 +521,7 @@ module blm_proto_check
 
   always_comb begin
     check_timer_event = timer_event_q;
-    check_timer_event.ts[TsW-1:OrderW] = now[TsW-1:OrderW];
+    check_timer_event.ts = {now[TsW-1:OrderW], timer_due_q[timer_from_q]};
   end
 
   //--------------------------------------------------------------------------------------------
