@@ -35,6 +35,10 @@ module blm_check_credit
   class_state_t [CreditClasses-1:0]              state_q;
   class_state_t [CreditClasses-1:0]              state_next;
   class_state_t [CreditClasses-1:0]              before_own;
+  class_state_t [CreditClasses-1:0]              found_q;
+  logic         [        Lanes-1:0]              lane_use_q;
+  logic         [        Lanes-1:0][        1:0] lane_class_q;
+  logic         [        Lanes-1:0][PrefixW-1:0] lane_prefix_q;
   logic         [CreditClasses-1:0]              grant_any;
   credit_t      [CreditClasses-1:0]              grant_last;
   logic         [CreditClasses-1:0]              own_any;
@@ -101,18 +105,34 @@ module blm_check_credit
     end
   end
 
+  // Register what the transactions find, and decide them in the next cycle. The decisions stay
+  // out of the loop that carries the counts from cycle to cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      found_q <= '0;
+      lane_use_q <= '0;
+      lane_class_q <= '0;
+      lane_prefix_q <= '0;
+    end else begin
+      found_q <= before_own;
+      lane_use_q <= clear ? '0 : (own.hdr_valid & own_plan.use_credit);
+      lane_class_q <= own_plan.credit_class;
+      lane_prefix_q <= own_plan.prefix;
+    end
+  end
+
   // Decide each transaction on its count after the addition
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
       class_state_t state;
       credit_t count;
-      state = before_own[0];
+      state = found_q[0];
       for (int k = 1; k < CreditClasses; k++) begin
-        if (own_plan.credit_class[lane] == 2'(k)) state = before_own[k];
+        if (lane_class_q[lane] == 2'(k)) state = found_q[k];
       end
-      count = state.count + credit_t'(own_plan.prefix[lane]);
+      count = state.count + credit_t'(lane_prefix_q[lane]);
       lane_result[lane] = CHECK_PASS;
-      if (own.valid && own.hdr_valid[lane] && own_plan.use_credit[lane]) begin
+      if (lane_use_q[lane]) begin
         if (state.base == BASE_NONE || !state.limit_known) begin
           lane_result[lane] = CHECK_UNVERIFIABLE;
         end else if (credit_exceeds(count, state.limit)) begin

@@ -90,7 +90,7 @@ module blm_proto_check
   wire_seq_t     [NumDir-1:0]                     r_seq_q;
   stamp_t        [NumDir-1:0]                     r_stamp_q;
   count_t        [NumDir-1:0]                     r_unchecked_q;
-  check_result_e [NumDir-1:0][   Lanes-1:0]       r_credit_result_q;
+  check_result_e [NumDir-1:0][   Lanes-1:0]       r_credit_result;
   logic          [NumDir-1:0][         2:0]       r_credit;
   logic          [NumDir-1:0][         2:0]       r_reuse_q;
   logic          [NumDir-1:0][         2:0]       r_unexpected_q;
@@ -391,7 +391,6 @@ module blm_proto_check
       r_seq_q <= '0;
       r_stamp_q <= '0;
       r_unchecked_q <= '0;
-      r_credit_result_q <= '0;
       r_reuse_q <= '0;
       r_unexpected_q <= '0;
       r_unverifiable_q <= '0;
@@ -418,10 +417,6 @@ module blm_proto_check
         r_seq_q[dir] <= applied_q[dir].seq;
         r_stamp_q[dir] <= applied_q[dir].stamp;
         r_unchecked_q[dir] <= flush_q ? '0 : applied_q[dir].unchecked;
-        for (int lane = 0; lane < Lanes; lane++) begin
-          r_credit_result_q[dir][lane] <= (cfg_check.credit_en && !flush_q) ?
-              credit_result[dir][lane] : CHECK_PASS;
-        end
         r_reuse_q[dir] <= flush_q ? '0 : reuse;
         r_unexpected_q[dir] <= flush_q ? '0 : unexpected;
         r_unverifiable_q[dir] <= flush_q ? '0 : unverifiable;
@@ -432,7 +427,11 @@ module blm_proto_check
 
   // Length results of table T belong to completions of direction 1-T
   for (genvar dir = 0; dir < NumDir; dir++) begin : g_length
-    assign r_credit[dir] = count_lanes(r_credit_result_q[dir], CHECK_FAIL);
+    // Credit results come a cycle after their headers, in step with this stage
+    for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
+      assign r_credit_result[dir][lane] = cfg_check.credit_en ? credit_result[dir][lane] : CHECK_PASS;
+    end
+    assign r_credit[dir] = count_lanes(r_credit_result[dir], CHECK_FAIL);
 
     always_comb begin
       r_length[dir] = '0;
@@ -545,7 +544,7 @@ module blm_proto_check
       for (int dir = 0; dir < NumDir; dir++) begin
         logic [5:0] unverifiable;
         unverifiable = 6'(r_unverifiable_q[dir]) + 6'(r_length_unverifiable[dir]) +
-            6'(count_lanes(r_credit_result_q[dir], CHECK_UNVERIFIABLE)) +
+            6'(count_lanes(r_credit_result[dir], CHECK_UNVERIFIABLE)) +
             6'(timer_unverifiable[dir] && cfg_check.tag_en);
         stat_q[dir].unchecked <= r_evict_unchecked_q[dir];
         stat_q[dir].credit_overflow <= 4'(r_credit[dir]);
