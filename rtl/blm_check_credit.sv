@@ -32,17 +32,18 @@ module blm_check_credit
     credit_t seed;
   } class_state_t;
 
-  class_state_t [CreditClasses-1:0]              state_q;
-  class_state_t [CreditClasses-1:0]              state_next;
-  class_state_t [CreditClasses-1:0]              before_own;
-  class_state_t [CreditClasses-1:0]              found_q;
-  logic         [        Lanes-1:0]              lane_use_q;
-  logic         [        Lanes-1:0][        1:0] lane_class_q;
-  logic         [        Lanes-1:0][PrefixW-1:0] lane_prefix_q;
-  logic         [CreditClasses-1:0]              grant_any;
-  credit_t      [CreditClasses-1:0]              grant_last;
-  logic         [CreditClasses-1:0]              own_any;
-  logic         [CreditClasses-1:0][PrefixW-1:0] own_total;
+  class_state_t  [CreditClasses-1:0]              state_q;
+  class_state_t  [CreditClasses-1:0]              state_next;
+  class_state_t  [CreditClasses-1:0]              before_own;
+  class_state_t  [CreditClasses-1:0]              found_q;
+  check_result_e [        Lanes-1:0]              lane_decision;
+  logic          [        Lanes-1:0]              lane_use_q;
+  logic          [        Lanes-1:0][        1:0] lane_class_q;
+  logic          [        Lanes-1:0][PrefixW-1:0] lane_prefix_q;
+  logic          [CreditClasses-1:0]              grant_any;
+  credit_t       [CreditClasses-1:0]              grant_last;
+  logic          [CreditClasses-1:0]              own_any;
+  logic          [CreditClasses-1:0][PrefixW-1:0] own_total;
 
   // Find each class's served updates and transactions
   always_comb begin
@@ -121,7 +122,7 @@ module blm_check_credit
     end
   end
 
-  // Decide each transaction on its count after the addition
+  // Decide each transaction on its count after the addition, into a flop
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
       class_state_t state;
@@ -131,16 +132,26 @@ module blm_check_credit
         if (lane_class_q[lane] == 2'(k)) state = found_q[k];
       end
       count = state.count + credit_t'(lane_prefix_q[lane]);
-      lane_result[lane] = CHECK_PASS;
+      lane_decision[lane] = CHECK_PASS;
       if (lane_use_q[lane]) begin
         if (state.base == BASE_NONE || !state.limit_known) begin
-          lane_result[lane] = CHECK_UNVERIFIABLE;
+          lane_decision[lane] = CHECK_UNVERIFIABLE;
         end else if (credit_exceeds(count, state.limit)) begin
-          lane_result[lane] = CHECK_FAIL;
+          lane_decision[lane] = CHECK_FAIL;
         end else if (state.base == BASE_LOWER) begin
-          lane_result[lane] = CHECK_UNVERIFIABLE;
+          lane_decision[lane] = CHECK_UNVERIFIABLE;
         end
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_result <= '0;
+    end else if (clear) begin
+      lane_result <= '0;
+    end else begin
+      lane_result <= lane_decision;
     end
   end
 

@@ -96,6 +96,13 @@ module blm_proto_check
   logic          [NumDir-1:0][         2:0]       r_unexpected_q;
   logic          [NumDir-1:0][         3:0]       r_unverifiable_q;
   logic          [NumDir-1:0][         2:0]       r_length;
+  logic          [NumDir-1:0]                     r2_flit_end_q;
+  wire_seq_t     [NumDir-1:0]                     r2_seq_q;
+  stamp_t        [NumDir-1:0]                     r2_stamp_q;
+  count_t        [NumDir-1:0]                     r2_unchecked_q;
+  logic          [NumDir-1:0][         2:0]       r2_reuse_q;
+  logic          [NumDir-1:0][         2:0]       r2_unexpected_q;
+  logic          [NumDir-1:0][         2:0]       r2_length_q;
   logic          [NumDir-1:0][         2:0]       r_length_unverifiable;
   logic          [NumDir-1:0][         4:0]       r_evict_unchecked_q;
   check_stat_t   [NumDir-1:0]                     stat_q;
@@ -427,7 +434,7 @@ module blm_proto_check
 
   // Length results of table T belong to completions of direction 1-T
   for (genvar dir = 0; dir < NumDir; dir++) begin : g_length
-    // Credit results come a cycle after their headers, in step with this stage
+    // Credit results come two cycles after their headers
     for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
       assign r_credit_result[dir][lane] = cfg_check.credit_en ? credit_result[dir][lane] : CHECK_PASS;
     end
@@ -446,25 +453,53 @@ module blm_proto_check
     end
   end
 
+  // Line the table results up with the credit results, which come a cycle later
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r2_flit_end_q <= '0;
+      r2_seq_q <= '0;
+      r2_stamp_q <= '0;
+      r2_unchecked_q <= '0;
+      r2_reuse_q <= '0;
+      r2_unexpected_q <= '0;
+      r2_length_q <= '0;
+    end else if (flush_q) begin
+      r2_flit_end_q <= '0;
+      r2_unchecked_q <= '0;
+      r2_reuse_q <= '0;
+      r2_unexpected_q <= '0;
+      r2_length_q <= '0;
+    end else begin
+      r2_flit_end_q <= r_flit_end_q;
+      r2_seq_q <= r_seq_q;
+      r2_stamp_q <= r_stamp_q;
+      r2_unchecked_q <= r_unchecked_q;
+      r2_reuse_q <= r_reuse_q;
+      r2_unexpected_q <= r_unexpected_q;
+      r2_length_q <= r_length;
+    end
+  end
+
   for (genvar dir = 0; dir < NumDir; dir++) begin : g_report
     blm_check_report #(
         .Dir(dir_t'(dir))
     ) u_report (
-        .clk           (clk),
-        .rst_n         (rst_n),
-        .clear         (flush_q),
-        .now           (now_q),
-        .flit_end      (r_flit_end_q[dir]),
-        .flit_seq      (r_seq_q[dir]),
-        .flit_stamp    (r_stamp_q[dir]),
-        .add_unchecked (r_unchecked_q[dir]),
-        .add_credit    (r_credit[dir]),
-        .add_reuse     (r_reuse_q[dir]),
-        .add_unexpected(r_unexpected_q[dir]),
-        .add_length    (r_length[dir]),
-        .ends_in_flight(2'(applied_q[dir].flit_end) + 2'(r_flit_end_q[dir])),
-        .room          (report_room[dir]),
-        .check_event   (check_event[dir])
+        .clk(clk),
+        .rst_n(rst_n),
+        .clear(flush_q),
+        .now(now_q),
+        .flit_end(r2_flit_end_q[dir]),
+        .flit_seq(r2_seq_q[dir]),
+        .flit_stamp(r2_stamp_q[dir]),
+        .add_unchecked(r2_unchecked_q[dir]),
+        .add_credit(r_credit[dir]),
+        .add_reuse(r2_reuse_q[dir]),
+        .add_unexpected(r2_unexpected_q[dir]),
+        .add_length(r2_length_q[dir]),
+        .ends_in_flight(2'(applied_q[dir].flit_end) + 2'(r_flit_end_q[dir]) +
+                        2'(r2_flit_end_q[dir])),
+        .room(report_room[dir]),
+        .check_event(check_event[dir])
     );
   end
 
