@@ -1404,7 +1404,7 @@ unexpected completion and length error is counted for the direction of the
 transaction that shows it, and a completion timeout for the direction of
 the read.
 
-A flit's events leave the checker within eight cycles after its last headers
+A flit's events leave the checker within nine cycles after its last headers
 are applied, plus one cycle for each event of earlier flits of its direction
 that is still waiting. On a link without holds, a beat of direction d waits
 for the watermark of the other direction, which follows ``now`` minus
