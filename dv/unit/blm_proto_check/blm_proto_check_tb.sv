@@ -835,6 +835,79 @@ module blm_proto_check_tb;
     end
   endtask
 
+  //------------------------------------------------------------------------------------------
+  // Rates
+  //------------------------------------------------------------------------------------------
+
+  // Headers per flit time (425 MHz over 46.9 million flits a second) from the applied record
+  function automatic real per_flit_time(int headers, longint cycles);
+    return real'(headers) * 9.06 / real'(cycles);
+  endfunction
+
+  task automatic test_rate();
+    int beats;
+    longint cycles;
+    int table_accesses;
+    beats = 100;
+    cfg.credit_en = 1'b0;
+
+    $display("rate: one-dword writes, eight headers a beat in both directions");
+    idle_bound = '{0, 0};
+    for (int index = 0; index < beats; index++) begin
+      logic [31:0] hdrs[$];
+      hdrs.delete();
+      for (int lane = 0; lane < 8; lane++) hdrs.push_back(write_hdr(0, index));
+      push_beat(0, 2 * index, hdrs, 1'b1, index, 0);
+      push_beat(1, 2 * index + 1, hdrs, 1'b1, index, 0);
+    end
+    idle_bound = '{2 * beats + 100, 2 * beats + 100};
+    drain(3 * beats);
+    cycles = applied[$].cycle - applied[0].cycle + 1;
+    $display("  %0d headers in %0d cycles, %0.1f headers a flit time in each direction",
+             applied.size(), cycles, per_flit_time(applied.size() / 2, cycles));
+    $display("  left in the framers: %0d and %0d, ring counts %0d and %0d", items[0].size(),
+             items[1].size(), dut.g_take[0].u_take.count_q, dut.g_take[1].u_take.count_q);
+    check_int("rate: writes applied", applied.size(), 16 * beats);
+    if (per_flit_time(applied.size() / 2, cycles) < 29.5) begin
+      $error("rate: one-dword writes are applied below 29.5 headers a flit time");
+      errors++;
+    end
+
+    $display("rate: reads and their completions on distinct banks of one table");
+    do_flush();
+    idle_bound = '{0, 0};
+    for (int index = 0; index < beats; index++) begin
+      logic [31:0] reads[$];
+      logic [31:0] answers[$];
+      reads.delete();
+      answers.delete();
+      for (int lane = 0; lane < 4; lane++) begin
+        reads.push_back(read_hdr(0, 4 * (index % 16) + lane, 1));
+        answers.push_back(cpl_hdr(0, 4 * ((index + 15) % 16) + lane, 1));
+      end
+      for (int lane = 0; lane < 4; lane++) begin
+        reads.push_back(write_hdr(0, 2));
+        answers.push_back(write_hdr(0, 2));
+      end
+      push_beat(0, 2 * index, reads, 1'b1, index, 0);
+      push_beat(1, 2 * index + 1, answers, 1'b1, index, 0);
+    end
+    idle_bound = '{2 * beats + 100, 2 * beats + 100};
+    drain(4 * beats);
+    table_accesses = 0;
+    foreach (applied[index]) begin
+      if (applied[index].hdr[31:30] inside {2'd1, 2'd2}) table_accesses++;
+    end
+    cycles = applied[$].cycle - applied[0].cycle + 1;
+    $display("  %0d table accesses in %0d cycles, %0.1f a flit time in table 0", table_accesses,
+             cycles, per_flit_time(table_accesses, cycles));
+    check_int("rate: headers applied", applied.size(), 16 * beats);
+    if (per_flit_time(table_accesses, cycles) < 32.0) begin
+      $error("rate: table 0 serves fewer than 32 accesses a flit time on distinct banks");
+      errors++;
+    end
+  endtask
+
   initial begin
     string test;
     errors = 0;
@@ -864,6 +937,7 @@ module blm_proto_check_tb;
       "events": test_events();
       "reset": test_reset();
       "random": test_random();
+      "rate": test_rate();
       default: begin
         $error("unknown test %s", test);
         errors++;
