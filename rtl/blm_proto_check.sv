@@ -128,7 +128,8 @@ module blm_proto_check
   endfunction
 
   // Register the flush, its time and the tick period, which reach many flops. The checker
-  // clears a cycle after the rest of the block and applies nothing in that cycle.
+  // clears a cycle after the rest of the block. It applies nothing in the flush cycle or the
+  // one after, so the tables see no access while they clear.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flush_q <= 1'b0;
@@ -192,7 +193,7 @@ module blm_proto_check
 
     for (int dir = 0; dir < NumDir; dir++) begin
       logic room;
-      room = !flush_q && (!head[dir].flit_end || report_room[dir]);
+      room = !flush && !flush_q && (!head[dir].flit_end || report_room[dir]);
       allow[dir] = head[dir].valid && room &&
           (head_present[1-dir] ? ((dir == 0) ? head0_first : !head0_first) :
            frame_check_beat[1-dir].valid ? beat_later[dir] : bound_later[dir]);

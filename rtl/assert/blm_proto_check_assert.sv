@@ -23,6 +23,8 @@ module blm_proto_check_assert
     input dir_t        [NumDir-1:0][   Lanes-1:0] lane_table,
     input bank_t       [NumDir-1:0][   Lanes-1:0] lane_bank,
     input applied_t    [NumDir-1:0]               applied_d,
+    input logic        [NumDir-1:0][TagBanks-1:0] access_valid_q,
+    input logic                                   cause_valid_q,
     input dir_t                                   first_d
 );
 
@@ -87,6 +89,10 @@ module blm_proto_check_assert
     end
   end
 
+  // The tables see no access or cause while they clear
+  a_clear_quiet :
+  assert property (flush_q |-> access_valid_q == '0 && !cause_valid_q);
+
   // The second direction of a cycle follows only a first one that completed
   a_second_follows :
   assert property (applied_d[!first_d].valid |-> applied_d[first_d].valid &&
@@ -146,5 +152,7 @@ bind blm_proto_check blm_proto_check_assert u_proto_check_assert (
     .lane_table       (lane_table),
     .lane_bank        (lane_bank),
     .applied_d        (applied_d),
+    .access_valid_q   (access_valid_q),
+    .cause_valid_q    (cause_valid_q),
     .first_d          (first_d)
 );
