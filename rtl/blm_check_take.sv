@@ -4,61 +4,86 @@ module blm_check_take
   import blm_pkg::*;
   import blm_check_pkg::*;
 (
-    input  logic                          clk,
-    input  logic                          rst_n,
-    input  logic                          clear,
-    input  frame_beat_t                   frame_check_beat,
-    input  logic                          frame_check_evict,
-    input  logic                          report_room,
-    input  logic        [    Lanes-1:0]   served,
-    output logic                          check_frame_take,
-    output logic        [    Lanes-1:0]   group_pending,
-    output logic        [    Lanes-1:0][1:0] group_ttype,
-    output tag_t        [    Lanes-1:0]   group_tag,
-    output stamp_t                        group_stamp,
-    output logic                          group_end,
-    output lane_hdr_t   [    Lanes-1:0]   s1_lane_q,
-    output lane_mark_t                    s1_mark_q
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  logic                    clear,
+    input  frame_beat_t             frame_check_beat,
+    input  logic                    frame_check_evict,
+    input  logic        [Lanes-1:0] served,
+    input  logic                    head_done,
+    output logic                    check_frame_take,
+    output logic        [      4:0] evict_unchecked,
+    output group_t                  head,
+    output logic                    head_present,
+    output logic                    second_valid,
+    output order_t                  second_ot
 );
 
   localparam int unsigned RankW = $clog2(Lanes) + 1;
   localparam int unsigned SlotCountW = $clog2(FrameSlots) + 1;
+  localparam int unsigned Entries = 2;
 
-  // The group waits in its own registers until every header of it is served
-  logic        [ Lanes-1:0][31:0]           group_hdr_q;
-  logic        [ Lanes-1:0]                 pending_q;
-  lane_mark_t                               group_mark_q;
-  logic                                     group_first_q;
+  // Evicted headers that found the ring full, applied after it
+  typedef struct packed {
+    logic      valid;
+    logic      flit_end;
+    logic      cause;
+    count_t    unchecked;
+    wire_seq_t seq;
+    stamp_t    stamp;
+    order_t    ot;
+  } evicted_t;
 
-  logic [FrameSlots-1:0]                  taken_q;
-  logic                                   started_q;
-  logic [FrameSlots-1:0]                  remaining;
-  logic [FrameSlots-1:0][RankW-1:0]       rank;
-  logic [     Lanes-1:0][FrameSlots-1:0]  select;
-  logic [FrameSlots-1:0]                  load_slots;
-  logic [SlotCountW-1:0]                  remaining_count;
-  logic [     Lanes-1:0][31:0]            next_hdr;
-  logic [     Lanes-1:0]                  next_valid;
-  logic                                   group_done;
-  logic                                   load;
-  logic                                   last_group;
-  logic                                   leave;
-  logic [SlotCountW-1:0]                  unchecked;
-  logic                                   evict_now;
-  logic [$clog2(Lanes):0]                 abandoned;
+  group_t   [   Entries-1:0]            ring_q;
+  logic                                 read_q;
+  logic                                 write_q;
+  logic     [           1:0]            count_q;
+  evicted_t                             evicted_q;
+  logic     [SlotCountW-1:0]            merge_q;
+  logic                                 merge_valid_q;
+  logic     [FrameSlots-1:0]            taken_q;
+  logic                                 started_q;
 
-  assign remaining = (frame_check_beat.valid && !clear) ?
-      (frame_check_beat.hdr_valid & ~taken_q) : '0;
+  logic     [FrameSlots-1:0]            remaining;
+  logic     [FrameSlots-1:0][RankW-1:0] rank;
+  logic     [SlotCountW-1:0]            remaining_count;
+  logic     [     Lanes-1:0][     31:0] next_hdr;
+  logic     [     Lanes-1:0]            next_valid;
+  logic     [FrameSlots-1:0]            load_slots;
+  logic                                 room;
+  logic                                 shown;
+  logic                                 gap_first;
+  logic                                 load;
+  logic                                 last_group;
+  logic                                 evict_now;
+  logic                                 leave;
+  logic     [SlotCountW-1:0]            unchecked;
+  logic                                 record;
+  group_t                               loaded;
+  group_t                               ring_head;
+  logic                                 pop_ring;
+  logic                                 pop_evicted;
 
-  // Rank every remaining header in slot order, saturating at the group size
+  function automatic count_t add_saturate(input count_t base, input logic [SlotCountW-1:0] amount);
+    logic [CountW:0] total;
+    total = (CountW + 1)'(base) + (CountW + 1)'(amount);
+    return total[CountW] ? '1 : total[CountW-1:0];
+  endfunction
+
+  assign shown = frame_check_beat.valid && !clear;
+  assign remaining = shown ? (frame_check_beat.hdr_valid & ~taken_q) : '0;
+  assign remaining_count = SlotCountW'($countones(remaining));
+
+  // A gap is applied on its own, ahead of the headers of its beat
+  assign gap_first = frame_check_beat.gap && !started_q;
+
+  // Rank every remaining header by the headers below it, each count formed on its own so the
+  // ranks do not ripple across the beat
   always_comb begin
-    logic [RankW-1:0] count;
-    count = '0;
-    remaining_count = '0;
     for (int slot = 0; slot < FrameSlots; slot++) begin
-      rank[slot] = count;
-      if (remaining[slot] && count < RankW'(Lanes)) count = count + 1'b1;
-      remaining_count = remaining_count + SlotCountW'(remaining[slot]);
+      logic [SlotCountW-1:0] below;
+      below = SlotCountW'($countones(remaining & ((FrameSlots'(1) << slot) - 1'b1)));
+      rank[slot] = (below > SlotCountW'(Lanes)) ? RankW'(Lanes) : RankW'(below);
     end
   end
 
@@ -66,98 +91,142 @@ module blm_check_take
   always_comb begin
     load_slots = '0;
     for (int lane = 0; lane < Lanes; lane++) begin
+      logic [FrameSlots-1:0] select;
       next_hdr[lane] = '0;
       for (int slot = 0; slot < FrameSlots; slot++) begin
-        select[lane][slot] = remaining[slot] && rank[slot] == RankW'(lane);
-        next_hdr[lane] = next_hdr[lane] | ({32{select[lane][slot]}} & frame_check_beat.hdr[slot]);
+        select[slot]   = !gap_first && remaining[slot] && rank[slot] == RankW'(lane);
+        next_hdr[lane] = next_hdr[lane] | ({32{select[slot]}} & frame_check_beat.hdr[slot]);
       end
-      next_valid[lane] = select[lane] != '0;
-      load_slots = load_slots | select[lane];
+      next_valid[lane] = select != '0;
+      load_slots = load_slots | select;
     end
   end
 
-  // The group registers take the next group once the one they hold is served. The beat is taken
-  // with its last group, and a flit end waits for room in the report queue. An eviction ends the
-  // group at once: what it still holds is unchecked, and the evicted beat's first group loads.
-  assign evict_now = frame_check_beat.valid && frame_check_evict && !clear;
-  assign abandoned = evict_now ? ($clog2(Lanes) + 1)'($countones(pending_q & ~served)) : '0;
-  assign group_done = (pending_q & ~served) == '0 || evict_now;
-  assign load = group_done && frame_check_beat.valid && !clear;
-  assign last_group = remaining_count <= SlotCountW'(Lanes);
-  assign check_frame_take = load && last_group && (!frame_check_beat.flit_end || report_room);
-  assign leave = check_frame_take || (frame_check_beat.valid && frame_check_evict);
-  assign unchecked = check_frame_take ? '0 : remaining_count - SlotCountW'($countones(next_valid));
+  // Load a group while the ring holds at most one and no eviction waits. The beat is taken with
+  // its last group, so the take depends only on the held beat and the ring's count.
+  assign room = count_q < 2'(Entries) && !evicted_q.valid;
+  assign last_group = gap_first ? (remaining_count == '0) : (remaining_count <= SlotCountW'(Lanes));
+  assign load = shown && room;
+  assign check_frame_take = load && last_group;
+  assign evict_now = shown && frame_check_evict;
+  assign leave = check_frame_take || evict_now;
+
+  // A load takes up to four headers, so the rest of an evicted beat follows from its count alone
+  assign unchecked = (gap_first || !room) ? remaining_count :
+      (remaining_count > SlotCountW'(Lanes)) ? remaining_count - SlotCountW'(Lanes) : '0;
+  assign evict_unchecked = (evict_now && !check_frame_take) ? 5'(unchecked) : '0;
+  assign record = evict_now && !load && (remaining != '0 || gap_first || frame_check_beat.flit_end);
+
+  // Mark the loaded group; an eviction leaves the rest of its beat unchecked
+  always_comb begin
+    loaded = '0;
+    loaded.valid = 1'b1;
+    loaded.hdr_valid = next_valid;
+    loaded.hdr = next_hdr;
+    loaded.flit_end = frame_check_beat.flit_end && leave;
+    loaded.cause = gap_first || (evict_now && !last_group);
+    loaded.unchecked = (evict_now && !check_frame_take) ? count_t'(unchecked) : '0;
+    loaded.seq = wire_seq_t'(frame_check_beat.seq);
+    loaded.stamp = frame_check_beat.ts[StampW-1:0];
+    loaded.ot = frame_check_beat.ot;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      taken_q <= '0;
+      taken_q   <= '0;
       started_q <= 1'b0;
     end else if (clear || leave) begin
-      taken_q <= '0;
+      taken_q   <= '0;
       started_q <= 1'b0;
     end else if (load) begin
-      taken_q <= taken_q | load_slots;
+      taken_q   <= taken_q | load_slots;
       started_q <= 1'b1;
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pending_q <= '0;
-      group_mark_q <= '0;
-      group_first_q <= 1'b0;
-    end else if (clear) begin
-      pending_q <= '0;
-      group_mark_q <= '0;
-      group_first_q <= 1'b0;
-    end else if (group_done) begin
-      pending_q <= load ? next_valid : '0;
-      group_first_q <= load && !started_q;
-      group_mark_q <= '{
-          valid: load,
-          flit_end: load && frame_check_beat.flit_end && leave,
-          gap: load && frame_check_beat.gap && !started_q,
-          unchecked: evict_now ? 5'(unchecked) : '0,
-          seq: wire_seq_t'(frame_check_beat.seq),
-          stamp: frame_check_beat.ts[StampW-1:0]
-      };
-    end else begin
-      pending_q <= pending_q & ~served;
-      group_first_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (load) group_hdr_q <= next_hdr;
-  end
+  // Show the ring's oldest group, then the eviction record
+  assign ring_head = ring_q[read_q];
+  assign pop_ring = head_done && count_q != '0;
+  assign pop_evicted = head_done && count_q == '0 && evicted_q.valid && !merge_valid_q;
 
   always_comb begin
-    for (int lane = 0; lane < Lanes; lane++) begin
-      group_ttype[lane] = group_hdr_q[lane][31:30];
-      group_tag[lane] = group_hdr_q[lane][23:16];
+    head = ring_head;
+    if (count_q == '0) begin
+      head = '0;
+      head.valid = evicted_q.valid && !merge_valid_q;
+      head.flit_end = evicted_q.flit_end;
+      head.cause = evicted_q.cause;
+      head.unchecked = evicted_q.unchecked;
+      head.seq = evicted_q.seq;
+      head.stamp = evicted_q.stamp;
+      head.ot = evicted_q.ot;
     end
   end
 
-  assign group_pending = pending_q;
-  assign group_stamp = group_mark_q.stamp;
-  assign group_end = group_mark_q.flit_end;
+  // An eviction record waiting for its addition still bounds the direction's order times
+  assign head_present = count_q != '0 || evicted_q.valid;
+  assign second_valid = (count_q == 2'd2) || (count_q == 2'd1 && evicted_q.valid);
+  assign second_ot = (count_q == 2'd2) ? ring_q[!read_q].ot : evicted_q.ot;
 
-  // Check stage registers. Marks leave with the group's last headers; a gap goes with its first.
+  // Write the ring at its write pointer and retire served headers at its read pointer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s1_lane_q <= '0;
-      s1_mark_q <= '0;
+      ring_q  <= '0;
+      read_q  <= 1'b0;
+      write_q <= 1'b0;
+      count_q <= '0;
+    end else if (clear) begin
+      ring_q  <= '0;
+      read_q  <= 1'b0;
+      write_q <= 1'b0;
+      count_q <= '0;
     end else begin
-      for (int lane = 0; lane < Lanes; lane++) begin
-        s1_lane_q[lane].valid <= served[lane] && pending_q[lane] && !clear;
-        s1_lane_q[lane].hdr <= group_hdr_q[lane];
+      for (int entry = 0; entry < Entries; entry++) begin
+        if (load && write_q == 1'(entry)) begin
+          ring_q[entry] <= loaded;
+        end else if (read_q == 1'(entry) && count_q != '0) begin
+          ring_q[entry].hdr_valid <= ring_q[entry].hdr_valid & ~served;
+        end
       end
-      s1_mark_q.valid <= group_mark_q.valid && !clear;
-      s1_mark_q.flit_end <= group_mark_q.flit_end && group_done && !clear;
-      s1_mark_q.gap <= group_mark_q.gap && group_first_q && !clear;
-      s1_mark_q.unchecked <= (group_done && !clear) ? group_mark_q.unchecked + 5'(abandoned) : '0;
-      s1_mark_q.seq <= group_mark_q.seq;
-      s1_mark_q.stamp <= group_mark_q.stamp;
+      if (load) write_q <= !write_q;
+      if (pop_ring) read_q <= !read_q;
+      count_q <= count_q + 2'(load) - 2'(pop_ring);
+    end
+  end
+
+  // Hold evicted headers that found no room. Later evictions add to them a cycle later, and the
+  // record waits until the addition is made.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evicted_q <= '0;
+      merge_q <= '0;
+      merge_valid_q <= 1'b0;
+    end else if (clear || pop_evicted) begin
+      evicted_q <= '0;
+      merge_q <= '0;
+      merge_valid_q <= 1'b0;
+    end else begin
+      merge_q <= '0;
+      merge_valid_q <= 1'b0;
+      if (record && !evicted_q.valid) begin
+        evicted_q <= '{
+            valid: 1'b1,
+            flit_end: frame_check_beat.flit_end,
+            cause: remaining != '0 || gap_first,
+            unchecked: count_t'(unchecked),
+            seq: wire_seq_t'(frame_check_beat.seq),
+            stamp: frame_check_beat.ts[StampW-1:0],
+            ot: frame_check_beat.ot
+        };
+      end else begin
+        if (merge_valid_q) evicted_q.unchecked <= add_saturate(evicted_q.unchecked, merge_q);
+        if (record) begin
+          evicted_q.flit_end <= evicted_q.flit_end || frame_check_beat.flit_end;
+          evicted_q.cause <= evicted_q.cause || remaining != '0 || gap_first;
+          merge_q <= unchecked;
+          merge_valid_q <= 1'b1;
+        end
+      end
     end
   end
 
