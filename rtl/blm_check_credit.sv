@@ -27,6 +27,7 @@ module blm_check_credit
     base_e   base;
     credit_t count;
     logic    consumed;
+    logic    fresh;
     logic    limit_known;
     credit_t limit;
     credit_t seed;
@@ -73,7 +74,7 @@ module blm_check_credit
     next = state;
     if (any) begin
       if (state.base == BASE_NONE) begin
-        if (first_is_pool && !state.consumed) begin
+        if (state.fresh && first_is_pool && !state.consumed) begin
           next.base  = BASE_EXACT;
           next.count = '0;
         end else begin
@@ -81,6 +82,7 @@ module blm_check_credit
           next.count = first_seed;
         end
       end
+      next.fresh = 1'b0;
       next.limit_known = 1'b1;
       next.limit = last;
       next.seed = last - class_pool;
@@ -175,15 +177,21 @@ module blm_check_credit
       if (own.valid && own.cause) begin
         state.base = BASE_NONE;
         state.consumed = 1'b0;
+        state.fresh = 1'b0;
       end
       if (grant.valid && grant.cause) state.limit_known = 1'b0;
       state_next[k] = state;
     end
   end
 
+  // Only the first update since reset can give an exact base, because after a flush credits
+  // consumed before it may still be outstanding
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q <= '0;
+      for (int k = 0; k < CreditClasses; k++) begin
+        state_q[k] <= '0;
+        state_q[k].fresh <= 1'b1;
+      end
     end else if (clear) begin
       state_q <= '0;
     end else begin
