@@ -18,11 +18,13 @@ module blm_hold_banks
     input  ts_t                      rebuild_banks_meta_ts,
     input  flit_status_e             rebuild_banks_meta_status,
     input  logic                     rebuild_banks_read,
-    input  logic                     rebuild_banks_read_meta,
     input  logic         [SlotW-1:0] rebuild_banks_read_slot,
     input  beat_idx_t                rebuild_banks_read_idx,
+    input  logic                     rebuild_banks_meta_read,
+    input  logic         [SlotW-1:0] rebuild_banks_meta_slot,
     output logic                     banks_rebuild_free,
     output logic                     banks_rebuild_grant,
+    output logic                     banks_rebuild_meta_grant,
     output beat_data_t               banks_rebuild_data,
     output ts_t                      banks_rebuild_read_ts,
     output flit_status_e             banks_rebuild_read_status,
@@ -123,6 +125,8 @@ module blm_hold_banks
   logic         [HoldBanks-1:0] bank_written;
   logic         [HoldBanks-1:0] read_lo_bank;
   logic         [HoldBanks-1:0] read_hi_bank;
+  logic         [HoldBanks-1:0] read_banks;
+  logic         [HoldBanks-1:0] meta_bank;
   logic         [HoldBanks-1:0] bank_read;
   logic         [BankAddrW-1:0] bank_addr      [HoldBanks];
   logic         [     RowW-1:0] bank_wdata     [HoldBanks];
@@ -130,6 +134,8 @@ module blm_hold_banks
   logic         [   GroupW-1:0] write_group;
   logic         [   GroupW-1:0] pend_group;
   logic         [   GroupW-1:0] read_group;
+  logic         [   GroupW-1:0] meta_group;
+  place_t                       meta_place;
   logic         [     RowW-1:0] write_lo_row;
   logic         [     RowW-1:0] write_hi_row;
   logic         [     RowW-1:0] hi_row_bus;
@@ -141,23 +147,26 @@ module blm_hold_banks
   logic         [     RowW-1:0] read_lo_row;
   logic         [     RowW-1:0] read_hi_row;
 
-  // Arrival time read ahead of beat 0
+  // Metadata row read ahead of beat 0
   logic                         meta_bypass;
   logic                         meta_bypass_q;
+  logic                         meta_grant;
+  logic         [          2:0] meta_select_q;
+  logic         [     RowW-1:0] meta_row;
   ts_t                          row_ts;
 
   assign write_group = rebuild_banks_write_slot[SlotW-1:3];
   assign pend_group = pend_slot_q[SlotW-1:3];
   assign read_group = rebuild_banks_read_slot[SlotW-1:3];
+  assign meta_group = rebuild_banks_meta_slot[SlotW-1:3];
   assign write_lo_row = rebuild_banks_write_data[RowW-1:0];
   assign write_hi_row = rebuild_banks_write_data[BeatW-1:RowW];
 
-  // Place the arriving beat, row 7 and the release read
+  // Place the arriving beat, row 7, the beat read and the metadata read
   assign write_place = place_beat(rebuild_banks_write_slot[2:0], rebuild_banks_write_idx);
   assign pend_place = place_beat(pend_slot_q[2:0], 2'd3);
-  assign read_place = place_beat(
-      rebuild_banks_read_slot[2:0], rebuild_banks_read_meta ? 2'd3 : rebuild_banks_read_idx
-  );
+  assign read_place = place_beat(rebuild_banks_read_slot[2:0], rebuild_banks_read_idx);
+  assign meta_place = place_beat(rebuild_banks_meta_slot[2:0], 2'd3);
 
   // Write row 7 once its timestamp is latched, in a cycle that writes no high row of a beat
   assign write_hi = rebuild_banks_write && (rebuild_banks_write_idx != 2'd3);
@@ -171,16 +180,23 @@ module blm_hold_banks
   ) : '0;
   assign write_hi_index = write_hi ? write_place.hi_row : pend_place.hi_row;
 
-  // Grant the release read when its banks are free of writes. A metadata read takes row 7 alone,
-  // and takes the arrival time from the row still waiting here when it names that slot.
-  assign meta_bypass = rebuild_banks_read_meta && pend_valid_q && pend_meta_q &&
-      (pend_slot_q == rebuild_banks_read_slot);
+  // Grant the beat read when its banks are free of writes
   assign bank_written = write_lo_bank | write_hi_bank;
-  assign read_lo_bank = rebuild_banks_read_meta ? '0 : bank_onehot(read_place.lo_bank);
+  assign read_lo_bank = bank_onehot(read_place.lo_bank);
   assign read_hi_bank = bank_onehot(read_place.hi_bank);
-  assign banks_rebuild_free = meta_bypass || ((bank_written & (read_lo_bank | read_hi_bank)) == '0);
+  assign read_banks = rebuild_banks_read ? (read_lo_bank | read_hi_bank) : '0;
+  assign banks_rebuild_free = (bank_written & (read_lo_bank | read_hi_bank)) == '0;
   assign banks_rebuild_grant = rebuild_banks_read && banks_rebuild_free;
-  assign bank_read = (banks_rebuild_grant && !meta_bypass) ? (read_lo_bank | read_hi_bank) : '0;
+
+  // Grant the metadata read of row 7 in a bank that neither a write nor the beat read asks for.
+  // A row 7 still waiting here gives its arrival time straight away.
+  assign meta_bank = bank_onehot(meta_place.hi_bank);
+  assign meta_bypass = pend_valid_q && pend_meta_q && (pend_slot_q == rebuild_banks_meta_slot);
+  assign meta_grant = rebuild_banks_meta_read &&
+      (meta_bypass || ((meta_bank & (bank_written | read_banks)) == '0));
+  assign bank_read = (banks_rebuild_grant ? (read_lo_bank | read_hi_bank) : '0) |
+      ((meta_grant && !meta_bypass) ? meta_bank : '0);
+  assign banks_rebuild_meta_grant = meta_grant;
 
   // Build row 7 with the timestamp most significant byte first and the status after it
   always_comb begin
@@ -201,10 +217,12 @@ module blm_hold_banks
         bank_addr[bank] = {write_group, write_place.lo_row};
       end else if (write_hi_bank[bank]) begin
         bank_addr[bank] = {write_hi ? write_group : pend_group, write_hi_index};
-      end else if (read_lo_bank[bank]) begin
+      end else if (read_banks[bank] && read_lo_bank[bank]) begin
         bank_addr[bank] = {read_group, read_place.lo_row};
-      end else begin
+      end else if (read_banks[bank]) begin
         bank_addr[bank] = {read_group, read_place.hi_row};
+      end else begin
+        bank_addr[bank] = {meta_group, meta_place.hi_row};
       end
     end
 
@@ -266,12 +284,12 @@ module blm_hold_banks
       lo_select_q <= '0;
       hi_select_q <= '0;
     end else begin
-      lo_select_q <= {
-        bank_read[BANK_SHARED] & read_lo_bank[BANK_SHARED], bank_read[BANK_LO1], bank_read[BANK_LO0]
-      };
-      hi_select_q <= {
-        bank_read[BANK_SHARED] & read_hi_bank[BANK_SHARED], bank_read[BANK_HI1], bank_read[BANK_HI0]
-      };
+      lo_select_q <= banks_rebuild_grant ? {
+        read_lo_bank[BANK_SHARED], read_lo_bank[BANK_LO1], read_lo_bank[BANK_LO0]
+      } : '0;
+      hi_select_q <= banks_rebuild_grant ? {
+        read_hi_bank[BANK_SHARED], read_hi_bank[BANK_HI1], read_hi_bank[BANK_HI0]
+      } : '0;
     end
   end
 
@@ -287,26 +305,37 @@ module blm_hold_banks
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       meta_bypass_q <= 1'b0;
+      meta_select_q <= '0;
     end else begin
-      meta_bypass_q <= meta_bypass;
+      meta_bypass_q <= meta_grant && meta_bypass;
+      meta_select_q <= (meta_grant && !meta_bypass) ? {
+        meta_bank[BANK_SHARED], meta_bank[BANK_HI1], meta_bank[BANK_HI0]
+      } : '0;
     end
   end
 
+  assign meta_row = ({RowW{meta_select_q[0]}} & bank_rdata[BANK_HI0]) |
+      ({RowW{meta_select_q[1]}} & bank_rdata[BANK_HI1]) |
+      ({RowW{meta_select_q[2]}} & bank_rdata[BANK_SHARED]);
+
   always_comb begin
     for (int b = 0; b < TsBytes; b++) begin
-      row_ts[TsW-1-8*b-:8] = read_hi_row[8*(KeepBytes+b)+:8];
+      row_ts[TsW-1-8*b-:8] = meta_row[8*(KeepBytes+b)+:8];
     end
   end
 
   assign banks_rebuild_read_ts = meta_bypass_q ? pend_ts_q : row_ts;
   assign banks_rebuild_read_status = meta_bypass_q ? pend_status_q :
-      flit_status_e'(read_hi_row[8*(KeepBytes+TsBytes)+:$bits(flit_status_e)]);
+      flit_status_e'(meta_row[8*(KeepBytes+TsBytes)+:$bits(
+      flit_status_e
+  )]);
 
   // Lend the latched timestamp to the decision, which comes before the next flit's record
   assign banks_rebuild_meta_ts = pend_ts_q;
 
   // Row 7 is a high row, so the low half of its placement is never used
   logic unused_pend_place;
-  assign unused_pend_place = ^{pend_place.lo_bank, pend_place.lo_row};
+  assign unused_pend_place = ^{pend_place.lo_bank, pend_place.lo_row, meta_place.lo_bank,
+                               meta_place.lo_row};
 
 endmodule

@@ -18,8 +18,11 @@ module blm_hold_banks_assert
     input beat_idx_t                 rebuild_banks_write_idx,
     input logic                      rebuild_banks_meta,
     input logic                      rebuild_banks_read,
-    input logic                      rebuild_banks_read_meta,
+    input logic                      rebuild_banks_meta_read,
+    input logic      [    SlotW-1:0] rebuild_banks_meta_slot,
     input logic                      meta_bypass,
+    input logic                      meta_grant,
+    input logic      [HoldBanks-1:0] meta_bank,
     input logic                      banks_rebuild_grant,
     input logic                      pend_valid_q,
     input logic                      pend_meta_q,
@@ -36,7 +39,9 @@ module blm_hold_banks_assert
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n || $sampled(flush));
+  default disable iff (!rst_n || $sampled(
+      flush
+  ));
 
   // Row 7 is written before the next flit's row 7 arrives, and before it is read
   a_pend_not_lost :
@@ -54,18 +59,26 @@ module blm_hold_banks_assert
   assert property ((write_lo_bank & write_hi_bank) == '0);
   a_read_apart :
   assert property ((bank_read & bank_written) == '0);
-  a_read_pair :
-  assert property (banks_rebuild_grant && !rebuild_banks_read_meta |-> $countones(bank_read) == 2);
-  a_read_meta_row :
-  assert property (banks_rebuild_grant && rebuild_banks_read_meta |->
-                   $countones(bank_read) == (meta_bypass ? 0 : 1));
+  a_read_count :
+  assert property ($countones(
+      bank_read
+  ) == (banks_rebuild_grant ? 2 : 0) + ((meta_grant && !meta_bypass) ? 1 : 0));
+  a_meta_row_apart :
+  assert property (meta_grant && !meta_bypass && banks_rebuild_grant |->
+                   (bank_read & meta_bank) == meta_bank && $countones(
+      bank_read
+  ) == 3);
   a_grant_asked :
   assert property (banks_rebuild_grant |-> rebuild_banks_read);
+  a_meta_grant_asked :
+  assert property (meta_grant |-> rebuild_banks_meta_read);
 
   c_pend_waits :
   cover property (pend_valid_q && pend_meta_q && !pend_write);
   c_meta_bypass :
-  cover property (banks_rebuild_grant && meta_bypass);
+  cover property (meta_grant && meta_bypass);
+  c_meta_beside_beat :
+  cover property (meta_grant && !meta_bypass && banks_rebuild_grant);
   c_read_blocked :
   cover property (rebuild_banks_read && !banks_rebuild_grant);
 
