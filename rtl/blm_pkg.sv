@@ -321,7 +321,7 @@ package blm_pkg;
   } txn_slots_t;
 
   // Lag of the rebuilder's order-time bound behind now while it has nothing to release
-  localparam int unsigned OrderLag = 40;
+  localparam int unsigned OrderLag = 28;
   localparam int unsigned RebuildMarkLag = 48;
 
   // Internal register bus from the register file to the units that own a register block. The

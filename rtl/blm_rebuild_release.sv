@@ -36,18 +36,25 @@ module blm_rebuild_release
     input seq_t rebuild_release_run_length,
     input gap_reason_e rebuild_release_run_reason,
     input seq_t rebuild_release_realign_seq,
+    input ts_t rebuild_release_gap_time,
+    input logic rebuild_release_run_open,
+    input logic rebuild_release_expect_move,
+    input logic rebuild_release_bind,
     output logic [TagW-1:0] release_rebuild_look_tag,
     output logic release_rebuild_look_hit,
-    output logic [SlotW-1:0] release_rebuild_look_slot,
+    output logic release_rebuild_waiting,
     output logic release_rebuild_active,
     output logic [SlotW-1:0] release_rebuild_slot,
     output logic release_rebuild_orphan,
     output logic release_rebuild_start,
+    output logic [SlotW-1:0] release_rebuild_start_slot,
+    output seq_t release_rebuild_start_seq,
     output logic release_rebuild_done,
     output logic release_rebuild_advance,
     output logic release_rebuild_grant,
     output ts_t release_rebuild_record_ts,
     output stream_t rebuild_host_stream,
+    output ts_t release_rebuild_ot,
     output logic release_rebuild_gap_shown,
     output seq_t release_rebuild_out_seq,
     output logic [RunW-1:0] release_rebuild_out_count,
@@ -57,21 +64,29 @@ module blm_rebuild_release
   typedef logic [SlotW-1:0] slot_id_t;
   typedef logic [TagW-1:0] tag_t;
 
+  // A gap marker lies one cycle before beat 0 of the flit that decided it
+  localparam int unsigned GapLead = 7;
+
   tag_t look_tag;
   logic look_hit;
   logic look_valid_q;
   slot_id_t look_slot_q;
   logic look_stale_q;
+  logic look_next_q;
+  logic look_own_q;
+  logic check_q;
   logic release_start_ok;
+  logic release_switch;
+  logic release_start;
+  slot_id_t start_slot;
   logic meta_read;
+  slot_id_t meta_slot;
+  logic meta_grant;
+  logic ahead_read;
   logic beat_read;
   logic beat_grant;
+  logic beat_granted;
   logic read_free;
-  logic release_read;
-  slot_id_t release_read_slot;
-  beat_idx_t release_read_idx;
-  logic release_grant;
-  logic release_start;
   logic release_done;
   logic release_advance;
   beat_data_t banks_data;
@@ -82,10 +97,23 @@ module blm_rebuild_release
   logic release_corrected_q;
   logic release_orphan_q;
   logic release_meta_q;
+  logic next_valid_q;
+  slot_id_t next_slot_q;
+  ts_t next_ts_q;
+  logic next_corrected_q;
+  logic switch_q;
   logic ts_load_q;
+  logic ts_ahead_q;
   ts_t read_ts;
   flit_status_e read_status;
   ts_t release_ts_q;
+  ts_t beat_ts;
+  ts_t item_time;
+  logic [2:0] item_lead;
+  logic [TsW:0] item_ahead;
+  logic item_kept;
+  ts_t item_base;
+  ts_t ot_q;
   logic out_valid_q;
   stream_kind_e out_kind_q;
   beat_idx_t out_idx_q;
@@ -99,39 +127,65 @@ module blm_rebuild_release
 
   assign expect_tag = rebuild_release_expect[TagW-1:0];
 
-  // Look up the next position to release
+  // Look up the next position to release, E+1 while a flit is being released
   assign look_tag   = (release_active_q && !release_orphan_q) ? expect_tag + 1'b1 : expect_tag;
   assign look_hit   = !rebuild_release_port_busy && rebuild_release_find_hit;
-
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       look_valid_q <= 1'b0;
       look_slot_q  <= '0;
       look_stale_q <= 1'b0;
+      look_next_q  <= 1'b0;
+      look_own_q   <= 1'b0;
     end else if (flush) begin
       look_valid_q <= 1'b0;
       look_stale_q <= 1'b0;
+      look_next_q  <= 1'b0;
+      look_own_q   <= 1'b0;
     end else begin
       look_valid_q <= look_hit;
       look_slot_q <= rebuild_release_port_slot;
       look_stale_q <= rebuild_release_port_busy || rebuild_release_scan_step || rebuild_release_seed ||
           rebuild_release_realign;
+      look_next_q <= release_active_q && !release_orphan_q && !release_done;
+      look_own_q <= !rebuild_release_port_busy && !(release_active_q && !release_orphan_q) &&
+          !rebuild_release_expect_move && !rebuild_release_bind;
     end
   end
 
-  // Start a release whatever the ready, because the first read only fetches the arrival time
-  assign release_start_ok = !release_active_q && look_valid_q && !look_stale_q && rebuild_release_seeded &&
-      !rebuild_release_scan_active && !rebuild_release_realign_pending && !rebuild_release_seed && !rebuild_release_realign;
-  assign release_start = release_start_ok;
+  // Treat E as possibly bound from every move of E or binding until a lookup of E misses
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_q <= 1'b0;
+    end else if (flush) begin
+      check_q <= 1'b0;
+    end else if (rebuild_release_expect_move || rebuild_release_bind) begin
+      check_q <= 1'b1;
+    end else if (look_own_q && !look_valid_q) begin
+      check_q <= 1'b0;
+    end
+  end
 
-  // Read the metadata row first, then one beat a cycle while the framer is ready. The read's place
-  // and the end of the flit come from flops alone, to keep the start decision off the slot table.
-  assign meta_read = !release_active_q || release_meta_q;
+  // Start a release whatever the ready, because the first read only fetches the metadata. A flit
+  // whose metadata was read during the previous flit follows that flit's beat 3 at once.
+  assign release_start_ok = !release_active_q && look_valid_q && !look_stale_q && !look_next_q &&
+      rebuild_release_seeded && !rebuild_release_scan_active && !rebuild_release_realign_pending &&
+      !rebuild_release_seed && !rebuild_release_realign;
+  assign release_switch = release_advance && next_valid_q;
+  assign release_start = release_start_ok || release_switch;
+  assign start_slot = release_switch ? next_slot_q : look_slot_q;
+
+  // Read the metadata of the flit being started, or of the next one while this one's beats go out
+  assign ahead_read = release_active_q && !release_meta_q && !release_orphan_q && !next_valid_q &&
+      look_valid_q && !look_stale_q && look_next_q && !rebuild_release_realign &&
+      !(release_idx_q == 2'd3 && rebuild_release_go);
+  assign meta_read = release_start_ok || (release_active_q && release_meta_q) || ahead_read;
+  assign meta_slot = release_active_q ? (release_meta_q ? release_slot_q : look_slot_q) : look_slot_q;
+
+  // Read beats one a cycle while the framer is ready. The read's place and the end of the flit
+  // come from flops alone, to keep the start decision off the slot table.
   assign beat_read = release_active_q && !release_meta_q && rebuild_release_go;
-  assign release_read = release_active_q ? (release_meta_q || rebuild_release_go) : release_start_ok;
-  assign release_read_slot = release_active_q ? release_slot_q : look_slot_q;
-  assign release_read_idx = release_idx_q;
   assign beat_grant = beat_read && read_free;
   assign release_done = beat_grant && (release_idx_q == 2'd3);
   assign release_advance = release_done && !release_orphan_q && !rebuild_release_realign;
@@ -146,19 +200,23 @@ module blm_rebuild_release
       release_orphan_q <= 1'b0;
     end else if (flush) begin
       release_active_q <= 1'b0;
-      release_meta_q <= 1'b0;
+      release_meta_q   <= 1'b0;
       release_orphan_q <= 1'b0;
+    end else if (release_switch) begin
+      release_slot_q <= next_slot_q;
+      release_idx_q  <= '0;
+      release_seq_q  <= rebuild_release_expect + 1'b1;
     end else if (release_start) begin
       release_active_q <= 1'b1;
-      release_meta_q <= !release_grant;
+      release_meta_q <= !meta_grant;
       release_slot_q <= look_slot_q;
       release_idx_q <= '0;
       release_seq_q <= rebuild_release_expect;
       release_orphan_q <= 1'b0;
     end else if (release_active_q) begin
       if (release_meta_q) begin
-        release_meta_q <= !release_grant;
-      end else if (release_grant) begin
+        release_meta_q <= !meta_grant;
+      end else if (beat_grant) begin
         release_idx_q <= release_idx_q + 1'b1;
         release_active_q <= release_idx_q != 2'd3;
       end
@@ -168,19 +226,44 @@ module blm_rebuild_release
     end
   end
 
-  // Keep the arrival time and status for every beat of the flit
+  // Keep the next flit's slot until its release starts. A realign or an orphaned end drops it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ts_load_q <= 1'b0;
-    end else begin
-      ts_load_q <= meta_read && release_grant && !flush;
+      next_valid_q <= 1'b0;
+      next_slot_q  <= '0;
+    end else if (flush || rebuild_release_realign || release_done) begin
+      next_valid_q <= 1'b0;
+    end else if (ahead_read && meta_grant) begin
+      next_valid_q <= 1'b1;
+      next_slot_q  <= look_slot_q;
     end
   end
 
+  // Load the arrival time and status a cycle after the metadata grant
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ts_load_q  <= 1'b0;
+      ts_ahead_q <= 1'b0;
+      switch_q   <= 1'b0;
+    end else begin
+      ts_load_q  <= meta_grant && !flush;
+      ts_ahead_q <= ahead_read;
+      switch_q   <= release_switch && !flush;
+    end
+  end
+
+  // The flit's time moves over only after the previous flit's beat 3 has been shown with its own
   always_ff @(posedge clk) begin
-    if (ts_load_q) begin
+    if (ts_load_q && ts_ahead_q) begin
+      next_ts_q <= read_ts;
+      next_corrected_q <= read_status == FLIT_CORRECTED;
+    end
+    if (ts_load_q && !ts_ahead_q) begin
       release_ts_q <= read_ts;
       release_corrected_q <= read_status == FLIT_CORRECTED;
+    end else if (switch_q) begin
+      release_ts_q <= next_ts_q;
+      release_corrected_q <= next_corrected_q;
     end
   end
 
@@ -195,17 +278,54 @@ module blm_rebuild_release
       .rebuild_banks_meta       (rebuild_release_record_here),
       .rebuild_banks_meta_ts    (track_flit.ts),
       .rebuild_banks_meta_status(track_flit.status),
-      .rebuild_banks_read       (release_read),
-      .rebuild_banks_read_meta  (meta_read),
-      .rebuild_banks_read_slot  (release_read_slot),
-      .rebuild_banks_read_idx   (release_read_idx),
+      .rebuild_banks_read       (beat_read),
+      .rebuild_banks_read_slot  (release_slot_q),
+      .rebuild_banks_read_idx   (release_idx_q),
+      .rebuild_banks_meta_read  (meta_read),
+      .rebuild_banks_meta_slot  (meta_slot),
       .banks_rebuild_free       (read_free),
-      .banks_rebuild_grant      (release_grant),
+      .banks_rebuild_grant      (beat_granted),
+      .banks_rebuild_meta_grant (meta_grant),
       .banks_rebuild_data       (banks_data),
       .banks_rebuild_read_ts    (read_ts),
       .banks_rebuild_read_status(read_status),
       .banks_rebuild_meta_ts    (record_ts)
   );
+
+  // Take the order time of the beat read this cycle, of a realign marker, or of a run's marker at
+  // the run's first step: its base time, raised to the order time of the item before it. A base
+  // below zero near reset counts as zero. The candidate is chosen from flops alone, because beats
+  // and markers never meet, to keep the late grant off the adder.
+  always_comb begin
+    if (ts_load_q && !ts_ahead_q) begin
+      beat_ts = read_ts;
+    end else if (switch_q) begin
+      beat_ts = next_ts_q;
+    end else begin
+      beat_ts = release_ts_q;
+    end
+  end
+
+  assign item_time = release_active_q ? beat_ts : rebuild_release_gap_time;
+  assign item_lead = release_active_q ? 3'(6) - {release_idx_q, 1'b0} : 3'(GapLead);
+
+  // Keep the previous order time unless the item's time passes it by more than the lead. The one
+  // subtraction then decides, and the base is formed beside it. A kept order time also covers a
+  // time below the lead near reset.
+  assign item_ahead = {1'b0, item_time} - {1'b0, ot_q};
+  assign item_kept = item_ahead[TsW] || (item_ahead[TsW-1:3] == '0 && item_ahead[2:0] <= item_lead);
+  assign item_base = item_time - TsW'(item_lead);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ot_q <= '0;
+    end else if (flush) begin
+      ot_q <= '0;
+    end else if ((beat_grant || rebuild_release_run_open ||
+                  (rebuild_release_gap_emit && !rebuild_release_emit_run)) && !item_kept) begin
+      ot_q <= item_base;
+    end
+  end
 
   // Register stream control
   always_ff @(posedge clk or negedge rst_n) begin
@@ -257,26 +377,30 @@ module blm_rebuild_release
           reason: out_reason_q,
           status: (out_valid_q && !gap_shown && release_corrected_q) ? FLIT_CORRECTED : FLIT_CLEAN,
           ts: stream_ts,
+          ot: out_valid_q ? ot_q : '0,
           data: banks_data
       };
 
-  // Only the record's arrival time and status are stored here
+  // Only the record's arrival time and status are stored here, and the grant is formed here too
   logic unused_record;
-  assign unused_record = ^{crc_down_beat.valid, crc_down_beat.dir, track_flit.valid, track_flit.dir, track_flit.seq_class, track_flit.seed,
+  assign unused_record = ^{beat_granted, crc_down_beat.valid, crc_down_beat.dir, track_flit.valid, track_flit.dir, track_flit.seq_class, track_flit.seed,
                            track_flit.unsent, track_flit.signature, track_flit.hdr};
 
   // Drive the outputs
   assign release_rebuild_look_tag = look_tag;
   assign release_rebuild_look_hit = look_hit;
-  assign release_rebuild_look_slot = look_slot_q;
+  assign release_rebuild_waiting = check_q || look_valid_q;
   assign release_rebuild_active = release_active_q;
   assign release_rebuild_slot = release_slot_q;
   assign release_rebuild_orphan = release_orphan_q;
   assign release_rebuild_start = release_start;
+  assign release_rebuild_start_slot = start_slot;
+  assign release_rebuild_start_seq = release_switch ? rebuild_release_expect + 1'b1 : rebuild_release_expect;
   assign release_rebuild_done = release_done;
   assign release_rebuild_advance = release_advance;
   assign release_rebuild_grant = beat_grant;
   assign release_rebuild_record_ts = record_ts;
+  assign release_rebuild_ot = ot_q;
   assign release_rebuild_gap_shown = gap_shown;
   assign release_rebuild_out_seq = out_seq_q;
   assign release_rebuild_out_count = out_count_q;

@@ -21,6 +21,7 @@ module blm_stream_rebuild
     output stream_t                    rebuild_host_stream,
     output rebuild_stat_t              rebuild_regs_stat,
     output event_t                     rebuild_event,
+    output ts_t                        rebuild_frame_bound,
     output ts_t                        rebuild_check_mark
 );
 
@@ -38,8 +39,6 @@ module blm_stream_rebuild
   localparam int unsigned DropW = HeldW + 1;
   localparam int unsigned RunW = SeqW + 1;
   localparam int unsigned CountW = 8;
-  localparam int unsigned MarkW = 32;
-  localparam int unsigned WaitW = $clog2(RebuildMarkLag + 1);
 
   if (MapEntries > SeqSpace / 2) begin : g_bad_map
     $error("blm_stream_rebuild: %0d tags do not fit half the sequence space", MapEntries);
@@ -48,8 +47,6 @@ module blm_stream_rebuild
   typedef logic [SlotW-1:0] slot_id_t;
   typedef logic [TagW-1:0] tag_t;
   typedef logic [LateW-1:0] late_index_t;
-  typedef logic [MarkW-1:0] mark_t;
-  typedef logic [WaitW-1:0] wait_t;
 
   logic beat_here;
   logic beat_first;
@@ -94,7 +91,7 @@ module blm_stream_rebuild
   logic nak_covers;
   seq_t ovf_seq_q;
   logic ovf_active;
-  logic ack_valid_q;
+  logic scan_ack_valid_q;
   logic nak_valid_q;
   logic nak_goback_q;
   seq_t nak_seq_q;
@@ -112,11 +109,13 @@ module blm_stream_rebuild
   seq_t realign_seq_q;
   tag_t look_tag;
   logic look_hit;
-  slot_id_t look_slot_q;
+  logic release_waiting;
   logic release_active_q;
   slot_id_t release_slot_q;
   logic release_orphan_q;
   logic release_start;
+  slot_id_t release_start_slot;
+  seq_t release_start_seq;
   logic release_done;
   logic release_advance;
   logic release_grant;
@@ -162,26 +161,28 @@ module blm_stream_rebuild
   logic [CountW-1:0] gap_count;
   rebuild_stat_t stat_d;
   rebuild_stat_t stat_q;
-  logic epoch_entry;
-  logic epoch_switch;
-  logic [HoldSlots-1:0] old_slots_q;
-  logic [HoldSlots-1:0] old_slots_left;
-  logic old_valid_q;
-  wait_t old_wait_q;
-  wait_t old_wait_next;
-  logic old_passed;
-  logic new_valid_q;
-  wait_t new_wait_q;
-  wait_t new_wait_next;
-  logic new_passed;
-  mark_t new_ts_q;
-  wait_t entry_wait;
-  mark_t now_lagged;
-  mark_t mark_bound;
-  mark_t mark_q;
-  logic lag_passed_q;
-  logic mark_borrow;
-  logic [TsW-MarkW-1:0] mark_upper;
+  logic ack_here;
+  seq_t ack_ahead;
+  seq_t ack_new_ahead;
+  seq_t ack_new_later;
+  logic ack_taken;
+  logic ack_active;
+  logic ack_valid_q;
+  seq_t ack_seq_q;
+  ts_t ack_base_q;
+  ts_t ovf_base_q;
+  ts_t realign_base_q;
+  ts_t gap_time;
+  logic run_open_q;
+  ts_t release_ot;
+  logic order_idle;
+  localparam int unsigned FloorHalfW = TsW / 2;
+  localparam logic [FloorHalfW-1:0] FloorLowBeforeWrap = {{(FloorHalfW - 1) {1'b1}}, 1'b0};
+  logic order_floor_run;
+  logic order_floor_carry_q;
+  ts_t  order_floor_q;
+  ts_t  bound_least;
+  ts_t  bound_q;
   logic park_in_reach;
   logic duplicate;
 
@@ -296,7 +297,7 @@ module blm_stream_rebuild
       .scan_rebuild_nak_covers     (nak_covers),
       .scan_rebuild_ovf_seq        (ovf_seq_q),
       .scan_rebuild_ovf_active     (ovf_active),
-      .scan_rebuild_ack_valid      (ack_valid_q),
+      .scan_rebuild_ack_valid      (scan_ack_valid_q),
       .scan_rebuild_nak_valid      (nak_valid_q),
       .scan_rebuild_nak_goback     (nak_goback_q),
       .scan_rebuild_nak_seq        (nak_seq_q),
@@ -351,18 +352,25 @@ module blm_stream_rebuild
       .rebuild_release_run_length     (run_length),
       .rebuild_release_run_reason     (scan_reason_q),
       .rebuild_release_realign_seq    (realign_seq_q),
+      .rebuild_release_gap_time       (gap_time),
+      .rebuild_release_run_open       (run_open_q),
+      .rebuild_release_expect_move    (expect_en),
+      .rebuild_release_bind           (bind_en),
       .release_rebuild_look_tag       (look_tag),
       .release_rebuild_look_hit       (look_hit),
-      .release_rebuild_look_slot      (look_slot_q),
+      .release_rebuild_waiting        (release_waiting),
       .release_rebuild_active         (release_active_q),
       .release_rebuild_slot           (release_slot_q),
       .release_rebuild_orphan         (release_orphan_q),
       .release_rebuild_start          (release_start),
+      .release_rebuild_start_slot     (release_start_slot),
+      .release_rebuild_start_seq      (release_start_seq),
       .release_rebuild_done           (release_done),
       .release_rebuild_advance        (release_advance),
       .release_rebuild_grant          (release_grant),
       .release_rebuild_record_ts      (record_ts),
       .rebuild_host_stream            (rebuild_host_stream),
+      .release_rebuild_ot             (release_ot),
       .release_rebuild_gap_shown      (gap_shown),
       .release_rebuild_out_seq        (out_seq_q),
       .release_rebuild_out_count      (out_count_q),
@@ -430,28 +438,28 @@ module blm_stream_rebuild
 
   // Slot table
   blm_hold_slots u_slots (
-      .clk                         (clk),
-      .rst_n                       (rst_n),
-      .flush                       (flush),
-      .rebuild_slots_take          (alloc),
-      .rebuild_slots_decide_slot   (bind_slot),
-      .rebuild_slots_hold          (flit_stores),
-      .rebuild_slots_bind          (bind_en),
-      .rebuild_slots_free          (flit_frees || park_frees),
-      .rebuild_slots_tag           (port_tag),
-      .rebuild_slots_release_slot  (release_slot_q),
-      .rebuild_slots_releasing     (release_active_q),
-      .rebuild_slots_released      (release_done),
-      .rebuild_slots_realign       (realign_now),
-      .rebuild_slots_head_busy     (head_has_slot),
-      .rebuild_slots_next_slot     (next_slot),
-      .rebuild_slots_next_busy     (queue_count_q == 2'd2 && queue_has_slot_q[1]),
-      .slots_rebuild_spare_valid   (spare_valid),
-      .slots_rebuild_spare_slot    (spare_slot),
-      .slots_rebuild_match         (port_match),
-      .slots_rebuild_match_slot    (port_slot),
-      .slots_rebuild_bound         (slot_bound),
-      .slots_rebuild_tags          (slot_tag)
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .flush                     (flush),
+      .rebuild_slots_take        (alloc),
+      .rebuild_slots_decide_slot (bind_slot),
+      .rebuild_slots_hold        (flit_stores),
+      .rebuild_slots_bind        (bind_en),
+      .rebuild_slots_free        (flit_frees || park_frees),
+      .rebuild_slots_tag         (port_tag),
+      .rebuild_slots_release_slot(release_slot_q),
+      .rebuild_slots_releasing   (release_active_q),
+      .rebuild_slots_released    (release_done),
+      .rebuild_slots_realign     (realign_now),
+      .rebuild_slots_head_busy   (head_has_slot),
+      .rebuild_slots_next_slot   (next_slot),
+      .rebuild_slots_next_busy   (queue_count_q == 2'd2 && queue_has_slot_q[1]),
+      .slots_rebuild_spare_valid (spare_valid),
+      .slots_rebuild_spare_slot  (spare_slot),
+      .slots_rebuild_match       (port_match),
+      .slots_rebuild_match_slot  (port_slot),
+      .slots_rebuild_bound       (slot_bound),
+      .slots_rebuild_tags        (slot_tag)
   );
 
   // Count held slots, taking each cycle's changes a cycle late to keep them off the decision path
@@ -595,93 +603,108 @@ module blm_stream_rebuild
 
   assign rebuild_regs_stat = stat_q;
 
-  // Split the flits not yet released into an older and a newer epoch. Flits are stored in arrival
-  // order, so the first flit that enters an epoch bounds the arrival time of all of it. The older
-  // epoch ends once its last slot is freed and nothing is parked or being released, and the newer
-  // one then takes its place, so the mark moves on under steady traffic and stays put behind a
-  // held flit.
-  assign epoch_entry = flit_stores || park_push;
-  assign old_slots_left = old_slots_q & slot_bound;
-  assign epoch_switch = (old_slots_left == '0) && (park_count_q == '0) && !release_active_q;
-
-  // Count down per epoch the cycles until now minus the lag passes the epoch's bound. A flit is
-  // decided fewer than RebuildMarkLag cycles after its arrival and now steps once a cycle, so a
-  // count starts between 1 and RebuildMarkLag and the bound never needs a full comparison.
-  assign entry_wait = record_ts[WaitW-1:0] - now[WaitW-1:0] + WaitW'(RebuildMarkLag);
-  assign old_wait_next = old_wait_q - WaitW'(old_wait_q != '0);
-  assign new_wait_next = new_wait_q - WaitW'(new_wait_q != '0);
+  // Follow the far end's ack as the scanner does, and keep the arrival time of the ack that first
+  // passed E. Gaps that later acks add before E reaches it take that earlier time, which never
+  // orders a gap after the transactions of a flit that acknowledges it.
+  assign ack_here = track_ack.valid && (track_ack.dir == Dir) && track_rebuild_known[Dir];
+  assign ack_ahead = seq_diff(ack_seq_q, expect_q);
+  assign ack_new_ahead = seq_diff(track_ack.ack, expect_q);
+  assign ack_new_later = seq_diff(track_ack.ack, ack_seq_q);
+  assign ack_active = ack_valid_q && !ack_ahead[SeqW-1];
+  assign ack_taken = ack_here && seeded_q && !ack_new_ahead[SeqW-1] &&
+      (!ack_active || !ack_new_later[SeqW-1]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      old_slots_q <= '0;
-      old_valid_q <= 1'b0;
-      old_wait_q  <= '0;
-      new_valid_q <= 1'b0;
-      new_wait_q  <= '0;
-      new_ts_q    <= '0;
-    end else if (flush) begin
-      old_slots_q <= '0;
-      old_valid_q <= 1'b0;
-      new_valid_q <= 1'b0;
-    end else if (epoch_switch) begin
-      old_slots_q <= slot_bound;
-      old_valid_q <= new_valid_q;
-      old_wait_q  <= new_wait_next;
-      new_valid_q <= epoch_entry;
-      new_wait_q  <= entry_wait;
-      new_ts_q    <= record_ts[MarkW-1:0];
+      ack_valid_q <= 1'b0;
+      ack_seq_q   <= '0;
+      ack_base_q  <= '0;
+    end else if (flush || seed_now || realign_now) begin
+      ack_valid_q <= 1'b0;
+    end else if (ack_taken) begin
+      ack_valid_q <= 1'b1;
+      ack_seq_q   <= track_ack.ack;
+      if (!ack_active) begin
+        ack_base_q <= track_ack.ts;
+      end
+    end else if (!ack_active) begin
+      ack_valid_q <= 1'b0;
+    end
+  end
+
+  // Keep the times that decide overflow and realign markers, each from the first decision while
+  // its target is pending. A run takes its time in the cycle after its first step, since nothing
+  // else is shown before its marker and the marker is shown two cycles after that step at the
+  // earliest.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ovf_base_q     <= '0;
+      realign_base_q <= '0;
     end else begin
-      old_slots_q <= old_slots_left;
-      old_wait_q  <= old_wait_next;
-      if (epoch_entry && !new_valid_q) begin
-        new_valid_q <= 1'b1;
-        new_wait_q  <= entry_wait;
-        new_ts_q    <= record_ts[MarkW-1:0];
-      end else begin
-        new_wait_q <= new_wait_next;
+      if (ovf_update && !ovf_active) begin
+        ovf_base_q <= record_ts;
+      end
+      if (realign_now && !realign_pending_q) begin
+        realign_base_q <= track_ack.ts;
       end
     end
   end
 
-  // Follow now minus the lag until the oldest epoch's bound is passed, then keep the mark, which
-  // then equals that bound. At a switch the newer epoch takes over at once, because the older one
-  // has nothing left. The mark stays 0 until now passes the lag.
-  assign now_lagged = now[MarkW-1:0] - MarkW'(RebuildMarkLag);
-  assign old_passed = old_valid_q && (old_wait_q == '0);
-  assign new_passed = new_valid_q && (new_wait_q == '0);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_open_q <= 1'b0;
+    end else begin
+      run_open_q <= scan_step && !scan_active_q && !flush;
+    end
+  end
 
   always_comb begin
-    if (epoch_switch) begin
-      mark_bound = new_passed ? new_ts_q : now_lagged;
-    end else if (old_valid_q ? old_passed : new_passed) begin
-      mark_bound = mark_q;
+    if (realign_pending_q) begin
+      gap_time = realign_base_q;
+    end else if (scan_reason_q == GAP_LOST) begin
+      gap_time = ack_base_q;
     end else begin
-      mark_bound = now_lagged;
+      gap_time = ovf_base_q;
+    end
+  end
+
+  // Bound the order time of every item still to come. With nothing releasable or pending, any
+  // later item is decided from a flit that arrived at most OrderLag - 7 cycles ago, so the bound
+  // follows now minus OrderLag. Otherwise it keeps its value until the stream passes it.
+  assign order_idle = !release_waiting && !release_active_q && !scan_active_q && !realign_pending_q &&
+      !ack_valid_q && !ovf_active && (park_count_q == '0);
+  assign bound_least = order_idle ? order_floor_q : bound_q;
+
+  // Count now minus OrderLag in a counter of its own that starts once now reaches the lag. The upper
+  // half steps on a carry flagged one cycle early, so no full-width adder sits in one cycle. The
+  // count never runs ahead of now minus OrderLag, because now steps at most once a cycle.
+  assign order_floor_run = now >= TsW'(OrderLag);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_floor_q <= '0;
+      order_floor_carry_q <= 1'b0;
+    end else if (order_floor_run) begin
+      order_floor_q[FloorHalfW-1:0] <= order_floor_q[FloorHalfW-1:0] + FloorHalfW'(1);
+      order_floor_carry_q <= order_floor_q[FloorHalfW-1:0] == FloorLowBeforeWrap;
+      if (order_floor_carry_q) begin
+        order_floor_q[TsW-1:FloorHalfW] <= order_floor_q[TsW-1:FloorHalfW] + (TsW - FloorHalfW)'(1);
+      end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lag_passed_q <= 1'b0;
-    end else if (now[MarkW-1:0] >= MarkW'(RebuildMarkLag - 1)) begin
-      lag_passed_q <= 1'b1;
+      bound_q <= '0;
+    end else if (flush) begin
+      bound_q <= '0;
+    end else begin
+      bound_q <= (release_ot > bound_least) ? release_ot : bound_least;
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mark_q <= '0;
-    end else if (lag_passed_q) begin
-      mark_q <= mark_bound;
-    end
-  end
-
-  // Extend the mark to a full timestamp from the upper half of now. While the mark is less than
-  // 2^31 cycles old, the lower half of now has wrapped since the mark exactly when the top bits
-  // differ this way.
-  assign mark_borrow = mark_q[MarkW-1] && !now[MarkW-1];
-  assign mark_upper = now[TsW-1:MarkW] - (TsW - MarkW)'(mark_borrow);
-  assign rebuild_check_mark = {mark_upper, mark_q};
+  assign rebuild_frame_bound = bound_q;
+  assign rebuild_check_mark  = bound_q;
 
   // The configuration port keeps every unit on one interface, and the rebuilder uses none of it
   logic unused_inputs;

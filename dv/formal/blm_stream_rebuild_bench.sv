@@ -25,6 +25,7 @@ module blm_stream_rebuild_bench
   track_flit_t                track_flit_timed;
   ts_t                        track_age;
   ack_t                       track_ack;
+  ack_t                       track_ack_timed;
   logic          [NumDir-1:0] track_rebuild_known;
   seq_t          [NumDir-1:0] track_rebuild_highest;
   logic          [NumDir-1:0] track_rebuild_place;
@@ -32,6 +33,7 @@ module blm_stream_rebuild_bench
   ts_t                        now_q;
   rebuild_stat_t              rebuild_regs_stat;
   event_t                     rebuild_event;
+  ts_t                        rebuild_frame_bound;
   ts_t                        rebuild_check_mark;
 
   assign flush = choose.flush;
@@ -78,12 +80,15 @@ module blm_stream_rebuild_bench
     end
   end
 
-  // Date each record 24 cycles back. Arrival times must rise in flit order, as they do at the top.
-  assign track_age = TsW'(24);
+  // Date each record and its ack 19 cycles back, as the top level's pipeline does. Arrival times
+  // must rise in flit order, as they do at the top.
+  assign track_age = TsW'(19);
 
   always_comb begin
     track_flit_timed = track_flit;
     track_flit_timed.ts = (now_q > track_age) ? now_q - track_age : '0;
+    track_ack_timed = track_ack;
+    track_ack_timed.ts = track_flit_timed.ts;
   end
 
   blm_stream_rebuild #(
@@ -96,7 +101,7 @@ module blm_stream_rebuild_bench
       .now                  (now_q),
       .crc_down_beat        (crc_down_beat),
       .track_flit           (track_flit_timed),
-      .track_ack            (track_ack),
+      .track_ack            (track_ack_timed),
       .track_rebuild_known  (track_rebuild_known),
       .track_rebuild_highest(track_rebuild_highest),
       .track_rebuild_place  (track_rebuild_place),
@@ -105,6 +110,7 @@ module blm_stream_rebuild_bench
       .rebuild_host_stream  (rebuild_host_stream),
       .rebuild_regs_stat    (rebuild_regs_stat),
       .rebuild_event        (rebuild_event),
+      .rebuild_frame_bound  (rebuild_frame_bound),
       .rebuild_check_mark   (rebuild_check_mark)
   );
 

@@ -70,8 +70,9 @@ module blm_stream_rebuild_assert
     input logic                                   release_active_q,
     input logic                                   release_orphan_q,
     input logic        [    SlotW-1:0]            release_slot_q,
-    input logic        [    SlotW-1:0]            look_slot_q,
     input logic                                   release_start,
+    input logic        [    SlotW-1:0]            release_start_slot,
+    input seq_t                                   release_start_seq,
     input logic                                   release_done,
     input logic                                   release_advance,
     input logic                                   release_grant,
@@ -89,18 +90,16 @@ module blm_stream_rebuild_assert
     input track_flit_t                            track_flit,
     input ts_t                                    record_ts,
     input logic                                   ack_valid_q,
+    input logic                                   scan_ack_valid_q,
     input logic                                   nak_valid_q,
     input logic                                   nak_goback_q,
     input seq_t                                   nak_seq_q,
     input seq_t                                   nak_end_q,
     input ts_t                                    now,
-    input ts_t                                    rebuild_check_mark,
+    input ts_t                                    rebuild_frame_bound,
     input seq_t                                   place_target,
     input logic                                   expect_queued,
-    input gap_reason_e                            scan_reason_q,
-    input logic                                   epoch_entry,
-    input logic                                   epoch_switch,
-    input logic                                   lag_passed_q
+    input gap_reason_e                            scan_reason_q
 );
 
   typedef enum logic [1:0] {
@@ -111,21 +110,25 @@ module blm_stream_rebuild_assert
   } shadow_e;
 
   // Follow every slot from the unit's own transfer signals
-  shadow_e   shadow_q          [SlotGroups*8];
+  shadow_e   shadow_q           [SlotGroups*8];
   int        shadow_free;
   int        shadow_held;
   int        queued_slots;
   logic      tags_unique;
   logic      bound_owned;
   beat_idx_t stream_last_idx_q;
-  ts_t       shadow_ts_q       [SlotGroups*8];
-  logic      mark_below_held;
-  logic      model_old_valid_q;
-  ts_t       model_old_ts_q;
-  logic      model_new_valid_q;
-  ts_t       model_new_ts_q;
-  ts_t       model_mark_q;
-  ts_t       model_mark_bound;
+  ts_t       bound_most_q;
+  ts_t       bound_most;
+  logic      stream_seen_q;
+  ts_t       stream_ot_q;
+  ts_t       beat_base;
+  ts_t       decide_lag;
+  ts_t       ack_lag;
+  ts_t       decide_lag_most_q;
+  ts_t       decide_lag_least_q;
+  ts_t       ack_lag_most_q;
+  int        drain_flits_q;
+  int        drain_cycles_q;
 
   function automatic int slot_number(input logic [SlotW-1:0] slot);
     return int'(slot);
@@ -152,8 +155,8 @@ module blm_stream_rebuild_assert
       if (flit_stores) shadow_q[slot_number(head_slot)] <= SHADOW_HELD;
       if (flit_frees) shadow_q[slot_number(head_slot)] <= SHADOW_FREE;
       if (park_frees) shadow_q[slot_number(park_slot_q[0])] <= SHADOW_FREE;
-      if (release_start) shadow_q[slot_number(look_slot_q)] <= SHADOW_RELEASING;
       if (release_done) shadow_q[slot_number(release_slot_q)] <= SHADOW_FREE;
+      if (release_start) shadow_q[slot_number(release_start_slot)] <= SHADOW_RELEASING;
     end
   end
 
@@ -190,59 +193,62 @@ module blm_stream_rebuild_assert
     end
   end
 
-  // Keep the arrival time of every stored flit and compare the mark with all that are not released
-  always_ff @(posedge clk) begin
-    if (flit_stores) shadow_ts_q[slot_number(head_slot)] <= record_ts;
-  end
+  // Keep the highest bound since the last flush and the order time of the last item shown
+  assign bound_most = (rebuild_frame_bound > bound_most_q) ? rebuild_frame_bound : bound_most_q;
 
-  always_comb begin
-    mark_below_held = 1'b1;
-    for (int index = 0; index < HoldSlots; index++) begin
-      if ((shadow_q[slot_of_index(
-              index
-          )] inside {SHADOW_HELD, SHADOW_RELEASING}) &&
-              rebuild_check_mark > shadow_ts_q[slot_of_index(
-              index
-          )]) begin
-        mark_below_held = 1'b0;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bound_most_q  <= '0;
+      stream_seen_q <= 1'b0;
+      stream_ot_q   <= '0;
+    end else if (flush) begin
+      bound_most_q  <= '0;
+      stream_seen_q <= 1'b0;
+    end else begin
+      bound_most_q <= bound_most;
+      if (rebuild_host_stream.valid) begin
+        stream_seen_q <= 1'b1;
+        stream_ot_q   <= rebuild_host_stream.ot;
       end
     end
   end
 
-  // Model the mark with full timestamps and two comparisons, from the same epochs
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      model_old_valid_q <= 1'b0;
-      model_new_valid_q <= 1'b0;
-      model_old_ts_q    <= '0;
-      model_new_ts_q    <= '0;
-    end else if (flush) begin
-      model_old_valid_q <= 1'b0;
-      model_new_valid_q <= 1'b0;
-    end else if (epoch_switch) begin
-      model_old_valid_q <= model_new_valid_q;
-      model_old_ts_q    <= model_new_ts_q;
-      model_new_valid_q <= epoch_entry;
-      model_new_ts_q    <= record_ts;
-    end else if (epoch_entry && !model_new_valid_q) begin
-      model_new_valid_q <= 1'b1;
-      model_new_ts_q    <= record_ts;
-    end
-  end
+  assign beat_base = (rebuild_host_stream.ts >= 6) ?
+      rebuild_host_stream.ts - 6 + 2 * TsW'(rebuild_host_stream.idx) : '0;
 
-  always_comb begin
-    model_mark_bound = now - TsW'(RebuildMarkLag);
-    if (model_new_valid_q && model_new_ts_q < model_mark_bound) model_mark_bound = model_new_ts_q;
-    if (model_old_valid_q && model_old_ts_q < model_mark_bound) model_mark_bound = model_old_ts_q;
-  end
+  // Measure the age of each decision and of each routed ack, and the pace of back-to-back releases
+  assign decide_lag = now - record_ts;
+  assign ack_lag = now - track_ack.ts;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      model_mark_q <= '0;
-    end else if (lag_passed_q) begin
-      model_mark_q <= model_mark_bound;
+      decide_lag_most_q <= '0;
+      decide_lag_least_q <= '1;
+      ack_lag_most_q <= '0;
+      drain_flits_q <= 0;
+      drain_cycles_q <= 0;
+    end else begin
+      if (record_s2_q && decide_lag > decide_lag_most_q) decide_lag_most_q <= decide_lag;
+      if (record_s2_q && decide_lag < decide_lag_least_q) decide_lag_least_q <= decide_lag;
+      if (track_ack.valid && track_ack.dir == Dir && ack_lag > ack_lag_most_q) begin
+        ack_lag_most_q <= ack_lag;
+      end
+      if (release_start && release_done) begin
+        drain_flits_q <= drain_flits_q + 1;
+      end
+      if (release_active_q) begin
+        drain_cycles_q <= drain_cycles_q + 1;
+      end
     end
   end
+
+`ifndef SYNTHESIS
+  final begin
+    $display(
+        "blm_stream_rebuild_assert: direction %0d: decisions %0d to %0d cycles after arrival, acks at most %0d, %0d flits released right behind the flit before",
+        Dir, decide_lag_least_q, decide_lag_most_q, ack_lag_most_q, drain_flits_q);
+  end
+`endif
 
   // Remember the last beat index, which a flush or reset may cut short
   always_ff @(posedge clk or negedge rst_n) begin
@@ -271,7 +277,7 @@ module blm_stream_rebuild_assert
       head_slot
   )] == SHADOW_ARRIVING);
   a_start_held :
-  assert property (release_start |-> shadow_q[slot_number(look_slot_q)] == SHADOW_HELD);
+  assert property (release_start |-> shadow_q[slot_number(release_start_slot)] == SHADOW_HELD);
   a_done_releasing :
   assert property (release_done |-> shadow_q[slot_number(release_slot_q)] == SHADOW_RELEASING);
   a_park_free_held :
@@ -349,10 +355,13 @@ module blm_stream_rebuild_assert
   // A release reads the slot bound to E and ends by unbinding it
   a_start_bound :
   assert property (release_start |-> slot_bound[slot_index(
-      look_slot_q
+      release_start_slot
   )] && slot_tag[slot_index(
-      look_slot_q
-  )] == expect_q[TagW-1:0]);
+      release_start_slot
+  )] == release_start_seq[TagW-1:0]);
+  a_start_next :
+  assert property (release_start && release_active_q |-> release_done &&
+                   release_start_seq == expect_q + 1'b1);
   a_done_bound :
   assert property (release_advance |-> slot_bound[slot_index(
       release_slot_q
@@ -436,23 +445,43 @@ module blm_stream_rebuild_assert
   assert property (rebuild_event.valid |-> rebuild_event.code inside
                    {EV_GAP_LOST, EV_GAP_OVERFLOW, EV_GAP_REALIGN, EV_LATE_REPLAY});
 
-  // The check mark stays below the lag and below every flit not yet released. A flit still ahead
-  // of its decision is younger than the lag.
-  a_mark_lag :
-  assert property (now >= TsW'(RebuildMarkLag) |-> rebuild_check_mark <= now - TsW'(RebuildMarkLag));
-  a_mark_held :
-  assert property (!flush |-> mark_below_held);
-  a_mark_pipeline :
-  assert property (record_s2_q |-> now - record_ts < TsW'(RebuildMarkLag));
+  // Order times never fall within the stream, start at the item's base time, and never fall below
+  // a bound given in the same cycle or before. The bound never falls and passes the last item.
+  a_ot_rises :
+  assert property (rebuild_host_stream.valid && stream_seen_q |-> rebuild_host_stream.ot >= stream_ot_q);
+  a_ot_base :
+  assert property (rebuild_host_stream.valid && rebuild_host_stream.kind == STREAM_FLIT |->
+                   rebuild_host_stream.ot >= beat_base);
+  a_ot_above_bound :
+  assert property (rebuild_host_stream.valid |-> rebuild_host_stream.ot >= bound_most);
+  a_bound_rises :
+  assert property ($past(
+      rst_n
+  ) && !$past(
+      flush
+  ) |-> rebuild_frame_bound >= $past(
+      rebuild_frame_bound
+  ));
+  a_bound_passes_item :
+  assert property ($past(
+      rst_n
+  ) && $past(
+      rebuild_host_stream.valid
+  ) && !$past(
+      flush
+  ) |-> rebuild_frame_bound >= $past(
+      rebuild_host_stream.ot
+  ));
 
-  // The mark counts cycles, so now must step once a cycle. It equals the model's mark, except in
-  // the cycle after an epoch switch, where it may already take the newer epoch's bound.
-  a_now_steps :
-  assert property ($past(rst_n) |-> now == $past(now) + 1'b1);
-  a_mark_model :
-  assert property ($past(rst_n) && !$past(epoch_switch) |-> rebuild_check_mark == model_mark_q);
-  a_mark_model_switch :
-  assert property ($past(rst_n) && $past(epoch_switch) |-> rebuild_check_mark >= model_mark_q);
+  // Every flit is decided, and every routed ack arrives, early enough for the bound's lag
+  a_decide_lag :
+  assert property (record_s2_q |-> decide_lag <= TsW'(OrderLag - 7));
+  a_ack_lag :
+  assert property (track_ack.valid && track_ack.dir == Dir |-> ack_lag <= TsW'(OrderLag - 7));
+
+  // The ack kept here is the scanner's own
+  a_ack_follows_scan :
+  assert property (ack_valid_q == scan_ack_valid_q);
 
   // Interesting cases
   // A lost gap never steps over a copy of E on its way to the decision
@@ -461,8 +490,10 @@ module blm_stream_rebuild_assert
   c_copy_waits :
   cover property (ack_valid_q && expect_queued && !release_active_q && !look_hit);
 
-  c_mark_hold :
-  cover property (rebuild_check_mark < now - TsW'(RebuildMarkLag));
+  c_bound_hold :
+  cover property (now >= TsW'(OrderLag) && rebuild_frame_bound < now - TsW'(OrderLag));
+  c_back_to_back :
+  cover property (release_start && release_done);
   c_park :
   cover property (park_push);
   c_realign_releasing :
