@@ -741,7 +741,31 @@ delivered flit differs from what its transmitter sent.
 
 The rebuilder gives every item of the stream an order time and publishes a
 lower bound on the order times it can still show, as "Order times" and
-"Watermarks" under "Protocol checker" state.
+"Watermarks" under "Protocol checker" state. It drives the framer of its
+direction through these ports:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 14 52
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``rebuild_host_stream``
+     - out
+     - ``stream_t``
+     - The rebuilt stream, also ``lmon_host_stream[d]`` and the framer's
+       ``rebuild_frame_stream``. Driven from flops
+   * - ``rebuild_frame_bound``
+     - out
+     - ``ts_t``
+     - Lower bound on ``ot`` of every item shown in this cycle or later.
+       Driven from a flop, 0 after reset and after a flush
+   * - ``frame_rebuild_ready``
+     - in
+     - 1
+     - The release may read a beat, or show a marker, in this cycle
 
 Release and the framer's ready
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -752,14 +776,25 @@ the release reads a beat from the hold memory, or shows a gap marker, only in
 a cycle in which the ready is high. A beat read in cycle t is shown on the
 stream in cycle t+1.
 
-A release first reads the slot's metadata row, which holds the flit's arrival
-time, and then beats 0 to 3, one beat in a cycle at most. The metadata read
-needs no ready and shows nothing on the stream, so the arrival time is known
-before beat 0 is shown and is carried on every beat of the flit. While the
-flit's last row still waits in the bank's write buffer, the arrival time is
-taken from there. A read that meets a bank write is retried in the next cycle
-that allows it. In this way no header waits for a later beat of its own flit,
-and the framer and the checker have the flit's arrival time with beat 0.
+A release reads the slot's metadata row, which holds the flit's arrival time
+and status, before beat 0, and then beats 0 to 3, one beat in a cycle at most.
+The metadata read needs no ready and shows nothing on the stream, so the
+arrival time is known before beat 0 is shown and is carried on every beat of
+the flit. In this way no header waits for a later beat of its own flit, and
+the framer and the checker have the flit's arrival time and order time with
+beat 0.
+
+The metadata row is read on a port of its own, beside the beat read. While a
+flit's beats go out and the slot of E+1 is held, the release reads the
+metadata of E+1, and beat 0 of E+1 can then be read in the cycle after beat 3
+of E. A run of held flits therefore drains at one beat per cycle, four cycles
+a flit, while the framer's ready stays high. A flit whose metadata was not
+read in time (the bank was written or read by the beat, or the slot of E+1
+was not yet known) starts with its own metadata read after beat 3 of the flit
+before it, one cycle later. While the flit's last row still waits in the
+bank's write buffer, the arrival time is taken from there. A beat or metadata
+read that meets a bank write waits for the next cycle that allows it, and a
+metadata read that meets the beat read's banks waits as well.
 
 The release goes ahead without the ready, at one read per cycle, while the
 rebuilder must make room for arriving flits:
@@ -1133,7 +1168,17 @@ flush counts as order time 0. A flit held behind a missing one therefore
 takes the order time of the replay or the gap marker that frees it, and a
 gap marker lies one cycle before beat 0 of the flit that decided it, unless
 its own stream is already later. Several gap markers that one ``ack`` decides
-share its base time.
+share its base time, and a marker of a run takes the base time of the run's
+first position.
+
+An ``ack`` that arrives while an earlier one is still ahead of E adds the
+gaps up to its own sequence, and those gaps take the base time of the earlier
+``ack``. In the same way, the gaps of a flit beyond the window that arrives
+while an earlier one still waits for E to advance take the earlier flit's base
+time, and a second placement while a realign marker waits changes neither the
+marker nor its base time. An earlier base time can only move a gap ahead of
+the transactions of a flit that acknowledges it. A base time below 0, which
+only the first cycles after reset can give, counts as 0.
 
 The common order of the two directions sorts every item by order time. Items
 of one direction keep their stream order, and of two items of different
@@ -1161,16 +1206,25 @@ has not yet reached the checker.
 
 The rebuilder drives ``rebuild_frame_bound``, a registered lower bound on the
 order time of every item that it shows on the stream in the same cycle or
-later. It never decreases. The bound is at least the order time of the last
-item shown. While the rebuilder has no flit it can release and no gap marker
-to show, every item it can still show has a base time no lower than ``now``
-minus ``OrderLag`` (40 cycles), because a flit is decided fewer than 34
-cycles after its arrival, an ``ack`` reaches the rebuilder of the other
-direction within the same time, and the base time of a marker is the
-arrival time minus 7. The bound then follows ``now`` minus ``OrderLag``.
-While a direction is unaligned, held behind a missing flit or idle, its
-bound therefore follows the clock, and a hold in one direction does not stop
-the other.
+later. It never decreases, except that reset and a flush set it to 0, and
+from the cycle after an item is shown it is at least that item's order time.
+
+The rebuilder is idle when no flit at E is held or being released and nothing
+waits to be shown: no ``ack`` ahead of E, no flit beyond the window, no parked
+flit and no realign marker. Every item that it can still show is then decided
+later, by a flit that is still in the pipeline, and has a base time no lower
+than ``now`` minus ``OrderLag`` (28 cycles). A flit is decided at most 21
+cycles after its arrival (17, and up to 4 more while the shared decoder serves
+the other direction), an ``ack`` reaches the rebuilder of the other direction
+at most 19 cycles after the arrival of its flit, and the base time of a marker
+is the arrival time of the flit that decided it minus 7. While the rebuilder
+is idle, the bound follows ``now`` minus ``OrderLag``. Otherwise it keeps its
+value, or takes the order time of the last item shown when that is higher. An
+``ack`` that waits for a replayed copy in the pipeline keeps the rebuilder
+busy from its arrival, so the wait does not add to ``OrderLag``. While a
+direction is unaligned, held behind a missing flit or idle, its bound
+therefore follows the clock, and a hold in one direction does not stop the
+other.
 
 The framer drives ``frame_check_bound``, the lowest order time of its items
 behind the one at its output, or ``rebuild_frame_bound`` when it holds none
@@ -4157,16 +4211,35 @@ made because a concrete case failed under the plan's rule.
      - A release that waited for the ready kept holding until new flits fell
        outside its window and were declared lost, although the link had
        delivered them.
-   * - The release reads the slot's metadata row before beat 0
+   * - The release reads the slot's metadata row before beat 0, on a port of
+       its own, and reads the next flit's row while the flit before it goes
+       out
      - The checker must not wait for a later beat of a flit before it takes
        the flit's first headers, because a stalled framer holds that beat
        back and the release would wait on itself. Keeping the arrival time of
        40 slots in flops would take 2,560 flops. The extra read needs no ready
-       and shows nothing on the stream, so it costs one bank read per flit and
-       the 64-bit arrival time that the release keeps for the flit's beats.
-       The flit's status is taken from the same row, so the slot table no
-       longer keeps a status bit per slot. In synthesis of the rebuilder
-       alone the two changes together moved it from 6,876 to 6,929 cells.
+       and shows nothing on the stream. The flit's status is taken from the
+       same row, so the slot table no longer keeps a status bit per slot. In
+       synthesis of the rebuilder alone the two changes together moved it
+       from 6,876 to 6,929 cells. With the metadata read between flits, a
+       drain took five cycles a flit. Reading it on a second port beside the
+       beat read, into a second arrival time of 64 bits, brings a drain to
+       four cycles a flit.
+   * - The rebuilder's bound follows ``now`` minus ``OrderLag`` only while the
+       rebuilder is idle, and otherwise holds until the stream passes it
+     - The check mark it replaces bounded the arrival time of every stored
+       flit, with the stored flits split into two epochs and a countdown per
+       epoch. Order times are raised to the item before them, so a held
+       flit's order time comes from the replay or marker that frees it, and
+       only the items decided next need a bound. A busy rebuilder always shows
+       those next, so holding the bound while it is busy is exact enough and
+       needs no record per flit.
+   * - Gaps that a later ``ack`` adds while an earlier one is ahead of E take
+       the earlier ``ack``'s base time
+     - An exact base time for each ``ack`` would need a queue of acks and
+       their times, because acks keep coming while a backlog drains. The
+       earlier time can only order a gap sooner, never after a transaction of
+       the flit that acknowledges it.
    * - The framer holds four items, in its two stages and a skid queue of two
        beats, behind a registered ready
      - The ready reaches the release one cycle after the framer decides it, and
