@@ -128,7 +128,9 @@ module blm_stream_rebuild_assert
   ts_t       decide_lag_least_q;
   ts_t       ack_lag_most_q;
   int        drain_flits_q;
-  int        drain_cycles_q;
+  logic      beat3_shown_q;
+  int        flits_shown_q;
+  int        flits_adjacent_q;
 
   function automatic int slot_number(input logic [SlotW-1:0] slot);
     return int'(slot);
@@ -226,7 +228,9 @@ module blm_stream_rebuild_assert
       decide_lag_least_q <= '1;
       ack_lag_most_q <= '0;
       drain_flits_q <= 0;
-      drain_cycles_q <= 0;
+      beat3_shown_q <= 1'b0;
+      flits_shown_q <= 0;
+      flits_adjacent_q <= 0;
     end else begin
       if (record_s2_q && decide_lag > decide_lag_most_q) decide_lag_most_q <= decide_lag;
       if (record_s2_q && decide_lag < decide_lag_least_q) decide_lag_least_q <= decide_lag;
@@ -236,8 +240,12 @@ module blm_stream_rebuild_assert
       if (release_start && release_done) begin
         drain_flits_q <= drain_flits_q + 1;
       end
-      if (release_active_q) begin
-        drain_cycles_q <= drain_cycles_q + 1;
+      beat3_shown_q <= rebuild_host_stream.valid && rebuild_host_stream.kind == STREAM_FLIT &&
+          rebuild_host_stream.idx == 2'd3;
+      if (rebuild_host_stream.valid && rebuild_host_stream.kind == STREAM_FLIT &&
+          rebuild_host_stream.idx == 2'd0) begin
+        flits_shown_q <= flits_shown_q + 1;
+        if (beat3_shown_q) flits_adjacent_q <= flits_adjacent_q + 1;
       end
     end
   end
@@ -245,8 +253,9 @@ module blm_stream_rebuild_assert
 `ifndef SYNTHESIS
   final begin
     $display(
-        "blm_stream_rebuild_assert: direction %0d: decisions %0d to %0d cycles after arrival, acks at most %0d, %0d flits released right behind the flit before",
-        Dir, decide_lag_least_q, decide_lag_most_q, ack_lag_most_q, drain_flits_q);
+        "blm_stream_rebuild_assert: direction %0d: decisions %0d to %0d cycles after arrival, acks at most %0d, %0d flits started at the end of the flit before, %0d of %0d flits shown with beat 0 right after beat 3 of the flit before",
+        Dir, decide_lag_least_q, decide_lag_most_q, ack_lag_most_q, drain_flits_q,
+        flits_adjacent_q, flits_shown_q);
   end
 `endif
 
