@@ -292,10 +292,10 @@ module blm_rebuild_release
       .banks_rebuild_meta_ts    (record_ts)
   );
 
-  // Take the order time of the beat read this cycle, of a realign marker, or of a run's marker at
-  // the run's first step: its base time, raised to the order time of the item before it. A base
-  // below zero near reset counts as zero. The candidate is chosen from flops alone, because beats
-  // and markers never meet, to keep the late grant off the adder.
+  // Take the order time of the beat read this cycle, of a realign marker, or of a run's marker in
+  // the cycle after the run's first step: its base time, raised to the order time of the item
+  // before it. The candidate is chosen from flops alone, because beats and markers never meet, to
+  // keep the late grant off the subtraction.
   always_comb begin
     if (ts_load_q && !ts_ahead_q) begin
       beat_ts = read_ts;

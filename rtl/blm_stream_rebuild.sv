@@ -39,6 +39,8 @@ module blm_stream_rebuild
   localparam int unsigned DropW = HeldW + 1;
   localparam int unsigned RunW = SeqW + 1;
   localparam int unsigned CountW = 8;
+  localparam int unsigned FloorHalfW = TsW / 2;
+  localparam logic [FloorHalfW-1:0] FloorLowBeforeWrap = {{(FloorHalfW - 1) {1'b1}}, 1'b0};
 
   if (MapEntries > SeqSpace / 2) begin : g_bad_map
     $error("blm_stream_rebuild: %0d tags do not fit half the sequence space", MapEntries);
@@ -176,13 +178,11 @@ module blm_stream_rebuild
   logic run_open_q;
   ts_t release_ot;
   logic order_idle;
-  localparam int unsigned FloorHalfW = TsW / 2;
-  localparam logic [FloorHalfW-1:0] FloorLowBeforeWrap = {{(FloorHalfW - 1) {1'b1}}, 1'b0};
   logic order_floor_run;
   logic order_floor_carry_q;
-  ts_t  order_floor_q;
-  ts_t  bound_least;
-  ts_t  bound_q;
+  ts_t order_floor_q;
+  ts_t bound_least;
+  ts_t bound_q;
   logic park_in_reach;
   logic duplicate;
 
@@ -677,7 +677,7 @@ module blm_stream_rebuild
 
   // Count now minus OrderLag in a counter of its own that starts once now reaches the lag. The upper
   // half steps on a carry flagged one cycle early, so no full-width adder sits in one cycle. The
-  // count never runs ahead of now minus OrderLag, because now steps at most once a cycle.
+  // count equals now minus OrderLag because now steps once every cycle from reset.
   assign order_floor_run = now >= TsW'(OrderLag);
 
   always_ff @(posedge clk or negedge rst_n) begin
