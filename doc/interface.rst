@@ -4224,16 +4224,21 @@ made because a concrete case failed under the plan's rule.
        from 6,876 to 6,929 cells. With the metadata read between flits, a
        drain took five cycles a flit. Reading it on a second port beside the
        beat read, into a second arrival time of 64 bits, brings a drain to
-       four cycles a flit.
+       four cycles a flit for about 680 cells (``make synth
+       SYNTH_TOP=blm_stream_rebuild SYNTH_HIERARCHY=in_place``).
    * - The rebuilder's bound follows ``now`` minus ``OrderLag`` only while the
        rebuilder is idle, and otherwise holds until the stream passes it
      - The check mark it replaces bounded the arrival time of every stored
        flit, with the stored flits split into two epochs and a countdown per
-       epoch. Order times are raised to the item before them, so a held
-       flit's order time comes from the replay or marker that frees it, and
-       only the items decided next need a bound. A busy rebuilder always shows
-       those next, so holding the bound while it is busy is exact enough and
-       needs no record per flit.
+       epoch, about 490 cells of the rebuilder. Order times are raised to the
+       item before them, so a held flit's order time comes from the replay or
+       marker that frees it, and only the items decided next need a bound.
+       A busy rebuilder shows those items before any later one, so a held
+       bound is never passed and no record per flit is needed. The order
+       times, the three marker times, the bound and its counter of ``now``
+       minus ``OrderLag`` take about 2,470 cells of the rebuilder, most of
+       them in 64-bit registers and comparisons, and the rebuilder alone
+       synthesizes to 9,428 cells.
    * - Gaps that a later ``ack`` adds while an earlier one is ahead of E take
        the earlier ``ack``'s base time
      - An exact base time for each ``ack`` would need a queue of acks and
