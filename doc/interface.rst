@@ -815,7 +815,10 @@ rebuilder must make room for arriving flits:
 Beats and markers released this way may find the framer full. The framer then
 evicts its held output beat, and the checker counts the headers of that beat
 that it has not taken as unchecked (see "Transaction framer" and "Gaps,
-overruns and doubt"). Nothing is lost from the stream itself.
+overruns and doubt"). Nothing is lost from the stream itself. A flit whose
+previous flit ended while the ready was low starts with its own metadata read,
+so a release without the ready runs at five cycles a flit, which leaves a full
+framer more time to give its beats to the checker.
 
 ``lmon_host_stream`` is the stream between the rebuilder and the framer, so
 you see the beats at the pace of the release. While the release waits for the

@@ -333,6 +333,7 @@ module blm_stream_rebuild
       .crc_down_beat                  (crc_down_beat),
       .track_flit                     (track_flit),
       .rebuild_release_go             (release_go),
+      .rebuild_release_ready          (frame_rebuild_ready),
       .rebuild_release_port_busy      (port_busy),
       .rebuild_release_find_hit       (find_hit),
       .rebuild_release_port_slot      (port_slot),
