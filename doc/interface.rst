@@ -4227,7 +4227,7 @@ made because a concrete case failed under the plan's rule.
        from 6,876 to 6,929 cells. With the metadata read between flits, a
        drain took five cycles a flit. Reading it on a second port beside the
        beat read, into a second arrival time of 64 bits, brings a drain to
-       four cycles a flit for about 680 cells (``make synth
+       four cycles a flit for about 320 cells (``make synth
        SYNTH_TOP=blm_stream_rebuild SYNTH_HIERARCHY=in_place``).
    * - The rebuilder's bound follows ``now`` minus ``OrderLag`` only while the
        rebuilder is idle, and otherwise holds until the stream passes it
@@ -4239,9 +4239,9 @@ made because a concrete case failed under the plan's rule.
        A busy rebuilder shows those items before any later one, so a held
        bound is never passed and no record per flit is needed. The order
        times, the three marker times, the bound and its counter of ``now``
-       minus ``OrderLag`` take about 2,470 cells of the rebuilder, most of
+       minus ``OrderLag`` take about 2,100 cells of the rebuilder, most of
        them in 64-bit registers and comparisons, and the rebuilder alone
-       synthesizes to 9,428 cells.
+       synthesizes to 9,009 cells.
    * - Gaps that a later ``ack`` adds while an earlier one is ahead of E take
        the earlier ``ack``'s base time
      - An exact base time for each ``ack`` would need a queue of acks and
