@@ -704,6 +704,7 @@ module blm_stream_rebuild
     end
   end
 
+  // The protocol checker still reads the bound under the name of the mark it replaces
   assign rebuild_frame_bound = bound_q;
   assign rebuild_check_mark  = bound_q;
 
