@@ -493,6 +493,6 @@ module blm_link_track
   logic unused_inputs;
   assign unused_inputs = ^{now[TsW-1:SinceW], cfg.enable, cfg.uncorrectable_limit,
                            align_track_status, cfg_check.nak_timeout, cfg_check.cpl_tick,
-                           cfg_check.credit_en, cfg_check.tag_en};
+                           cfg_check.credit_en, cfg_check.tag_en, cfg_check.credit_pool};
 
 endmodule

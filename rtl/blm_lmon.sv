@@ -90,7 +90,7 @@ module blm_lmon
   stream_t        [      NumDir-1:0] rebuild_host_stream;
   rebuild_stat_t  [      NumDir-1:0] rebuild_regs_stat;
   event_t         [      NumDir-1:0] rebuild_event;
-  order_t         [      NumDir-1:0] rebuild_frame_bound;
+  ts_t            [      NumDir-1:0] rebuild_frame_bound;
   order_t         [      NumDir-1:0] frame_check_bound;
 
   frame_beat_t    [      NumDir-1:0] frame_check_beat;

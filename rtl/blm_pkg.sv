@@ -322,7 +322,6 @@ package blm_pkg;
 
   // Lag of the rebuilder's order-time bound behind now while it has nothing to release
   localparam int unsigned OrderLag = 28;
-  localparam int unsigned RebuildMarkLag = 48;
 
   // Internal register bus from the register file to the units that own a register block. The
   // request of a read is the setup phase and the response is due in the access phase.

@@ -21,8 +21,7 @@ module blm_stream_rebuild
     output stream_t                    rebuild_host_stream,
     output rebuild_stat_t              rebuild_regs_stat,
     output event_t                     rebuild_event,
-    output ts_t                        rebuild_frame_bound,
-    output ts_t                        rebuild_check_mark
+    output ts_t                        rebuild_frame_bound
 );
 
   // Sizes
@@ -706,7 +705,6 @@ module blm_stream_rebuild
 
   // The protocol checker still reads the bound under the name of the mark it replaces
   assign rebuild_frame_bound = bound_q;
-  assign rebuild_check_mark  = bound_q;
 
   // The configuration port keeps every unit on one interface, and the rebuilder uses none of it
   logic unused_inputs;

@@ -34,7 +34,6 @@ module blm_stream_rebuild_bench
   rebuild_stat_t              rebuild_regs_stat;
   event_t                     rebuild_event;
   ts_t                        rebuild_frame_bound;
-  ts_t                        rebuild_check_mark;
 
   assign flush = choose.flush;
 
@@ -110,8 +109,7 @@ module blm_stream_rebuild_bench
       .rebuild_host_stream  (rebuild_host_stream),
       .rebuild_regs_stat    (rebuild_regs_stat),
       .rebuild_event        (rebuild_event),
-      .rebuild_frame_bound  (rebuild_frame_bound),
-      .rebuild_check_mark   (rebuild_check_mark)
+      .rebuild_frame_bound  (rebuild_frame_bound)
   );
 
 endmodule
