@@ -186,6 +186,7 @@ class blm_txn_model;
   // header is applied, or once the sweep finds a timeout
   localparam int CheckLag = 8;
   localparam int SweepCycles = 64;
+  localparam int FramerPlaces = 3;
 
   bit debug = $test$plusargs("txn_debug");
 
@@ -515,11 +516,11 @@ class blm_txn_model;
   endfunction
 
   // Follow the framer's output from the cycles in which items reached it (the stream) and left it
-  // (check_frame_take or frame_check_evict). An item is first shown at max(a + 2, L + 1), and the
+  // (check_frame_take or frame_check_evict). An item is first shown at max(a + 1, L + 1), and the
   // ready of cycle t + 1 is high when the items held at the end of cycle t and the ready of cycle t
-  // are at most three. An item that reached the framer while the ready of the cycle before was low
+  // are at most two. An item that reached the framer while the ready of the cycle before was low
   // was released without the ready, which the rebuilder does only to make room, and an eviction
-  // must meet an arrival while the framer holds four.
+  // must meet an arrival while the framer holds three.
   function void time_framer(int d, bit judge);
     int arrived = 0;
     int left = 0;
@@ -536,7 +537,7 @@ class blm_txn_model;
         beat.left_at = leave_cycle[d][b];
         beat.evicted = leave_evict[d][b];
       end
-      beat.first_shown = beat.shown_at + 2 > last_left + 1 ? beat.shown_at + 2 : last_left + 1;
+      beat.first_shown = beat.shown_at + 1 > last_left + 1 ? beat.shown_at + 1 : last_left + 1;
       if (beat.left_at < 0) begin
         // Items behind one that never left were never shown
         for (int k = b + 1; k < beats[d].size(); k++) beats[d][k].first_shown = -1;
@@ -572,9 +573,9 @@ class blm_txn_model;
         end
       end
 
-      // An eviction needs an arrival while four items are held
+      // An eviction needs an arrival while three items are held
       if (left < leave_cycle[d].size() && leave_cycle[d][left] == t && leave_evict[d][left]) begin
-        if (!arrives || arrived - left != 4) begin
+        if (!arrives || arrived - left != FramerPlaces) begin
           order_error($sformatf("dir %0d: frame_check_evict at %0d with %0d items held and %s", d, t, arrived - left,
                                 arrives ? "an arrival" : "no arrival"));
         end
@@ -582,12 +583,12 @@ class blm_txn_model;
       if (arrives) arrived++;
       if (left < leave_cycle[d].size() && leave_cycle[d][left] == t) left++;
       held = arrived - left;
-      if (held > 4) begin
+      if (held > FramerPlaces) begin
         order_error($sformatf("dir %0d: the framer holds %0d items at %0d", d, held, t));
         break;
       end
       ready_before = ready;
-      ready = held + ready <= 3;
+      ready = held + ready <= FramerPlaces - 1;
 
       // Skip idle stretches
       if (held == 0 && ready) begin

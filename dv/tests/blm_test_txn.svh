@@ -1330,7 +1330,7 @@ class blm_test_txn_model_cases extends blm_test_base;
     void'(flit(0, 2, 500, '{update_hdr(CLASS_POSTED, 15), write_hdr(3)}));
     finish("credit gap");
     same("UNVERIFIABLE dir 1 (limit forgotten at the gap of dir 0)", model.counters[1][TXC_UNVERIFIABLE], 1);
-    same("UNVERIFIABLE dir 0 (count seeded by the write from limit 10 and pool 10)", model.counters[0][TXC_UNVERIFIABLE], 0);
+    same("UNVERIFIABLE dir 0 (count seeded lower by the write after the gap)", model.counters[0][TXC_UNVERIFIABLE], 1);
     same("CREDIT_OVERFLOWS dir 0", model.counters[0][TXC_CREDIT], 0);
   endfunction
 

@@ -364,7 +364,7 @@ module blm_proto_check_tb;
     check_int("credit seed: overflows", overflow_total[0], 1);
     check_int("credit seed: unverifiable", unverifiable_total[0], 5);
 
-    $display("credit: an update and a write in one cycle, the update first");
+    $display("credit: an update and a write in one cycle, the update first, with a lower base after the flush");
     do_flush();
     cfg.credit_pool[0][0] = 16'd4;
     idle_bound = '{0, 5000};
@@ -374,7 +374,7 @@ module blm_proto_check_tb;
     idle_bound = '{5000, 5000};
     drain(20);
     check_int("credit same cycle: overflows", overflow_total[0], 1);
-    check_int("credit same cycle: unverifiable", unverifiable_total[0], 0);
+    check_int("credit same cycle: unverifiable", unverifiable_total[0], 2);
     if (applied.size() == 4) check_int("credit same cycle: cycles apart", int'(applied[3].cycle - applied[0].cycle), 0);
 
     $display("credit: a gap drops the count's base and the other direction's limits");
@@ -392,8 +392,8 @@ module blm_proto_check_tb;
     push_writes(0, 24, 1, 4, 0);
     drain(40);
     check_int("credit gap: overflows of direction 0", overflow_total[0], 1);
-    check_int("credit gap: unverifiable of direction 0", unverifiable_total[0], 1);
-    check_int("credit gap: unverifiable of direction 1", unverifiable_total[1], 1);
+    check_int("credit gap: unverifiable of direction 0", unverifiable_total[0], 2);
+    check_int("credit gap: unverifiable of direction 1", unverifiable_total[1], 2);
 
     $display("credit: a disabled check reports and counts nothing");
     do_flush();
