@@ -129,9 +129,19 @@ class blm_env;
     start_cycle = cycle;
   endtask
 
-  // Watch the APB pins for writes that the model must follow
+  // Completion cycle of the last write the model followed
+  longint apb_followed_ts = -1;
+
+  // Watch the APB pins for writes that the model must follow. The driver idles the port at the
+  // falling edge after a transfer completes, and this step may run before it, so the pins can
+  // still show an access that completed at the last rising edge. Such a write is followed only
+  // if its access phase was not seen, and its flush is then in the current cycle.
   function void watch_apb();
+    bit completed;
     if (!(vif.psel && vif.penable && vif.pready === 1'b1 && vif.pwrite)) return;
+    completed = apb.last_ts == now - 1;
+    if (completed && apb_followed_ts == apb.last_ts) return;
+    apb_followed_ts = completed ? now - 1 : now;
     if (vif.paddr[11:2] == RegNakTimeout[11:2] && vif.pslverr === 1'b0) begin
       for (int b = 0; b < 3; b++) begin
         if (vif.pstrb[b]) cfg.nak_timeout[8*b+:8] = vif.pwdata[8*b+:8];
@@ -140,7 +150,7 @@ class blm_env;
     if (vif.paddr[11:2] == RegCheckCtrl[11:2] && vif.pslverr === 1'b0 && vif.pstrb[0]) cfg.seq_en = vif.pwdata[CheckSeqEn];
     if (vif.paddr[11:2] != RegCtrl[11:2] || !vif.pstrb[0]) return;
     if (vif.pwdata[CtrlEnable] != model.enabled) model.set_enable(vif.pwdata[CtrlEnable], now);
-    if (vif.pwdata[CtrlFlush]) flush_at = now + 1;
+    if (vif.pwdata[CtrlFlush]) flush_at = apb_followed_ts + 1;
     if (vif.pwdata[CtrlClearStats]) model.clear_stats();
     if (vif.pwdata[CtrlClearStats]) txn_sb.clear_stats(now);
   endfunction
@@ -183,7 +193,9 @@ class blm_env;
     for (int d = 0; d < NumDir; d++) partners[d].tick(cycle);
 
     // Flush the model in the cycle after the write completes. The DUT ignores that cycle's beats,
-    // so the model does not see them either.
+    // so the model does not see them either. The write is followed first, because the pins may
+    // show it only in the flush cycle itself.
+    if (was_released) watch_apb();
     if (was_released && now == flush_at) begin
       model.flush();
       sb.on_reset("flush");
@@ -207,7 +219,6 @@ class blm_env;
     if (was_released) begin
       model.serve_decoder(now);
       model.expire_timers(now);
-      watch_apb();
     end
   endfunction
 

@@ -182,13 +182,31 @@ class blm_test_coverage_seed_copy extends blm_test_review_base;
     pause_direction(0);
     wait_cycles(300);
     delivered_before = env.sb.delivered[0];
-    write_reg(RegCtrl, (1 << CtrlEnable) | (1 << CtrlFlush), slverr);
+
+    // Send ordered sets after the flush, so that the first data beat acquires, then the copy ahead
+    // of new flits. Without a wait the write's setup phase starts in this cycle, so it completes
+    // in the next one and the flush falls in the cycle after that, with the first ordered set,
+    // which the full credit puts on a valid beat.
+    if (os_wait == 0) begin
+      fork
+        begin
+          @(stepped);
+          for (int d = 0; d < NumDir; d++) begin
+            env.drivers[d].os_while_paused = 2;
+            env.drivers[d].credit = 17;
+          end
+        end
+      join_none
+      write_reg(RegCtrl, (1 << CtrlEnable) | (1 << CtrlFlush), slverr, 4'hF, 1);
+    end else begin
+      write_reg(RegCtrl, (1 << CtrlEnable) | (1 << CtrlFlush), slverr);
+    end
     if (slverr) fail("the flush write completes with pslverr");
     $display("[%0d] %s: both directions idle, monitor flushed", env.now, name);
-
-    // Send ordered sets, so that the first data beat acquires, then the copy ahead of new flits
-    wait_cycles(os_wait);
-    for (int d = 0; d < NumDir; d++) env.drivers[d].os_while_paused = 2;
+    if (os_wait != 0) begin
+      wait_cycles(os_wait);
+      for (int d = 0; d < NumDir; d++) env.drivers[d].os_while_paused = 2;
+    end
     while (env.drivers[0].os_while_paused != 0 || env.drivers[1].os_while_paused != 0) @(stepped);
     duplicates_before = env.model.stat(0, "rebuild_duplicate");
     first_new = env.partners[0].tx_next_abs;
