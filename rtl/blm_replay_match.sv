@@ -109,6 +109,7 @@ module blm_replay_match
   logic                              goback_train_q;
   logic                              goback_seen_q;
   seq_t                              goback_end_q;
+  logic                              goback_end_known_q;
   logic                              goback_acked_q;
   logic                              goback_running_q;
   logic          [       TimerW-1:0] goback_remaining_q;
@@ -121,6 +122,7 @@ module blm_replay_match
 
   // Last flit of this direction sent for the first time, and the last good payload flit
   seq_t                              last_new_q;
+  logic                              last_new_valid_q;
   seq_t                              last_payload_q;
   logic                              flit_restart;
 
@@ -171,6 +173,7 @@ module blm_replay_match
   logic                              goback_train_d;
   logic                              goback_seen_d;
   seq_t                              goback_end_d;
+  logic                              goback_end_known_d;
   logic                              goback_acked_d;
   logic                              goback_running_d;
   logic          [       TimerW-1:0] goback_remaining_d;
@@ -347,7 +350,8 @@ module blm_replay_match
   // Find what the acknowledgement passes
   assign sel_passed = ack_here && sel_pending_q && not_behind(ack_seq, sel_seq_q);
   assign goback_passed = ack_here && goback_open_q && not_behind(ack_seq, goback_latest_q);
-  assign goback_end_passed = ack_here && goback_open_q && not_behind(ack_seq, goback_end_q);
+  assign goback_end_passed = ack_here && goback_open_q && goback_end_known_q &&
+      not_behind(ack_seq, goback_end_q);
 
   // A replay that is not ahead of the flit before it starts a replay train
   assign flit_restart = flit_replay && !ahead(flit_seq, last_payload_q);
@@ -383,6 +387,7 @@ module blm_replay_match
     goback_train_d = goback_train_q;
     goback_seen_d = goback_seen_q;
     goback_end_d = goback_end_q;
+    goback_end_known_d = goback_end_known_q;
     goback_acked_d = goback_acked_q;
     goback_running_d = goback_running_q;
     goback_remaining_d = goback_remaining_q;
@@ -484,7 +489,9 @@ module blm_replay_match
           end
           goback_open_d = 1'b1;
           goback_latest_d = nak_seq;
+          // The end is unknown while no new flit has reached its verdict since reset or a flush
           goback_end_d = ahead(last_new_q, nak_seq) ? last_new_q : nak_seq;
+          goback_end_known_d = last_new_valid_q;
           goback_answered_d = 1'b0;
           goback_train_d = 1'b0;
           goback_seen_d = 1'b0;
@@ -516,6 +523,7 @@ module blm_replay_match
       goback_train_q <= 1'b0;
       goback_seen_q <= 1'b0;
       goback_acked_q <= 1'b0;
+      goback_end_known_q <= 1'b0;
       goback_running_q <= 1'b0;
       group_open_q <= 1'b0;
     end else if (flush) begin
@@ -526,6 +534,7 @@ module blm_replay_match
       goback_train_q <= 1'b0;
       goback_seen_q <= 1'b0;
       goback_acked_q <= 1'b0;
+      goback_end_known_q <= 1'b0;
       goback_running_q <= 1'b0;
       group_open_q <= 1'b0;
     end else begin
@@ -536,6 +545,7 @@ module blm_replay_match
       goback_train_q <= goback_train_d;
       goback_seen_q <= goback_seen_d;
       goback_acked_q <= goback_acked_d;
+      goback_end_known_q <= goback_end_known_d;
       goback_running_q <= goback_running_d;
       group_open_q <= group_open_d;
     end
@@ -573,14 +583,17 @@ module blm_replay_match
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_new_q <= '0;
+      last_new_valid_q <= 1'b0;
       last_payload_q <= '0;
     end else if (flush) begin
       last_new_q <= '0;
+      last_new_valid_q <= 1'b0;
       last_payload_q <= '0;
     end else if (flit_here && flit_payload) begin
       last_payload_q <= flit_seq;
       if (!flit_replay) begin
         last_new_q <= flit_seq;
+        last_new_valid_q <= 1'b1;
       end
     end
   end

@@ -139,6 +139,7 @@ class blm_ref_model;
   longint goback_ts[NumDir];
   bit goback_answered[NumDir];
   int goback_end[NumDir];
+  bit goback_end_known[NumDir];
   bit goback_begun[NumDir];
   bit goback_own[NumDir];
   bit goback_end_acked[NumDir];
@@ -709,7 +710,7 @@ class blm_ref_model;
       goback_answered[o] = 1;
       stop_timer(o, NAK_GOBACK, now, 1);
     end
-    if (goback_open[o] && !seq_behind(hdr.ack, goback_end[o])) goback_end_acked[o] = 1;
+    if (goback_open[o] && goback_end_known[o] && !seq_behind(hdr.ack, goback_end[o])) goback_end_acked[o] = 1;
 
     if (hdr.nak == NAK_NONE) return;
     sb.note_nak(o, now, nak_kind_e'(hdr.nak), nak_seq);
@@ -736,6 +737,10 @@ class blm_ref_model;
     goback_own[o] = 0;
     goback_end_acked[o] = 0;
     goback_end[o] = last_new_valid[o] && !seq_behind(last_new_seq[o], nak_seq) ? last_new_seq[o] : nak_seq;
+
+    // With no new flit since reset or a flush the end of the train is unknown, and only the
+    // record's own train closes it
+    goback_end_known[o] = last_new_valid[o];
     if (cfg.verbose) $display("[%0d] model: dir %0d go-back NAK %0d, record from %0d", now, o, nak_seq, goback_start[o]);
   endfunction
 

@@ -31,6 +31,7 @@ package blm_tests_pkg;
   `include "blm_test_directed_list.svh"
   `include "blm_test_cover.svh"
   `include "blm_test_coverage.svh"
+  `include "blm_test_soak_cases.svh"
 
   function automatic blm_test_base make_test(string name, virtual blm_tb_if vif);
     case (name)
@@ -66,6 +67,7 @@ package blm_tests_pkg;
         blm_test_base test = make_trigcap_test(name, vif);
         if (test == null) test = make_cover_test(name, vif);
         if (test == null) test = make_coverage_test(name, vif);
+        if (test == null) test = make_soak_test(name, vif);
         return test != null ? test : make_directed_test(name, vif);
       end
     endcase

@@ -1,0 +1,139 @@
+// Cases traced from the soak seeds
+
+// Soak seed 104: a go-back NAK for L reaches the monitor after a flush and before any new flit of
+// direction 0, so the end of its train is unknown. The far end lost L behind the retimer, and its
+// selective NAK came back too late for its hold of 32 flits, so it fell back to go-back. The
+// selective copy of L then passes the monitor while direction 0 is still unaligned after the
+// flush, the far end takes it, and its ACK of L reaches the monitor before the go-back train. New
+// flits come in between. With N as the end, that ACK would close the record at the next new flit
+// and pair the whole train with a timeout. Every copy of the train must pair with the go-back NAK.
+class blm_test_soak_goback_end extends blm_test_review_base;
+
+  localparam int QuietOs = 100_000;
+
+  int lost;
+  longint flush_cycle;
+  longint goback_seen;
+  longint aligned_again;
+  longint ack_seen;
+  longint train_seen;
+
+  function new(virtual blm_tb_if vif);
+    super.new("soak_goback_end", vif);
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    for (int d = 0; d < NumDir; d++) cfg.set_mode(d, WIDTH_X4, 0, RATE_24G);
+
+    // Direction 0 acquires again only when the test asks for an ordered set, direction 1 soon
+    cfg.os_interval[0] = QuietOs;
+    cfg.os_interval[1] = 8;
+    cfg.new_flits = 600;
+    max_cycles = 60_000;
+  endfunction
+
+  // Note the first good flit of direction 1 that acknowledges L, and the first copy of L
+  virtual function void on_cycle();
+    super.on_cycle();
+    if (flush_cycle < 0 || lost < 0) return;
+    if (ack_seen < 0) begin
+      foreach (env.sb.good_arrivals[1][k]) begin
+        blm_flit_rec rec = env.sb.good_arrivals[1][k];
+        if (rec.arrival_ts > flush_cycle && rec.hdr.ack == WireSeqW'(lost)) begin
+          ack_seen = rec.arrival_ts;
+          break;
+        end
+      end
+    end
+  endfunction
+
+  virtual task body();
+    bit slverr;
+    blm_partner rx = env.partners[1];
+
+    lost = -1;
+    flush_cycle = -1;
+    ack_seen = -1;
+    start_steps();
+    env.traffic_on = 1;
+    run_until_sent(100, lost);
+    lost += 4;
+
+    // The far end alone misses L
+    env.channels[0].force_error(SEG_RETIMER_RX, ERR_TWO, lost);
+    $display("[%0d] %s: dir 0 flit %0d is lost behind the retimer", env.now, name, lost % SeqMod);
+
+    // Flush while the far end holds, before the selective copy passes the monitor
+    while (!(rx.rx_state == RX_HOLD && rx.held.num() >= 16)) @(stepped);
+    write_reg(RegCtrl, (1 << CtrlEnable) | (1 << CtrlFlush), slverr);
+    if (slverr) fail("the flush write completes with pslverr");
+    flush_cycle = env.now;
+    $display("[%0d] %s: monitor flushed while the far end holds %0d flits", env.now, name, rx.held.num());
+
+    // Let direction 0 acquire once the go-back NAK has reached its verdict
+    while (rx.rx_state != RX_GOBACK) @(stepped);
+    goback_seen = env.now;
+    wait_cycles(60);
+    cfg.os_interval[0] = 0;
+    while (env.drivers[0].flits_since_os != 0) @(stepped);
+    cfg.os_interval[0] = QuietOs;
+    aligned_again = env.now;
+    $display("[%0d] %s: far end went to go-back at %0d, dir 0 sends an ordered set", env.now, name, goback_seen);
+
+    // Once the train is out, count again from zero, because the flush discarded flits that the
+    // model had counted
+    while (env.partners[0].replay_queue.size() != 0 || env.drivers[0].current != null && env.drivers[0].current.hdr.replay) @(stepped);
+    wait_cycles(200);
+    pause_direction(0);
+    pause_direction(1);
+    wait_cycles(300);
+    restart_reporting();
+    env.drivers[0].paused = 0;
+    env.drivers[1].paused = 0;
+    finish_traffic();
+  endtask
+
+  virtual task check();
+    int train = 0;
+    int wrong = 0;
+    blm_flit_rec first_copy;
+
+    // Find the go-back copies of L and later that the monitor saw
+    foreach (env.sb.transmissions[0][abs_seq]) begin
+      foreach (env.sb.transmissions[0][abs_seq][k]) begin
+        blm_flit_rec rec = env.sb.transmissions[0][abs_seq][k];
+        if (rec.cause == CAUSE_GOBACK && rec.arrived && rec.tap_good) begin
+          train++;
+          if (first_copy == null || rec.arrival_ts < first_copy.arrival_ts) first_copy = rec;
+        end
+      end
+    end
+    if (first_copy != null) train_seen = first_copy.arrival_ts;
+    foreach (env.sb.replay_log[k]) begin
+      replay_t record = env.sb.replay_log[k];
+      if (record.dir == 0 && env.sb.replay_log_at[k] > train_seen && record.replay_class != REPLAY_GOBACK) wrong++;
+    end
+    $display("%s: flush at %0d, go-back at the far end at %0d, dir 0 aligned again at %0d, ACK of %0d at %0d, train of %0d copies from %0d; %0d records after it not go-back",
+             name, flush_cycle, goback_seen, aligned_again, lost % SeqMod, ack_seen, train, train_seen, wrong);
+
+    // Check that the stimulus made the case
+    if (first_copy == null || first_copy.abs_seq != lost) fail("no go-back train from L passed the monitor");
+    if (ack_seen < 0 || ack_seen >= train_seen) fail("the far end's ACK of L did not reach the monitor before the train");
+    if (env.sb.transmissions[0][lost].size() < 3) fail("L was not sent three times");
+
+    // Check the outcome
+    if (wrong != 0) fail($sformatf("%0d replay records of the train are not go-back", wrong));
+  endtask
+
+endclass
+
+function automatic blm_test_base make_soak_test(string name, virtual blm_tb_if vif);
+  case (name)
+    "soak_goback_end": begin
+      blm_test_soak_goback_end test = new(vif);
+      return test;
+    end
+    default: return null;
+  endcase
+endfunction
