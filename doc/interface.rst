@@ -467,20 +467,22 @@ matched as follows.
   open. The record also notes the end of the train, which is the sequence of
   the last good payload flit of the direction that was not a replay, or N
   when that flit is behind N. When no such flit has reached its verdict since
-  reset or the last flush, the end of the train is unknown. The first good
-  payload flit with the ``replay`` flag clear closes the record once either
-  of the following has happened:
+  reset or the last flush, the end of the train is unknown until the next
+  good payload flit of the direction that is not a replay, whose sequence
+  then becomes the end. The first good payload flit with the ``replay`` flag
+  clear closes the record once either of the following has happened:
 
   * the record is answered and one of its own go-back replays has reached
     its verdict since the latest NAK;
   * the end of the train is known and the far end's ``ack`` is no longer
     behind it.
 
-  Only the first condition closes a record whose end is unknown. After a
-  flush the far end can take N from a copy that the monitor did not see
-  while it was unaligned, so an ``ack`` of N arrives before the train, and N
-  as the end would close the record at the next new flit and pair the whole
-  train with a timeout.
+  After a flush the far end can take N from a copy that the monitor did not
+  see while it was unaligned, so an ``ack`` of N arrives before the train, and
+  N as the end would close the record at the next new flit and pair the whole
+  train with a timeout. A replay that reaches its verdict before any other
+  good payload flit of the direction since reset or the last flush has no
+  flit just before it, so it does not show that a train has begun.
 
   A go-back replay is the record's own when a train has begun since the
   latest NAK, that is, when it or an earlier replay since that NAK is not

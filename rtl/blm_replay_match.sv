@@ -124,6 +124,7 @@ module blm_replay_match
   seq_t                              last_new_q;
   logic                              last_new_valid_q;
   seq_t                              last_payload_q;
+  logic                              last_payload_valid_q;
   logic                              flit_restart;
 
   // Flits of this direction since the other direction was last seen
@@ -354,7 +355,7 @@ module blm_replay_match
       not_behind(ack_seq, goback_end_q);
 
   // A replay that is not ahead of the flit before it starts a replay train
-  assign flit_restart = flit_replay && !ahead(flit_seq, last_payload_q);
+  assign flit_restart = flit_replay && last_payload_valid_q && !ahead(flit_seq, last_payload_q);
 
   // An answer alone does not close a go-back record. A selective copy of the NAKed flit can draw
   // the far end's ack before the go-back train has left the transmitter, and the tail of an older
@@ -449,6 +450,12 @@ module blm_replay_match
       // Close the go-back record
       if (goback_closes) begin
         goback_open_d = 1'b0;
+      end
+
+      // Take an unknown end of the train from the first new flit after the NAK
+      if (!flit_replay && goback_open_q && !goback_end_known_q) begin
+        goback_end_d = flit_seq;
+        goback_end_known_d = 1'b1;
       end
     end
 
@@ -585,12 +592,15 @@ module blm_replay_match
       last_new_q <= '0;
       last_new_valid_q <= 1'b0;
       last_payload_q <= '0;
+      last_payload_valid_q <= 1'b0;
     end else if (flush) begin
       last_new_q <= '0;
       last_new_valid_q <= 1'b0;
       last_payload_q <= '0;
+      last_payload_valid_q <= 1'b0;
     end else if (flit_here && flit_payload) begin
       last_payload_q <= flit_seq;
+      last_payload_valid_q <= 1'b1;
       if (!flit_replay) begin
         last_new_q <= flit_seq;
         last_new_valid_q <= 1'b1;

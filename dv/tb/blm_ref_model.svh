@@ -738,8 +738,8 @@ class blm_ref_model;
     goback_end_acked[o] = 0;
     goback_end[o] = last_new_valid[o] && !seq_behind(last_new_seq[o], nak_seq) ? last_new_seq[o] : nak_seq;
 
-    // With no new flit since reset or a flush the end of the train is unknown, and only the
-    // record's own train closes it
+    // With no new flit since reset or a flush the end of the train is unknown until the next new
+    // flit
     goback_end_known[o] = last_new_valid[o];
     if (cfg.verbose) $display("[%0d] model: dir %0d go-back NAK %0d, record from %0d", now, o, nak_seq, goback_start[o]);
   endfunction
@@ -840,6 +840,12 @@ class blm_ref_model;
     if (item == null) begin
       last_new_valid[d] = 1;
       last_new_seq[d] = s;
+
+      // A record whose end is unknown takes it from the first new flit after the NAK
+      if (goback_open[d] && !goback_end_known[d]) begin
+        goback_end[d] = s;
+        goback_end_known[d] = 1;
+      end
     end
 
     if (item == null) log_flit(d, REC_NEW, REPLAY_NONE, status, flit, now);
