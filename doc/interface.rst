@@ -472,8 +472,9 @@ matched as follows.
   then becomes the end. The first good payload flit with the ``replay`` flag
   clear closes the record once either of the following has happened:
 
-  * the record is answered and one of its own go-back replays has reached
-    its verdict since the latest NAK;
+  * the record is answered and one of its own go-back replays of a
+    sequence after the latest NAKed sequence has reached its verdict since
+    the latest NAK;
   * the end of the train is known and the far end's ``ack`` is no longer
     behind it.
 
@@ -491,7 +492,12 @@ matched as follows.
   discards what follows N when it sends a go-back NAK, so either event shows
   that the train for the latest NAK has begun. An ``ack`` of N alone is not
   enough, because it can answer a selective copy of N that the transmitter
-  sent before the go-back NAK reached it. The tail of an older train is not
+  sent before the go-back NAK reached it. For the same reason a copy of the
+  latest NAKed sequence itself does not count toward the first condition:
+  when the monitor missed the selective NAK, for example while the other
+  direction was unaligned after a flush, that selective copy looks like the
+  start of the train, and the new flits that follow it would close the
+  record before the train arrives. The tail of an older train is not
   enough either, because it continues past the latest NAKed sequence before
   the transmitter goes back. A record closed by a new flit is not reopened by
   later replays.

@@ -434,7 +434,9 @@ module blm_replay_match
       if (flit_restart) begin
         goback_train_d = 1'b1;
       end
-      if (flit_replay && !sel_hit && goback_hit && (goback_train_q || flit_restart)) begin
+      // A copy of the latest NAKed flit alone may be a selective copy whose NAK went unseen
+      if (flit_replay && !sel_hit && goback_hit && (goback_train_q || flit_restart) &&
+          ahead(flit_seq, goback_latest_q)) begin
         goback_seen_d = 1'b1;
       end
 

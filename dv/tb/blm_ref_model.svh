@@ -798,7 +798,8 @@ class blm_ref_model;
         stop_timer(d, NAK_SELECTIVE, now, 0);
         timeout_active[d] = 0;
       end else if (goback_open[d] && !seq_behind(s, goback_start[d])) begin
-        if (goback_begun[d]) goback_own[d] = 1;
+        // A copy of the latest NAKed flit alone may be a selective copy whose NAK went unseen
+        if (goback_begun[d] && seq_ahead(s, goback_latest[d])) goback_own[d] = 1;
         item.replay_class = REPLAY_GOBACK;
         item.nak_seq = goback_start[d];
         item.pair_ts = goback_ts[d];

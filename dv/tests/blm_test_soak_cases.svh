@@ -128,10 +128,130 @@ class blm_test_soak_goback_end extends blm_test_review_base;
 
 endclass
 
+// Soak seed 104, after the fixes above: a flush hides the far end's selective NAK for L, because
+// direction 1, which carries it, is unaligned when it passes. The far end loses L+3 as well and
+// falls back to go-back at once. The selective copy of L then reaches the monitor after the
+// go-back NAK and is followed by new flits, so it looks like the start of the train. It answers
+// the record, but it must not count as one of its own replays, or the next new flit would close
+// the record and the train that follows would pair with a timeout.
+class blm_test_soak_selective_copy extends blm_test_review_base;
+
+  localparam int QuietOs = 100_000;
+
+  int lost;
+  longint flush_cycle;
+  longint nak_flit_start;
+
+  function new(virtual blm_tb_if vif);
+    super.new("soak_selective_copy", vif);
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    for (int d = 0; d < NumDir; d++) cfg.set_mode(d, WIDTH_X4, 0, RATE_24G);
+
+    // Direction 1 acquires again only when the test asks for an ordered set, direction 0 soon
+    cfg.os_interval[0] = 8;
+    cfg.os_interval[1] = QuietOs;
+    cfg.new_flits = 600;
+    max_cycles = 60_000;
+  endfunction
+
+  virtual task body();
+    bit slverr;
+    blm_partner rx = env.partners[1];
+
+    start_steps();
+    env.traffic_on = 1;
+    run_until_sent(100, lost);
+    lost += 4;
+
+    // The far end alone misses L and L+3
+    env.channels[0].force_error(SEG_RETIMER_RX, ERR_TWO, lost);
+    env.channels[0].force_error(SEG_RETIMER_RX, ERR_TWO, lost + 3);
+    $display("[%0d] %s: dir 0 flits %0d and %0d are lost behind the retimer", env.now, name, lost % SeqMod,
+             (lost + 3) % SeqMod);
+
+    // Flush while the flit that carries the selective NAK is on the wire
+    while (rx.rx_state != RX_HOLD) @(stepped);
+    while (rx.nak_pending) @(stepped);
+    nak_flit_start = env.now;
+    write_reg(RegCtrl, (1 << CtrlEnable) | (1 << CtrlFlush), slverr);
+    if (slverr) fail("the flush write completes with pslverr");
+    flush_cycle = env.now;
+    $display("[%0d] %s: monitor flushed while the selective NAK's flit is on the wire", env.now, name);
+
+    // Let direction 1 acquire at its next flit boundary, before the far end's go-back NAK
+    cfg.os_interval[1] = 0;
+    while (env.drivers[1].flits_since_os != 0) @(stepped);
+    cfg.os_interval[1] = QuietOs;
+
+    // Once the train is out, count again from zero, because the flush discarded flits that the
+    // model had counted
+    while (rx.rx_state != RX_GOBACK) @(stepped);
+    while (env.partners[0].replay_queue.size() == 0) @(stepped);
+    while (env.partners[0].replay_queue.size() != 0 || env.drivers[0].current != null && env.drivers[0].current.hdr.replay) @(stepped);
+    wait_cycles(200);
+    pause_direction(0);
+    pause_direction(1);
+    wait_cycles(300);
+    restart_reporting();
+    env.drivers[0].paused = 0;
+    env.drivers[1].paused = 0;
+    finish_traffic();
+  endtask
+
+  virtual task check();
+    blm_flit_rec nak;
+    blm_flit_rec selective_copy;
+    blm_flit_rec train_first;
+    int wrong = 0;
+
+    // Find the go-back NAK the monitor saw, the selective copy of L and the first copy of the train
+    foreach (env.sb.good_arrivals[1][k]) begin
+      blm_flit_rec rec = env.sb.good_arrivals[1][k];
+      if (nak == null && rec.arrival_ts > flush_cycle && rec.hdr.nak == NAK_GOBACK) nak = rec;
+    end
+    foreach (env.sb.transmissions[0][lost][k]) begin
+      blm_flit_rec rec = env.sb.transmissions[0][lost][k];
+      if (rec.cause == CAUSE_SELECTIVE && rec.arrived && rec.tap_good) selective_copy = rec;
+      if (rec.cause == CAUSE_GOBACK && rec.arrived && rec.tap_good && train_first == null) train_first = rec;
+    end
+    foreach (env.sb.replay_log[k]) begin
+      replay_t record = env.sb.replay_log[k];
+      if (record.dir == 0 && train_first != null && env.sb.replay_log_at[k] > train_first.arrival_ts
+          && record.replay_class != REPLAY_GOBACK) begin
+        wrong++;
+      end
+    end
+    $display("%s: flush at %0d, go-back NAK at %0d, selective copy of %0d at %0d, train from %0d; %0d records of the train not go-back",
+             name, flush_cycle, nak == null ? -1 : nak.arrival_ts, lost % SeqMod,
+             selective_copy == null ? -1 : selective_copy.arrival_ts, train_first == null ? -1 : train_first.arrival_ts, wrong);
+
+    // Check that the stimulus made the case
+    if (nak == null || seq_dist(nak.hdr.ack, -1) != lost % SeqMod) fail("the monitor saw no go-back NAK for L after the flush");
+    if (selective_copy == null || nak == null || selective_copy.arrival_ts < nak.arrival_ts) begin
+      fail("the selective copy of L did not reach the monitor after the go-back NAK");
+    end
+    if (train_first == null) fail("no go-back train from L reached the monitor");
+    if (env.sb.nak_seq_at[1].exists(nak_flit_start) || env.model.stat(0, "match_selective") != 0) begin
+      fail("the monitor paired a replay with the selective NAK, which the flush should have hidden");
+    end
+
+    // Check the outcome
+    if (wrong != 0) fail($sformatf("%0d replay records of the train are not go-back", wrong));
+  endtask
+
+endclass
+
 function automatic blm_test_base make_soak_test(string name, virtual blm_tb_if vif);
   case (name)
     "soak_goback_end": begin
       blm_test_soak_goback_end test = new(vif);
+      return test;
+    end
+    "soak_selective_copy": begin
+      blm_test_soak_selective_copy test = new(vif);
       return test;
     end
     default: return null;
