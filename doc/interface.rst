@@ -473,13 +473,24 @@ matched as follows.
   the record answered and stops its no-replay timer, but the record stays
   open. The record also notes the end of the train, which is the sequence of
   the last good payload flit of the direction that was not a replay, or N
-  when that flit is behind N. The first good payload flit with the
-  ``replay`` flag clear closes the record once either of the following has
-  happened:
+  when that flit is behind N. When no such flit has reached its verdict since
+  reset or the last flush, the end of the train is unknown until the next
+  good payload flit of the direction that is not a replay, whose sequence
+  then becomes the end. The first good payload flit with the ``replay`` flag
+  clear closes the record once either of the following has happened:
 
-  * the record is answered and one of its own go-back replays has reached
-    its verdict since the latest NAK;
-  * the far end's ``ack`` is no longer behind the end of the train.
+  * the record is answered and one of its own go-back replays of a
+    sequence after the latest NAKed sequence has reached its verdict since
+    the latest NAK;
+  * the end of the train is known and the far end's ``ack`` is no longer
+    behind it.
+
+  After a flush the far end can take N from a copy that the monitor did not
+  see while it was unaligned, so an ``ack`` of N arrives before the train, and
+  N as the end would close the record at the next new flit and pair the whole
+  train with a timeout. A replay that reaches its verdict before any other
+  good payload flit of the direction since reset or the last flush has no
+  flit just before it, so it does not show that a train has begun.
 
   A go-back replay is the record's own when a train has begun since the
   latest NAK, that is, when it or an earlier replay since that NAK is not
@@ -488,7 +499,12 @@ matched as follows.
   discards what follows N when it sends a go-back NAK, so either event shows
   that the train for the latest NAK has begun. An ``ack`` of N alone is not
   enough, because it can answer a selective copy of N that the transmitter
-  sent before the go-back NAK reached it. The tail of an older train is not
+  sent before the go-back NAK reached it. For the same reason a copy of the
+  latest NAKed sequence itself does not count toward the first condition:
+  when the monitor missed the selective NAK, for example while the other
+  direction was unaligned after a flush, that selective copy looks like the
+  start of the train, and the new flits that follow it would close the
+  record before the train arrives. The tail of an older train is not
   enough either, because it continues past the latest NAKed sequence before
   the transmitter goes back. A record closed by a new flit is not reopened by
   later replays.

@@ -109,6 +109,7 @@ module blm_replay_match
   logic                              goback_train_q;
   logic                              goback_seen_q;
   seq_t                              goback_end_q;
+  logic                              goback_end_known_q;
   logic                              goback_acked_q;
   logic                              goback_running_q;
   logic          [       TimerW-1:0] goback_remaining_q;
@@ -121,7 +122,9 @@ module blm_replay_match
 
   // Last flit of this direction sent for the first time, and the last good payload flit
   seq_t                              last_new_q;
+  logic                              last_new_valid_q;
   seq_t                              last_payload_q;
+  logic                              last_payload_valid_q;
   logic                              flit_restart;
 
   // Flits of this direction since the other direction was last seen
@@ -171,6 +174,7 @@ module blm_replay_match
   logic                              goback_train_d;
   logic                              goback_seen_d;
   seq_t                              goback_end_d;
+  logic                              goback_end_known_d;
   logic                              goback_acked_d;
   logic                              goback_running_d;
   logic          [       TimerW-1:0] goback_remaining_d;
@@ -347,10 +351,11 @@ module blm_replay_match
   // Find what the acknowledgement passes
   assign sel_passed = ack_here && sel_pending_q && not_behind(ack_seq, sel_seq_q);
   assign goback_passed = ack_here && goback_open_q && not_behind(ack_seq, goback_latest_q);
-  assign goback_end_passed = ack_here && goback_open_q && not_behind(ack_seq, goback_end_q);
+  assign goback_end_passed = ack_here && goback_open_q && goback_end_known_q &&
+      not_behind(ack_seq, goback_end_q);
 
   // A replay that is not ahead of the flit before it starts a replay train
-  assign flit_restart = flit_replay && !ahead(flit_seq, last_payload_q);
+  assign flit_restart = flit_replay && last_payload_valid_q && !ahead(flit_seq, last_payload_q);
 
   // An answer alone does not close a go-back record. A selective copy of the NAKed flit can draw
   // the far end's ack before the go-back train has left the transmitter, and the tail of an older
@@ -383,6 +388,7 @@ module blm_replay_match
     goback_train_d = goback_train_q;
     goback_seen_d = goback_seen_q;
     goback_end_d = goback_end_q;
+    goback_end_known_d = goback_end_known_q;
     goback_acked_d = goback_acked_q;
     goback_running_d = goback_running_q;
     goback_remaining_d = goback_remaining_q;
@@ -428,7 +434,9 @@ module blm_replay_match
       if (flit_restart) begin
         goback_train_d = 1'b1;
       end
-      if (flit_replay && !sel_hit && goback_hit && (goback_train_q || flit_restart)) begin
+      // A copy of the latest NAKed flit alone may be a selective copy whose NAK went unseen
+      if (flit_replay && !sel_hit && goback_hit && (goback_train_q || flit_restart) &&
+          ahead(flit_seq, goback_latest_q)) begin
         goback_seen_d = 1'b1;
       end
 
@@ -444,6 +452,12 @@ module blm_replay_match
       // Close the go-back record
       if (goback_closes) begin
         goback_open_d = 1'b0;
+      end
+
+      // Take an unknown end of the train from the first new flit after the NAK
+      if (!flit_replay && goback_open_q && !goback_end_known_q) begin
+        goback_end_d = flit_seq;
+        goback_end_known_d = 1'b1;
       end
     end
 
@@ -484,7 +498,9 @@ module blm_replay_match
           end
           goback_open_d = 1'b1;
           goback_latest_d = nak_seq;
+          // The end is unknown while no new flit has reached its verdict since reset or a flush
           goback_end_d = ahead(last_new_q, nak_seq) ? last_new_q : nak_seq;
+          goback_end_known_d = last_new_valid_q;
           goback_answered_d = 1'b0;
           goback_train_d = 1'b0;
           goback_seen_d = 1'b0;
@@ -516,6 +532,7 @@ module blm_replay_match
       goback_train_q <= 1'b0;
       goback_seen_q <= 1'b0;
       goback_acked_q <= 1'b0;
+      goback_end_known_q <= 1'b0;
       goback_running_q <= 1'b0;
       group_open_q <= 1'b0;
     end else if (flush) begin
@@ -526,6 +543,7 @@ module blm_replay_match
       goback_train_q <= 1'b0;
       goback_seen_q <= 1'b0;
       goback_acked_q <= 1'b0;
+      goback_end_known_q <= 1'b0;
       goback_running_q <= 1'b0;
       group_open_q <= 1'b0;
     end else begin
@@ -536,6 +554,7 @@ module blm_replay_match
       goback_train_q <= goback_train_d;
       goback_seen_q <= goback_seen_d;
       goback_acked_q <= goback_acked_d;
+      goback_end_known_q <= goback_end_known_d;
       goback_running_q <= goback_running_d;
       group_open_q <= group_open_d;
     end
@@ -573,14 +592,20 @@ module blm_replay_match
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_new_q <= '0;
+      last_new_valid_q <= 1'b0;
       last_payload_q <= '0;
+      last_payload_valid_q <= 1'b0;
     end else if (flush) begin
       last_new_q <= '0;
+      last_new_valid_q <= 1'b0;
       last_payload_q <= '0;
+      last_payload_valid_q <= 1'b0;
     end else if (flit_here && flit_payload) begin
       last_payload_q <= flit_seq;
+      last_payload_valid_q <= 1'b1;
       if (!flit_replay) begin
         last_new_q <= flit_seq;
+        last_new_valid_q <= 1'b1;
       end
     end
   end
