@@ -424,3 +424,178 @@ specification.
        bound seeded from the first limit minus the pool in CREDIT_POOL, and
        only a lower bound beyond the limit is an overflow.
      - ``tb_order_flush_edge``, ``tb_order_reset_edge``
+
+Review of the written common order
+----------------------------------
+
+The specification's sections on order times, watermarks, credits, the
+outstanding-read tables and doubt were then reviewed on their own text, with
+cases worked cycle by cycle. The fix column says whether the fix is in the
+specification and the RTL, or why there is none. A case without a fix stands
+in the known-issues list of the README.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 32 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - N1
+     - One-dword writes in both directions at full rate give beats of seven
+       or eight headers, two groups each. The second direction may only
+       start in the cycle in which the first finishes its beat, so at some
+       phases between the directions a flit costs 10 cycles against 9.06.
+     - high
+     - None yet. Order times for each half beat would remove it, but they
+       need two order times per beat from the rebuilder. The rate is listed
+       as a known issue with its figure.
+     - ``tb_txn_dense_writes``, ``tb_order_full_rate``
+   * - N2
+     - With ``CREDIT_POOL`` at its first reset value of 0x7FFF, a lower count
+       trails the true count by up to that pool, and with the far end's own
+       pool the difference to the limit can pass 32,768 and read as an
+       overflow.
+     - high
+     - The reset value is 0x4000, and the register text states that a pool
+       must lie between the far end's pool and 32,768 minus it.
+     - ``tb_txn_credit_wrap``
+   * - N3
+     - A replayed copy that the rebuilder waits for is delivered at its own
+       order time, after the flit of the other direction whose ``ack`` passed
+       it. That flit's completion and credit-using write come first and are
+       reported as violations on a legal link.
+     - high
+     - None yet. The proposed fix makes the wait a cause at the ``ack`` flit's
+       time. Listed as a known issue.
+     - not written yet
+   * - N4
+     - After a long outage that loses a direction's state, the other
+       direction keeps carrying completions of reads the monitor never saw,
+       and only the realign gap, much later, puts the tables in doubt.
+     - high
+     - None yet. The proposed fix makes the loss of state a cause. Listed as
+       a known issue.
+     - not written yet
+   * - N5
+     - A far end that stalls with 64 reads outstanding times them out four
+       a row, while the timer port takes one a cycle and each table queues
+       four, so most timeouts are counted in ``EVENT_LOST`` and not reported.
+     - high
+     - None yet. The sweep does not wait for room in the queue. Listed as a
+       known issue.
+     - ``check_tags_directed_s1`` shows the count of lost timeouts
+   * - N6
+     - A gap that waits for a replayed copy could let the bound follow the
+       clock past the gap's order time.
+     - medium
+     - An ``ack`` that waits for a copy keeps the rebuilder busy from its
+       arrival, so the bound holds.
+     - the rebuilder's bound assertion in every top-level test
+   * - N7
+     - A read whose completion was lost in a flit between its due time and
+       the gap's marker times out without doubt, because the doubt starts at
+       the marker.
+     - medium
+     - None yet. Listed as a known issue.
+     - not written yet
+   * - N8
+     - An eviction applied when it happens, rather than at the evicted beat's
+       order time, changes the other direction's credit checks that come
+       before it in the common order.
+     - medium
+     - The unchecked headers of an eviction are one cause at the beat's order
+       time, applied as that direction's next item.
+     - ``tb_order_both_hold``
+   * - N9
+     - An evicted gap marker, and a framing error, were no cause, so counts
+       kept an exact base across lost transactions.
+     - medium
+     - Every beat with the framer's ``gap`` flag is a cause, also when it is
+       evicted.
+     - ``check_overrun_s1``, ``tb_txn_framing_error``
+   * - N10
+     - After a flush, a first update that equals the pool made the count
+       exact at zero although credits consumed before the flush were still
+       outstanding, so a real overflow passed.
+     - medium
+     - Only the first update of a class since reset can give an exact base.
+     - ``check_credit_s1``, ``tb_txn_model_cases``
+   * - N11
+     - Reads with tags in steps of four all use one bank and are applied one
+       a cycle, so a flit of 32 such reads is reported about 79 cycles after
+       its last beat.
+     - medium
+     - None yet. A bank chosen by a hash of the tag would spread them. Listed
+       as a known issue.
+     - not written yet
+   * - N12
+     - A timeout's time is its due time, which the lower watermark passes
+       only ``OrderLag`` cycles later, and the sweep adds up to 65 more.
+     - medium
+     - The specification states the timeout's latency, and the tests measure
+       timeouts apart from the 64-cycle requirement on violations that a
+       flit shows.
+     - ``tb_txn_completion_timeout``
+   * - N13
+     - A flush after some of a flit's headers were applied left its events
+       undefined.
+     - medium
+     - The events collected for a flit whose last headers were not applied,
+       and the queued timeouts, are discarded, and their violations stay
+       counted.
+     - ``tb_txn_check_flush_mid``
+   * - N14
+     - A reset under a running link reports completions of reads sent before
+       it as unexpected.
+     - medium
+     - None. The link is taken to start after the reset, and
+       ``tb_txn_check_reset_mid`` requires those completions to be reported.
+     - ``tb_txn_check_reset_mid``
+   * - N15
+     - A held write is checked against the limit in force when its replay
+       frees it, which can be higher than the limit its transmitter saw, so
+       an overdraft in a held flit can pass.
+     - medium
+     - None. It follows from checking every transaction in one order. Listed
+       as a known issue.
+     - not written yet
+   * - N16
+     - A read that finds a timed-out read of its tag needs the old read's
+       sequence and its own write in one bank.
+     - low
+     - Such a read reserves the bank for a second cycle, and when the sweep
+       and an access find one read, the access reports it.
+     - ``check_tags_directed_s1``
+   * - N17
+     - The lower watermark can jump by more than four ticks after two long
+       drains, and a 3-bit tick count then misses a timeout.
+     - low
+     - None yet. The tables assert that items arrive less than 512 cycles
+       above the lower watermark. Listed as a known issue.
+     - not written yet
+   * - N18
+     - Tick differences taken on bits 31:0 fail at their wrap.
+     - low
+     - Ticks are compared modulo 8.
+     - ``check_tags_wrap_s3``
+   * - N19
+     - A configuration write reaches the checker at once, while the checker
+       applies items tens to hundreds of cycles after their order time.
+     - low
+     - The specification asks that ``CPL_TICK``, ``CHECK_CTRL`` and
+       ``CREDIT_POOL`` change only while the link is idle or before a flush.
+     - not applicable
+   * - N20
+     - A flit that shows all five checker codes can fill the merger's queue
+       of four for the checker.
+     - low
+     - None yet. Listed as a known issue.
+     - not written yet
+   * - N21
+     - A credit update of class 3 that is not a NOP had no defined outcome.
+     - low
+     - It changes no limit.
+     - not written yet
