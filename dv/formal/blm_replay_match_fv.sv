@@ -99,7 +99,8 @@ module blm_replay_match_fv
           cpl_tick: '0,
           credit_en: 1'b0,
           tag_en: 1'b0,
-          seq_en: choose.seq_en
+          seq_en: choose.seq_en,
+          credit_pool: '0
       };
 
   always_ff @(posedge clk or negedge rst_n) begin
