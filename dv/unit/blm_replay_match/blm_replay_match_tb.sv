@@ -950,7 +950,8 @@ module blm_replay_match_tb;
         cpl_tick: 24'h1000,
         credit_en: 1'b1,
         tag_en: 1'b1,
-        seq_en: 1'b1
+        seq_en: 1'b1,
+        credit_pool: '0
     };
     for (int dir = 0; dir < NumDir; dir++) begin
       count_class[dir] = '{default: 0};
