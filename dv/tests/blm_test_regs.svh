@@ -137,8 +137,10 @@ class blm_test_regs_reset_values extends blm_test_directed_base;
     super.new("regs_reset_values", vif);
   endfunction
 
+  // Leave the credit pools at their reset values, which this test reads
   virtual function void configure();
     cfg.new_flits = 300;
+    cfg.program_pools = 0;
     max_cycles = 60_000;
   endfunction
 
