@@ -323,7 +323,8 @@ class blm_test_txn_break extends blm_test_txn_base;
   endtask
 
   // Reuse a tag in a flit that dir 0 holds behind a lost one, while dir 1 answers the older read of
-  // the tag at once. The completion arrives after the reuse but reaches the checker first.
+  // the tag at once. The completion arrives after the reuse, but the held flit takes the order time
+  // of the replay that frees it, so the completion frees the tag first and no reuse is reported.
   int race_flit = -1;
   longint race_from;
 
@@ -382,10 +383,13 @@ class blm_test_txn_break extends blm_test_txn_base;
       fail($sformatf("no completion of tag %0d arrived after the reuse in flit %0d", reuse.dword[23:16], race_flit));
       return;
     end
-    $display("%s: reuse of tag %0d in flit %0d arrived at %0d, shown at %0d; the older read's completion arrived at %0d, shown at %0d; %0d EV_TAG_REUSE reported",
-             name, reuse.dword[23:16], race_flit, reuse.ts, reuse.shown_at, answer.ts, answer.shown_at, reported);
+    $display("%s: reuse of tag %0d in flit %0d arrived at %0d, shown at %0d, order time %0d; the older read's completion arrived at %0d, shown at %0d, order time %0d; %0d EV_TAG_REUSE reported",
+             name, reuse.dword[23:16], race_flit, reuse.ts, reuse.shown_at, reuse.ot, answer.ts, answer.shown_at, answer.ot,
+             reported);
     if (answer.shown_at >= reuse.shown_at) fail("the completion of the older read was not shown before the reuse");
-    if (reported != 1) fail($sformatf("the reuse in held flit %0d was reported %0d times, expected once", race_flit, reported));
+    if (answer.ot >= reuse.ot) fail("the completion of the older read does not come before the reuse in the common order");
+    if (reported != 0) fail($sformatf("the read in held flit %0d was reported as a tag reuse %0d times, after the completion freed the tag",
+                                      race_flit, reported));
   endfunction
 
   // Let the abandoned reads time out before the drain
