@@ -38,6 +38,7 @@ class blm_txn_engine;
   // Credits this side grants the far side
   int unsigned granted[3];
   int unsigned advertised[3];
+  int unsigned pool[3];
   bit advertise_due[3];
 
   // Reads this side issued, as completions still due per tag
@@ -100,7 +101,8 @@ class blm_txn_engine;
       limit[c] = 0;
       limit_known[c] = 0;
       overdraw_left[c] = 0;
-      granted[c] = cfg.initial_credit[c];
+      pool[c] = cfg.initial_credit[c];
+      granted[c] = pool[c];
       advertised[c] = 0;
       advertise_due[c] = 1;
     end
@@ -342,8 +344,8 @@ class blm_txn_engine;
     // Send credit updates next
     for (int c = 0; c < 3; c++) begin
       if (advertise_due[c]) begin
-        if (!update_sent[c] && granted[c] != cfg.initial_credit[c]) begin
-          $error("partner %0d: first update of class %0d grants %0d, the pool is %0d", side, c, granted[c], cfg.initial_credit[c]);
+        if (!update_sent[c] && granted[c] != pool[c]) begin
+          $error("partner %0d: first update of class %0d grants %0d, the pool is %0d", side, c, granted[c], pool[c]);
         end
         update_sent[c] = 1;
         advertise_due[c] = 0;

@@ -714,10 +714,12 @@ class blm_test_order_monitor_loss extends blm_test_order_base;
     super.new("order_monitor_loss", vif);
   endfunction
 
-  // Dir 1 is starved of posted credits, so that it writes as soon as an update comes
+  // Dir 1 is starved of posted credits, so that it writes as soon as an update comes. Flits are
+  // filled whenever credits allow, so that a write follows the completion in the acknowledging flit.
   virtual function void configure();
     super.configure();
     cfg.new_flits = 1 << 30;
+    cfg.fill = 100;
     cfg.weight_read = 0;
     cfg.weight_write = 100;
     cfg.max_len = 4;
@@ -798,9 +800,10 @@ class blm_test_order_monitor_loss extends blm_test_order_base;
   endfunction
 
   // Give dir 0 a large posted pool, so that it never waits for credits and its partner sends an
-  // update only when credit_step asks for one
+  // update only when credit_step asks for one. The pool and the first grant are raised together.
   virtual task prepare();
-    engine(1).granted[CLASS_POSTED] += 8000;
+    engine(1).pool[CLASS_POSTED] += 8000;
+    engine(1).granted[CLASS_POSTED] = engine(1).pool[CLASS_POSTED];
   endtask
 
   // Let grants of dir 1's writes wait at partner 0 from before the flit is chosen, so that the
