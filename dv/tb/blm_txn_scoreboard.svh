@@ -115,6 +115,7 @@ class blm_txn_scoreboard;
         if (item.decided_ts >= 0 && inferred >= 0 && inferred != item.decided_ts) markers_disagree++;
         if (item.decided_ts < 0) item.decided_ts = inferred;
         if (item.decided_ts >= 0 && inferred == item.decided_ts) markers_inferred++;
+        if (item.decided_ts >= 0 && item.reason == GAP_LOST) item.decided_ts = earliest_active_ack(d, item.decided_ts, item.seq);
       end
       model.items[d].push_back(item);
       markers_seen[d]++;
@@ -197,6 +198,47 @@ class blm_txn_scoreboard;
       default: found = -1;
     endcase
     return found;
+  endfunction
+
+  // Cycle in which the release of direction d moved E past sequence s (beat 3 of its flit, or the
+  // marker of its gap), a cycle far ahead while s is not behind the gap at gap_seq, which is not
+  // released yet, and -1 when the testbench cannot tell
+  function longint released_at(int d, int s, int gap_seq);
+    int looked = 0;
+    if (!seq_behind(s, gap_seq)) return 64'h7FFF_FFFF_FFFF_FFFF;
+    for (int n = model.items[d].size() - 1; n >= 0 && looked < 600; n--, looked++) begin
+      blm_txn_item item = model.items[d][n];
+      if (!item.gap && item.seq == s) return item.beat_shown[3];
+      if (item.gap && item.count > 0 && seq_dist(s, item.seq) < item.count) return item.shown_at;
+      if (item.gap && item.count == 0) return -1;
+    end
+    return -1;
+  endfunction
+
+  // Arrival whose base time a lost gap takes. An ack that reaches the rebuilder while the ack before
+  // it is still not behind E keeps the earlier ack's base time, so walk back over the good flits of
+  // the other direction while the flit that the earlier ack names was not yet released when the
+  // later ack arrived. An ack reaches the rebuilder AckReachFirst to AckReachLast cycles after its
+  // flit, and where the release falls in that window the base is unknown (-1).
+  localparam int AckReachFirst = 12;
+  localparam int AckReachLast = 19;
+
+  function longint earliest_active_ack(int d, longint decided_ts, int gap_seq);
+    longint base = decided_ts;
+    int n = arrivals[1-d].size() - 1;
+    while (n >= 0 && arrivals[1-d][n].ts != decided_ts) n--;
+    if (n < 0) return decided_ts;
+    for (int p = n - 1; p >= 0; p--) begin
+      blm_txn_arrival flit = arrivals[1-d][p];
+      longint released;
+      if (!flit.good) continue;
+      released = released_at(d, flit.ack, gap_seq);
+      if (released < 0) return -1;
+      if (released < base + AckReachFirst) return base;
+      if (released <= base + AckReachLast + 1) return -1;
+      base = flit.ts;
+    end
+    return base;
   endfunction
 
   function void observe_trig(int d, txn_slots_t slots, longint now);
