@@ -488,10 +488,12 @@ class blm_txn_model;
     end
   endfunction
 
-  // Whether a header is the first of one of the next eight beats with headers after beat b
+  // Whether a header is the first of one of the next beats with headers after beat b. The search
+  // covers 160 beats, because evicted beats can run across the whole hold window (37 flits of four
+  // beats), and a shorter search loses its place after a long overrun.
   function bit starts_later_beat(int d, int b, logic [31:0] dword);
     int found = 0;
-    for (int k = b + 1; k < beats[d].size() && found < 8; k++) begin
+    for (int k = b + 1; k < beats[d].size() && found < 160; k++) begin
       if (beats[d][k].headers.size() == 0) continue;
       found++;
       if (beats[d][k].headers[0].dword == dword) return 1;
