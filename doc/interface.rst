@@ -1207,7 +1207,8 @@ its own stream is already later. Several gap markers that one ``ack`` decides
 share its base time, and a marker of a run takes the base time of the run's
 first position.
 
-An ``ack`` that arrives while an earlier one is still ahead of E adds the
+An ``ack`` that arrives while an earlier one is not yet behind E (its
+sequence is E or later, so it still has gaps or releases to cause) adds the
 gaps up to its own sequence, and those gaps take the base time of the earlier
 ``ack``. In the same way, the gaps of a flit beyond the window that arrives
 while an earlier one still waits for E to advance take the earlier flit's base
