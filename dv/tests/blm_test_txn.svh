@@ -1471,10 +1471,10 @@ class blm_test_txn_model_cases extends blm_test_base;
   endfunction
 
   // Eight beats reach the framer on consecutive cycles while the checker takes nothing. The ready
-  // falls after the third, the fifth to eighth are released without it and each evicts the held
+  // falls after the second, the fourth to eighth are released without it and each evicts the held
   // output, and the framer then drains by takes.
   function void framer_timing(bit allowed);
-    longint leaves[8] = '{104, 105, 106, 107, 108, 109, 110, 111};
+    longint leaves[8] = '{103, 104, 105, 106, 107, 108, 109, 110};
     fresh();
     model.check_framer = 1;
     model.overrun_allowed = allowed;
@@ -1484,11 +1484,11 @@ class blm_test_txn_model_cases extends blm_test_base;
     model.leave_evict[0].delete();
     foreach (leaves[k]) begin
       model.leave_cycle[0].push_back(leaves[k]);
-      model.leave_evict[0].push_back(k < 4);
+      model.leave_evict[0].push_back(k < 5);
     end
     model.run_epoch(1_000_000);
     same($sformatf("releases without the ready judged as errors, overruns %s", allowed ? "allowed" : "not allowed"),
-         model.order_errors, allowed ? 0 : 4);
+         model.order_errors, allowed ? 0 : 5);
     foreach (model.order_error_text[k]) $display("framer timing: %s", model.order_error_text[k]);
   endfunction
 
