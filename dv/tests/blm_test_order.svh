@@ -857,6 +857,7 @@ endclass
 class blm_test_order_edge extends blm_test_order_base;
 
   localparam int unsigned EdgeCredits = 40_000;
+  localparam int unsigned ReturnHold = 600;
   bit use_reset;
   longint cut_at;
   longint overdraw_at;
@@ -935,8 +936,19 @@ class blm_test_order_edge extends blm_test_order_base;
     wait_cycles(6000);
     if (!use_reset) clear_after_flush();
     overdraw_at = env.now;
+
+    // Delay dir 0 on its way to the far receiver, so no posted credit comes back while dir 0
+    // overdraws. After a cut the count is a lower bound up to one pool below the true count, and a
+    // far end that keeps returning credits keeps the true count within the round trip of the
+    // limit, so only an overdraft against a held limit can go beyond that bound.
+    cfg.far_delay[0] += ReturnHold;
     engine(0).overdraw(CLASS_POSTED, 3 * pools[0][CLASS_POSTED]);
-    $display("[%0d] %s: dir 0 overdraws %0d posted credits", env.now, name, 3 * pools[0][CLASS_POSTED]);
+    $display("[%0d] %s: dir 0 overdraws %0d posted credits while its far receiver returns none", env.now, name,
+             3 * pools[0][CLASS_POSTED]);
+    while (engine(0).overdraw_left[CLASS_POSTED] > 0 && env.now - overdraw_at < ReturnHold) wait_cycles(10);
+    cfg.far_delay[0] -= ReturnHold;
+    $display("[%0d] %s: dir 0 has %0d posted credits left to overdraw, its flits reach the far end again", env.now, name,
+             engine(0).overdraw_left[CLASS_POSTED]);
     wait_cycles(4000);
     stop_new_traffic();
   endtask
