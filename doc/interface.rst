@@ -1308,6 +1308,17 @@ directions at once, 32 headers per flit time in each direction, which
 covers one-dword posted writes (29.5 a flit) in both directions. Denser runs
 wait in the hold memory behind the framer's ready.
 
+The checker applies nothing in the flush cycle and in the cycle after it.
+The flush drops both group queues with the entry of unchecked headers behind
+them, so a beat that the checker took before the flush can lose some or all
+of its headers without an eviction. Those headers are neither checked nor
+counted as unchecked. Every header applied before the flush cycle, which is
+every header that ``check_trig_txn`` shows up to and including the flush
+cycle, is checked and counted in the statistics, and its violations are
+reported as "Gaps, overruns and doubt" states. A reset drops everything that
+the checker holds, and the headers that ``check_trig_txn`` showed before it
+are the ones that were applied.
+
 Credits
 ~~~~~~~
 
@@ -1475,11 +1486,14 @@ comes before the cause, because direction 0 wins the tie, is not in doubt.
 The unchecked headers of a beat come after the headers of that beat that the
 checker applied. A flush clears the tables and counts and is a cause for both
 tables with every order time after it up to the end of tick
-``floor(f / P) + 7``, where f is the cycle of the flush. The events collected
-for a flit whose last headers were not applied before the flush, and the
-timeouts waiting in the timer queues, are discarded, and their violations
-stay counted in the statistics. Reset is no cause, because the link is taken
-to start after the reset. While aging is stopped, P is 256 for doubt.
+``floor(f / P) + 7``, where f is the cycle of the flush. The events of a flit
+whose last group was applied before the flush cycle are reported, also when
+they leave after the flush. That group holds no header when beat 3 of the
+flit holds none. The events collected for a flit whose last group was not
+applied, and the timeouts waiting in the timer queues, are discarded, and
+their violations stay counted in the statistics. Reset is no cause, because
+the link is taken to start after the reset. While aging is stopped, P is 256
+for doubt.
 
 A tag reuse, unexpected completion or length error found in doubt, and a
 completion timeout whose due time is in doubt, is counted as unverifiable and

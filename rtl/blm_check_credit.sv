@@ -147,10 +147,10 @@ module blm_check_credit
     end
   end
 
+  // Keep the decisions of transactions applied just before a flush, which reach this flop in the
+  // cycle in which the flush clears the counts
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lane_result <= '0;
-    end else if (clear) begin
       lane_result <= '0;
     end else begin
       lane_result <= lane_decision;

@@ -86,7 +86,7 @@ module blm_check_report
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       check_event <= '0;
-    end else if (head_any && !clear) begin
+    end else if (head_any) begin
       check_event <= '{
           valid: 1'b1,
           code: head_event,
@@ -102,10 +102,6 @@ module blm_check_report
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      acc_q   <= '0;
-      queue_q <= '0;
-      count_q <= '0;
-    end else if (clear) begin
       acc_q   <= '0;
       queue_q <= '0;
       count_q <= '0;
@@ -127,8 +123,11 @@ module blm_check_report
         end
       end
 
-      // Queue a flit with violations; a full queue adds it to the flit queued last
-      if (flit_end) begin
+      // Queue a flit with violations; a full queue adds it to the flit queued last. A flush
+      // drops what was collected for a flit that it cut off, and keeps the queue.
+      if (clear) begin
+        acc_q <= '0;
+      end else if (flit_end) begin
         acc_q <= '0;
         if (acc_next != '0) begin
           if (count < DepthW'(ReportDepth)) begin

@@ -22,6 +22,8 @@ module blm_proto_check
   localparam int unsigned TickW = $bits(cfg_check.cpl_tick);
 
   logic                                           flush_q;
+  logic                                           flush_r_q;
+  logic                                           flush_r2_q;
   ts_t                                            now_q;
   order_t                                         clear_ot_q;
   tick_shift_t                                    tick_shift_q;
@@ -128,18 +130,24 @@ module blm_proto_check
   endfunction
 
   // Register the flush, its time and the tick period, which reach many flops. The checker
-  // clears a cycle after the rest of the block. It applies nothing in the flush cycle or the
-  // one after, so the tables see no access while they clear.
+  // clears a cycle after the rest of the block and applies nothing in the flush cycle or the one
+  // after, so the tables see no access while they clear. The flush then follows the last applied
+  // headers down the result stages, so their checks are still counted and reported, and drops
+  // only what was collected for a flit that it cut off.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flush_q <= 1'b0;
+      flush_r_q <= 1'b0;
+      flush_r2_q <= 1'b0;
       now_q <= '0;
       clear_ot_q <= '0;
       tick_shift_q <= tick_shift_t'(TickShiftMin);
       aging_on_q <= 1'b0;
     end else begin
       flush_q <= flush;
-      now_q   <= now;
+      flush_r_q <= flush_q;
+      flush_r2_q <= flush_r_q;
+      now_q <= now;
       if (flush) clear_ot_q <= now[OrderW-1:0];
       tick_shift_q <= tick_shift_of(cfg_check.cpl_tick);
       aging_on_q   <= cfg_check.cpl_tick != '0;
@@ -464,12 +472,6 @@ module blm_proto_check
       r2_reuse_q <= '0;
       r2_unexpected_q <= '0;
       r2_length_q <= '0;
-    end else if (flush_q) begin
-      r2_flit_end_q <= '0;
-      r2_unchecked_q <= '0;
-      r2_reuse_q <= '0;
-      r2_unexpected_q <= '0;
-      r2_length_q <= '0;
     end else begin
       r2_flit_end_q <= r_flit_end_q;
       r2_seq_q <= r_seq_q;
@@ -487,7 +489,7 @@ module blm_proto_check
     ) u_report (
         .clk(clk),
         .rst_n(rst_n),
-        .clear(flush_q),
+        .clear(flush_r2_q),
         .now(now_q),
         .flit_end(r2_flit_end_q[dir]),
         .flit_seq(r2_seq_q[dir]),
