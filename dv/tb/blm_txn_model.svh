@@ -13,6 +13,9 @@ class blm_txn_item;
   int unsigned dwords[PayloadDwords];
   longint beat_shown[4];
 
+  // Beats of the flit on the stream, fewer than four when a reset or flush cut it off
+  int beats = 4;
+
   // Order times as the stream showed them and as the model forms them
   longint ot_seen[4];
   longint ot[4];
@@ -48,6 +51,9 @@ class blm_txn_beat;
   bit loss;
   blm_txn_header headers[$];
   int unchecked;
+
+  // Headers taken into the group queue and dropped there by a flush or reset
+  int discarded;
 
   // Framer results of the beat's flit: a framing error shown with beat 3, skipped headers with beat 0
   bit framing_error;
@@ -118,13 +124,14 @@ typedef enum int {
 class blm_txn_model;
 
   // Entry points, fed by the scoreboard or by a test that builds the streams itself
-  //   items[d]                   rebuilt stream of direction d in stream order, with ot as shown
+  //   items[d]                   rebuilt stream of direction d in stream order, with ot as shown,
+  //                              and a flit cut off by a reset or flush with its beats shown
   //   applied[d], applied_cycle  headers of check_trig_txn of direction d in order, and their cycles
   //   leave_cycle[d], leave_evict  cycles in which items left the framer of d, and which were evicted
   //   overruns[d]                EV_CHECK_OVERRUN events of d as presented
   //   cpl_tick, credit_en, tag_en, credit_pool, overrun_allowed, check_framer
-  //   run_epoch(end, flushed)    applies one epoch at a reset, a flush or the end of the test and
-  //                              clears the inputs above
+  //   run_epoch(end, flushed, reset)  applies one epoch at a flush, a reset or the end of the
+  //                              test and clears the inputs above
   // Results
   //   expects, expect_order      flit-shown events by code, direction, sequence and arrival
   //   timeouts                   completion timeouts with their due times
@@ -143,11 +150,9 @@ class blm_txn_model;
   logic [31:0] applied[NumDir][$];
   longint applied_cycle[NumDir][$];
 
-  // Cycles in which an item left the framer of each direction, and whether it was evicted, and the
-  // cycles in which the beats of a flit cut off by a reset or flush reached it
+  // Cycles in which an item left the framer of each direction, and whether it was evicted
   longint leave_cycle[NumDir][$];
   bit leave_evict[NumDir][$];
-  longint partial_shown[NumDir][$];
 
   // EV_CHECK_OVERRUN events of the epoch as presented, which show how evicted beats were merged
   event_t overruns[NumDir][$];
@@ -185,6 +190,11 @@ class blm_txn_model;
   // Latest cycles after its cause at which a checker increment reaches the counters: once its
   // header is applied, or once the sweep finds a timeout
   localparam int CheckLag = 8;
+
+  // Cycles from the trigger port to the checker's event port, at the least, and to the host's
+  // event port, at the most while the merger is not busy
+  localparam int CheckToPort = 4;
+  localparam int EventLag = 8;
   localparam int SweepCycles = 64;
   localparam int FramerPlaces = 3;
 
@@ -197,6 +207,7 @@ class blm_txn_model;
   blm_txn_read tables[NumDir][256];
   longint epoch_end;
   bit epoch_cut;
+  bit epoch_reset;
 
   int unsigned limit[NumDir][3];
   bit limit_known[NumDir][3];
@@ -266,12 +277,8 @@ class blm_txn_model;
     counters[d][counter] += amount;
   endfunction
 
-  // Count a checker increment of a header. One still on its way at a flush may be lost with it.
+  // Count a checker increment of a header. Every header applied before a flush is counted.
   function void count_check(int d, txn_counter_e counter, blm_txn_header header);
-    if (epoch_cut && header.applied_at + CheckLag >= epoch_end) begin
-      not_predicted($sformatf("%s counted within %0d cycles of a flush", counter.name(), CheckLag), header.applied_at);
-      return;
-    end
     count(d, counter, header.applied_at, header.applied_at + CheckLag);
   endfunction
 
@@ -326,7 +333,7 @@ class blm_txn_model;
         last = item.ot[0];
         continue;
       end
-      for (int k = 0; k < 4; k++) begin
+      for (int k = 0; k < item.beats; k++) begin
         longint base = item.ts - 2 * (3 - k);
         item.ot[k] = base > last ? base : last;
         last = item.ot[k];
@@ -392,7 +399,7 @@ class blm_txn_model;
         in_step = 0;
         continue;
       end
-      for (int k = 0; k < 4; k++) flit_beats[k] = new_beat(d, item, k);
+      for (int k = 0; k < item.beats; k++) flit_beats[k] = new_beat(d, item, k);
 
       if (!in_step) begin
         if (item.start < PayloadDwords) begin
@@ -405,7 +412,7 @@ class blm_txn_model;
         if (item.start != expected) begin
           if (debug) $display("txn model: dir %0d flit %0d ts %0d start %0d, expected %0d", d, item.seq, item.ts,
                               item.start, expected);
-          flit_beats[3].framing_error = 1;
+          if (item.beats == 4) flit_beats[3].framing_error = 1;
           flit_beats[0].skipped = item.start < PayloadDwords ? headers_from(item, item.start) : 0;
           flit_beats[0].loss = 1;
           in_step = 0;
@@ -423,6 +430,7 @@ class blm_txn_model;
         logic [31:0] dword = item.dwords[pos];
         int beat = (PayloadFirst + 4 * pos + 3) / BeatBytes;
         int take;
+        if (beat >= item.beats) break;
         pos++;
         if (dword == NopDwordInt) continue;
         begin
@@ -550,7 +558,6 @@ class blm_txn_model;
       last_left = beat.left_at;
     end
     foreach (beats[d][b]) reached.push_back(beats[d][b].shown_at);
-    foreach (partial_shown[d][k]) reached.push_back(partial_shown[d][k]);
     if (leave_cycle[d].size() > reached.size()) begin
       order_error($sformatf("dir %0d: %0d items left the framer, %0d reached it, the last at %0d; last departures at %0d, epoch end %0d",
                             d, leave_cycle[d].size(), reached.size(), reached.size() > 0 ? reached[$] : -1, leave_cycle[d][$],
@@ -604,25 +611,52 @@ class blm_txn_model;
   endfunction
 
   // Headers of a beat that never left the framer were discarded by the flush or are still held,
-  // and only an evicted beat can leave headers unchecked
+  // and only an evicted beat can leave headers unchecked. A flush or reset drops the groups that
+  // the checker took and had not applied, which are the last ones taken in each direction.
   function void judge_unchecked(blm_txn_beat beat);
     if (beat.unchecked == 0) return;
     if (beat.left_at < 0) begin
       if (!epoch_cut) order_error($sformatf("dir %0d flit %0d: %0d headers never left the framer", beat.dir, beat.item.seq,
                                             beat.unchecked));
+      beat.discarded = beat.unchecked;
       beat.unchecked = 0;
       return;
     end
-    if (epoch_cut && beat.left_at >= epoch_end - 2) begin
-      // The trigger port shows nothing in the flush cycle, and the flush clears what was applied
-      not_predicted("headers applied in the cycles of a flush", beat.left_at);
+    if (beat.evicted) return;
+    if (epoch_cut && !applied_after(beat)) begin
+      beat.discarded = beat.unchecked;
       beat.unchecked = 0;
       return;
     end
-    if (!beat.evicted) begin
-      order_error($sformatf("dir %0d flit %0d: the checker took a beat at %0d and applied only %0d of its %0d headers",
-                            beat.dir, beat.item.seq, beat.left_at, beat.headers.size() - beat.unchecked, beat.headers.size()));
+    order_error($sformatf("dir %0d flit %0d: the checker took a beat at %0d and applied only %0d of its %0d headers",
+                          beat.dir, beat.item.seq, beat.left_at, beat.headers.size() - beat.unchecked, beat.headers.size()));
+  endfunction
+
+  // Whether a header of a later beat of the same direction was applied
+  function bit applied_after(blm_txn_beat beat);
+    for (int b = beat.index + 1; b < beats[beat.dir].size(); b++) begin
+      foreach (beats[beat.dir][b].headers[h]) if (beats[beat.dir][b].headers[h].applied_at >= 0) return 1;
     end
+    return 0;
+  endfunction
+
+  // Whether the last group of a beat was applied before the flush or reset that ended the epoch:
+  // 1 or 0 where the trigger ports decide it, -1 where they do not. The checker applies the groups
+  // of a direction in stream order and both directions in the common order, and a group taken in
+  // the cycle before the flush cannot be applied.
+  function int last_group_applied(blm_txn_beat beat);
+    int d = beat.dir;
+    if (!epoch_cut) return 1;
+    if (beat.left_at < 0 || beat.discarded > 0) return 0;
+    if (beat.headers.size() > 0 && !beat.evicted && beat.unchecked == 0) return 1;
+    if (applied_after(beat)) return 1;
+    foreach (beats[1-d][b]) begin
+      blm_txn_beat other = beats[1-d][b];
+      if (other.ot < beat.ot || (other.ot == beat.ot && d == 1)) continue;
+      foreach (other.headers[h]) if (other.headers[h].applied_at - 1 > beat.left_at) return 1;
+    end
+    if (beat.left_at >= epoch_end - 1) return 0;
+    return -1;
   endfunction
 
   // Merge evicted beats as the overrun events show. The unchecked headers of beats evicted behind a
@@ -890,12 +924,21 @@ class blm_txn_model;
   // Latest cycle in which a header of the open flit of each direction was applied
   longint flit_applied[NumDir];
 
-  function void close_flit(blm_txn_item flit);
+  // A flush drops the events of a flit whose last group it finds in the group queue, and a reset
+  // also those still on their way to the event port
+  function void close_flit(blm_txn_beat last);
+    blm_txn_item flit = last.item;
     int d = flit.dir;
-    if (epoch_cut && flit_applied[d] + CheckLag >= epoch_end
-        && flit_overruns[d] + flit_overflows[d] + flit_reuses[d] + flit_unexpected[d] + flit_length[d] > 0) begin
-      // The flush may cut off the events of a flit applied in its last cycles
-      not_predicted("events of a flit applied within 8 cycles of a flush", flit_applied[d]);
+    bit any = flit_overruns[d] + flit_overflows[d] + flit_reuses[d] + flit_unexpected[d] + flit_length[d] > 0;
+    int closed = any ? last_group_applied(last) : 1;
+    if (any && closed == 1 && epoch_reset && flit_applied[d] + EventLag >= epoch_end) closed = -1;
+    if (any && closed != 0 && epoch_reset && flit_applied[d] + CheckToPort >= epoch_end) closed = 0;
+    if (closed < 0) begin
+      not_predicted(epoch_reset ? "events of a flit closed just before a reset" :
+                    "events of a flit whose last group the trigger ports do not show applied before a flush",
+                    flit_applied[d]);
+    end
+    if (closed != 1) begin
       flit_overruns[d] = 0;
       flit_overflows[d] = 0;
       flit_reuses[d] = 0;
@@ -922,7 +965,7 @@ class blm_txn_model;
   function void apply_order();
     foreach (order[n]) begin
       blm_txn_beat beat = order[n];
-      int applied_count = beat.headers.size() - beat.unchecked;
+      int applied_count = beat.headers.size() - beat.unchecked - beat.discarded;
 
       // Reads due by this time have timed out
       sweep(beat.ot);
@@ -948,11 +991,7 @@ class blm_txn_model;
           default: credit_check(header, flit_overflows[d]);
         endcase
       end
-      if (beat.unchecked > 0 && epoch_cut && beat.left_at + CheckLag >= epoch_end) begin
-        not_predicted("unchecked headers counted within 8 cycles of a flush", beat.left_at);
-      end else if (beat.unchecked > 0) begin
-        count(beat.dir, TXC_UNCHECKED, beat.left_at, beat.left_at + CheckLag, beat.unchecked);
-      end
+      if (beat.unchecked > 0) count(beat.dir, TXC_UNCHECKED, beat.left_at, beat.left_at + CheckLag, beat.unchecked);
       if (beat.overrun > 0 || (beat.overrun == -1 && beat.unchecked > 0)) begin
         flit_overruns[beat.dir] += beat.overrun > 0 ? beat.overrun : beat.unchecked;
       end
@@ -960,7 +999,7 @@ class blm_txn_model;
         add_cause(beat.ot);
         lose_credits(beat.dir);
       end
-      if (beat.last && !beat.item.gap) close_flit(beat.item);
+      if (beat.last && !beat.item.gap) close_flit(beat);
     end
   endfunction
 
@@ -1033,7 +1072,6 @@ class blm_txn_model;
         shadow.overruns[d] = overruns[d];
         shadow.leave_cycle[d] = leave_cycle[d];
         shadow.leave_evict[d] = leave_evict[d];
-        shadow.partial_shown[d] = partial_shown[d];
       end
       shadow.flush_cause = flush_cause;
       shadow.run(end_at, 0);
@@ -1073,9 +1111,10 @@ class blm_txn_model;
   endfunction
 
   // Apply one epoch and clear it. A flush is a cause of doubt for the next epoch.
-  function void run_epoch(longint end_at, bit flushed = 0);
+  function void run_epoch(longint end_at, bit flushed = 0, bit reset = 0);
     if (debug) $display("txn model: epoch to %0d, %0d and %0d stream items", end_at, items[0].size(), items[1].size());
-    epoch_cut = flushed;
+    epoch_cut = flushed || reset;
+    epoch_reset = reset;
     run(end_at, 0);
     close_tables();
     judge_timeouts();
@@ -1086,7 +1125,6 @@ class blm_txn_model;
       overruns[d].delete();
       leave_cycle[d].delete();
       leave_evict[d].delete();
-      partial_shown[d].delete();
     end
     flush_cause = flushed ? end_at : -1;
   endfunction

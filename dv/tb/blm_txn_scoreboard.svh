@@ -222,15 +222,28 @@ class blm_txn_scoreboard;
     if (ev.code == EV_CHECK_OVERRUN) model.overruns[ev.dir].push_back(ev);
   endfunction
 
+  // Hand the beats of a flit cut off by a reset or flush to the model, whose framer and checker
+  // may have taken headers from them
+  function void cut_flit(int d);
+    blm_txn_item item = building[d];
+    item.beats = 0;
+    while (item.beats < 4 && item.beat_shown[item.beats] > 0) item.beats++;
+    if (item.beats == 0) return;
+    item.shown_at = item.beat_shown[item.beats-1];
+    item.start = hdr_from_beat(flit_data[d][BeatW-1:0]).start;
+    for (int k = 0; k < PayloadDwords; k++) begin
+      if (PayloadFirst + 4 * k + 3 >= BeatBytes * item.beats) item.dwords[k] = NopDwordInt;
+      else for (int b = 0; b < 4; b++) item.dwords[k][31-8*b-:8] = flit_data[d][8*(PayloadFirst+4*k+b)+:8];
+    end
+    model.items[d].push_back(item);
+  endfunction
+
   // Close the epoch at a reset or flush
   // A reset also clears the statistics and restarts the timestamp, and cuts off what the checker
   // had in flight as a flush does
   function void on_reset(string why, longint now);
-    for (int d = 0; d < NumDir; d++) begin
-      if (building[d] == null) continue;
-      for (int k = 0; k < 4 && building[d].beat_shown[k] > 0; k++) model.partial_shown[d].push_back(building[d].beat_shown[k]);
-    end
-    model.run_epoch(now, 1);
+    for (int d = 0; d < NumDir; d++) if (building[d] != null) cut_flit(d);
+    model.run_epoch(now, 1, why == "reset");
     if (why == "reset") begin
       model.flush_cause = -1;
       model.credit_pool = '{default: 16'h4000};
