@@ -1553,8 +1553,9 @@ unexpected completion and length error is counted for the direction of the
 transaction that shows it, and a completion timeout for the direction of
 the read.
 
-A flit's events leave the checker within nine cycles after its last headers
-are applied, plus one cycle for each event of earlier flits of its direction
+A flit's events leave the checker one code per cycle, the first no earlier
+than the fifth cycle after its last group is applied and within nine cycles
+after it, plus one cycle for each event of earlier flits of its direction
 that is still waiting. On a link without holds, a beat of direction d waits
 for the watermark of the other direction, which follows ``now`` minus
 ``OrderLag`` while that direction is idle, so a violation is reported within

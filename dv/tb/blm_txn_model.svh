@@ -191,9 +191,10 @@ class blm_txn_model;
   // header is applied, or once the sweep finds a timeout
   localparam int CheckLag = 8;
 
-  // Cycles from the trigger port to the checker's event port, at the least, and to the host's
-  // event port, at the most while the merger is not busy
-  localparam int CheckToPort = 4;
+  // Cycles from the trigger port to the host's event port: at least HostLag, four to the
+  // checker's event port and two through the merger, and at most EventLag while no other event
+  // waits. The host port shows nothing in the cycle in which a reset ends the epoch.
+  localparam int HostLag = 6;
   localparam int EventLag = 8;
   localparam int SweepCycles = 64;
   localparam int FramerPlaces = 3;
@@ -932,7 +933,7 @@ class blm_txn_model;
     bit any = flit_overruns[d] + flit_overflows[d] + flit_reuses[d] + flit_unexpected[d] + flit_length[d] > 0;
     int closed = any ? last_group_applied(last) : 1;
     if (any && closed == 1 && epoch_reset && flit_applied[d] + EventLag >= epoch_end) closed = -1;
-    if (any && closed != 0 && epoch_reset && flit_applied[d] + CheckToPort >= epoch_end) closed = 0;
+    if (any && closed != 0 && epoch_reset && flit_applied[d] + HostLag >= epoch_end) closed = 0;
     if (closed < 0) begin
       not_predicted(epoch_reset ? "events of a flit closed just before a reset" :
                     "events of a flit whose last group the trigger ports do not show applied before a flush",
