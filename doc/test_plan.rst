@@ -354,7 +354,9 @@ Tests
      - Design review O5: long writes at full rate until both posted counts
        pass 40,000, then a flush, or a reset with CREDIT_POOL written again.
        No credit overflow is reported across the edge. Dir 0 then overdraws
-       three pools of posted credits, which must be reported
+       up to three pools of posted credits while its flits take 600 cycles
+       longer to reach the far end, so no credit returns and the count passes
+       the lower bound that the edge left, and the overflow must be reported
    * - ``tb_order_drain_latency``
      - A short completion in every held flit E+1 to E+32 of dir 0, in the
        eight flits of dir 0 after them, and in the flits of dir 1 that arrive
