@@ -1311,13 +1311,14 @@ wait in the hold memory behind the framer's ready.
 The checker applies nothing in the flush cycle and in the cycle after it.
 The flush drops both group queues with the entry of unchecked headers behind
 them, so a beat that the checker took before the flush can lose some or all
-of its headers without an eviction. Those headers are neither checked nor
-counted as unchecked. Every header applied before the flush cycle, which is
-every header that ``check_trig_txn`` shows up to and including the flush
-cycle, is checked and counted in the statistics, and its violations are
-reported as "Gaps, overruns and doubt" states. A reset drops everything that
-the checker holds, and the headers that ``check_trig_txn`` showed before it
-are the ones that were applied.
+of its headers without an eviction. The headers of a dropped group are
+neither checked nor counted as unchecked. The headers of a dropped entry were
+counted as unchecked when their beat was evicted. Every header applied before
+the flush cycle, which is every header that ``check_trig_txn`` shows up to
+and including the flush cycle, is checked and counted in the statistics, and
+its violations are reported as "Gaps, overruns and doubt" states. A reset
+drops everything that the checker holds, and the headers that
+``check_trig_txn`` showed before it are the ones that were applied.
 
 Credits
 ~~~~~~~
