@@ -10,6 +10,7 @@ module blm_proto_check_assert
 (
     input logic                                   clk,
     input logic                                   rst_n,
+    input logic                                   flush,
     input logic                                   flush_q,
     input frame_beat_t [NumDir-1:0]               frame_check_beat,
     input logic        [NumDir-1:0]               frame_check_evict,
@@ -49,10 +50,11 @@ module blm_proto_check_assert
     a_take_shown :
     assert property (check_frame_take[dir] |-> frame_check_beat[dir].valid && !flush_q);
 
-    // A beat that is neither taken nor evicted is shown unchanged in the next cycle
+    // A beat that is neither taken nor evicted is shown unchanged in the next cycle. The framer
+    // clears on the flush itself, a cycle before the checker's registered flush.
     a_beat_held :
     assert property (disable iff (!rst_n || flush_q)
-        frame_check_beat[dir].valid && !check_frame_take[dir] && !frame_check_evict[dir] |=>
+        frame_check_beat[dir].valid && !check_frame_take[dir] && !frame_check_evict[dir] && !flush |=>
         $stable(
         frame_check_beat[dir]
     ));
@@ -139,6 +141,7 @@ endmodule
 bind blm_proto_check blm_proto_check_assert u_proto_check_assert (
     .clk              (clk),
     .rst_n            (rst_n),
+    .flush            (flush),
     .flush_q          (flush_q),
     .frame_check_beat (frame_check_beat),
     .frame_check_evict(frame_check_evict),
