@@ -52,19 +52,23 @@ Every unit of the block is built and wired in:
 - Per-direction stream rebuilding with a 37-position hold window in 40 SRAM
   slots, duplicate drop, gap markers with their reason, and a wait for a
   replayed copy still in the pipeline. The hold memory is also the
-  checker's queue: the release reads a flit's arrival time first and sends
-  each beat only on the framer's ready, unless it must make room.
+  checker's queue: the release reads the next flit's arrival time while the
+  beats before it go out, and sends each beat only on the framer's ready,
+  unless it must make room. Every beat and marker carries an order time, and
+  the rebuilder publishes a lower bound on the order times it can still show.
 - A transaction framer per direction that locates every header of a 64-byte
   beat in the cycle it arrives, resynchronizes on the link header's start,
-  and holds its output beat until the checker has taken it, with a two-beat
-  skid behind a registered ready.
-- A protocol checker for both directions that takes up to four headers of
-  the framer's held beat each cycle per direction: credit accounting for
-  three classes against the limits in force at each transaction's arrival,
-  256-tag outstanding-read tables with tag reuse, unexpected completion,
-  length and completion timeout checks, watch records and an early queue for
-  failures that the other direction could still explain, and overrun and
-  unverifiable counts.
+  and holds its output beat until the checker has taken it, in three places
+  behind a registered ready, with the order time of each beat and a bound on
+  those behind it.
+- A protocol checker that applies the transactions of both directions in one
+  common order of order times, up to four headers of the framer's held beat
+  each cycle per direction, and decides every check at once against exact
+  state: credit accounting for three classes with counts that take their
+  base from the credit pool registers, 256-tag outstanding-read tables with
+  tag reuse, unexpected completion, length and completion timeout checks in
+  ticks of order time, doubt after gaps, overruns and flushes, and overrun
+  and unverifiable counts.
 - A trigger with eight comparators on flit records, transactions and events,
   a four-state sequencer with occurrence counts, and the capture filter.
 - A 32 KiB capture ring with pre- and post-trigger depth, header-only or full
