@@ -52,6 +52,7 @@ module blm_replay_match_tb;
     bit          gb_train;
     bit          gb_seen;
     int unsigned gb_end;
+    bit          gb_end_known;
     bit          gb_acked;
     bit          gb_running;
     longint      gb_present;
@@ -63,7 +64,9 @@ module blm_replay_match_tb;
     bit          unseen_carry;
     bit          known;
     int unsigned last_new;
+    bit          last_new_valid;
     int unsigned last_payload;
+    bit          last_payload_valid;
     bit          stale_valid[ReplayEntries];
     int unsigned stale_upper[ReplayEntries];
   } model_t;
@@ -137,7 +140,7 @@ module blm_replay_match_tb;
   int unsigned              count_timer        [NumDir];
   int unsigned              count_unseen       [NumDir];
   int unsigned              count_outage       [NumDir];
-  int unsigned              count_corner       [     4];
+  int unsigned              count_corner       [     7];
   int unsigned              count_runs         [NumDir];
   int unsigned              count_stale        [NumDir];
   longint                   last_payload_cycle [NumDir];
@@ -219,6 +222,7 @@ module blm_replay_match_tb;
       model[dir].gb_train = 0;
       model[dir].gb_seen = 0;
       model[dir].gb_end = 0;
+      model[dir].gb_end_known = 0;
       model[dir].gb_acked = 0;
       model[dir].gb_running = 0;
       model[dir].group_open = 0;
@@ -226,7 +230,9 @@ module blm_replay_match_tb;
       model[dir].unseen_carry = 0;
       model[dir].known = 0;
       model[dir].last_new = 0;
+      model[dir].last_new_valid = 0;
       model[dir].last_payload = 0;
+      model[dir].last_payload_valid = 0;
       expected[dir] = '{default: '0};
     end
   endfunction
@@ -503,7 +509,7 @@ module blm_replay_match_tb;
     gb_latest_hit = gb_hit && not_behind(seq, m.gb_latest);
     sel_passed = ack_here && m.sel_pending && not_behind(ack.ack, m.sel_seq);
     gb_passed = ack_here && m.gb_open && not_behind(ack.ack, m.gb_latest);
-    gb_end_passed = ack_here && m.gb_open && not_behind(ack.ack, m.gb_end);
+    gb_end_passed = ack_here && m.gb_open && m.gb_end_known && not_behind(ack.ack, m.gb_end);
     gb_closes = flit_here && payload && !flit.hdr.replay && m.gb_open &&
         ((m.gb_answered && m.gb_seen) || m.gb_acked);
     count_stale[dir] += flit_here && flit.seq_class == SEQ_REPEAT && !recorded &&
@@ -526,6 +532,10 @@ module blm_replay_match_tb;
     count_corner[2] += ack_here && ack.nak == NAK_GOBACK && m.sel_pending && m.sel_seq == wrap(
         ack.ack + 1
     );
+    count_corner[4] += ack_here && ack.nak == NAK_GOBACK && !m.last_new_valid;
+    count_corner[5] += replay && gb_hit && !sel_hit && seq == m.gb_latest &&
+        (m.gb_train || (m.last_payload_valid && !ahead(seq, m.last_payload)));
+    count_corner[6] += replay && !m.last_payload_valid;
 
     if (sel_fires) begin
       m.sel_running = 0;
@@ -636,11 +646,27 @@ module blm_replay_match_tb;
           m.gb_answered = 1;
           m.gb_running  = 0;
         end
-        restart = replay && !ahead(seq, m.last_payload);
-        if (replay && pair_class == REPLAY_GOBACK && (m.gb_train || restart)) m.gb_seen = 1;
+        // Show a train only with a payload flit before the replay since reset or a flush
+        restart = replay && m.last_payload_valid && !ahead(seq, m.last_payload);
+
+        // Leave out a copy of the latest NAKed flit, which may be a selective copy
+        if (replay && pair_class == REPLAY_GOBACK && (m.gb_train || restart) &&
+            ahead(seq, m.gb_latest)) begin
+          m.gb_seen = 1;
+        end
         if (restart) m.gb_train = 1;
-        if (!replay) m.last_new = seq;
+
+        // Take an unknown end of the train from the first new flit after the NAK
+        if (!replay && m.gb_open && !m.gb_end_known) begin
+          m.gb_end = seq;
+          m.gb_end_known = 1;
+        end
+        if (!replay) begin
+          m.last_new = seq;
+          m.last_new_valid = 1;
+        end
         m.last_payload = seq;
+        m.last_payload_valid = 1;
         if (replay && pair_class == REPLAY_TIMEOUT) begin
           m.group_open = 1;
           m.group_first = pair_seq;
@@ -690,6 +716,7 @@ module blm_replay_match_tb;
         m.gb_open = 1;
         m.gb_latest = nak;
         m.gb_end = ahead(m.last_new, nak) ? m.last_new : nak;
+        m.gb_end_known = m.last_new_valid;
         m.gb_answered = 0;
         m.gb_train = 0;
         m.gb_seen = 0;
@@ -905,6 +932,9 @@ module blm_replay_match_tb;
     $display("corner cases: timers out together %0d, copies a flit apart %0d, ", count_corner[0],
              count_corner[1], "go-back over a selective NAK %0d, two NAKs retired at once %0d",
              count_corner[2], count_corner[3]);
+    $display("corner cases: go-back NAK with no new flit %0d, ", count_corner[4],
+             "train copy of the NAKed flit %0d, replay with no payload flit before %0d",
+             count_corner[5], count_corner[6]);
     for (int dir = 0; dir < NumDir; dir++) begin
       $display("dir %0d: new %0d duplicate %0d replay %0d bad %0d idle %0d reserved %0d", dir,
                count_class[dir][REC_NEW], count_class[dir][REC_DUPLICATE],
@@ -1100,6 +1130,46 @@ module blm_replay_match_tb;
         queue_new(base + 86, base + 86, base + 66);
         queue_flit(1'b0, 1'b1, base + 86, 1'b1, 0, NAK_NONE, 1'b0);
         run_script("second go-back NAK while the first train passes", 0, 35, 1);
+
+        // From a new base B, the selective NAK of B+10 goes unseen and its copy follows the
+        // go-back NAK. The copy does not start the train, so the new flits after it leave the
+        // record open.
+        base = base + 87;
+        queue_new(base, base + 20, base - 1);
+        queue_flit(1'b1, 1'b0, 0, 1'b0, base + 9, NAK_GOBACK, 1'b0);
+        queue_flit(1'b0, 1'b1, base + 10, 1'b1, 0, NAK_NONE, 1'b0);
+        queue_flit(1'b1, 1'b0, 0, 1'b0, base + 10, NAK_NONE, 1'b0);
+        queue_new(base + 21, base + 22, base + 10);
+        queue_train(base + 10, base + 22, 1'b0);
+        queue_new(base + 23, base + 23, base + 10);
+        queue_flit(1'b0, 1'b1, base + 23, 1'b1, 0, NAK_NONE, 1'b0);
+        run_script("selective copy of the go-back NAKed flit", 0, 14, 1);
+
+        // After a flush the ack of N arrives before the train. The train sits in the upper half
+        // of the sequence space, so a cleared last flit at zero is not ahead of its first replay.
+        run_cycle(1'b0, 1'b1);
+        base = 700;
+        queue_flit(1'b1, 1'b0, 0, 1'b0, base - 1, NAK_GOBACK, 1'b0);
+        queue_flit(1'b1, 1'b0, 0, 1'b0, base, NAK_NONE, 1'b0);
+        queue_train(base, base + 5, 1'b0);
+        queue_new(base + 6, base + 8, base);
+        queue_flit(1'b0, 1'b1, base + 3, 1'b1, 0, NAK_NONE, 1'b0);
+        queue_new(base + 9, base + 9, base);
+        queue_flit(1'b0, 1'b1, base + 9, 1'b1, 0, NAK_NONE, 1'b0);
+        run_script("go-back NAK and its ack before any flit after a flush", 0, 7, 1);
+
+        // After a flush with a train bad at the tap, the first new flit gives the end, and the
+        // record closes once the ack passes it
+        run_cycle(1'b0, 1'b1);
+        base = 900;
+        queue_flit(1'b1, 1'b0, 0, 1'b0, base - 1, NAK_GOBACK, 1'b0);
+        queue_flit(1'b1, 1'b0, 0, 1'b0, base, NAK_NONE, 1'b0);
+        queue_train(base, base + 5, 1'b1);
+        queue_new(base + 6, base + 8, base + 5);
+        queue_flit(1'b1, 1'b0, 0, 1'b0, base + 6, NAK_NONE, 1'b0);
+        queue_new(base + 9, base + 9, base + 6);
+        queue_flit(1'b0, 1'b1, base + 4, 1'b1, 0, NAK_NONE, 1'b0);
+        run_script("go-back end taken from the first new flit after a flush", 0, 0, 1);
       end
       "reset": begin
         // Flush and reset in mid-traffic, with an access in the first cycle after each
