@@ -130,6 +130,7 @@ module blm_replay_match_tb;
   int unsigned              ack_percent;
   int unsigned              unanswered_percent;
   bit                       ack_before;
+  bit                       keep_link;
   int unsigned              train_percent;
   int unsigned              copy_percent;
   nak_kind_e                force_kind;
@@ -199,6 +200,19 @@ module blm_replay_match_tb;
       link[dir].rx_ack = wrap(link[dir].tx_next - 1);
       link[dir].sent_any = 0;
       link[dir].last_payload = 0;
+      link[dir].known = 0;
+      link[dir].lost = 0;
+      link[dir].seen_since_loss = 0;
+      link[dir].silent = 0;
+      link[dir].highest = 0;
+      link[dir].bad_count = 0;
+      link[dir].bad_run = 0;
+    end
+  endfunction
+
+  // Forget what the tracker knew while the link partners carry on
+  function automatic void forget_link();
+    for (int dir = 0; dir < NumDir; dir++) begin
       link[dir].known = 0;
       link[dir].lost = 0;
       link[dir].seen_since_loss = 0;
@@ -532,7 +546,6 @@ module blm_replay_match_tb;
     count_corner[2] += ack_here && ack.nak == NAK_GOBACK && m.sel_pending && m.sel_seq == wrap(
         ack.ack + 1
     );
-    count_corner[4] += ack_here && ack.nak == NAK_GOBACK && !m.last_new_valid;
     count_corner[5] += replay && gb_hit && !sel_hit && seq == m.gb_latest &&
         (m.gb_train || (m.last_payload_valid && !ahead(seq, m.last_payload)));
     count_corner[6] += replay && !m.last_payload_valid;
@@ -658,6 +671,7 @@ module blm_replay_match_tb;
 
         // Take an unknown end of the train from the first new flit after the NAK
         if (!replay && m.gb_open && !m.gb_end_known) begin
+          count_corner[4]++;
           m.gb_end = seq;
           m.gb_end_known = 1;
         end
@@ -839,7 +853,8 @@ module blm_replay_match_tb;
       track_flit = '0;
       track_ack = '0;
       track_match_known = '0;
-      clear_link();
+      if (keep_link) forget_link();
+      else clear_link();
       clear_model();
     end else begin
       model_step(1'b0, track_flit, track_ack, track_match_known[0]);
@@ -856,7 +871,8 @@ module blm_replay_match_tb;
     track_flit = '0;
     track_ack = '0;
     track_match_known = '0;
-    clear_link();
+    if (keep_link) forget_link();
+    else clear_link();
     clear_model();
     repeat (cycles) begin
       @(negedge clk);
@@ -932,7 +948,7 @@ module blm_replay_match_tb;
     $display("corner cases: timers out together %0d, copies a flit apart %0d, ", count_corner[0],
              count_corner[1], "go-back over a selective NAK %0d, two NAKs retired at once %0d",
              count_corner[2], count_corner[3]);
-    $display("corner cases: go-back NAK with no new flit %0d, ", count_corner[4],
+    $display("corner cases: go-back end from a later new flit %0d, ", count_corner[4],
              "train copy of the NAKed flit %0d, replay with no payload flit before %0d",
              count_corner[5], count_corner[6]);
     for (int dir = 0; dir < NumDir; dir++) begin
@@ -966,6 +982,7 @@ module blm_replay_match_tb;
     cycle = 0;
     engine_free = 0;
     beat_busy = 0;
+    keep_link = 0;
     nak_percent = 6;
     ack_percent = 30;
     unanswered_percent = 10;
@@ -1170,11 +1187,16 @@ module blm_replay_match_tb;
         queue_new(base + 9, base + 9, base + 6);
         queue_flit(1'b0, 1'b1, base + 4, 1'b1, 0, NAK_NONE, 1'b0);
         run_script("go-back end taken from the first new flit after a flush", 0, 0, 1);
+        require(count_corner[4] != 0 && count_corner[5] != 0 && count_corner[6] != 0,
+                "go-back rules after a flush and for a copy of the NAKed flit");
       end
       "reset": begin
-        // Flush and reset in mid-traffic, with an access in the first cycle after each
+        // Flush and reset in mid-traffic, with an access in the first cycle after each. In half
+        // of them the link partners carry on, so NAKs, acks and replays of flits sent before
+        // reach the matcher ahead of any new flit.
         for (int unsigned part = 0; part < 20; part++) begin
           run_traffic($urandom_range(cycles_total / 20, 50));
+          keep_link = (part / 2) % 2 == 1;
           if (part % 2 == 0) begin
             run_cycle(1'b0, 1'b1);
             $display("cycle %0d: flush, %0d errors", cycle, errors);
@@ -1182,7 +1204,19 @@ module blm_replay_match_tb;
             apply_reset($urandom_range(3, 1));
             $display("cycle %0d: reset, %0d errors", cycle, errors);
           end
+
+          // Raise the NAK rate for a while so that records open before the first new flit, and
+          // leave many unanswered so that only the ack of the train's end closes them
+          if (keep_link) begin
+            nak_percent = 40;
+            unanswered_percent = 50;
+            run_traffic(200);
+            nak_percent = 6;
+            unanswered_percent = 10;
+          end
         end
+        require(count_corner[4] != 0, "go-back end taken from a new flit after the NAK");
+        require(count_corner[6] != 0, "replay with no payload flit before it");
       end
       default: $fatal(1, "unknown test %s", test_name);
     endcase
@@ -1204,6 +1238,7 @@ module blm_replay_match_tb;
       require(count_corner[1] != 0, "two copies a flit apart");
       require(count_corner[2] != 0, "go-back NAK over a selective NAK of the same flit");
       require(count_corner[3] != 0, "two NAKs retired at once");
+      require(count_corner[5] != 0, "copy of the NAKed flit in a go-back train");
     end
 
     $display("%0d cycles, %0d checks, %0d errors", cycle, checks, errors);
