@@ -476,14 +476,14 @@ matched as follows.
   when that flit is behind N. When no such flit has reached its verdict since
   reset or the last flush, the end of the train is unknown until the next
   good payload flit of the direction that is not a replay, whose sequence
-  then becomes the end. The first good payload flit with the ``replay`` flag
+  then becomes the end, even when it is behind N. The first good payload flit with the ``replay`` flag
   clear closes the record once either of the following has happened:
 
   * the record is answered and one of its own go-back replays of a
     sequence after the latest NAKed sequence has reached its verdict since
     the latest NAK;
-  * the end of the train is known and the far end's ``ack`` is no longer
-    behind it.
+  * an ``ack`` of the far end that arrives while the end of the train is
+    known is no longer behind it.
 
   After a flush the far end can take N from a copy that the monitor did not
   see while it was unaligned, so an ``ack`` of N arrives before the train, and
@@ -504,7 +504,8 @@ matched as follows.
   when the monitor missed the selective NAK, for example while the other
   direction was unaligned after a flush, that selective copy looks like the
   start of the train, and the new flits that follow it would close the
-  record before the train arrives. The tail of an older train is not
+  record before the train arrives. Such a copy still shows that a train has
+  begun. The tail of an older train is not
   enough either, because it continues past the latest NAKed sequence before
   the transmitter goes back. A record closed by a new flit is not reopened by
   later replays.
