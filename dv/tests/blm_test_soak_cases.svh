@@ -244,6 +244,129 @@ class blm_test_soak_selective_copy extends blm_test_review_base;
 
 endclass
 
+// Soak seed 106, after the first fix: a go-back NAK for L reaches the monitor after a flush, and
+// direction 0 acquires again only while the go-back train passes, so the first flits of the
+// direction after the flush are replays. None of them has a flit of its direction before it, so
+// none shows that the train has begun, and the end of the train is unknown until the first new
+// flit after it. The record must still close once the far end acknowledges that flit, so that a
+// later go-back NAK for M opens a record of its own and its train pairs with M. Sequence numbers
+// from 512 on make a replay compare as not ahead of a cleared sequence 0.
+class blm_test_soak_flush_train extends blm_test_review_base;
+
+  localparam int QuietOs = 100_000;
+
+  int lost;
+  int second;
+  longint flush_cycle;
+  longint acquired_at;
+
+  function new(virtual blm_tb_if vif);
+    super.new("soak_flush_train", vif);
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    for (int d = 0; d < NumDir; d++) cfg.set_mode(d, WIDTH_X4, 0, RATE_24G);
+    cfg.start_seq[0] = 500;
+    cfg.os_interval[0] = QuietOs;
+    cfg.os_interval[1] = 8;
+    cfg.new_flits = 900;
+    max_cycles = 80_000;
+  endfunction
+
+  virtual task body();
+    bit slverr;
+    blm_partner rx = env.partners[1];
+
+    start_steps();
+    env.traffic_on = 1;
+    run_until_sent(100, lost);
+    lost += 4;
+
+    // The far end alone misses L and L+3, and goes back at once. The flush comes first, so that
+    // direction 1 has acquired again when the go-back NAK passes.
+    env.channels[0].force_error(SEG_RETIMER_RX, ERR_TWO, lost);
+    env.channels[0].force_error(SEG_RETIMER_RX, ERR_TWO, lost + 3);
+    write_reg(RegCtrl, (1 << CtrlEnable) | (1 << CtrlFlush), slverr);
+    if (slverr) fail("the flush write completes with pslverr");
+    flush_cycle = env.now;
+    $display("[%0d] %s: dir 0 flits %0d and %0d lost behind the retimer, monitor flushed", env.now, name,
+             lost % SeqMod, (lost + 3) % SeqMod);
+
+    // Let direction 0 acquire once its go-back train is on the wire
+    while (!(env.drivers[0].current != null && env.drivers[0].current.cause == CAUSE_GOBACK)) @(stepped);
+    cfg.os_interval[0] = 0;
+    while (env.drivers[0].flits_since_os != 0) @(stepped);
+    cfg.os_interval[0] = QuietOs;
+    acquired_at = env.now;
+    $display("[%0d] %s: dir 0 acquires during the go-back train", env.now, name);
+
+    // Once the train is out, count again from zero, because the flush discarded flits that the
+    // model had counted
+    while (env.partners[0].replay_queue.size() != 0 || env.drivers[0].current != null && env.drivers[0].current.hdr.replay) @(stepped);
+    wait_cycles(200);
+    pause_direction(0);
+    pause_direction(1);
+    wait_cycles(300);
+    restart_reporting();
+    env.drivers[0].paused = 0;
+    env.drivers[1].paused = 0;
+
+    // A second go-back NAK, for M, long after the far end has acknowledged the first train
+    wait_cycles(2000);
+    second = env.partners[0].tx_next_abs + 4;
+    env.channels[0].force_error(SEG_RETIMER_RX, ERR_TWO, second);
+    env.channels[0].force_error(SEG_RETIMER_RX, ERR_TWO, second + 3);
+    $display("[%0d] %s: dir 0 flits %0d and %0d lost behind the retimer", env.now, name, second % SeqMod,
+             (second + 3) % SeqMod);
+    finish_traffic();
+  endtask
+
+  // Whether the model took a go-back NAK for abs_seq, carried by direction 1, after the flush
+  function bit goback_taken(int abs_seq);
+    foreach (env.sb.nak_segment_at[1][ts]) begin
+      if (ts > flush_cycle && env.sb.nak_kind_at[1].exists(ts) && env.sb.nak_kind_at[1][ts] == NAK_GOBACK
+          && env.sb.nak_seq_at[1][ts] == abs_seq % SeqMod) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  virtual task check();
+    blm_flit_rec first_seen;
+    int train = 0;
+    int wrong = 0;
+
+    // Find the first good flit of direction 0 after the flush, and the second train's records
+    foreach (env.sb.good_arrivals[0][k]) begin
+      if (first_seen == null && env.sb.good_arrivals[0][k].arrival_ts > acquired_at) first_seen = env.sb.good_arrivals[0][k];
+    end
+    foreach (env.sb.replay_log[k]) begin
+      replay_t record = env.sb.replay_log[k];
+      if (record.dir == 0 && seq_dist(record.seq, second % SeqMod) < 40) begin
+        train++;
+        if (record.replay_class == REPLAY_TIMEOUT || record.nak_seq != second % SeqMod) wrong++;
+      end
+    end
+    $display("%s: first flit after dir 0 acquires %0d%s, second train %0d records, %0d not paired with a NAK for %0d",
+             name, first_seen == null ? -1 : first_seen.hdr.seq, first_seen != null && first_seen.hdr.replay ? " (a replay)" : "",
+             train, wrong, second % SeqMod);
+
+    // Check that the stimulus made the case
+    if (first_seen == null || !first_seen.hdr.replay || first_seen.hdr.seq < 512) begin
+      fail("the first flit after direction 0 acquired was not a replay from sequence 512 on");
+    end
+    if (train == 0) fail("no replay of the second go-back train reached the monitor");
+    if (!goback_taken(lost)) fail("the monitor did not take the go-back NAK for L after the flush");
+    if (!goback_taken(second)) fail("the monitor did not take the go-back NAK for M");
+
+    // Check the outcome
+    if (wrong != 0) fail($sformatf("%0d records of the second train do not pair with its own NAK", wrong));
+  endtask
+
+endclass
+
 function automatic blm_test_base make_soak_test(string name, virtual blm_tb_if vif);
   case (name)
     "soak_goback_end": begin
@@ -252,6 +375,10 @@ function automatic blm_test_base make_soak_test(string name, virtual blm_tb_if v
     end
     "soak_selective_copy": begin
       blm_test_soak_selective_copy test = new(vif);
+      return test;
+    end
+    "soak_flush_train": begin
+      blm_test_soak_flush_train test = new(vif);
       return test;
     end
     default: return null;
