@@ -52,6 +52,7 @@ module blm_replay_match_tb;
     bit          gb_train;
     bit          gb_seen;
     int unsigned gb_end;
+    bit          gb_end_known;
     bit          gb_acked;
     bit          gb_running;
     longint      gb_present;
@@ -63,7 +64,9 @@ module blm_replay_match_tb;
     bit          unseen_carry;
     bit          known;
     int unsigned last_new;
+    bit          last_new_valid;
     int unsigned last_payload;
+    bit          last_payload_valid;
     bit          stale_valid[ReplayEntries];
     int unsigned stale_upper[ReplayEntries];
   } model_t;
@@ -219,6 +222,7 @@ module blm_replay_match_tb;
       model[dir].gb_train = 0;
       model[dir].gb_seen = 0;
       model[dir].gb_end = 0;
+      model[dir].gb_end_known = 0;
       model[dir].gb_acked = 0;
       model[dir].gb_running = 0;
       model[dir].group_open = 0;
@@ -226,7 +230,9 @@ module blm_replay_match_tb;
       model[dir].unseen_carry = 0;
       model[dir].known = 0;
       model[dir].last_new = 0;
+      model[dir].last_new_valid = 0;
       model[dir].last_payload = 0;
+      model[dir].last_payload_valid = 0;
       expected[dir] = '{default: '0};
     end
   endfunction
@@ -503,7 +509,7 @@ module blm_replay_match_tb;
     gb_latest_hit = gb_hit && not_behind(seq, m.gb_latest);
     sel_passed = ack_here && m.sel_pending && not_behind(ack.ack, m.sel_seq);
     gb_passed = ack_here && m.gb_open && not_behind(ack.ack, m.gb_latest);
-    gb_end_passed = ack_here && m.gb_open && not_behind(ack.ack, m.gb_end);
+    gb_end_passed = ack_here && m.gb_open && m.gb_end_known && not_behind(ack.ack, m.gb_end);
     gb_closes = flit_here && payload && !flit.hdr.replay && m.gb_open &&
         ((m.gb_answered && m.gb_seen) || m.gb_acked);
     count_stale[dir] += flit_here && flit.seq_class == SEQ_REPEAT && !recorded &&
@@ -636,11 +642,21 @@ module blm_replay_match_tb;
           m.gb_answered = 1;
           m.gb_running  = 0;
         end
-        restart = replay && !ahead(seq, m.last_payload);
-        if (replay && pair_class == REPLAY_GOBACK && (m.gb_train || restart)) m.gb_seen = 1;
+        // Only a replay with a payload flit before it since reset or a flush shows a train, and a
+        // copy of the latest NAKed flit alone is not one of the record's own
+        restart = replay && m.last_payload_valid && !ahead(seq, m.last_payload);
+        if (replay && pair_class == REPLAY_GOBACK && (m.gb_train || restart) && ahead(seq, m.gb_latest)) m.gb_seen = 1;
         if (restart) m.gb_train = 1;
-        if (!replay) m.last_new = seq;
+        if (!replay) begin
+          m.last_new = seq;
+          m.last_new_valid = 1;
+          if (m.gb_open && !m.gb_end_known) begin
+            m.gb_end = seq;
+            m.gb_end_known = 1;
+          end
+        end
         m.last_payload = seq;
+        m.last_payload_valid = 1;
         if (replay && pair_class == REPLAY_TIMEOUT) begin
           m.group_open = 1;
           m.group_first = pair_seq;
@@ -690,6 +706,7 @@ module blm_replay_match_tb;
         m.gb_open = 1;
         m.gb_latest = nak;
         m.gb_end = ahead(m.last_new, nak) ? m.last_new : nak;
+        m.gb_end_known = m.last_new_valid;
         m.gb_answered = 0;
         m.gb_train = 0;
         m.gb_seen = 0;
