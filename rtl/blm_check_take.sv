@@ -201,14 +201,16 @@ module blm_check_take
       evicted_q <= '0;
       merge_q <= '0;
       merge_valid_q <= 1'b0;
-    end else if (clear || pop_evicted) begin
+    end else if (clear) begin
       evicted_q <= '0;
       merge_q <= '0;
       merge_valid_q <= 1'b0;
     end else begin
       merge_q <= '0;
       merge_valid_q <= 1'b0;
-      if (record && !evicted_q.valid) begin
+
+      // An eviction in the cycle that applies the record starts a record of its own
+      if (record && (!evicted_q.valid || pop_evicted)) begin
         evicted_q <= '{
             valid: 1'b1,
             flit_end: frame_check_beat.flit_end,
@@ -218,6 +220,8 @@ module blm_check_take
             stamp: frame_check_beat.ts[StampW-1:0],
             ot: frame_check_beat.ot
         };
+      end else if (pop_evicted) begin
+        evicted_q <= '0;
       end else begin
         if (merge_valid_q) evicted_q.unchecked <= add_saturate(evicted_q.unchecked, merge_q);
         if (record) begin
