@@ -1509,8 +1509,13 @@ saturating at 255. A take and an eviction in one cycle leave no header of the
 beat unchecked. When a beat is evicted while the group queue is full, its
 unchecked headers wait in one extra entry behind the queue, and the unchecked
 headers of further beats evicted before that entry is applied are added to it.
-They are then reported in one ``EV_CHECK_OVERRUN`` of the first of those flits
-and are one cause at its order time. The rebuilder releases without the ready
+The last beat of a flit that is evicted without headers while the queue is full
+also opens the entry, because the entry then ends its flit. The headers of the
+entry are reported in one ``EV_CHECK_OVERRUN`` of the flit of its first beat
+and are one cause at that beat's order time. A beat evicted in the cycle in
+which the entry is applied opens a new entry. The queue also counts as full
+while the entry waits, so a beat evicted then adds all its headers to the entry,
+even after the count has saturated. The rebuilder releases without the ready
 only when it must make room (see "Release and the framer's ready"), so which
 beats are evicted depends on timing, and the checker's trigger port
 (``check_trig_txn``) shows which headers were applied.

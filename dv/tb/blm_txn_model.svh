@@ -449,11 +449,14 @@ class blm_txn_model;
 
   // Match the headers of check_trig_txn with the framed ones. The checker applies a prefix of
   // every beat in slot order, so a header that does not match leaves the rest of its beat unchecked.
+  // Only an evicted beat can leave any, and a run of evicted beats can be longer than the look-ahead
+  // for a later beat's first header.
   function void match_applied(int d);
     int next = 0;
     int extra = 0;
     foreach (beats[d][b]) begin
       blm_txn_beat beat = beats[d][b];
+      bit evicted = b < leave_evict[d].size() && leave_evict[d][b];
       for (int h = 0; h < beat.headers.size(); h++) begin
         // The port does not order the headers of one cycle, so take them in stream order
         for (int k = next + 1; k < applied[d].size() && applied_cycle[d][k] == applied_cycle[d][next]; k++) begin
@@ -467,7 +470,7 @@ class blm_txn_model;
         if (next < applied[d].size() && applied[d][next] == beat.headers[h].dword) begin
           beat.headers[h].applied_at = applied_cycle[d][next];
           next++;
-        end else if (next < applied[d].size() && !starts_later_beat(d, b, applied[d][next])) begin
+        end else if (next < applied[d].size() && !evicted && !starts_later_beat(d, b, applied[d][next])) begin
           // Skip a header that no beat ahead can show, so that one error is not carried on
           if (extra++ < 4) begin
             order_error($sformatf("dir %0d: check_trig_txn shows %08h at %0d, where flit %0d expects %08h", d, applied[d][next],
@@ -626,7 +629,8 @@ class blm_txn_model;
   endfunction
 
   // Merge evicted beats as the overrun events show. The unchecked headers of beats evicted behind a
-  // full group queue share one entry, reported in the event of the first of them.
+  // full group queue share one entry, reported in the event of the first beat in it and caused at
+  // that beat's order time.
   function void merge_overruns(int d);
     int next = 0;
     foreach (overruns[d][k]) begin
@@ -634,11 +638,11 @@ class blm_txn_model;
       int total = 0;
       int first = -1;
       for (int b = next; b < beats[d].size(); b++) begin
-        if (beats[d][b].unchecked == 0) continue;
-        if (!beats[d][b].item.gap && beats[d][b].item.seq == ev.seq && beats[d][b].item.ts == longint'(ev.ts)) begin
+        if (opens_entry(beats[d][b], ev)) begin
           first = b;
           break;
         end
+        if (beats[d][b].unchecked == 0) continue;
         order_error($sformatf("dir %0d flit %0d ts %0d: %0d unchecked headers that no EV_CHECK_OVERRUN reports", d,
                               beats[d][b].item.seq, beats[d][b].item.ts, beats[d][b].unchecked));
         beats[d][b].overrun = beats[d][b].unchecked;
@@ -650,8 +654,14 @@ class blm_txn_model;
       end
       beats[d][first].overrun = 0;
       next = first;
-      while (next < beats[d].size() && total < ev.count) begin
+      while (next < beats[d].size() && (total < ev.count || ev.count == 255)) begin
         blm_txn_beat beat = beats[d][next];
+
+        // A saturated count covers every beat evicted behind a full queue until the entry is applied
+        if (total >= 255 && (!beat.evicted || (beat.unchecked > 0 && beat.unchecked < beat.headers.size()) ||
+                             (k + 1 < overruns[d].size() && opens_entry(beat, overruns[d][k+1])))) begin
+          break;
+        end
         if (beat.unchecked > 0) begin
           total += beat.unchecked;
 
@@ -666,6 +676,14 @@ class blm_txn_model;
                               d, ev.seq, ev.ts, ev.count, total));
       end
     end
+  endfunction
+
+  // Whether a beat is the first of the entry that an overrun event reports. The last beat of a
+  // flit, evicted without headers behind a full group queue, opens the entry that the next evicted
+  // beats add to.
+  function bit opens_entry(blm_txn_beat beat, event_t ev);
+    if (beat.item.gap || beat.item.seq != ev.seq || beat.item.ts != longint'(ev.ts)) return 0;
+    return beat.unchecked > 0 || (beat.evicted && beat.last && beat.headers.size() == 0);
   endfunction
 
   // Common order
