@@ -630,38 +630,35 @@ class blm_txn_model;
 
   // Merge evicted beats as the overrun events show. The unchecked headers of beats evicted behind a
   // full group queue share one entry, reported in the event of the first beat in it and caused at
-  // that beat's order time.
+  // that beat's order time. A count saturated at 255 does not tell where its entry ends, so it
+  // takes the evicted beats up to the first beat of the next event's entry.
   function void merge_overruns(int d);
     int next = 0;
+    int open = -1;
     foreach (overruns[d][k]) begin
       event_t ev = overruns[d][k];
       int total = 0;
-      int first = -1;
-      for (int b = next; b < beats[d].size(); b++) begin
-        if (opens_entry(beats[d][b], ev)) begin
-          first = b;
-          break;
-        end
-        if (beats[d][b].unchecked == 0) continue;
-        order_error($sformatf("dir %0d flit %0d ts %0d: %0d unchecked headers that no EV_CHECK_OVERRUN reports", d,
-                              beats[d][b].item.seq, beats[d][b].item.ts, beats[d][b].unchecked));
-        beats[d][b].overrun = beats[d][b].unchecked;
-      end
+      int first = find_entry(d, next, ev, k + 1 < overruns[d].size() && overruns[d][k+1].seq == ev.seq &&
+                                          overruns[d][k+1].ts == ev.ts);
       if (first < 0) begin
         order_error($sformatf("EV_CHECK_OVERRUN dir %0d seq %0d ts %0d count %0d matches no evicted beat", d, ev.seq, ev.ts,
                               ev.count));
         continue;
       end
-      beats[d][first].overrun = 0;
-      next = first;
-      while (next < beats[d].size() && (total < ev.count || ev.count == 255)) begin
-        blm_txn_beat beat = beats[d][next];
-
-        // A saturated count covers every beat evicted behind a full queue until the entry is applied
-        if (total >= 255 && (!beat.evicted || (beat.unchecked > 0 && beat.unchecked < beat.headers.size()) ||
-                             (k + 1 < overruns[d].size() && opens_entry(beat, overruns[d][k+1])))) begin
-          break;
+      for (int b = next; b < first; b++) begin
+        if (beats[d][b].unchecked == 0) continue;
+        if (open >= 0 && beats[d][b].evicted && beats[d][b].unchecked == beats[d][b].headers.size()) begin
+          beats[d][open].overrun += beats[d][b].unchecked;
+          beats[d][b].overrun = 0;
+        end else begin
+          order_error($sformatf("dir %0d flit %0d ts %0d: %0d unchecked headers that no EV_CHECK_OVERRUN reports", d,
+                                beats[d][b].item.seq, beats[d][b].item.ts, beats[d][b].unchecked));
+          beats[d][b].overrun = beats[d][b].unchecked;
         end
+      end
+      next = first;
+      while (next < beats[d].size() && total < ev.count) begin
+        blm_txn_beat beat = beats[d][next];
         if (beat.unchecked > 0) begin
           total += beat.unchecked;
 
@@ -671,19 +668,51 @@ class blm_txn_model;
         next++;
       end
       beats[d][first].overrun = total;
+      open = ev.count == 255 ? first : -1;
       if (total != ev.count && !(ev.count == 255 && total > 255)) begin
         order_error($sformatf("EV_CHECK_OVERRUN dir %0d seq %0d ts %0d counts %0d, the evicted beats from it leave %0d unchecked",
                               d, ev.seq, ev.ts, ev.count, total));
       end
     end
+    for (int b = next; open >= 0 && b < beats[d].size() && beats[d][b].evicted; b++) begin
+      if (beats[d][b].unchecked == 0) continue;
+      if (beats[d][b].unchecked < beats[d][b].headers.size()) break;
+      beats[d][open].overrun += beats[d][b].unchecked;
+      beats[d][b].overrun = 0;
+    end
   endfunction
 
-  // Whether a beat is the first of the entry that an overrun event reports. The last beat of a
-  // flit, evicted without headers behind a full group queue, opens the entry that the next evicted
-  // beats add to.
-  function bit opens_entry(blm_txn_beat beat, event_t ev);
-    if (beat.item.gap || beat.item.seq != ev.seq || beat.item.ts != longint'(ev.ts)) return 0;
-    return beat.unchecked > 0 || (beat.evicted && beat.last && beat.headers.size() == 0);
+  // First beat of the entry that an overrun event reports. The last beat of a flit, evicted without
+  // headers behind a full group queue, opens the entry that the next evicted beats add to. Of the
+  // beats of the event's flit that can open it, the one whose entry adds up to the count is taken,
+  // and one that leaves unchecked headers of its flit behind the entry only when the next event is
+  // of the same flit.
+  function int find_entry(int d, int from, event_t ev, bit next_same);
+    int candidate = -1;
+    int adds_up = -1;
+    for (int b = from; b < beats[d].size(); b++) begin
+      blm_txn_beat beat = beats[d][b];
+      int total = 0;
+      int n = b;
+      if (!own_flit(beat, ev)) begin
+        if (candidate >= 0) break;
+        continue;
+      end
+      if (beat.unchecked == 0 && !(beat.evicted && beat.last && beat.headers.size() == 0)) continue;
+      if (candidate < 0) candidate = b;
+      if (ev.count == 255) return b;
+      for (; n < beats[d].size() && total < ev.count; n++) total += beats[d][n].unchecked;
+      if (total != ev.count) continue;
+      if (adds_up < 0) adds_up = b;
+      if (next_same) return b;
+      for (; n < beats[d].size() && own_flit(beats[d][n], ev) && beats[d][n].unchecked == 0; n++);
+      if (n >= beats[d].size() || !own_flit(beats[d][n], ev)) return b;
+    end
+    return adds_up >= 0 ? adds_up : candidate;
+  endfunction
+
+  function bit own_flit(blm_txn_beat beat, event_t ev);
+    return !beat.item.gap && beat.item.seq == ev.seq && beat.item.ts == longint'(ev.ts);
   endfunction
 
   // Common order
