@@ -176,27 +176,32 @@ class blm_test_order_base extends blm_test_txn_base;
   endfunction
 
   // Sum of the headers that overrun events of a direction report unchecked
-  function longint overrun_headers(int d, output int events);
+  function longint overrun_headers(int d, output int events, output int saturated);
     longint total = 0;
     events = 0;
+    saturated = 0;
     foreach (env.txn_sb.seen[k]) begin
       if (env.txn_sb.seen[k].ev.code != EV_CHECK_OVERRUN || env.txn_sb.seen[k].ev.dir != d) continue;
       events++;
       total += env.txn_sb.seen[k].ev.count;
+      if (env.txn_sb.seen[k].ev.count == 255) saturated++;
       if (env.txn_sb.seen[k].ev.count == 0) fail($sformatf("EV_CHECK_OVERRUN dir %0d seq %0d counts no header", d,
                                                           env.txn_sb.seen[k].ev.seq));
     end
     return total;
   endfunction
 
-  // Every unchecked header stands in exactly one overrun event
+  // Every unchecked header stands in exactly one overrun event, whose count saturates at 255
   function void expect_overruns_counted(int d);
     int events;
-    longint reported = overrun_headers(d, events);
+    int saturated;
+    longint reported = overrun_headers(d, events, saturated);
     longint counted = env.txn_sb.dut_counters[d][TXC_UNCHECKED];
-    $display("%s: dir %0d: %0d EV_CHECK_OVERRUN carry %0d unchecked headers, UNCHECKED reads %0d", name, d, events,
-             reported, counted);
-    if (reported != counted) fail($sformatf("dir %0d: overrun events carry %0d headers, UNCHECKED reads %0d", d, reported, counted));
+    $display("%s: dir %0d: %0d EV_CHECK_OVERRUN carry %0d unchecked headers, %0d of them saturated, UNCHECKED reads %0d",
+             name, d, events, reported, saturated, counted);
+    if (saturated == 0 ? reported != counted : reported > counted) begin
+      fail($sformatf("dir %0d: overrun events carry %0d headers, UNCHECKED reads %0d", d, reported, counted));
+    end
     if (env.event_lost != env.event_lost_at_log) fail("the merger lost events, so overruns cannot be counted from them");
   endfunction
 
@@ -427,12 +432,14 @@ class blm_test_order_overrun_rate extends blm_test_order_base;
 
   virtual task check();
     int events;
+    int saturated;
     longint unchecked;
     longint headers;
     super.check();
     expect_stream_intact();
     for (int d = 0; d < NumDir; d++) begin
-      unchecked = overrun_headers(d, events);
+      void'(overrun_headers(d, events, saturated));
+      unchecked = env.txn_sb.dut_counters[d][TXC_UNCHECKED];
       headers = env.txn_sb.dut_counters[d][TXC_HEADERS];
       $display("%s: dir %0d: %0d NAKs from its far end over %0d flits, %0d EV_CHECK_OVERRUN (%.3f per 1,000 flits), %0d of %0d headers unchecked (%.4f%%)",
                name, d, env.partners[1-d].naks_sent[NAK_SELECTIVE] + env.partners[1-d].naks_sent[NAK_GOBACK],

@@ -635,16 +635,20 @@ class blm_test_txn_table_rate extends blm_test_txn_base;
   function void check_overruns(int d);
     longint reported = 0;
     int events = 0;
+    int saturated = 0;
     foreach (env.txn_sb.seen[k]) begin
       event_t ev = env.txn_sb.seen[k].ev;
       if (ev.code != EV_CHECK_OVERRUN || ev.dir != d) continue;
       events++;
       reported += ev.count;
+      if (ev.count == 255) saturated++;
       if (ev.count == 0) fail($sformatf("EV_CHECK_OVERRUN dir %0d seq %0d ts %0d counts no header", d, ev.seq, ev.ts));
     end
     $display("%s: dir %0d: %0d overrun events carry %0d unchecked headers, UNCHECKED reads %0d", name, d, events, reported,
              env.txn_sb.dut_counters[d][TXC_UNCHECKED]);
-    if (reported != env.txn_sb.dut_counters[d][TXC_UNCHECKED]) begin
+    // A count saturated at 255 stands for at least that many
+    if (saturated == 0 ? reported != env.txn_sb.dut_counters[d][TXC_UNCHECKED] :
+        reported > env.txn_sb.dut_counters[d][TXC_UNCHECKED]) begin
       fail($sformatf("dir %0d: overrun events carry %0d unchecked headers, UNCHECKED reads %0d", d, reported,
                      env.txn_sb.dut_counters[d][TXC_UNCHECKED]));
     end
