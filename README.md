@@ -226,11 +226,18 @@ Each line gives the issue and its reason.
   deviations (`tb_txn_link_errors`, `tb_txn_gap_resync`,
   `tb_txn_review_r11`, `tb_txn_review_r6`, `tb_txn_check_latency` and
   `tb_txn_check_replay`).
-  - `tb_txn_dense_reads`: dense one-dword reads on a clean link still
-    overrun the checker, about 8,200 headers unchecked per direction, and
-    `a_overrun_reported` fails.
-  - `tb_txn_table_mix`: overruns at 30.5 headers and 31.7 table entries a
-    flit time, under both of the specification's rates.
+  - `tb_order_full_rate`, `tb_order_overrun_rate`, `tb_txn_dense_reads`,
+    `tb_txn_dense_writes`, `tb_txn_table_mix` and `tb_txn_review_s3`: the
+    checker applies fewer headers than the traffic carries, so the hold
+    memory fills, the release goes ahead without the ready and headers are
+    left unchecked on legal traffic. Table bank conflicts add 0.38 cycles a
+    group at 15.25 headers a flit with random tags, and only adjacent groups
+    of the two directions share a cycle, so one-dword writes need 10 cycles a
+    flit time of 9.06 when the flits of the two directions are two cycles
+    apart. `tb_txn_table_mix` overruns at 30.5 headers and 31.6 table entries
+    a flit time, under both of the specification's rates. In
+    `tb_order_overrun_rate` the backlog keeps the window of dir 0 within three
+    positions of full, so a selective NAK overflows it and one flit is lost.
   - `tb_txn_tag_reuse`: a reuse in a held flit is missed when the older
     read's completion is taken first but arrived later, because later
     completions displace the answered record.
@@ -240,8 +247,7 @@ Each line gives the issue and its reason.
   - `tb_txn_credit_wrap`: false credit overflows when a limit is more than
     32,767 above a count that lost credits in a gap, which the
     specification's comparison still allows.
-  - `tb_txn_table_rate`, `tb_txn_review_r11`: false or extra credit
-    overflows. `tb_txn_hold_answers`: dir 1 meets the cross-direction rule,
+  - `tb_txn_review_r11`: extra credit overflows. `tb_txn_hold_answers`: dir 1 meets the cross-direction rule,
     but dir 0 counts 36 checks unverifiable while its hold drains.
   - `tb_txn_check_latency` and `tb_latency`: an `EV_CHECK_OVERRUN` is
     reported on legal traffic one flit behind a replay, up to 409 cycles
