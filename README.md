@@ -125,58 +125,61 @@ from the ASAP7 slow corner at 425 MHz (a 2,353 ps clock), before placement.
 
 | Figure | Target | Result |
 | --- | --- | --- |
-| Tests | `make test` | 168 passed, 15 failed, and every failure is a known issue below |
-| Throughput: both directions at x4 and 24 Gb/s, back-to-back flits, one flit in 1,000 in error | `make test` (`tb_throughput`) | 200,340 flits delivered of 200,340 accepted by the far ends, none lost, duplicated or corrupted |
+| Tests | `make test` | 181 passed, 10 failed, and every failure is a known issue below |
+| Throughput: both directions at x4 and 24 Gb/s, back-to-back flits, one flit in 1,000 in error | `make test` (`tb_throughput`) | 200,118 flits delivered of 200,118 accepted by the far ends, none lost, duplicated or corrupted |
 | Correction: every single-symbol error of every interleave | `make test` (`fec_single`, `tb_correction`) | all corrected, in both directions |
-| Correction: 100,000 flits with two or three errors in one interleave | `make test` (`fec_multi`, `tb_correction`) | none delivered as good (67,228 uncorrectable, 32,772 miscorrected) |
+| Correction: 100,000 flits with two or three errors in one interleave | `make test` (`fec_multi`, `tb_correction`) | none delivered as good (67,227 uncorrectable, 32,773 miscorrected) |
 | Reporting latency of link-level events | `make test` (`tb_latency`) | 20 cycles at most, against 64 |
-| Reporting latency of an unexpected completion after a reset in mid-traffic | `make test` (`tb_txn_check_reset_mid`) | 64 cycles at most, against 64 |
-| Reporting latency of a violation in held flit E+k | `make test` (`tb_txn_review_r5`) | 44 cycles for E+1 to 252 cycles for E+32 after the replay's last beat, 29 of 32 beyond 64. The 8 flits released behind the drain are reported up to 250 cycles after their own arrival |
-| Cells, whole design | `make synth` | 149,350 cells, against under 120,000 required |
+| Reporting latency of checker violations on a link without holds, every width and rate, the other direction slow or stopped mid-flit | `make test` (`tb_order_latency_modes`) | 36 to 37 cycles, against 64 |
+| Reporting latency after a direction idle or unaligned for 70,000 cycles | `make test` (`tb_order_idle`, `tb_order_unaligned`) | 43 cycles at most, against 64 |
+| Reporting latency of an unexpected completion after a reset in mid-traffic | `make test` (`tb_txn_check_reset_mid`) | 41 cycles at most, against 64 |
+| Reporting latency of held flits and of flits behind a drain | `make test` (`tb_order_drain_latency`, `tb_txn_review_r5`) | held flits up to 461 cycles after their own last beat, flits behind the drain up to 228 (dir 0) and 233 (dir 1), and held flit E+k up to 221 cycles after the replay's last beat |
+| Cells, whole design | `make synth` | 124,011 cells, against under 120,000 required |
 | SRAM macros | `make synth` | 55.875 KiB in 24 macros (10 hold-buffer, 2 replay-table, 8 tag-data and 4 capture macros), against under 56 KiB |
-| Worst setup slack, ideal clocks and no buffering | `make synth` | -220.5 ps, in the protocol checker |
-| Timing with the synthesis tool's layout estimate | `make synth` | met with 41 ps to spare |
-| Layout of twelve units at the reduced sizes | `make pnr` | every net routed and no router DRC violation in all twelve. Setup and hold slack are positive at both corners in eleven, and the framer misses hold by 55 ps at the slow corner |
-| Equivalence of the routed netlists | `make pnr-equiv` | all twelve equivalent to their RTL |
-| Gate-level test of the full-size netlist | `make gls` | `smoke` passes on the RTL of commit 606eb6f, 6,061 cycles checked after reset with no unknown control output |
-| Rebuilder proofs at 8-flit buffers and 6-bit sequence numbers | `make formal` | 12 of 12 pass, every one bounded (depths 23 to 48). The `unique` proof's `bmc` runs only in `make formal`, and passed on the release and framer change one revision before its last edit, which changed only the stream's status field |
+| Worst setup slack, ideal clocks and no buffering | `make synth` | -43.0 ps, on a path from the lane aligner's read selection into the FEC decoder |
+| Timing with the synthesis tool's layout estimate | `make synth` | met with 70 ps to spare |
+| Layout of twelve units at the reduced sizes | `make pnr` | every net routed and no router DRC violation in all twelve, and setup and hold slack positive at both corners in all twelve |
+| Equivalence of the routed netlists | `make pnr-equiv` | eleven equivalent, and the framer's proof ends without an answer since its reset stage was added |
+| Gate-level test of the full-size netlist | `make gls` | `smoke` passes on the RTL of commit 606eb6f, 6,061 cycles checked after reset with no unknown control output (not run on this landing's RTL) |
+| Rebuilder proofs at 8-flit buffers and 6-bit sequence numbers | `make formal` | 12 of 12 pass, every one bounded (depths 23 to 48), the `unique` proof's `bmc` included, on the rebuilder with order times |
 | Matcher proofs at 8 entries and 6-bit sequence numbers | `make formal` | the bounded proof passes at depth 28 and the cover task reaches its cover points |
-| Line and branch coverage of the RTL | `make coverage` | 98.8% of lines and 94.8% of branches from 67 tests (one of them a known failure whose data is not counted), and 52 of 52 cover-point bins |
-| Protocol models | `make model` | 5 of 5 configurations pass, and each of 13 rejected rules fails with its expected check (the models have not changed since that run) |
-| Planted faults | `make mutants` | 30 rows (15 in control logic): 25 killed, 3 proved equivalent, 2 waived with their reasons |
-| Soak, seeds 101 to 108 | `make soak` | 0 of 8 pass, on the code before the checker's rebuild (see the known issues) |
+| Line and branch coverage of the RTL | `make coverage` | see the CI run of this landing |
+| Protocol models | `make model` | 5 of 5 configurations pass, and each rejected rule fails with its expected check |
+| Planted faults | `make mutants` | 30 rows (15 in control logic): 24 killed, 4 proved equivalent, 2 waived with their reasons |
+| Soak, seeds 101 to 108 | `make soak` | 3 of 8 pass (101, 105, 106), on the link-level fixes before the checker's common order was merged (see the known issues) |
 
 Cells per unit from `make synth SYNTH_HIERARCHY=in_place`, which keeps each
 unit's logic inside its own border, against the budget in the
-specification's design notes. That run totals 153,400 cells with a worst
-slack of -203.6 ps, and the layout estimate meets the clock with 49 ps to
-spare. The plain `make synth` lets logic move across unit borders, comes out
-4,050 cells smaller and counts 8,025 cells of the units at the top level.
+specification's design notes. That run totals 132,502 cells with a worst
+slack of -146.1 ps, and the layout estimate meets the clock with 18 ps to
+spare. The plain `make synth` lets logic move across unit borders and comes
+out 8,491 cells smaller.
 
 | Unit | Cells | Budget |
 | --- | --- | --- |
-| Lane aligners (2) | 8,817 + 8,820 | 18,000 |
-| FEC decoder | 8,671 | 9,000 |
-| CRC checker | 8,778 | 9,000 |
-| Link tracker | 1,804 | 2,000 |
-| Replay matchers (2) | 3,868 + 3,950 | 8,000 |
-| Stream rebuilders (2) | 7,104 + 7,061 | 8,000 |
-| Transaction framers (2) | 6,857 + 6,863 | 8,000 |
-| Protocol checker | 53,927 | 24,000 |
-| Trigger and filter | 5,135 | 5,000 |
-| Capture ring | 4,451 | 5,000 |
-| Register file and event merger | 12,481 + 4,438 | 12,000 |
-| Top level, timestamp and reset synchronizer | 375 | 2,000 |
-| Total | 153,400 | 110,000 planned, under 120,000 required |
+| Lane aligners (2) | 8,789 + 8,809 | 18,000 |
+| FEC decoder | 8,658 | 9,000 |
+| CRC checker | 9,218 | 9,000 |
+| Link tracker | 1,777 | 2,000 |
+| Replay matchers (2) | 3,912 + 3,901 | 8,000 |
+| Stream rebuilders (2) | 9,093 + 9,058 | 8,000 |
+| Transaction framers (2) | 5,021 + 5,041 | 8,000 |
+| Protocol checker | 32,323 | 24,000 |
+| Trigger and filter | 4,914 | 5,000 |
+| Capture ring | 4,402 | 5,000 |
+| Register file and event merger | 12,800 + 4,418 | 12,000 |
+| Top level, timestamp and reset synchronizer | 368 | 2,000 |
+| Total | 132,502 | 110,000 planned, under 120,000 required |
 
 Layout of each unit by `make pnr` at the reduced sizes, with the equivalence
 of its routed netlist by `make pnr-equiv`. Slack is the worst after routing,
 in ps, at the slow (WC) and fast (BC) corners. Layout cells include the
 port, hold and tie buffers of the flow, and the minimum input delay of the
 constraints makes the flow add hold buffers on the input paths. The first
-eight rows ran on the RTL of commit 67a1e78, before this landing's changes to
-the FEC syndromes, the trigger and the register file. The last four ran on
-the RTL of commit 606eb6f.
+eight rows ran on the RTL of commit 67a1e78, the rebuilder, checker and event
+merger on that of commit 606eb6f, and the framer on that of commit e2da471.
+The rebuilder and the checker have changed since, and their rows are not
+repeated on this landing's RTL.
 
 | Unit | Synthesis cells | Layout cells | Die (um2) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Equivalence |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -189,7 +192,7 @@ the RTL of commit 606eb6f.
 | Trigger | 5,399 | 6,327 | 2,836.7 | 1,063.5 | 62.4 | 1,411.7 | 43.7 | 0 | equivalent |
 | Register file | 14,238 | 18,805 | 9,025.2 | 370.6 | 45.5 | 1,159.4 | 16.0 | 0 | equivalent |
 | Stream rebuilder (hold memory in flops at the reduced size) | 79,558 | 92,633 | 31,253.6 | 89.9 | 38.2 | 798.7 | 30.0 | 0 | equivalent |
-| Transaction framer | 6,616 | 11,970 | 3,202.9 | 1,092.0 | -55.0 | 1,278.1 | 18.4 | 0 | equivalent |
+| Transaction framer | 5,039 | 8,451 | 2,559.9 | 670.3 | 35.9 | 1,190.1 | 27.8 | 0 | no answer |
 | Protocol checker (8 x 64x28 macros) | 54,042 | 61,096 | 22,024.3 | 224.3 | 53.4 | 909.6 | 23.7 | 0 | equivalent |
 | Event merger (its default queue depths) | 5,191 | 9,094 | 2,930.8 | 768.4 | 30.6 | 1,549.7 | 33.2 | 0 | equivalent |
 
@@ -197,116 +200,99 @@ the RTL of commit 606eb6f.
 
 Each line gives the issue and its reason.
 
-- The block is over the required 120,000 cells (149,350 by `make synth`). The
-  protocol checker takes 53,927 cells against its line of 24,000. It no
-  longer keeps beat queues (it takes its headers from the framer's held
-  beat), but its two tag tables take about 15,700 cells each, with their
-  watch records, sweep and a 16-entry early queue, and its credit units
-  about 6,150 each. The early queue (about 8,200 cells for both tables) was
-  added so that a burst of unexpected completions after a reset is reported
-  within 64 cycles. An earlier version of the rebuilt checker without it
-  measured 45,459 cells alone.
-- The framers grew from about 3,100 to 6,860 cells each, because a framer
-  holds up to four beats (two stages and a two-beat skid) behind the
-  checker's take. With three places a 32-flit hold drained no faster than
-  flits arrive at full rate. Overlapping the release's arrival-time read with
-  the previous flit might let three places serve, which would save about
-  1,800 cells a framer. It has not been tried.
-- The stream rebuilders take 14,165 cells against 8,000, the register file
-  and event merger 16,919 against 12,000 (after narrowing each counter to
-  its worst rate and a 4-entry event log), and the trigger 5,135 against
-  5,000 in place (4,885 to 4,943 in other runs of the same code). The
-  rebuilders' redesign (slots chosen by sequence number, or the arrival time
-  taken with beat 3) has not been started. What remains of the register
-  file is mostly the counters, their snapshot copies and the merger rows
-  that the specification requires.
-- Worst setup slack is -220.5 ps at 425 MHz in synthesis, in the protocol
-  checker (a path from `now` to the timer event port, and one inside the
-  credit units). The synthesis tool's layout estimate meets the clock.
-- The protocol checker misses checks in these tests, each failing and listed
-  as known in `dv/tests.list` with its figures. The transaction model now
-  follows the specification's rules exactly instead of windows of its own,
-  so six tests that passed with the windows now fail on the checker's
-  deviations (`tb_txn_link_errors`, `tb_txn_gap_resync`,
-  `tb_txn_review_r11`, `tb_txn_review_r6`, `tb_txn_check_latency` and
-  `tb_txn_check_replay`).
-  - `tb_order_full_rate`, `tb_order_overrun_rate`, `tb_txn_dense_reads`,
-    `tb_txn_dense_writes`, `tb_txn_table_mix` and `tb_txn_review_s3`: the
-    checker applies fewer headers than the traffic carries, so the hold
-    memory fills, the release goes ahead without the ready and headers are
-    left unchecked on legal traffic. Table bank conflicts add 0.38 cycles a
-    group at 15.25 headers a flit with random tags, and only adjacent groups
-    of the two directions share a cycle, so one-dword writes need 10 cycles a
-    flit time of 9.06 when the flits of the two directions are two cycles
-    apart. `tb_txn_table_mix` overruns at 30.5 headers and 31.6 table entries
-    a flit time, under both of the specification's rates. In
-    `tb_order_overrun_rate` the backlog keeps the window of dir 0 within three
-    positions of full, so a selective NAK overflows it and one flit is lost.
-  - `tb_txn_tag_reuse`: a reuse in a held flit is missed when the older
-    read's completion is taken first but arrived later, because later
-    completions displace the answered record.
-  - `tb_txn_review_r6`: a flit with 59 reused tags reports none of the 28
-    reuses the rules give, because the two watch-record places of a table
-    fill.
-  - `tb_txn_credit_wrap`: false credit overflows when a limit is more than
-    32,767 above a count that lost credits in a gap, which the
-    specification's comparison still allows.
-  - `tb_txn_review_r11`: extra credit overflows. `tb_txn_hold_answers`: dir 1 meets the cross-direction rule,
-    but dir 0 counts 36 checks unverifiable while its hold drains.
-  - `tb_txn_check_latency` and `tb_latency`: an `EV_CHECK_OVERRUN` is
-    reported on legal traffic one flit behind a replay, up to 409 cycles
-    after its flit, because the release goes ahead without the ready when
-    hold room runs low.
-  - `tb_txn_link_errors`, `tb_txn_gap_resync`, `tb_txn_check_replay`: the
-    unverifiable counts differ from the rules by 1 to 197.
-- The checker's own timer queue drops a table's timer event without counting
-  it when the queue is full, and when two reads of one table pair with early
-  completions in one cycle only one event is kept. Both are silent losses
-  found in a reading of the RTL, and no test shows them yet.
-- The design review of the checker on the hold memory (rows H1 to H20 of the
-  design review) names eleven covering tests that are not written yet, so
-  those findings are not shown fixed.
-- The transaction model still leaves some outcomes open: a 40-cycle window
-  while the other direction drains a stored run, the event delay of an
-  overrun, credit checks after a reset in mid-traffic and counts near the
-  2^15 edge. It prints how many checks it left open, and the tests on a
-  clean link with no hold require none.
-- A completion timeout is reported three to four `CPL_TICK` periods after
-  its read plus the sweep, and `CPL_TICK` values from 1 to 255 age as 256.
+- The block is over the required 120,000 cells: 124,011 by `make synth`
+  (149,350 before the checker's common order). In place, the protocol
+  checker takes 32,323 cells against its line of 24,000 (two tag tables of
+  about 6,500 cells each, two header takes of about 3,000, and the order,
+  credit and report logic), the two rebuilders 18,151 against 8,000 (their
+  64-bit order times, bound and marker times take about 2,100 cells each),
+  the register file and event merger 17,218 against 12,000, the framers
+  10,062 against 8,000 and the CRC checker 9,218 against 9,000. Keeping the
+  rebuilders' order times at 32 bits and writing the metadata with beat 3
+  were measured or estimated at about 600 to 1,000 cells a rebuilder and have
+  not been done.
+- Worst setup slack is -43.0 ps in synthesis, on a path from the lane
+  aligner's read selection into the FEC decoder's syndrome stage (-146.1 ps
+  with strict unit borders). The synthesis tool's layout estimate meets the
+  clock. In synthesis of the checker alone its worst path is -39.9 ps, in the
+  tag table's due-time adder.
+- The checker is slower than the specification's rate claim. At full rate in
+  both directions with random tags it takes about 10 cycles a flit time of
+  9.06: table bank conflicts add 0.38 cycles a group, and the two directions
+  share a cycle only when their groups are next to each other in the common
+  order, so one-dword writes need 10 cycles a flit when the flits of the two
+  directions are two cycles apart (design review N1). The hold memory then
+  fills, the release goes ahead without the ready and headers are counted as
+  unchecked and reported as overruns on legal traffic. Tests that show it,
+  each failing and listed as known in `dv/tests.list` with its figures:
+  `tb_order_full_rate` (107,706 and 98,924 headers unchecked at 15.25 a flit),
+  `tb_txn_dense_writes`, `tb_txn_dense_reads`, `tb_txn_table_mix`,
+  `tb_txn_review_s3` and `tb_order_overrun_rate`. In `tb_order_overrun_rate`
+  the backlog keeps the window of dir 0 within three positions of full, so a
+  selective NAK overflows it and one flit of 20,025 is lost, an overflow gap
+  on a legal link.
+- `tb_txn_review_r6`: 236 reads that are never answered time out within one
+  tick, and the timeouts that find the table's timer queue of four full are
+  counted only in `EVENT_LOST`, not in the completion timeout counter, so
+  the counter reads 67. The sweep does not wait for room in the queue
+  (design review N5).
+- Reporting latency misses 64 cycles for held flits and for the flits of
+  either direction that wait behind their drain: up to 461 cycles after a
+  held flit's own last beat, 228 and 233 for the flits behind the drain
+  (`tb_order_drain_latency`), and up to 221 cycles after the replay's last
+  beat for held flit E+32 (`tb_txn_review_r5`). No release rate within the
+  area budget meets the requirement for a full hold.
+- The written common order was reviewed on its own text, and these cases have
+  no fix yet (design review rows N3, N4, N7, N11, N15, N17 and N20): a
+  replayed copy that the rebuilder waits for is ordered after the flit whose
+  acknowledgement passed it, so that flit's completion and credit-using write
+  can be reported as violations on a legal link; after a long outage that
+  loses a direction's state, completions of reads the monitor never saw are
+  reported as unexpected; a read whose completion was lost between its due
+  time and the gap marker times out without doubt; reads with tags in steps
+  of four share one bank and are applied one a cycle; a held write is checked
+  against the limit in force when its replay frees it; a jump of the lower
+  watermark by more than four ticks can hide a timeout; and a flit with all
+  five checker codes can fill the merger's queue for the checker. None of
+  them has a test yet.
+- A timeout discarded from the timer queue by a flush is not counted in the
+  statistics, although the specification says it stays counted.
+- The transaction model takes the order time of some gap markers from the
+  stream and checks only a bound on it: 8 markers in `tb_txn_credit_wrap`
+  and 1 in `tb_txn_check_replay`, where the arrival window of the deciding
+  acknowledgement does not decide. It also cannot decide two cases that no
+  test reaches: a flit whose last group holds no header when a flush comes,
+  and an event whose flit's last header was applied 7 or 8 cycles before a
+  reset.
+- `make soak` passes 3 of 8 seeds (101, 105 and 106). The remaining failures
+  (102, 103, 104, 107 and 108) come from one cause: the window, duplicate and
+  late-replay tests are made against E, which moves only when beat 3 of a
+  flit is read and so follows the framer's ready, and the reference model
+  cannot know where E is when a flit is decided. A decision pointer that
+  follows the bound slots rather than the release makes these tests exact;
+  it passed every link-level check of all eight seeds in an experiment, but
+  it changes the rebuilder's tags and window tests and is not merged. Seeds
+  102 and 103 then fail only on `a_overrun_reported` of the checker, the rate
+  issue above. The soak ran before the checker's common order was merged.
+- `tb_coverage_park_full`: whether the two-entry park queue for flits far
+  beyond the window is full depends on how E steps over gaps cycle by cycle,
+  which the reference model does not follow, so it expects the flit that a
+  full queue drops to be delivered.
+- The framer's routed netlist is no longer proved equivalent: since the framer
+  releases its reset through a local synchronizer stage, the equivalence
+  checker finds no partner for the stage's second flop and ends without an
+  answer (exit 2), on the routed and on the synthesized netlist. With the
+  control rule turned off it proves equivalent, which is not counted as a
+  pass. The reset stage fixed the framer's hold miss on the removal check
+  from `rst_n` (now +35.9 ps at the slow corner).
+- The layout of the rebuilder and the checker, and the gate-level test, were
+  not run on this landing's RTL.
+- Branch coverage is below 90% in three modules: `blm_check_report` (81.2%),
+  `blm_rebuild_arrival` (83.3%) and `blm_txn_frame` (86.7%), in the last run
+  of `make coverage` before the final fixes.
 - The requester ID is compared as a 12-bit fold in the completion check,
   because the full 16 bits of 512 tags do not fit the SRAM limit, so
   differences that cancel in the fold are missed.
-- A violation in held flit E+k is reported up to 252 cycles after the
-  replay's last beat (`tb_txn_review_r5`), against 64, and 29 of 32 held
-  flits miss it. The release now reads each flit's arrival time before its
-  beat 0, so a hold drains at about 6.7 cycles a flit while new flits arrive.
-- `make soak` failed on all eight seeds, run on the code before the checker's
-  rebuild and not traced: seed 101, lost gaps at 978 to 985 although every
-  copy was good at the monitor, and the model agrees with the design; 102,
-  window drops, duplicates and late replays of dir 1 three under the model,
-  and a go-back NAK whose 22 copies pair with a timeout; 103, an unexpected
-  `EV_LATE_REPLAY` and 16 flits delivered from another copy than the model
-  expects; 104, an unexpected `EV_LATE_REPLAY` and a lost gap; 105, an
-  unexpected `EV_ALIGN_ACQUIRED` right after a flush and 39 unexpected
-  flits; 106, an unexpected `EV_LATE_REPLAY`; 107, go-back NAKs whose
-  copies pair with a timeout; 108, 13 flits delivered from a replayed copy
-  about 700 cycles later than the model expects.
-- `tb_coverage_park_full`: the reference model has no park queue, so it
-  expects delivered the flit that the rebuilder drops when its two-entry
-  queue for flits far beyond the window is full. `tb_coverage_flush_os`: an
-  ordered-set beat in the flush cycle is counted in `ALIGN_OS_BEAT`, one more
-  than the model, and the cause is not traced.
-- The late-replay event that a reading of the RTL said could be lost when a
-  gap is shown in the same cycle was not reproduced: `tb_late_at_gap` sweeps
-  a late copy across a gap marker in 27 trials and every event arrives.
-- The framer misses hold by 55 ps at the slow corner in `make pnr` (12
-  violations), on the removal check of its flops from the `rst_n` input. At
-  the unit level the reset comes straight from a port whose minimum input
-  delay is shorter than the clock tree latency, and the flow's hold buffers
-  did not cover it. In the block the reset comes from the reset
-  synchronizer. A second attempt with a hold repair margin of 60 ps gave
-  -58.6 ps, so the best figure is -55.0 ps, and the constraints were not
-  changed.
 - The layout runs each unit alone at the reduced sizes only, so the hold
   memory of the rebuilder is in flops there, the event merger has its
   default queue depths rather than the top level's, and the top level itself
@@ -315,12 +301,11 @@ Each line gives the issue and its reason.
   synthesis counts.
 - The gate-level test runs one test at zero delay with the timing checks
   off.
-- Every proof is bounded, and the uniqueness proof's `bmc` runs only in
-  `make formal`, not in CI.
+- Every proof is bounded, and no proof covers the order times or the bound;
+  the simulation assertions do.
 - Verilator simulates two states, so the `$isunknown` checks of the outputs
   cannot fail in `make coverage`, and it draws other random numbers than the
   simulator for the same seed.
-- Branch coverage is below 90% in a few modules (`blm_check_report` and `blm_rebuild_arrival` at 83.3%, `blm_txn_frame` at 86.0%).
 - The capture ring keeps two tail entries, enough while a flit's record comes
   at most about 10 cycles after its beat 0 (7 at the top level). The bound
   checker `a_tail_free` stops a test that breaks this.
@@ -337,10 +322,11 @@ Each line gives the issue and its reason.
   reset value of a capture register that is loaded before every read, and its
   equivalence proof could not be run with the ring macros as black boxes.
   Rows whose lines are gone left the table and new rows were drawn in their
-  place (M025 to M029, M031, M036 and M037 of the checker, with M016, M018,
-  M024 and M030 earlier). M041 survived its drawn test and is caught by
-  `check_late_length`, written for it. M033 is caught only by
-  `regs_evlog_ts`, a unit test of the event log with timestamps above 2^32.
+  place (M020, M035 and M038 to M042 in this landing, and M043, whose slice
+  past the beat does not build). M045 and M046 survived their drawn test and
+  are caught by `check_overrun_s1` and `tb_txn_requester_mismatch_s1`, and
+  M049 is proved equivalent. M033 is caught only by `regs_evlog_ts`, a unit
+  test of the event log with timestamps above 2^32.
 - Counter saturation and carries between the halves of a 48-bit counter
   cannot be reached at full width in simulation time. The ring counters are
   checked at narrow widths by their unit tests.
