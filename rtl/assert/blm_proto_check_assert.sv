@@ -51,10 +51,10 @@ module blm_proto_check_assert
     assert property (check_frame_take[dir] |-> frame_check_beat[dir].valid && !flush_q);
 
     // A beat that is neither taken nor evicted is shown unchanged in the next cycle. The framer
-    // clears on the flush itself, a cycle before the checker's registered flush.
+    // shows nothing in the flush cycle, a cycle before the checker's registered flush.
     a_beat_held :
-    assert property (disable iff (!rst_n || flush_q)
-        frame_check_beat[dir].valid && !check_frame_take[dir] && !frame_check_evict[dir] && !flush |=>
+    assert property (disable iff (!rst_n || flush || flush_q)
+        frame_check_beat[dir].valid && !check_frame_take[dir] && !frame_check_evict[dir] |=>
         $stable(
         frame_check_beat[dir]
     ));
