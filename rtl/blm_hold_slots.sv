@@ -6,7 +6,7 @@ module blm_hold_slots
     localparam int unsigned SlotGroups = HoldSlots / HoldBanks,
     localparam int unsigned GroupW = (SlotGroups > 1) ? $clog2(SlotGroups) : 1,
     localparam int unsigned SlotW = GroupW + 3,
-    localparam int unsigned TagW = $clog2(2 ** $clog2(HoldWindow + 1))
+    localparam int unsigned TagW = $clog2(RebuildTags)
 ) (
     input  logic                           clk,
     input  logic                           rst_n,

@@ -17,6 +17,7 @@ rtl/blm_hold_slots.sv
 rtl/blm_rebuild_arrival.sv
 rtl/blm_rebuild_decide.sv
 rtl/blm_rebuild_scan.sv
+rtl/blm_rebuild_point.sv
 rtl/blm_rebuild_release.sv
 rtl/blm_stream_rebuild.sv
 rtl/blm_txn_frame_chain.sv

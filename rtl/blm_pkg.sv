@@ -51,6 +51,13 @@ package blm_pkg;
   localparam int unsigned ReplayEntries = 256;
   localparam int unsigned CaptureRows = 512;
 `endif
+  // Rebuilder tags, enough for the window and for the late-replay history of up to 64 positions.
+  // Only the reduced layout build needs the second term.
+  localparam int unsigned RebuildWindowTags = 2 ** $clog2(2 * HoldWindow + 1);
+  localparam int unsigned RebuildLateTags = (SeqSpace / 2 < 64) ? SeqSpace / 2 : 64;
+  localparam int unsigned RebuildTags =
+      (RebuildWindowTags < RebuildLateTags) ? RebuildLateTags : RebuildWindowTags;
+
   localparam int unsigned HoldBanks = 5;
   localparam int unsigned TagEntries = 256;
   localparam int unsigned SignatureW = 32;

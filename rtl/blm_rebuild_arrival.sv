@@ -16,6 +16,7 @@ module blm_rebuild_arrival
     input logic [SlotW-1:0] rebuild_arrival_spare_slot,
     input logic rebuild_arrival_decided,
     input seq_t rebuild_arrival_expect,
+    input seq_t rebuild_arrival_point,
     output logic arrival_rebuild_beat_here,
     output logic arrival_rebuild_beat_first,
     output logic arrival_rebuild_write,
@@ -26,7 +27,8 @@ module blm_rebuild_arrival
     output logic [1:0] arrival_rebuild_queue_has_slot,
     output logic arrival_rebuild_head_has_slot,
     output logic [SlotW-1:0] arrival_rebuild_head_slot,
-    output logic arrival_rebuild_expect_queued
+    output logic arrival_rebuild_expect_queued,
+    output logic arrival_rebuild_point_queued
 );
 
   typedef logic [SlotW-1:0] slot_id_t;
@@ -47,6 +49,7 @@ module blm_rebuild_arrival
   seq_t beat_seq;
   seq_t [1:0] queue_seq_q;
   logic expect_queued;
+  logic point_queued;
 
   // Write beats into the slot taken at beat 0
   assign beat_here = crc_down_beat.valid && (crc_down_beat.dir == Dir);
@@ -134,6 +137,9 @@ module blm_rebuild_arrival
   assign expect_queued = ((queue_count_q != '0) && queue_seq_q[0] == rebuild_arrival_expect) ||
       ((queue_count_q == 2'd2) && queue_seq_q[1] == rebuild_arrival_expect);
 
+  assign point_queued = ((queue_count_q != '0) && queue_seq_q[0] == rebuild_arrival_point) ||
+      ((queue_count_q == 2'd2) && queue_seq_q[1] == rebuild_arrival_point);
+
   // Drive the outputs
   assign arrival_rebuild_beat_here = beat_here;
   assign arrival_rebuild_beat_first = beat_first;
@@ -146,5 +152,6 @@ module blm_rebuild_arrival
   assign arrival_rebuild_head_has_slot = head_has_slot;
   assign arrival_rebuild_head_slot = head_slot;
   assign arrival_rebuild_expect_queued = expect_queued;
+  assign arrival_rebuild_point_queued = point_queued;
 
 endmodule

@@ -7,11 +7,11 @@ module blm_rebuild_decide
     localparam int unsigned SlotGroups = HoldSlots / HoldBanks,
     localparam int unsigned GroupW = (SlotGroups > 1) ? $clog2(SlotGroups) : 1,
     localparam int unsigned SlotW = GroupW + 3,
-    localparam int unsigned MapEntries = 2 ** $clog2(HoldWindow + 1),
+    localparam int unsigned MapEntries = RebuildTags,
     localparam int unsigned TagW = $clog2(MapEntries),
+    localparam int unsigned Reach = MapEntries - HoldSlots - HoldWindow,
     localparam int unsigned ParkDepth = 2,
     localparam int unsigned ParkW = $clog2(ParkDepth + 1),
-    localparam int unsigned HeldW = $clog2(HoldSlots + 1),
     localparam int unsigned LateSpan = (SeqSpace / 2 < 64) ? SeqSpace / 2 : 64,
     localparam int unsigned LateW = $clog2(LateSpan)
 ) (
@@ -22,16 +22,14 @@ module blm_rebuild_decide
     input track_flit_t track_flit,
     input logic [NumDir-1:0] track_rebuild_known,
     input seq_t rebuild_decide_expect,
+    input seq_t rebuild_decide_point,
+    input logic rebuild_decide_look_set,
     input logic rebuild_decide_seeded,
     input logic rebuild_decide_realign,
-    input logic rebuild_decide_release_advance,
-    input logic rebuild_decide_find_hit,
     input seq_t rebuild_decide_ovf_seq,
     input logic rebuild_decide_ovf_active,
     input logic [1:0] rebuild_decide_late_gapped,
     input logic rebuild_decide_nak_covers,
-    input logic [HeldW-1:0] rebuild_decide_held_count,
-    input logic rebuild_decide_releasing,
     input logic rebuild_decide_head_has_slot,
     input logic [SlotW-1:0] rebuild_decide_head_slot,
     input logic rebuild_decide_gap_shown,
@@ -39,7 +37,6 @@ module blm_rebuild_decide
     output logic decide_rebuild_record_here,
     output logic decide_rebuild_record_s1,
     output logic decide_rebuild_record_s2,
-    output logic decide_rebuild_record_hit,
     output logic decide_rebuild_flit_here,
     output seq_t decide_rebuild_flit_seq,
     output logic decide_rebuild_flit_behind,
@@ -64,12 +61,13 @@ module blm_rebuild_decide
     output logic decide_rebuild_bind,
     output logic [SlotW-1:0] decide_rebuild_bind_slot,
     output logic decide_rebuild_late,
+    output logic decide_rebuild_claim,
     output seq_t decide_rebuild_late_seq,
     output ts_t decide_rebuild_late_ts
 );
 
   localparam seq_t WindowSize = seq_t'(HoldWindow);
-  localparam seq_t MapSize = seq_t'(MapEntries);
+  localparam seq_t ReachSize = seq_t'(Reach + HoldWindow);
   localparam seq_t LateFirst = seq_t'(SeqSpace - LateSpan);
 
   typedef logic [SlotW-1:0] slot_id_t;
@@ -100,16 +98,10 @@ module blm_rebuild_decide
   seq_class_e record_class_q;
   logic record_seed_q;
   logic record_known_q;
-  logic record_hit;
-  logic record_hit_q;
+  logic record_replay_q;
   logic record_ahead_ovf_q;
-  logic advance_s1_q;
-  seq_t record_distance;
-  logic [3:0] stay_flags;
-  logic [3:0] step_flags;
-  logic [3:0] stay_flags_q;
-  logic [3:0] step_flags_q;
-  logic [3:0] place_flags;
+  seq_t point_distance;
+  seq_t expect_distance;
   logic flit_here;
   seq_t flit_seq;
   logic flit_payload;
@@ -117,6 +109,8 @@ module blm_rebuild_decide
   logic flit_late_zone;
   logic flit_in_map;
   logic flit_in_window;
+  logic flit_owed;
+  logic flit_held;
   logic flit_late_hit;
   logic flit_ahead_ovf;
   action_e decide;
@@ -124,7 +118,6 @@ module blm_rebuild_decide
   logic flit_frees;
   logic flit_drops;
   logic flit_beyond;
-  logic slots_spare;
   logic seed_now;
   logic park_reach_q;
   tag_t find_tag;
@@ -133,6 +126,8 @@ module blm_rebuild_decide
   seq_t [ParkDepth-1:0] park_seq_q;
   slot_id_t [ParkDepth-1:0] park_slot_q;
   seq_t park_distance;
+  seq_t park_point_distance;
+  logic park_owed;
   logic park_late_hit;
   action_e unpark;
   logic park_push;
@@ -142,6 +137,7 @@ module blm_rebuild_decide
   slot_id_t bind_slot;
   logic late_en;
   logic flit_late;
+  logic claim;
   seq_t late_seq;
   ts_t late_ts;
   logic ovf_update;
@@ -172,36 +168,14 @@ module blm_rebuild_decide
       record_class_q <= track_flit.seq_class;
       record_seed_q <= track_flit.seed;
       record_known_q <= track_rebuild_known[Dir];
+      record_replay_q <= track_flit.hdr.replay;
     end
   end
 
-  // Place the record against E and against E+1, because a release may advance E before the
-  // decision. Nothing else moves E while a record holds the port.
-  function automatic logic [3:0] place_of(input seq_t distance);
-    return {
-      !ahead_or_equal(distance), distance >= LateFirst, distance < MapSize, distance < WindowSize
-    };
-  endfunction
-
-  assign record_distance = seq_diff(record_seq_q, rebuild_decide_expect);
-  assign stay_flags = place_of(record_distance);
-  assign step_flags = place_of(record_distance - 1'b1);
-
-  // Drop a hit on the slot that a release frees in this cycle. A record one map span ahead of E
-  // shares its tag, and E+1 would place it inside the map at the decision.
-  assign record_hit = rebuild_decide_find_hit && !(rebuild_decide_release_advance && record_distance[TagW-1:0] == '0);
-
   always_ff @(posedge clk) begin
     if (record_s1_q) begin
-      stay_flags_q <= stay_flags;
-      step_flags_q <= step_flags;
-      advance_s1_q <= rebuild_decide_release_advance;
-      record_hit_q <= record_hit;
-      record_ahead_ovf_q <= seq_diff(
-          record_seq_q, rebuild_decide_ovf_seq
-      ) != '0 && ahead_or_equal(
-          seq_diff(record_seq_q, rebuild_decide_ovf_seq)
-      );
+      record_ahead_ovf_q <= seq_diff(record_seq_q, rebuild_decide_ovf_seq) != '0 &&
+          ahead_or_equal(seq_diff(record_seq_q, rebuild_decide_ovf_seq));
     end
   end
 
@@ -212,17 +186,24 @@ module blm_rebuild_decide
   assign flit_here = record_s2_q;
   assign flit_seq = record_seq_q;
   assign flit_payload = (record_class_q == SEQ_NEW) || (record_class_q == SEQ_REPEAT);
-  assign place_flags = advance_s1_q ? step_flags_q : stay_flags_q;
-  assign flit_behind = place_flags[3];
-  assign flit_late_zone = place_flags[2];
-  assign flit_in_map = place_flags[1];
-  assign flit_in_window = place_flags[0];
   assign flit_ahead_ovf = record_ahead_ovf_q;
+
+  // Place the flit against P. A flit behind P but not behind E lies on an owed gap unless its
+  // position is bound. The tags reach from E to E+Reach+HoldWindow-1 and always cover the window.
+  assign point_distance = seq_diff(flit_seq, rebuild_decide_point);
+  assign expect_distance = seq_diff(flit_seq, rebuild_decide_expect);
+  assign flit_behind = !ahead_or_equal(point_distance);
+  assign flit_late_zone = point_distance >= LateFirst;
+  assign flit_in_window = point_distance < WindowSize;
+  assign flit_in_map = ahead_or_equal(expect_distance) && expect_distance < ReachSize;
+  assign flit_owed = ahead_or_equal(expect_distance);
+  assign flit_held = (flit_in_window || flit_in_map) && rebuild_decide_look_set;
 
   // Look up the flit and the park head apart, so neither index waits for the choice between them
   assign late_look_index[0] = flit_seq[LateW-1:0];
   assign late_look_index[1] = park_seq_q[0][LateW-1:0];
-  assign flit_late_hit = flit_late_zone && rebuild_decide_late_gapped[0];
+  assign flit_late_hit = flit_late_zone &&
+      (flit_owed ? !rebuild_decide_look_set : rebuild_decide_late_gapped[0]);
 
   // Look the flit or the first parked flit up among the bound slots. A parked flit takes the port
   // every other cycle once it was within reach of the tags a cycle ago, and the release learns
@@ -231,14 +212,11 @@ module blm_rebuild_decide
   // head changes, because it would describe the old head.
   assign park_turn = !record_s1_q && !flit_here && (park_count_q != '0) && park_turn_q &&
       park_reach_q;
-  assign park_in_reach = !ahead_or_equal(park_distance) || park_distance < MapSize;
+  assign park_in_reach = !ahead_or_equal(park_distance) || park_distance < ReachSize;
   assign park_candidate = park_turn && !rebuild_decide_gap_shown && park_in_reach &&
       !rebuild_decide_realign;
   assign port_busy = record_s1_q || flit_here || park_turn;
   assign find_tag = (record_s1_q || flit_here) ? flit_seq[TagW-1:0] : park_seq_q[0][TagW-1:0];
-
-  // A flit beyond the window may only take a slot while the next beat 0 still finds one free
-  assign slots_spare = (rebuild_decide_held_count + HeldW'(rebuild_decide_releasing)) <= HeldW'(HoldSlots - 3);
 
   // Sort the flit. While the state is unknown only a fresh copy may seed, so older copies are
   // dropped as duplicates.
@@ -253,11 +231,11 @@ module blm_rebuild_decide
         decide = ACT_DUPLICATE;
       end else if (flit_behind) begin
         decide = flit_late_hit ? ACT_LATE : ACT_DUPLICATE;
-      end else if (flit_in_map && record_hit_q) begin
+      end else if (flit_held) begin
         decide = ACT_DUPLICATE;
       end else if (flit_in_window) begin
         decide = ACT_BIND;
-      end else if (rebuild_decide_nak_covers || !slots_spare) begin
+      end else if (rebuild_decide_nak_covers && !record_replay_q) begin
         decide = ACT_DROP;
       end else if (flit_in_map) begin
         decide = ACT_BIND;
@@ -285,15 +263,18 @@ module blm_rebuild_decide
   // Bind the head of the park queue once E has come within reach of the tags. A gap marker on the
   // stream holds the unpark for a cycle, so its event never meets a late replay.
   assign park_distance = seq_diff(park_seq_q[0], rebuild_decide_expect);
-  assign park_late_hit = (park_distance >= LateFirst) && rebuild_decide_late_gapped[1];
+  assign park_point_distance = seq_diff(park_seq_q[0], rebuild_decide_point);
+  assign park_owed = ahead_or_equal(park_distance);
+  assign park_late_hit = (park_point_distance >= LateFirst) &&
+      (park_owed ? !rebuild_decide_look_set : rebuild_decide_late_gapped[1]);
 
   always_comb begin
     unpark = ACT_NONE;
     if (park_candidate) begin
-      if (!ahead_or_equal(park_distance)) begin
+      if (!ahead_or_equal(park_point_distance)) begin
         unpark = park_late_hit ? ACT_LATE : ACT_DUPLICATE;
       end else begin
-        unpark = rebuild_decide_find_hit ? ACT_DUPLICATE : ACT_BIND;
+        unpark = rebuild_decide_look_set ? ACT_DUPLICATE : ACT_BIND;
       end
     end
   end
@@ -309,6 +290,7 @@ module blm_rebuild_decide
   assign bind_slot = (flit_here || rebuild_decide_realign) ? rebuild_decide_head_slot : park_slot_q[0];
   assign flit_late = decide == ACT_LATE;
   assign late_en = flit_late || (unpark == ACT_LATE);
+  assign claim = (flit_late && flit_owed) || (unpark == ACT_LATE && park_owed);
   assign late_seq = flit_here ? flit_seq : park_seq_q[0];
   assign late_ts = flit_here ? rebuild_decide_record_ts : now;
 
@@ -358,7 +340,6 @@ module blm_rebuild_decide
   assign decide_rebuild_record_here = record_here;
   assign decide_rebuild_record_s1 = record_s1_q;
   assign decide_rebuild_record_s2 = record_s2_q;
-  assign decide_rebuild_record_hit = record_hit_q;
   assign decide_rebuild_flit_here = flit_here;
   assign decide_rebuild_flit_seq = flit_seq;
   assign decide_rebuild_flit_behind = flit_behind;
@@ -383,6 +364,7 @@ module blm_rebuild_decide
   assign decide_rebuild_bind = bind_en;
   assign decide_rebuild_bind_slot = bind_slot;
   assign decide_rebuild_late = late_en;
+  assign decide_rebuild_claim = claim;
   assign decide_rebuild_late_seq = late_seq;
   assign decide_rebuild_late_ts = late_ts;
 

@@ -6,7 +6,7 @@ module blm_rebuild_release
     localparam int unsigned SlotGroups = HoldSlots / HoldBanks,
     localparam int unsigned GroupW = (SlotGroups > 1) ? $clog2(SlotGroups) : 1,
     localparam int unsigned SlotW = GroupW + 3,
-    localparam int unsigned MapEntries = 2 ** $clog2(HoldWindow + 1),
+    localparam int unsigned MapEntries = RebuildTags,
     localparam int unsigned TagW = $clog2(MapEntries),
     localparam int unsigned RunW = SeqW + 1
 ) (

@@ -14,18 +14,24 @@ module blm_rebuild_scan
     input logic [NumDir-1:0] track_rebuild_known,
     input seq_t [NumDir-1:0] track_rebuild_highest,
     input seq_t rebuild_scan_expect,
+    input seq_t rebuild_scan_point,
     input logic rebuild_scan_seeded,
     input logic rebuild_scan_seed,
     input logic [NumDir-1:0] track_rebuild_place,
     input logic [NumDir-1:0] track_rebuild_far,
     input logic rebuild_scan_expect_queued,
+    input logic rebuild_scan_expect_overflow,
+    input logic rebuild_scan_overflow_ahead,
     input logic rebuild_scan_ovf_update,
     input seq_t rebuild_scan_flit_seq,
+    input logic rebuild_scan_bad_flit,
+    input logic rebuild_scan_replay_ahead,
     input logic rebuild_scan_releasing,
     input logic rebuild_scan_look_hit,
     input logic [ParkW-1:0] rebuild_scan_park_count,
     input logic rebuild_scan_park_in_reach,
     input logic rebuild_scan_port_busy,
+    input logic rebuild_scan_record_here,
     input logic rebuild_scan_record_s1,
     input logic rebuild_scan_go,
     input logic [HoldSlots-1:0] rebuild_scan_bound,
@@ -73,6 +79,7 @@ module blm_rebuild_scan
   logic nak_valid_q;
   logic nak_goback_q;
   seq_t nak_seq_q;
+  logic nak_unanswered_q;
   seq_t nak_distance;
   logic nak_covers;
   logic ovf_valid_q;
@@ -164,6 +171,22 @@ module blm_rebuild_scan
     end
   end
 
+  // End the NAK's cover once the far receiver may have all of P. For a selective NAK a bad flit
+  // may be the replay that it took, and for a go-back NAK a good replay beyond P shows that the
+  // train has passed P. The far receiver then accepts the flits beyond the window as first copies
+  // and never resends them.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nak_unanswered_q <= 1'b0;
+    end else if (flush || realign) begin
+      nak_unanswered_q <= 1'b0;
+    end else if (ack_here && track_ack.nak inside {NAK_SELECTIVE, NAK_GOBACK}) begin
+      nak_unanswered_q <= 1'b1;
+    end else if (nak_goback_q ? rebuild_scan_replay_ahead : rebuild_scan_bad_flit) begin
+      nak_unanswered_q <= 1'b0;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ovf_valid_q <= 1'b0;
@@ -178,9 +201,9 @@ module blm_rebuild_scan
     end
   end
 
-  // Check for a NAK covering E
-  assign nak_distance = seq_diff(rebuild_scan_expect, nak_seq_q);
-  assign nak_covers = nak_valid_q && (nak_goback_q ? ahead_or_equal(
+  // Check for a NAK covering P
+  assign nak_distance = seq_diff(rebuild_scan_point, nak_seq_q);
+  assign nak_covers = nak_valid_q && nak_unanswered_q && (nak_goback_q ? ahead_or_equal(
       nak_distance
   ) : (nak_distance == '0));
 
@@ -193,21 +216,25 @@ module blm_rebuild_scan
   // decision.
   assign park_blocks = (rebuild_scan_park_count != '0) && rebuild_scan_park_in_reach;
   assign copy_waits = ack_active && rebuild_scan_expect_queued;
-  assign step_reason = ack_active ? GAP_LOST : GAP_OVERFLOW;
+  assign step_reason = (ack_active && !rebuild_scan_expect_overflow) ? GAP_LOST : GAP_OVERFLOW;
   assign scan_ready = rebuild_scan_seeded && !rebuild_scan_releasing && !realign_pending_q && !rebuild_scan_look_hit &&
       (ack_active || ovf_active) && !park_blocks && !copy_waits && !realign;
   assign run_length = seq_diff(
       realign_pending_q ? realign_seq_q : rebuild_scan_expect, scan_start_q
   );
   assign run_full = scan_active_q && run_length[SeqW-1];
-  assign scan_step = scan_ready && !rebuild_scan_port_busy &&
+  // A step also waits out a record that arrives in its cycle, because the decision pointer takes
+  // two cycles to follow E and that record is decided two cycles later
+  assign scan_step = scan_ready && !rebuild_scan_port_busy && !rebuild_scan_record_here &&
       (!scan_active_q || (scan_reason_q == step_reason && !run_full));
 
-  // Jump over an empty window
+  // Jump over an empty window. A jump to the ack waits until no overflow gap lies ahead, since all
+  // its positions take one reason.
   assign jump_target = ack_active ? ack_seq_q + 1'b1 : ovf_seq_q - WindowLast;
   assign jump_far = ack_active ? (ack_distance >= LateSize - 1'b1) :
       (ovf_distance >= LateSize + WindowLast);
-  assign scan_jump = scan_step && (rebuild_scan_bound == '0) && (rebuild_scan_park_count == '0) && jump_far;
+  assign scan_jump = scan_step && (rebuild_scan_bound == '0) && (rebuild_scan_park_count == '0) && jump_far &&
+      !(ack_active && rebuild_scan_overflow_ahead);
 
   // End the run and show its marker. The marker waits while a decision is due next cycle, because
   // its event would meet a late replay, and while the framer is not ready.

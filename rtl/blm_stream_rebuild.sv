@@ -28,7 +28,7 @@ module blm_stream_rebuild
   localparam int unsigned SlotGroups = HoldSlots / HoldBanks;
   localparam int unsigned GroupW = (SlotGroups > 1) ? $clog2(SlotGroups) : 1;
   localparam int unsigned SlotW = GroupW + 3;
-  localparam int unsigned MapEntries = 2 ** $clog2(HoldWindow + 1);
+  localparam int unsigned MapEntries = RebuildTags;
   localparam int unsigned TagW = $clog2(MapEntries);
   localparam int unsigned LateSpan = (SeqSpace / 2 < 64) ? SeqSpace / 2 : 64;
   localparam int unsigned LateW = $clog2(LateSpan);
@@ -62,9 +62,11 @@ module blm_stream_rebuild
   logic record_here;
   logic record_s1_q;
   logic record_s2_q;
-  logic record_hit_q;
   logic flit_here;
   seq_t flit_seq;
+  logic bad_flit;
+  seq_t replay_distance;
+  logic replay_ahead;
   logic flit_behind;
   logic flit_late_zone;
   logic flit_in_map;
@@ -76,6 +78,15 @@ module blm_stream_rebuild
   logic realign_now;
   seq_t place_target;
   logic expect_queued;
+  logic point_queued;
+  seq_t point_q;
+  logic point_look_set;
+  logic expect_claimed;
+  logic point_capped;
+  logic expect_overflow;
+  logic overflow_ahead;
+  logic [LateSpan-1:0] late_unclaimed;
+  logic claim_en;
   logic ovf_update;
   logic port_busy;
   tag_t find_tag;
@@ -149,7 +160,6 @@ module blm_stream_rebuild
   late_index_t [1:0] late_look_index;
   logic [LateSpan-1:0] late_gapped_q;
   logic [LateSpan-1:0] late_gapped_d;
-  logic late_fill_q;
   logic late_mark_q;
   logic [LateW-1:0] late_mark_index_q;
   logic late_mark_gap_q;
@@ -197,6 +207,7 @@ module blm_stream_rebuild
       .rebuild_arrival_spare_slot    (spare_slot),
       .rebuild_arrival_decided       (flit_here),
       .rebuild_arrival_expect        (expect_q),
+      .rebuild_arrival_point         (point_q),
       .arrival_rebuild_beat_here     (beat_here),
       .arrival_rebuild_beat_first    (beat_first),
       .arrival_rebuild_write         (beat_write),
@@ -207,64 +218,63 @@ module blm_stream_rebuild
       .arrival_rebuild_queue_has_slot(queue_has_slot_q),
       .arrival_rebuild_head_has_slot (head_has_slot),
       .arrival_rebuild_head_slot     (head_slot),
-      .arrival_rebuild_expect_queued (expect_queued)
+      .arrival_rebuild_expect_queued (expect_queued),
+      .arrival_rebuild_point_queued  (point_queued)
   );
 
   // Decision and park queue
   blm_rebuild_decide #(
       .Dir(Dir)
   ) u_decide (
-      .clk                           (clk),
-      .rst_n                         (rst_n),
-      .flush                         (flush),
-      .now                           (now),
-      .track_flit                    (track_flit),
-      .track_rebuild_known           (track_rebuild_known),
-      .rebuild_decide_expect         (expect_q),
-      .rebuild_decide_seeded         (seeded_q),
-      .rebuild_decide_realign        (realign_now),
-      .rebuild_decide_release_advance(release_advance),
-      .rebuild_decide_find_hit       (find_hit),
-      .rebuild_decide_ovf_seq        (ovf_seq_q),
-      .rebuild_decide_ovf_active     (ovf_active),
-      .rebuild_decide_late_gapped    (late_gapped),
-      .rebuild_decide_nak_covers     (nak_covers),
-      .rebuild_decide_held_count     (held_count),
-      .rebuild_decide_releasing      (release_active_q),
-      .rebuild_decide_head_has_slot  (head_has_slot),
-      .rebuild_decide_head_slot      (head_slot),
-      .rebuild_decide_gap_shown      (gap_shown),
-      .rebuild_decide_record_ts      (record_ts),
-      .decide_rebuild_record_here    (record_here),
-      .decide_rebuild_record_s1      (record_s1_q),
-      .decide_rebuild_record_s2      (record_s2_q),
-      .decide_rebuild_record_hit     (record_hit_q),
-      .decide_rebuild_flit_here      (flit_here),
-      .decide_rebuild_flit_seq       (flit_seq),
-      .decide_rebuild_flit_behind    (flit_behind),
-      .decide_rebuild_flit_late_zone (flit_late_zone),
-      .decide_rebuild_flit_in_map    (flit_in_map),
-      .decide_rebuild_flit_in_window (flit_in_window),
-      .decide_rebuild_stores         (flit_stores),
-      .decide_rebuild_frees          (flit_frees),
-      .decide_rebuild_drops          (flit_drops),
-      .decide_rebuild_duplicate      (duplicate),
-      .decide_rebuild_seed           (seed_now),
-      .decide_rebuild_ovf_update     (ovf_update),
-      .decide_rebuild_port_busy      (port_busy),
-      .decide_rebuild_find_tag       (find_tag),
-      .decide_rebuild_park_candidate (park_candidate),
-      .decide_rebuild_park_in_reach  (park_in_reach),
-      .decide_rebuild_park_count     (park_count_q),
-      .decide_rebuild_late_look      (late_look_index),
-      .decide_rebuild_park_slot      (park_slot_q),
-      .decide_rebuild_park_push      (park_push),
-      .decide_rebuild_park_frees     (park_frees),
-      .decide_rebuild_bind           (bind_en),
-      .decide_rebuild_bind_slot      (bind_slot),
-      .decide_rebuild_late           (late_en),
-      .decide_rebuild_late_seq       (late_seq),
-      .decide_rebuild_late_ts        (late_ts)
+      .clk                          (clk),
+      .rst_n                        (rst_n),
+      .flush                        (flush),
+      .now                          (now),
+      .track_flit                   (track_flit),
+      .track_rebuild_known          (track_rebuild_known),
+      .rebuild_decide_expect        (expect_q),
+      .rebuild_decide_point         (point_q),
+      .rebuild_decide_look_set      (point_look_set),
+      .rebuild_decide_seeded        (seeded_q),
+      .rebuild_decide_realign       (realign_now),
+      .rebuild_decide_ovf_seq       (ovf_seq_q),
+      .rebuild_decide_ovf_active    (ovf_active),
+      .rebuild_decide_late_gapped   (late_gapped),
+      .rebuild_decide_nak_covers    (nak_covers),
+      .rebuild_decide_head_has_slot (head_has_slot),
+      .rebuild_decide_head_slot     (head_slot),
+      .rebuild_decide_gap_shown     (gap_shown),
+      .rebuild_decide_record_ts     (record_ts),
+      .decide_rebuild_record_here   (record_here),
+      .decide_rebuild_record_s1     (record_s1_q),
+      .decide_rebuild_record_s2     (record_s2_q),
+      .decide_rebuild_flit_here     (flit_here),
+      .decide_rebuild_flit_seq      (flit_seq),
+      .decide_rebuild_flit_behind   (flit_behind),
+      .decide_rebuild_flit_late_zone(flit_late_zone),
+      .decide_rebuild_flit_in_map   (flit_in_map),
+      .decide_rebuild_flit_in_window(flit_in_window),
+      .decide_rebuild_stores        (flit_stores),
+      .decide_rebuild_frees         (flit_frees),
+      .decide_rebuild_drops         (flit_drops),
+      .decide_rebuild_duplicate     (duplicate),
+      .decide_rebuild_seed          (seed_now),
+      .decide_rebuild_ovf_update    (ovf_update),
+      .decide_rebuild_port_busy     (port_busy),
+      .decide_rebuild_find_tag      (find_tag),
+      .decide_rebuild_park_candidate(park_candidate),
+      .decide_rebuild_park_in_reach (park_in_reach),
+      .decide_rebuild_park_count    (park_count_q),
+      .decide_rebuild_late_look     (late_look_index),
+      .decide_rebuild_park_slot     (park_slot_q),
+      .decide_rebuild_park_push     (park_push),
+      .decide_rebuild_park_frees    (park_frees),
+      .decide_rebuild_bind          (bind_en),
+      .decide_rebuild_bind_slot     (bind_slot),
+      .decide_rebuild_late          (late_en),
+      .decide_rebuild_claim         (claim_en),
+      .decide_rebuild_late_seq      (late_seq),
+      .decide_rebuild_late_ts       (late_ts)
   );
 
   // Far end acknowledgements and gap scanner
@@ -278,18 +288,24 @@ module blm_stream_rebuild
       .track_rebuild_known         (track_rebuild_known),
       .track_rebuild_highest       (track_rebuild_highest),
       .rebuild_scan_expect         (expect_q),
+      .rebuild_scan_point          (point_q),
       .rebuild_scan_seeded         (seeded_q),
       .rebuild_scan_seed           (seed_now),
       .track_rebuild_place         (track_rebuild_place),
       .track_rebuild_far           (track_rebuild_far),
       .rebuild_scan_expect_queued  (expect_queued),
+      .rebuild_scan_expect_overflow(expect_overflow),
+      .rebuild_scan_overflow_ahead (overflow_ahead),
       .rebuild_scan_ovf_update     (ovf_update),
       .rebuild_scan_flit_seq       (flit_seq),
+      .rebuild_scan_bad_flit       (bad_flit),
+      .rebuild_scan_replay_ahead   (replay_ahead),
       .rebuild_scan_releasing      (release_active_q),
       .rebuild_scan_look_hit       (look_hit),
       .rebuild_scan_park_count     (park_count_q),
       .rebuild_scan_park_in_reach  (park_in_reach),
       .rebuild_scan_port_busy      (port_busy),
+      .rebuild_scan_record_here    (record_here),
       .rebuild_scan_record_s1      (record_s1_q),
       .rebuild_scan_go             (release_go),
       .rebuild_scan_bound          (slot_bound),
@@ -316,12 +332,43 @@ module blm_stream_rebuild
       .scan_rebuild_place_target   (place_target)
   );
 
+  // Decision pointer
+  blm_rebuild_point u_point (
+      .clk                          (clk),
+      .rst_n                        (rst_n),
+      .flush                        (flush),
+      .rebuild_point_expect         (expect_q),
+      .rebuild_point_seed           (seed_now),
+      .rebuild_point_seed_seq       (flit_seq),
+      .rebuild_point_realign        (realign_now),
+      .rebuild_point_place_target   (place_target),
+      .rebuild_point_ack_active     (ack_active),
+      .rebuild_point_ack_seq        (ack_seq_q),
+      .rebuild_point_copy_queued    (point_queued),
+      .rebuild_point_ovf_active     (ovf_active),
+      .rebuild_point_ovf_seq        (ovf_seq_q),
+      .rebuild_point_bind           (bind_en),
+      .rebuild_point_claim          (claim_en),
+      .rebuild_point_look_tag       (late_seq[TagW-1:0]),
+      .rebuild_point_pass           ((scan_step && !scan_jump) || release_advance),
+      .rebuild_point_jump           (scan_jump),
+      .point_rebuild_point          (point_q),
+      .point_rebuild_look_set       (point_look_set),
+      .point_rebuild_expect_claimed (expect_claimed),
+      .point_rebuild_capped         (point_capped),
+      .point_rebuild_expect_overflow(expect_overflow),
+      .point_rebuild_overflow_ahead (overflow_ahead),
+      .point_rebuild_unclaimed      (late_unclaimed)
+  );
+
   // Release without the framer's ready once three or fewer hold slots or window positions are
-  // left, or while a flit beyond the window waits, so the ready never costs a flit
+  // left, or while a flit beyond the window or a gap beyond the tags' reach waits, so the ready
+  // never costs a flit
   assign held_span = track_rebuild_highest[Dir] - expect_q;
   assign hold_room_low = (held_count_q >= HeldW'(HoldSlots - 3)) ||
       (!held_span[SeqW-1] && held_span >= seq_t'(HoldWindow - 3));
-  assign release_go = frame_rebuild_ready || hold_room_low || ovf_active || (park_count_q != '0);
+  assign release_go = frame_rebuild_ready || hold_room_low || ovf_active || point_capped ||
+      (park_count_q != '0);
 
   // Release and stream output
   blm_rebuild_release u_release (
@@ -388,9 +435,7 @@ module blm_stream_rebuild
   always_comb begin
     for (int i = 0; i < 2; i++) begin
       late_gapped[i] = late_gapped_q[late_look_index[i]];
-      if (late_fill_q) begin
-        late_gapped[i] = 1'b1;
-      end else if (late_mark_q && late_mark_index_q == late_look_index[i]) begin
+      if (late_mark_q && late_mark_index_q == late_look_index[i]) begin
         late_gapped[i] = late_mark_gap_q;
       end
       if (late_clear_q && late_clear_index_q == late_look_index[i]) begin
@@ -483,10 +528,10 @@ module blm_stream_rebuild
 
   // Record gapped positions behind E. Each cycle's update is registered and written into the
   // history a cycle later to keep the 64-way write off the decision path. The lookup above
-  // applies the pending update, so the history reads exactly as if written at once.
+  // applies the pending update, so the history reads exactly as if written at once. A gap whose
+  // late replay came while it was still owed is recorded as passed, so only its first copy is late.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      late_fill_q        <= 1'b0;
       late_mark_q        <= 1'b0;
       late_mark_index_q  <= '0;
       late_mark_gap_q    <= 1'b0;
@@ -494,15 +539,13 @@ module blm_stream_rebuild
       late_clear_index_q <= '0;
       late_wipe_q        <= 1'b0;
     end else if (flush) begin
-      late_fill_q  <= 1'b0;
       late_mark_q  <= 1'b0;
       late_clear_q <= 1'b0;
       late_wipe_q  <= 1'b0;
     end else begin
-      late_fill_q        <= scan_jump;
       late_mark_q        <= !scan_jump && (scan_step || release_advance);
       late_mark_index_q  <= expect_q[LateW-1:0];
-      late_mark_gap_q    <= scan_step;
+      late_mark_gap_q    <= scan_step && !expect_claimed;
       late_clear_q       <= late_en;
       late_clear_index_q <= late_index;
       late_wipe_q        <= seed_now || realign_now;
@@ -512,9 +555,7 @@ module blm_stream_rebuild
   // Apply the pending update
   always_comb begin
     late_gapped_d = late_gapped_q;
-    if (late_fill_q) begin
-      late_gapped_d = '1;
-    end else if (late_mark_q) begin
+    if (late_mark_q) begin
       late_gapped_d[late_mark_index_q] = late_mark_gap_q;
     end
     if (late_clear_q) begin
@@ -525,11 +566,14 @@ module blm_stream_rebuild
     end
   end
 
+  // Fill the history at a jump of E in its own cycle, in which no decision reads it
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       late_gapped_q <= '0;
     end else if (flush) begin
       late_gapped_q <= '0;
+    end else if (scan_jump) begin
+      late_gapped_q <= late_unclaimed;
     end else begin
       late_gapped_q <= late_gapped_d;
     end
@@ -602,6 +646,13 @@ module blm_stream_rebuild
   end
 
   assign rebuild_regs_stat = stat_q;
+
+  // Flag a bad flit and a good replay beyond P for the scanner's NAK
+  assign bad_flit = track_flit.valid && (track_flit.dir == Dir) && (track_flit.seq_class == SEQ_BAD);
+  assign replay_distance = seq_diff(track_flit.hdr.seq[SeqW-1:0], point_q);
+  assign replay_ahead = track_flit.valid && (track_flit.dir == Dir) &&
+      (track_flit.seq_class inside {SEQ_NEW, SEQ_REPEAT}) && track_flit.hdr.replay && seeded_q &&
+      (replay_distance != '0) && !replay_distance[SeqW-1];
 
   // Follow the far end's ack as the scanner does, and keep the arrival time of the ack that first
   // passed E. Gaps that later acks add before E reaches it take that earlier time, which never

@@ -38,7 +38,7 @@ package blm_fv_pkg;
   localparam int unsigned SlotGroups = HoldSlots / HoldBanks;
   localparam int unsigned GroupW = (SlotGroups > 1) ? $clog2(SlotGroups) : 1;
   localparam int unsigned SlotW = GroupW + 3;
-  localparam int unsigned TagW = $clog2(2 ** $clog2(HoldWindow + 1));
+  localparam int unsigned TagW = $clog2(2 ** $clog2(2 * HoldWindow + 1));
 
   typedef logic [SlotW-1:0] slot_id_t;
 

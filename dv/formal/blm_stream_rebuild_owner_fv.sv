@@ -10,6 +10,7 @@ module blm_stream_rebuild_owner_fv
 );
 
   localparam int unsigned CountW = $clog2(HoldSlots + 1) + 2;
+  localparam int unsigned Reach = (1 << TagW) - HoldSlots - HoldWindow;
 
   logic [HoldSlots-1:0]           free;
   logic [HoldSlots-1:0]           bound;
@@ -27,6 +28,9 @@ module blm_stream_rebuild_owner_fv
   logic                           write_target;
   logic                           write_clear;
   logic                           tags_unique;
+  logic                           map_bound;
+  seq_t                           point_ahead;
+  logic                           point_reach;
 
   blm_stream_rebuild_bench u_bench (
       .clk                (clk),
@@ -103,6 +107,21 @@ module blm_stream_rebuild_owner_fv
     write_target = !u_bench.u_dut.beat_write || (written != '0);
   end
 
+  // Every bound slot is marked in the decision pointer's map, and at a decision P is not behind E
+  // and within the reach of the tags
+  always_comb begin
+    map_bound = 1'b1;
+    for (int unsigned index = 0; index < HoldSlots; index++) begin
+      if (bound[index] && !u_bench.u_dut.u_point.map_q[tag[index]]) begin
+        map_bound = 1'b0;
+      end
+    end
+  end
+
+  assign point_ahead = seq_diff(u_bench.u_dut.point_q, u_bench.u_dut.expect_q);
+  assign point_reach = !u_bench.u_dut.flit_here || !u_bench.u_dut.seeded_q ||
+      (!point_ahead[SeqW-1] && point_ahead <= seq_t'(Reach + HoldSlots));
+
 `ifdef FORMAL
   logic started_q = 1'b0;
 
@@ -123,6 +142,8 @@ module blm_stream_rebuild_owner_fv
       a_write_target : assert (write_target);
       a_write_clear : assert (write_clear);
       a_tags_unique : assert (tags_unique);
+      a_map_bound : assert (map_bound);
+      a_point_reach : assert (point_reach);
     end
   end
 
@@ -132,6 +153,7 @@ module blm_stream_rebuild_owner_fv
       c_park : cover (u_bench.u_dut.park_count_q != '0);
       c_realign : cover (u_bench.u_dut.realign_now && u_bench.u_dut.release_active_q);
       c_slots_low : cover (free_count <= CountW'(2));
+      c_point_ahead : cover (u_bench.u_dut.flit_here && point_ahead >= seq_t'(3));
     end
   end
 `else
@@ -149,6 +171,10 @@ module blm_stream_rebuild_owner_fv
   assert property (u_bench.u_dut.beat_write |-> write_clear);
   a_tags_unique :
   assert property (tags_unique);
+  a_map_bound :
+  assert property (map_bound);
+  a_point_reach :
+  assert property (point_reach);
 `endif
 
 endmodule

@@ -11,11 +11,12 @@ module blm_stream_rebuild_assert
     localparam int unsigned SlotGroups = HoldSlots / HoldBanks,
     localparam int unsigned GroupW = (SlotGroups > 1) ? $clog2(SlotGroups) : 1,
     localparam int unsigned SlotW = GroupW + 3,
-    localparam int unsigned MapEntries = 2 ** $clog2(HoldWindow + 1),
+    localparam int unsigned MapEntries = RebuildTags,
     localparam int unsigned TagW = $clog2(MapEntries),
     localparam int unsigned ParkDepth = 2,
     localparam int unsigned ParkW = $clog2(ParkDepth + 1),
     localparam int unsigned HeldW = $clog2(HoldSlots + 1),
+    localparam int unsigned Reach = MapEntries - HoldSlots - HoldWindow,
     localparam int unsigned LateSpan = (SeqSpace / 2 < 64) ? SeqSpace / 2 : 64,
     localparam int unsigned LateW = $clog2(LateSpan)
 ) (
@@ -52,7 +53,6 @@ module blm_stream_rebuild_assert
     input logic        [          1:0][LateW-1:0] late_look_index,
     input logic        [          1:0]            late_gapped,
     input logic        [ LateSpan-1:0]            late_gapped_q,
-    input logic                                   late_fill_q,
     input logic                                   late_mark_q,
     input logic                                   park_candidate,
     input logic                                   gap_shown,
@@ -80,7 +80,9 @@ module blm_stream_rebuild_assert
     input logic                                   record_here,
     input logic                                   record_s1_q,
     input logic                                   record_s2_q,
-    input logic                                   record_hit_q,
+    input seq_t                                   point_q,
+    input logic                                   point_look_set,
+    input seq_t                                   late_seq,
     input logic                                   flit_behind,
     input logic                                   flit_late_zone,
     input logic                                   flit_in_map,
@@ -382,19 +384,31 @@ module blm_stream_rebuild_assert
   a_record_spacing :
   assert property (record_here |-> !record_s1_q && !record_s2_q);
 
-  // The decision sees the record placed against the current E and the current bindings
+  // The decision sees the record placed against the current P, and the map agrees with the slots
+  // ahead of P
   a_place_current :
   assert property (record_s2_q |-> flit_behind == !ahead_or_equal(
-      seq_diff(flit_seq, expect_q)
+      seq_diff(flit_seq, point_q)
   ) && flit_late_zone == (seq_diff(
+      flit_seq, point_q
+  ) >= seq_t'(SeqSpace - LateSpan)) && flit_in_window == (seq_diff(
+      flit_seq, point_q
+  ) < seq_t'(HoldWindow)) && flit_in_map == (ahead_or_equal(
+      seq_diff(flit_seq, expect_q)
+  ) && seq_diff(
       flit_seq, expect_q
-  ) >= seq_t'(SeqSpace - LateSpan)) && flit_in_map == (seq_diff(
-      flit_seq, expect_q
-  ) < seq_t'(MapEntries)) && flit_in_window == (seq_diff(
-      flit_seq, expect_q
-  ) < seq_t'(HoldWindow)));
+  ) < seq_t'(Reach + HoldWindow)));
   a_hit_current :
-  assert property (record_s2_q && !flit_behind && flit_in_map |-> record_hit_q == find_hit);
+  assert property (record_s2_q && !flit_behind && (flit_in_map || flit_in_window) |->
+                   point_look_set == find_hit);
+
+  // At every decision P is not behind E, and runs no further ahead than the tags allow
+  a_point_reach :
+  assert property (record_s2_q && seeded_q |-> ahead_or_equal(
+      seq_diff(point_q, expect_q)
+  ) && seq_diff(
+      point_q, expect_q
+  ) <= seq_t'(Reach + HoldSlots));
 
   // An acknowledgement from an unknown state never sets a gap target
   a_ack_ignored_unknown :
@@ -411,9 +425,7 @@ module blm_stream_rebuild_assert
       seq_diff(nak_end_q, nak_seq_q)
   ) && (nak_goback_q || nak_end_q == nak_seq_q));
 
-  // The history lookup sees the pending update, and that update fills or marks but never both
-  a_late_pending_one :
-  assert property (!(late_fill_q && late_mark_q));
+  // The history lookup sees the pending update
   a_late_bypass_flit :
   assert property ($past(
       rst_n

@@ -1,0 +1,236 @@
+// Hold buffer decision pointer
+
+module blm_rebuild_point
+  import blm_pkg::*;
+#(
+    localparam int unsigned MapEntries = RebuildTags,
+    localparam int unsigned TagW = $clog2(MapEntries),
+    localparam int unsigned Reach = MapEntries - HoldSlots - HoldWindow,
+    localparam int unsigned LateSpan = (SeqSpace / 2 < 64) ? SeqSpace / 2 : 64
+) (
+    input  logic                clk,
+    input  logic                rst_n,
+    input  logic                flush,
+    input  seq_t                rebuild_point_expect,
+    input  logic                rebuild_point_seed,
+    input  seq_t                rebuild_point_seed_seq,
+    input  logic                rebuild_point_realign,
+    input  seq_t                rebuild_point_place_target,
+    input  logic                rebuild_point_ack_active,
+    input  seq_t                rebuild_point_ack_seq,
+    input  logic                rebuild_point_copy_queued,
+    input  logic                rebuild_point_ovf_active,
+    input  seq_t                rebuild_point_ovf_seq,
+    input  logic                rebuild_point_bind,
+    input  logic                rebuild_point_claim,
+    input  logic [    TagW-1:0] rebuild_point_look_tag,
+    input  logic                rebuild_point_pass,
+    input  logic                rebuild_point_jump,
+    output seq_t                point_rebuild_point,
+    output logic                point_rebuild_look_set,
+    output logic                point_rebuild_expect_claimed,
+    output logic                point_rebuild_capped,
+    output logic                point_rebuild_expect_overflow,
+    output logic                point_rebuild_overflow_ahead,
+    output logic [LateSpan-1:0] point_rebuild_unclaimed
+);
+
+  localparam int unsigned ScanW = HoldSlots + 1;
+  localparam int unsigned OffsetW = $clog2(ScanW);
+  localparam seq_t ReachSize = seq_t'(Reach);
+  localparam seq_t WindowLast = seq_t'(HoldWindow - 1);
+
+  if (Reach < 1 || MapEntries % LateSpan != 0) begin : g_bad_reach
+    $error(
+        "blm_rebuild_point: %0d tags leave no reach beyond %0d slots and the window",
+        MapEntries,
+        HoldSlots
+    );
+  end
+
+  typedef logic [TagW-1:0] tag_t;
+
+  function automatic logic ahead_or_equal(input seq_t distance);
+    return !distance[SeqW-1];
+  endfunction
+
+  logic [MapEntries-1:0] map_q;
+  logic [MapEntries-1:0] map_d;
+  seq_t point_q;
+  seq_t point_d;
+  seq_t point_distance;
+  seq_t ack_distance;
+  seq_t ovf_distance;
+  seq_t ack_reach;
+  seq_t ovf_reach;
+  seq_t start_distance;
+  seq_t start;
+  seq_t start_q;
+  logic ack_applies;
+  logic ack_capped;
+  logic ovf_capped;
+  logic ovf_passes;
+  seq_t ovf_from;
+  logic ovf_range_q;
+  seq_t ovf_from_q;
+  seq_t ovf_to_q;
+  logic [2*MapEntries-1:0] map_twice;
+  logic [ScanW-1:0] scan;
+  logic [OffsetW-1:0] offset;
+  tag_t expect_tag;
+
+  assign expect_tag = rebuild_point_expect[TagW-1:0];
+
+  // Keep one bit per tag: set when a slot binds its position or a late replay claims an owed gap,
+  // cleared when E passes the position
+  always_comb begin
+    map_d = map_q;
+    if (rebuild_point_seed || rebuild_point_realign || rebuild_point_jump) begin
+      map_d = '0;
+    end
+    if (rebuild_point_pass) begin
+      map_d[expect_tag] = 1'b0;
+    end
+    if (rebuild_point_bind || rebuild_point_claim) begin
+      map_d[rebuild_point_look_tag] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      map_q <= '0;
+    end else if (flush) begin
+      map_q <= '0;
+    end else begin
+      map_q <= map_d;
+    end
+  end
+
+  // Start from P, or from E after a jump, and pass the gaps owed to the far end's ack and to the
+  // overflow target. An owed gap more than Reach positions beyond E waits for E, so that no bound
+  // position lies a whole tag span from another. The ack waits while a copy of P is on its way.
+  assign point_distance = ahead_or_equal(
+      seq_diff(point_q, rebuild_point_expect)
+  ) ? seq_diff(
+      point_q, rebuild_point_expect
+  ) : '0;
+  assign ack_distance = seq_diff(rebuild_point_ack_seq + 1'b1, rebuild_point_expect);
+  assign ovf_distance = seq_diff(rebuild_point_ovf_seq - WindowLast, rebuild_point_expect);
+  assign ack_applies = rebuild_point_ack_active && !rebuild_point_copy_queued;
+  assign ack_capped = ack_distance > ReachSize;
+  assign ovf_capped = ovf_distance > ReachSize;
+  assign ack_reach = !ack_applies ? '0 : (ack_capped ? ReachSize : ack_distance);
+  assign ovf_reach = !rebuild_point_ovf_active ? '0 : (ovf_capped ? ReachSize : ovf_distance);
+
+  always_comb begin
+    start_distance = point_distance;
+    if (ack_reach > start_distance) begin
+      start_distance = ack_reach;
+    end
+    if (ovf_reach > start_distance) begin
+      start_distance = ovf_reach;
+    end
+  end
+
+  assign start = rebuild_point_expect + start_distance;
+
+  // Register the start to keep the distances off the step over the map. P then follows a binding
+  // or an ack two cycles later, well before the next decision of the direction.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_q <= '0;
+    end else if (flush) begin
+      start_q <= '0;
+    end else if (rebuild_point_seed) begin
+      start_q <= rebuild_point_seed_seq;
+    end else if (rebuild_point_realign) begin
+      start_q <= rebuild_point_place_target;
+    end else begin
+      start_q <= start;
+    end
+  end
+
+  // Note the positions that the overflow target passes before the ack does, so that their gaps
+  // keep the reason of the decision that passed them. A range that continues the last one extends it.
+  assign ovf_passes = rebuild_point_ovf_active && ovf_reach > point_distance && ovf_reach > ack_reach;
+  assign ovf_from = rebuild_point_expect + ((ack_reach > point_distance) ? ack_reach : point_distance);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ovf_range_q <= 1'b0;
+      ovf_from_q  <= '0;
+      ovf_to_q    <= '0;
+    end else if (flush || rebuild_point_seed || rebuild_point_realign) begin
+      ovf_range_q <= 1'b0;
+    end else if (ovf_passes) begin
+      ovf_range_q <= 1'b1;
+      ovf_to_q    <= start;
+      if (!ovf_range_q || ovf_to_q != ovf_from) begin
+        ovf_from_q <= ovf_from;
+      end
+    end
+  end
+
+  // Step over the bound positions from the start. At most HoldSlots of them follow it, so the
+  // first free one lies within HoldSlots + 1 positions.
+  assign map_twice = {map_q, map_q};
+  assign scan = ScanW'(map_twice >> start_q[TagW-1:0]);
+
+  always_comb begin
+    offset = OffsetW'(ScanW - 1);
+    for (int position = ScanW - 1; position >= 0; position--) begin
+      if (!scan[position]) begin
+        offset = OffsetW'(position);
+      end
+    end
+  end
+
+  always_comb begin
+    if (rebuild_point_seed) begin
+      point_d = rebuild_point_seed_seq;
+    end else if (rebuild_point_realign) begin
+      point_d = rebuild_point_place_target;
+    end else begin
+      point_d = start_q + seq_t'(offset);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      point_q <= '0;
+    end else if (flush) begin
+      point_q <= '0;
+    end else begin
+      point_q <= point_d;
+    end
+  end
+
+  // Fold the claims onto the late history, which a jump of E fills with every other position
+  always_comb begin
+    for (int index = 0; index < LateSpan; index++) begin
+      point_rebuild_unclaimed[index] = 1'b1;
+      for (int fold = index; fold < MapEntries; fold += LateSpan) begin
+        if (map_q[fold]) begin
+          point_rebuild_unclaimed[index] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Drive the outputs
+  assign point_rebuild_point = point_q;
+  assign point_rebuild_look_set = map_q[rebuild_point_look_tag];
+  assign point_rebuild_expect_claimed = map_q[expect_tag];
+  assign point_rebuild_capped = (ack_applies && ack_capped) || (rebuild_point_ovf_active && ovf_capped);
+  assign point_rebuild_overflow_ahead = ovf_range_q && seq_diff(
+      ovf_to_q, rebuild_point_expect
+  ) != '0 && ahead_or_equal(
+      seq_diff(ovf_to_q, rebuild_point_expect)
+  );
+  assign point_rebuild_expect_overflow = ovf_range_q && seq_diff(
+      rebuild_point_expect, ovf_from_q
+  ) < seq_diff(
+      ovf_to_q, ovf_from_q
+  );
+
+endmodule
