@@ -54,11 +54,11 @@ module blm_check_credit
       own_any[k] = 1'b0;
       own_total[k] = '0;
       for (int lane = 0; lane < Lanes; lane++) begin
-        if (grant.hdr_valid[lane] && grant_plan.update[k][lane]) begin
+        if (grant.valid && grant_plan.update[k][lane]) begin
           grant_any[k]  = 1'b1;
           grant_last[k] = grant.hdr[lane][15:0];
         end
-        if (own.hdr_valid[lane] && own_plan.consume[k][lane]) begin
+        if (own.valid && own_plan.consume[k][lane]) begin
           own_any[k]   = 1'b1;
           own_total[k] = own_plan.prefix[lane];
         end
@@ -118,7 +118,7 @@ module blm_check_credit
       lane_prefix_q <= '0;
     end else begin
       found_q <= before_own;
-      lane_use_q <= clear ? '0 : (own.hdr_valid & own_plan.use_credit);
+      lane_use_q <= (clear || !own.valid) ? '0 : own_plan.use_credit;
       lane_class_q <= own_plan.credit_class;
       lane_prefix_q <= own_plan.prefix;
     end

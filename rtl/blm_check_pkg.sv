@@ -26,6 +26,8 @@ package blm_check_pkg;
   localparam int unsigned TickShiftMin = 8;
   localparam int unsigned TickShiftMax = 24;
 
+  // Longest wait from a flush to the checker's clear, in cycles
+  localparam int unsigned SettleCycles = 72;
 
 
   typedef logic [StampW-1:0] stamp_t;
@@ -40,9 +42,11 @@ package blm_check_pkg;
   typedef logic [TickShiftW-1:0] tick_shift_t;
 
   // One group of up to four headers of a beat, in slot order, with the marks of its beat. A
-  // cause (gap or unchecked headers) applies after the group's headers.
+  // cause (gap or unchecked headers) applies after the group's headers. A group's credits are
+  // applied in its first cycle, also when a bank holds some of its headers back.
   typedef struct packed {
     logic                   valid;
+    logic                   credited;
     logic [Lanes-1:0]       hdr_valid;
     logic [Lanes-1:0][31:0] hdr;
     logic                   flit_end;
@@ -137,6 +141,15 @@ package blm_check_pkg;
     credit_t diff;
     diff = used - limit;
     return (diff != '0) && !diff[CreditLimitW-1];
+  endfunction
+
+  // Bank a tag by its low bits, so runs of consecutive tags spread over the banks
+  function automatic bank_t tag_bank(input tag_t tag);
+    return tag[1:0];
+  endfunction
+
+  function automatic row_t tag_row(input tag_t tag);
+    return tag[7:2];
   endfunction
 
   function automatic logic [FoldW-1:0] fold_requester(input logic [15:0] requester);

@@ -10,6 +10,7 @@ module blm_check_tags
     input  logic                               rst_n,
     input  logic                               clear,
     input  order_t                             clear_ot,
+    input  logic                               sweep_stop,
     input  logic                               tag_en,
     input  logic                               aging_on,
     input  logic          [         4:0]       tick_shift,
@@ -23,13 +24,14 @@ module blm_check_tags
     input  order_t                             sweep_bound,
     input  logic                               timer_taken,
     output logic          [TagBanks-1:0]       service_reserve,
+    output logic                               timer_full,
     output check_result_e [TagBanks-1:0]       access_result,
     output logic          [TagBanks-1:0]       length_valid,
     output check_result_e [TagBanks-1:0]       length_result,
     output late_event_t                        timer_event,
     output order_t                             timer_due,
     output logic                               timer_unverifiable,
-    output logic                               timer_lost
+    output logic                               timer_found
 );
 
   localparam int unsigned TickW = 8;
@@ -39,6 +41,8 @@ module blm_check_tags
   localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
   localparam int unsigned PushCountW = $clog2(TagBanks + 1);
   localparam int unsigned PendingW = 9;
+  localparam int unsigned FoundW = 5;
+  localparam int unsigned CommitW = $clog2(4 * TagBanks + 1);
   localparam int unsigned PassW = $clog2(TagRows + 3);
   localparam int unsigned DataW = $bits(tag_data_t);
 
@@ -59,7 +63,7 @@ module blm_check_tags
   localparam logic [TickW-1:0] StartSettled = TickW'(8);
 
   typedef logic [TickW-1:0] tick_t;
-  typedef logic [OrderW-1:TickW] coarse_t;
+  typedef logic [OrderW-TickShiftMin-1:TickW] tick_high_t;
   typedef logic [AgeW-1:0] entry_tick_t;
   typedef logic [RowW-1:0] row_index_t;
 
@@ -111,13 +115,6 @@ module blm_check_tags
     return shifted[AgeW-1:0];
   endfunction
 
-  // Time a before time b in units of 256 cycles, modulo 2^24
-  function automatic logic coarse_before(input coarse_t a, input coarse_t b);
-    coarse_t diff;
-    diff = a - b;
-    return diff[OrderW-TickW-1];
-  endfunction
-
   // Tick a before tick b, modulo 2^TickW
   function automatic logic tick_before(input tick_t a, input tick_t b);
     tick_t diff;
@@ -163,8 +160,8 @@ module blm_check_tags
     return aged;
   endfunction
 
-  // Configuration and bound
-  coarse_t                                         bound_q;
+  // Configuration and bound, the bound in ticks
+  tick_high_t                                      bound_high_q;
   tick_t                                           bound_tick_q;
   logic                                            aging_q;
   logic          [            4:0]                 shift_q;
@@ -194,8 +191,10 @@ module blm_check_tags
   entry_tick_t   [   TagBanks-1:0]                 sweep_age;
   logic          [   TagBanks-1:0]                 sweep_expired;
   logic          [   TagBanks-1:0]                 sweep_same;
+  logic          [   TagBanks-1:0]                 sweep_found;
   logic          [   TagBanks-1:0]                 sweep_blocked;
   logic          [   TagBanks-1:0]                 sweep_take;
+  logic                                            sweep_room;
   logic                                            sweep_hold;
   logic                                            sweep_advanced_q;
 
@@ -219,22 +218,23 @@ module blm_check_tags
   tick_t         [   TagBanks-1:0]                 push_due;
   logic          [   TagBanks-1:0]                 push_doubt;
   logic          [   TagBanks-1:0]                 push_queue;
-  logic          [   TagBanks-1:0]                 push_accept;
   logic          [   TagBanks-1:0][PushCountW-1:0] push_offset;
   logic          [ PushCountW-1:0]                 push_accepted;
-  logic          [ PushCountW-1:0]                 push_lost;
   logic          [ PushCountW-1:0]                 push_unverifiable;
-  logic          [QueueCountW-1:0]                 queue_room;
+  logic          [    CommitW-1:0]                 queue_committed;
+  logic          [    CommitW-1:0]                 sweep_need;
   logic                                            queue_pop;
   timer_entry_t  [ QueueDepth-1:0]                 queue_entry_q;
   logic          [     QueueW-1:0]                 queue_read_q;
   logic          [     QueueW-1:0]                 queue_write_q;
   logic          [QueueCountW-1:0]                 queue_count_q;
   logic          [   PendingW-1:0]                 unverifiable_pending_q;
-  logic          [   PendingW-1:0]                 lost_pending_q;
+  logic          [     FoundW-1:0]                 found_pending_q;
   timer_entry_t                                    queue_head;
   tick_t                                           head_offset;
-  order_t                                          bound_base;
+  logic                                            head_wrapped;
+  tick_high_t                                      head_high;
+  logic          [            4:0]                 due_shift;
 
   // Doubt
   doubt_span_t                                     span_new_q;
@@ -242,9 +242,6 @@ module blm_check_tags
   doubt_span_t                                     span_new_aged;
   doubt_span_t                                     span_old_aged;
   tick_t                                           cause_tick;
-  coarse_t                                         cause_finish;
-  coarse_t                                         finish_time_q;
-  coarse_t                                         period_mask;
 
   // Register the bound and the configuration. The configuration flops load in every cycle,
   // reset included, so the first cycle after a reset already ages with the reset values.
@@ -255,11 +252,10 @@ module blm_check_tags
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bound_q      <= '0;
+      bound_high_q <= '0;
       bound_tick_q <= '0;
     end else begin
-      bound_q      <= sweep_bound[OrderW-1:TickW];
-      bound_tick_q <= tick_of(sweep_bound, shift_q);
+      {bound_high_q, bound_tick_q} <= (OrderW - TickShiftMin)'(sweep_bound >> shift_q);
     end
   end
 
@@ -272,8 +268,8 @@ module blm_check_tags
     assign found_age[bank] = age_tick_of(access_ot[bank], shift_q) - found_tick[bank];
     assign found_expired[bank] = aging_q && found_valid[bank] && found_age[bank][AgeW-1];
     assign found_live[bank] = found_valid[bank] && !found_expired[bank];
-    assign access_doubt[bank] = span_new_q.valid && coarse_before(
-        access_ot[bank][OrderW-1:TickW], finish_time_q
+    assign access_doubt[bank] = span_new_q.valid && tick_before(
+        access_tick[bank], span_new_q.finish
     );
 
     // Reuse for a read, unexpected for a completion
@@ -306,12 +302,17 @@ module blm_check_tags
         !sweep_age[bank][1];
 
     // An access on the same entry reports it itself. A read that writes its bank in the next
-    // cycle holds the sweep on this row for a cycle.
+    // cycle, or a timer queue without room for the row, holds the sweep on this row. A stopped
+    // sweep finds nothing, so it reserves no bank that a waiting header needs before a flush
+    // clears the table.
     assign sweep_same[bank] = access_valid[bank] && access_row[bank] == sweep_row_q;
-    assign sweep_blocked[bank] = sweep_expired[bank] && !sweep_same[bank] && access_defer[bank];
-    assign sweep_take[bank] = sweep_expired[bank] && !sweep_same[bank] && !access_defer[bank];
+    assign sweep_found[bank] = sweep_expired[bank] && !sweep_same[bank] && !sweep_stop;
+    assign sweep_blocked[bank] = sweep_found[bank] && (access_defer[bank] || !sweep_room);
+    assign sweep_take[bank] = sweep_found[bank] && !access_defer[bank] && sweep_room;
 
-    assign service_reserve[bank] = (sweep_take[bank] && tag_en) || access_defer[bank];
+    // The bank stays reserved while the sweep waits for room, when timer_full holds the
+    // table's accesses anyway
+    assign service_reserve[bank] = (sweep_found[bank] && tag_en) || access_defer[bank];
   end
 
   assign sweep_hold = |sweep_blocked;
@@ -480,19 +481,36 @@ module blm_check_tags
     assign push_queue[bank] = push_valid[bank] && !push_doubt[bank];
   end
 
-  // Place the timeouts in bank order; a pop frees its slot for this cycle's pushes
-  assign queue_pop  = timer_taken && queue_count_q != '0;
-  assign queue_room = QueueCountW'(QueueDepth) - queue_count_q + QueueCountW'(queue_pop);
+  // Count what the queue owes: queued, pushed now, read out next cycle and found by this
+  // cycle's accesses. Doubtful timeouts are counted too, although they never enter.
+  assign queue_pop = timer_taken && queue_count_q != '0;
 
   always_comb begin
+    queue_committed = CommitW'(queue_count_q);
+    sweep_need = '0;
+    for (int bank = 0; bank < TagBanks; bank++) begin
+      queue_committed = queue_committed + CommitW'(push_valid[bank]) +
+          CommitW'(service_s1_q.valid[bank]) + CommitW'(access_timeout[bank]);
+      sweep_need = sweep_need + CommitW'(sweep_found[bank] && tag_en);
+    end
+  end
+
+  // Let the sweep take its row only when the queue has room for it two cycles on. Nothing else
+  // reaches the queue in that cycle, because timer_full holds the accesses while the row waits.
+  assign sweep_room = queue_committed + sweep_need <= CommitW'(QueueDepth) + CommitW'(queue_pop);
+
+  // Hold the table's accesses while a timeout may be on its way. Accesses served now reach the
+  // queue two cycles on and can push a timeout in every bank.
+  assign timer_full = queue_count_q != '0 || sweep_need != '0 ||
+      (push_valid | service_s1_q.valid | access_timeout) != '0;
+
+  // Place the timeouts in bank order; a pop frees its slot for this cycle's pushes
+  always_comb begin
     push_accepted     = '0;
-    push_lost         = '0;
     push_unverifiable = '0;
     for (int bank = 0; bank < TagBanks; bank++) begin
       push_offset[bank] = push_accepted;
-      push_accept[bank] = push_queue[bank] && QueueCountW'(push_accepted) < queue_room;
-      push_accepted     = push_accepted + PushCountW'(push_accept[bank]);
-      push_lost         = push_lost + PushCountW'(push_queue[bank] && !push_accept[bank]);
+      push_accepted     = push_accepted + PushCountW'(push_queue[bank]);
       push_unverifiable = push_unverifiable + PushCountW'(push_valid[bank] && push_doubt[bank]);
     end
   end
@@ -516,7 +534,7 @@ module blm_check_tags
   for (genvar slot = 0; slot < QueueDepth; slot++) begin : g_queue
     always_ff @(posedge clk) begin
       for (int bank = 0; bank < TagBanks; bank++) begin
-        if (push_accept[bank] && queue_write_q + QueueW'(push_offset[bank]) == QueueW'(slot)) begin
+        if (push_queue[bank] && queue_write_q + QueueW'(push_offset[bank]) == QueueW'(slot)) begin
           queue_entry_q[slot].seq <= sram_rdata[bank].seq;
           queue_entry_q[slot].due <= push_due[bank];
         end
@@ -524,26 +542,38 @@ module blm_check_tags
     end
   end
 
-  // Spread the counted timeouts over single-cycle pulses
+  // Count every timeout as it is found, in single-cycle pulses. A flush drops the queue but
+  // not these counts.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       unverifiable_pending_q <= '0;
-      lost_pending_q         <= '0;
+      found_pending_q        <= '0;
     end else begin
       unverifiable_pending_q <= unverifiable_pending_q + PendingW'(push_unverifiable) -
           PendingW'(unverifiable_pending_q != '0);
-      lost_pending_q <= lost_pending_q + PendingW'(push_lost) - PendingW'(lost_pending_q != '0);
+      found_pending_q <= found_pending_q + FoundW'(push_accepted) - FoundW'(found_pending_q != '0);
     end
   end
 
   assign timer_unverifiable = unverifiable_pending_q != '0;
-  assign timer_lost = lost_pending_q != '0;
+  assign timer_found = found_pending_q != '0;
 
-  // Present the oldest timeout, its due time rebuilt around the bound
+  // Present the oldest timeout. Its due tick lies within 128 ticks of the bound's, so its high
+  // tick bits are the bound's or one either side, and no wide adder follows the queue.
   assign queue_head = queue_entry_q[queue_read_q];
   assign head_offset = queue_head.due - bound_tick_q;
-  assign bound_base = {bound_q, TickW'(0)} & ~((order_t'(1) << shift_q) - order_t'(1));
-  assign timer_due = bound_base + (order_t'(signed'(head_offset)) << shift_q);
+  assign head_wrapped = queue_head.due < bound_tick_q;
+
+  always_comb begin
+    head_high = bound_high_q;
+    if (!head_offset[TickW-1] && head_wrapped) head_high = bound_high_q + 1'b1;
+    if (head_offset[TickW-1] && !head_wrapped) head_high = bound_high_q - 1'b1;
+  end
+
+  assign due_shift = shift_q - 5'(TickShiftMin);
+  assign timer_due = {
+    (OrderW - TickShiftMin)'({head_high, queue_head.due} << due_shift), TickW'(0)
+  };
 
   always_comb begin
     timer_event       = '0;
@@ -554,20 +584,8 @@ module blm_check_tags
     timer_event.stamp = timer_due[$bits(timer_event.stamp)-1:0];
   end
 
-  // Track the doubt spans. Accesses compare with the finish of the newest span as a time, which
-  // keeps the shifter off their path.
+  // Track the doubt spans. Accesses compare their tick with the finish of the newest span.
   assign cause_tick = tick_of(clear ? clear_ot : cause_ot, shift_q);
-  assign period_mask = ~((coarse_t'(1) << (shift_q - StoppedShift)) - coarse_t'(1));
-  assign cause_finish = ((clear ? clear_ot[OrderW-1:TickW] : cause_ot[OrderW-1:TickW]) &
-      period_mask) + (coarse_t'(DoubtTicks) << (shift_q - StoppedShift));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      finish_time_q <= '0;
-    end else if (clear || cause_valid) begin
-      finish_time_q <= cause_finish;
-    end
-  end
 
   // Passes are counted a cycle late, off the path of the accesses; a span expires no later
   // than the decisions that use its bound

@@ -7,21 +7,31 @@ module blm_check_take
     input  logic                    clk,
     input  logic                    rst_n,
     input  logic                    clear,
+    input  logic                    hold,
     input  frame_beat_t             frame_check_beat,
     input  logic                    frame_check_evict,
+    input  order_t                  frame_check_bound,
     input  logic        [Lanes-1:0] served,
     input  logic                    head_done,
+    input  logic                    head_applied,
     output logic                    check_frame_take,
     output logic        [      4:0] evict_unchecked,
     output group_t                  head,
     output logic                    head_present,
     output logic                    second_valid,
-    output order_t                  second_ot
+    output order_t                  second_ot,
+    output order_t                  next_ot,
+    output order_t                  rest_ot,
+    output logic        [      1:0] next_index,
+    output order_t                  last_ot,
+    output logic                    last_live
 );
 
   localparam int unsigned RankW = $clog2(Lanes) + 1;
   localparam int unsigned SlotCountW = $clog2(FrameSlots) + 1;
   localparam int unsigned Entries = 2;
+  localparam int unsigned GroupIndexW = 2;
+  localparam int unsigned GroupSteps = 3;
 
   // Evicted headers that found the ring full, applied after it
   typedef struct packed {
@@ -34,35 +44,50 @@ module blm_check_take
     order_t    ot;
   } evicted_t;
 
-  group_t   [   Entries-1:0]            ring_q;
-  logic                                 read_q;
-  logic                                 write_q;
-  logic     [           1:0]            count_q;
-  evicted_t                             evicted_q;
-  logic     [SlotCountW-1:0]            merge_q;
-  logic                                 merge_valid_q;
-  logic     [FrameSlots-1:0]            taken_q;
-  logic                                 started_q;
+  group_t   [         Entries-1:0]            ring_q;
+  logic                                       read_q;
+  logic                                       write_q;
+  logic     [                 1:0]            count_q;
+  evicted_t                                   evicted_q;
+  logic     [      SlotCountW-1:0]            merge_q;
+  logic                                       merge_valid_q;
+  logic     [      FrameSlots-1:0]            taken_q;
+  logic     [     GroupIndexW-1:0]            group_index_q;
+  order_t                                     last_ot_q;
+  logic                                       last_live_q;
 
-  logic     [FrameSlots-1:0]            remaining;
-  logic     [FrameSlots-1:0][RankW-1:0] rank;
-  logic     [SlotCountW-1:0]            remaining_count;
-  logic     [     Lanes-1:0][     31:0] next_hdr;
-  logic     [     Lanes-1:0]            next_valid;
-  logic     [FrameSlots-1:0]            load_slots;
-  logic                                 room;
-  logic                                 shown;
-  logic                                 gap_first;
-  logic                                 load;
-  logic                                 last_group;
-  logic                                 evict_now;
-  logic                                 leave;
-  logic     [SlotCountW-1:0]            unchecked;
-  logic                                 record;
-  group_t                               loaded;
-  group_t                               ring_head;
-  logic                                 pop_ring;
-  logic                                 pop_evicted;
+  logic     [      FrameSlots-1:0]            remaining;
+  logic     [      FrameSlots-1:0][RankW-1:0] rank;
+  logic     [      SlotCountW-1:0]            remaining_count;
+  logic     [           Lanes-1:0][     31:0] next_hdr;
+  logic     [           Lanes-1:0]            next_valid;
+  logic     [      FrameSlots-1:0]            load_slots;
+  logic                                       room;
+  logic                                       shown;
+  logic                                       gap_first;
+  logic                                       load;
+  logic                                       last_group;
+  logic                                       evict_now;
+  logic                                       leave;
+  logic     [      SlotCountW-1:0]            unchecked;
+  logic                                       record;
+  group_t                                     loaded;
+  group_t                                     ring_head;
+  logic                                       pop_ring;
+  logic                                       pop_evicted;
+  order_t                                     next_base;
+  order_t                                     next_after;
+  logic     [     GroupIndexW-1:0]            group_offset;
+  logic     [OrderW-1:GroupIndexW]            upper_less;
+  logic     [       GroupIndexW:0]            base_low;
+  logic     [       GroupIndexW:0]            after_low;
+  logic     [       OrderCmpW-1:0]            last_above;
+  logic     [       OrderCmpW-1:0]            raise_diff;
+  logic                                       next_raised;
+  order_t                                     record_ot;
+  logic                                       last_passed;
+  logic                                       bound_fresh_q;
+  order_t                                     bound_base;
 
   function automatic count_t add_saturate(input count_t base, input logic [SlotCountW-1:0] amount);
     logic [CountW:0] total;
@@ -70,12 +95,54 @@ module blm_check_take
     return total[CountW] ? '1 : total[CountW-1:0];
   endfunction
 
-  assign shown = frame_check_beat.valid && !clear;
+  // Leave a beat with the framer while the checker settles after a flush, so it waits for the clear
+  assign shown = frame_check_beat.valid && !clear && !hold;
   assign remaining = shown ? (frame_check_beat.hdr_valid & ~taken_q) : '0;
   assign remaining_count = SlotCountW'($countones(remaining));
 
   // A gap is applied on its own, ahead of the headers of its beat
-  assign gap_first = frame_check_beat.gap && !started_q;
+  assign gap_first = frame_check_beat.gap && group_index_q == '0;
+
+  // Time the next group of the beat, raised to the group before it while that one can still be
+  // later. An eviction that loads a group puts its unchecked headers at the group after it.
+  assign group_offset = GroupIndexW'(GroupSteps) - group_index_q;
+  // Subtract the small offsets on bits 1:0 and pick the upper bits or their decrement, which keeps
+  // a carry chain off the path from the framer
+  assign upper_less = frame_check_beat.ot[OrderW-1:GroupIndexW] - 1'b1;
+  assign base_low = {1'b0, frame_check_beat.ot[GroupIndexW-1:0]} - {1'b0, group_offset};
+  assign after_low = {1'b0, frame_check_beat.ot[GroupIndexW-1:0]} - {1'b0, group_offset - 1'b1};
+  assign next_base = {
+    base_low[GroupIndexW] ? upper_less : frame_check_beat.ot[OrderW-1:GroupIndexW],
+    base_low[GroupIndexW-1:0]
+  };
+  assign next_after = {
+    after_low[GroupIndexW] ? upper_less : frame_check_beat.ot[OrderW-1:GroupIndexW],
+    after_low[GroupIndexW-1:0]
+  };
+  assign last_above = last_ot_q[OrderCmpW-1:0] + OrderCmpW'(group_offset);
+  assign raise_diff = frame_check_beat.ot[OrderCmpW-1:0] - last_above;
+  assign next_raised = last_live_q && raise_diff[OrderCmpW-1];
+  assign next_ot = next_raised ? last_ot_q : next_base;
+  assign record_ot = next_raised ? last_ot_q :
+      (room && group_index_q != GroupIndexW'(GroupSteps)) ? next_after : next_base;
+
+  // The group before stops mattering once every later item lies three or more cycles above it,
+  // so a direction idle for longer than the modular compare reaches never raises a fresh beat
+  assign last_passed = !frame_check_beat.valid && order_not_after(
+      last_ot_q + order_t'(GroupSteps), frame_check_bound
+  );
+
+  // Bound the groups behind the framer's output. The last group's time keeps the bound from
+  // falling when the framer shows nothing.
+  assign bound_base = frame_check_bound - order_t'(GroupSteps);
+  assign rest_ot = bound_fresh_q ? '0 : (last_live_q && order_before(
+      bound_base, last_ot_q
+  )) ? last_ot_q : bound_base;
+
+  // Show the parts of the two bounds, so the order can compare with each part at once
+  assign next_index = group_index_q;
+  assign last_ot = last_ot_q;
+  assign last_live = last_live_q;
 
   // Rank every remaining header by the headers below it, each count formed on its own so the
   // ranks do not ripple across the beat
@@ -115,32 +182,65 @@ module blm_check_take
   assign unchecked = (gap_first || !room) ? remaining_count :
       (remaining_count > SlotCountW'(Lanes)) ? remaining_count - SlotCountW'(Lanes) : '0;
   assign evict_unchecked = (evict_now && !check_frame_take) ? 5'(unchecked) : '0;
-  assign record = evict_now && !load && (remaining != '0 || gap_first || frame_check_beat.flit_end);
 
-  // Mark the loaded group; an eviction leaves the rest of its beat unchecked
+  // Unchecked headers always wait in the record behind the ring, at their own group order time
+  assign record = evict_now && !check_frame_take &&
+      (load || remaining != '0 || gap_first || frame_check_beat.flit_end);
+
   always_comb begin
     loaded = '0;
     loaded.valid = 1'b1;
     loaded.hdr_valid = next_valid;
     loaded.hdr = next_hdr;
-    loaded.flit_end = frame_check_beat.flit_end && leave;
-    loaded.cause = gap_first || (evict_now && !last_group);
-    loaded.unchecked = (evict_now && !check_frame_take) ? count_t'(unchecked) : '0;
+    loaded.flit_end = frame_check_beat.flit_end && check_frame_take;
+    loaded.cause = gap_first;
     loaded.seq = wire_seq_t'(frame_check_beat.seq);
     loaded.stamp = frame_check_beat.ts[StampW-1:0];
-    loaded.ot = frame_check_beat.ot;
+    loaded.ot = next_ot;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      taken_q   <= '0;
-      started_q <= 1'b0;
+      taken_q <= '0;
+      group_index_q <= '0;
     end else if (clear || leave) begin
-      taken_q   <= '0;
-      started_q <= 1'b0;
+      taken_q <= '0;
+      group_index_q <= '0;
     end else if (load) begin
-      taken_q   <= taken_q | load_slots;
-      started_q <= 1'b1;
+      taken_q <= taken_q | load_slots;
+      if (group_index_q != GroupIndexW'(GroupSteps)) group_index_q <= group_index_q + 1'b1;
+    end
+  end
+
+  // Note the bound's value from reset or a flush, which is no time, so the watermark stays at 0
+  // rather than 3 below it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bound_fresh_q <= 1'b1;
+    end else if (clear) begin
+      bound_fresh_q <= 1'b1;
+    end else if (frame_check_bound != '0) begin
+      bound_fresh_q <= 1'b0;
+    end
+  end
+
+  // Keep the time of the last group or record. Reset counts as a group at time 0 until the bound
+  // passes it, and a flush only keeps that.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_ot_q   <= '0;
+      last_live_q <= 1'b1;
+    end else if (clear) begin
+      last_ot_q   <= '0;
+      last_live_q <= last_live_q && last_ot_q == '0;
+    end else if (record) begin
+      last_ot_q   <= record_ot;
+      last_live_q <= 1'b1;
+    end else if (load) begin
+      last_ot_q   <= next_ot;
+      last_live_q <= 1'b1;
+    end else if (last_passed) begin
+      last_live_q <= 1'b0;
     end
   end
 
@@ -186,6 +286,7 @@ module blm_check_take
           ring_q[entry] <= loaded;
         end else if (read_q == 1'(entry) && count_q != '0) begin
           ring_q[entry].hdr_valid <= ring_q[entry].hdr_valid & ~served;
+          if (head_applied) ring_q[entry].credited <= 1'b1;
         end
       end
       if (load) write_q <= !write_q;
@@ -214,11 +315,11 @@ module blm_check_take
         evicted_q <= '{
             valid: 1'b1,
             flit_end: frame_check_beat.flit_end,
-            cause: remaining != '0 || gap_first,
+            cause: unchecked != '0 || (gap_first && !load),
             unchecked: count_t'(unchecked),
             seq: wire_seq_t'(frame_check_beat.seq),
             stamp: frame_check_beat.ts[StampW-1:0],
-            ot: frame_check_beat.ot
+            ot: record_ot
         };
       end else if (pop_evicted) begin
         evicted_q <= '0;
@@ -226,7 +327,7 @@ module blm_check_take
         if (merge_valid_q) evicted_q.unchecked <= add_saturate(evicted_q.unchecked, merge_q);
         if (record) begin
           evicted_q.flit_end <= evicted_q.flit_end || frame_check_beat.flit_end;
-          evicted_q.cause <= evicted_q.cause || remaining != '0 || gap_first;
+          evicted_q.cause <= evicted_q.cause || unchecked != '0 || gap_first;
           merge_q <= unchecked;
           merge_valid_q <= 1'b1;
         end

@@ -21,9 +21,24 @@ module blm_proto_check
 
   localparam int unsigned TickW = $bits(cfg_check.cpl_tick);
 
-  logic                                           flush_q;
-  logic                                           flush_r_q;
-  logic                                           flush_r2_q;
+  // Table headers of an applied group that a bank held back, served ahead of every later header
+  typedef struct packed {
+    logic                   valid;
+    dir_t                   dir;
+    logic [Lanes-1:0]       lane_valid;
+    dir_t [Lanes-1:0]       lane_table;
+    bank_t [Lanes-1:0]      lane_bank;
+    logic [Lanes-1:0][31:0] hdr;
+    wire_seq_t              seq;
+    order_t                 ot;
+  } waiting_t;
+
+  logic                                           settle;
+  logic                                           settle_q;
+  logic                                           pending;
+  logic                                           clear_q;
+  logic                                           clear_r_q;
+  logic                                           clear_r2_q;
   ts_t                                            now_q;
   order_t                                         clear_ot_q;
   tick_shift_t                                    tick_shift_q;
@@ -34,6 +49,12 @@ module blm_proto_check
   logic          [NumDir-1:0]                     head_present;
   logic          [NumDir-1:0]                     second_valid;
   order_t        [NumDir-1:0]                     second_ot;
+  order_t        [NumDir-1:0]                     next_ot;
+  logic          [NumDir-1:0][         1:0]       next_index;
+  order_t        [NumDir-1:0]                     last_ot;
+  logic          [NumDir-1:0]                     last_live;
+  order_t        [NumDir-1:0]                     bound_ot;
+  logic          [NumDir-1:0]                     go;
   logic          [NumDir-1:0][   Lanes-1:0]       served;
   logic          [NumDir-1:0]                     head_done;
   logic          [NumDir-1:0][         4:0]       evict_unchecked;
@@ -54,6 +75,13 @@ module blm_proto_check
   logic          [NumDir-1:0][   Lanes-1:0]       serve_after;
   logic          [NumDir-1:0]                     done_alone;
   logic          [NumDir-1:0]                     done_after;
+  logic          [NumDir-1:0]                     park;
+  logic          [NumDir-1:0][   Lanes-1:0]       fresh_d;
+  waiting_t                                       waiting_q;
+  logic          [NumDir-1:0][TagBanks-1:0]       waiting_holds;
+  logic          [ Lanes-1:0]                     waiting_serve;
+  logic                                           waiting_left;
+  logic          [NumDir-1:0][TagBanks-1:0]       access_waiting_d;
   logic          [NumDir-1:0][TagBanks-1:0]       service_reserve;
   logic          [NumDir-1:0][TagBanks-1:0]       access_valid_d;
   logic          [NumDir-1:0][TagBanks-1:0]       access_cpl_d;
@@ -62,6 +90,8 @@ module blm_proto_check
 
   // Check stage
   applied_t      [NumDir-1:0]                     applied_q;
+  logic          [NumDir-1:0][   Lanes-1:0]       fresh_q;
+  logic          [NumDir-1:0][TagBanks-1:0]       access_waiting_q;
   credit_plan_t  [NumDir-1:0]                     plan_q;
   dir_t                                           first_q;
   logic          [NumDir-1:0][TagBanks-1:0]       access_valid_q;
@@ -73,6 +103,7 @@ module blm_proto_check
   logic                                           cause_valid_q;
   order_t                                         cause_ot_q;
   order_t                                         sweep_bound_q;
+  order_t        [NumDir-1:0]                     watermark_q;
   check_result_e [NumDir-1:0][   Lanes-1:0]       credit_result;
   check_result_e [NumDir-1:0][TagBanks-1:0]       access_result;
   logic          [NumDir-1:0][TagBanks-1:0]       length_valid;
@@ -80,7 +111,8 @@ module blm_proto_check
   late_event_t   [NumDir-1:0]                     timer_event;
   order_t        [NumDir-1:0]                     timer_due;
   logic          [NumDir-1:0]                     timer_unverifiable;
-  logic          [NumDir-1:0]                     timer_lost;
+  logic          [NumDir-1:0]                     timer_found;
+  logic          [NumDir-1:0]                     timer_full;
   logic          [NumDir-1:0]                     timer_taken;
   logic                                           timer_turn_q;
   event_t                                         timer_event_q;
@@ -129,24 +161,36 @@ module blm_proto_check
     return (cycles == '0) ? tick_shift_t'(TickShiftMin) : shift;
   endfunction
 
-  // Register the flush, its time and the tick period, which reach many flops. The checker
-  // clears a cycle after the rest of the block and applies nothing in the flush cycle or the one
-  // after, so the tables see no access while they clear. The flush then follows the last applied
-  // headers down the result stages, so their checks are still counted and reported, and drops
-  // only what was collected for a flit that it cut off.
+  // Hold back every new group from the flush on, and clear in the cycle after the last waiting
+  // header has had its table access. The clear then follows the last applied headers down the
+  // result stages, so their checks are still counted and reported, and drops only what was
+  // collected for a flit that it cut off.
+  assign settle = flush || settle_q;
+  assign pending = waiting_q.lane_valid != '0 || (head[0].valid && head[0].credited) ||
+      (head[1].valid && head[1].credited);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      flush_q <= 1'b0;
-      flush_r_q <= 1'b0;
-      flush_r2_q <= 1'b0;
+      settle_q <= 1'b0;
+      clear_q <= 1'b0;
+      clear_r_q <= 1'b0;
+      clear_r2_q <= 1'b0;
+    end else begin
+      settle_q <= settle && pending;
+      clear_q <= settle && !pending;
+      clear_r_q <= clear_q;
+      clear_r2_q <= clear_r_q;
+    end
+  end
+
+  // Register the flush time and the tick period, which reach many flops
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       now_q <= '0;
       clear_ot_q <= '0;
       tick_shift_q <= tick_shift_t'(TickShiftMin);
       aging_on_q <= 1'b0;
     end else begin
-      flush_q <= flush;
-      flush_r_q <= flush_q;
-      flush_r2_q <= flush_r_q;
       now_q <= now;
       if (flush) clear_ot_q <= now[OrderW-1:0];
       tick_shift_q <= tick_shift_of(cfg_check.cpl_tick);
@@ -162,22 +206,30 @@ module blm_proto_check
     blm_check_take u_take (
         .clk              (clk),
         .rst_n            (rst_n),
-        .clear            (flush_q),
+        .clear            (clear_q),
+        .hold             (settle),
         .frame_check_beat (frame_check_beat[dir]),
         .frame_check_evict(frame_check_evict[dir]),
+        .frame_check_bound(frame_check_bound[dir]),
         .served           (served[dir]),
         .head_done        (head_done[dir]),
+        .head_applied     (go[dir]),
         .check_frame_take (check_frame_take[dir]),
         .evict_unchecked  (evict_unchecked[dir]),
         .head             (head[dir]),
         .head_present     (head_present[dir]),
         .second_valid     (second_valid[dir]),
-        .second_ot        (second_ot[dir])
+        .second_ot        (second_ot[dir]),
+        .next_ot          (next_ot[dir]),
+        .next_index       (next_index[dir]),
+        .last_ot          (last_ot[dir]),
+        .last_live        (last_live[dir]),
+        .rest_ot          (bound_ot[dir])
     );
 
-    // Bound the order times of a direction's items not yet applied
+    // Bound the group order times of a direction's groups not yet applied
     assign watermark[dir] = head_present[dir] ? head[dir].ot :
-        frame_check_beat[dir].valid ? frame_check_beat[dir].ot : frame_check_bound[dir];
+        frame_check_beat[dir].valid ? next_ot[dir] : bound_ot[dir];
   end
 
   //--------------------------------------------------------------------------------------------
@@ -190,29 +242,81 @@ module blm_proto_check
     logic [NumDir-1:0] beat_later;
     logic [NumDir-1:0] bound_later;
     logic [NumDir-1:0] second_later;
+    logic [NumDir-1:0] last_later;
+    logic [NumDir-1:0][OrderCmpW-1:0] head_beat;
+    logic [NumDir-1:0][OrderCmpW-1:0] head_bound;
+    logic [NumDir-1:0][OrderCmpW-1:0] beat_diff;
+    logic [NumDir-1:0][OrderCmpW-1:0] bound_diff;
 
     head0_first = order_not_after(head[0].ot, head[1].ot);
-    beat_later[0] = order_not_after(head[0].ot, frame_check_beat[1].ot);
-    bound_later[0] = order_not_after(head[0].ot, frame_check_bound[1]);
+
+    // Compare with the beat's base and the bound minus 3 by moving the offsets to the head, and
+    // with the last group apart, because the next group is the later of the two
+    for (int dir = 0; dir < NumDir; dir++) begin
+      head_beat[dir]  = head[dir].ot[OrderCmpW-1:0] + OrderCmpW'(3) - OrderCmpW'(next_index[1-dir]);
+      head_bound[dir] = head[dir].ot[OrderCmpW-1:0] + OrderCmpW'(3);
+    end
+    beat_diff[0] = frame_check_beat[1].ot[OrderCmpW-1:0] - head_beat[0];
+    bound_diff[0] = frame_check_bound[1][OrderCmpW-1:0] - head_bound[0];
+    last_later[0] = last_live[1] && order_not_after(head[0].ot, last_ot[1]);
+    beat_later[0] = !beat_diff[0][OrderCmpW-1] || last_later[0];
+    bound_later[0] = !bound_diff[0][OrderCmpW-1] || last_later[0];
     second_later[0] = order_not_after(head[0].ot, second_ot[1]);
-    beat_later[1] = order_before(head[1].ot, frame_check_beat[0].ot);
-    bound_later[1] = order_before(head[1].ot, frame_check_bound[0]);
+    beat_diff[1] = head_beat[1] - frame_check_beat[0].ot[OrderCmpW-1:0];
+    bound_diff[1] = head_bound[1] - frame_check_bound[0][OrderCmpW-1:0];
+    last_later[1] = last_live[0] && order_before(head[1].ot, last_ot[0]);
+    beat_later[1] = beat_diff[1][OrderCmpW-1] || last_later[1];
+    bound_later[1] = bound_diff[1][OrderCmpW-1] || last_later[1];
     second_later[1] = order_before(head[1].ot, second_ot[0]);
 
     for (int dir = 0; dir < NumDir; dir++) begin
       logic room;
-      room = !flush && !flush_q && (!head[dir].flit_end || report_room[dir]);
-      allow[dir] = head[dir].valid && room &&
-          (head_present[1-dir] ? ((dir == 0) ? head0_first : !head0_first) :
-           frame_check_beat[1-dir].valid ? beat_later[dir] : bound_later[dir]);
-      follow[dir] = head[dir].valid && room &&
-          (second_valid[1-dir] ? second_later[dir] :
-           frame_check_beat[1-dir].valid ? beat_later[dir] : bound_later[dir]);
+      logic waits;
+      logic settle_first;
+      waits = waiting_left && (head[dir].cause || (head[dir].flit_end && waiting_q.dir == dir_t'(dir)));
+      room = !clear_q && (!head[dir].flit_end || report_room[dir]) && !waits;
+
+      // While the checker settles only groups applied before go on, in the order already taken,
+      // because the framers restart and their bounds no longer order anything
+      settle_first = !(head[1-dir].valid && head[1-dir].credited) ||
+          ((dir == 0) ? head0_first : !head0_first);
+      if (settle) begin
+        allow[dir]  = head[dir].valid && head[dir].credited && room && settle_first;
+        follow[dir] = head[dir].valid && head[dir].credited && room;
+      end else begin
+        allow[dir] = head[dir].valid && room &&
+            (head_present[1-dir] ? ((dir == 0) ? head0_first : !head0_first) :
+             frame_check_beat[1-dir].valid ? beat_later[dir] : bound_later[dir]);
+        follow[dir] = head[dir].valid && room &&
+            (second_valid[1-dir] ? second_later[dir] :
+             frame_check_beat[1-dir].valid ? beat_later[dir] : bound_later[dir]);
+      end
     end
   end
 
-  // Find the bank conflicts of both heads for either order. Served headers are a prefix of the
-  // pending ones, so each lane needs only the lanes before it.
+  // Serve the waiting headers first, each bank once and in slot order, and keep every other
+  // header off their banks
+  always_comb begin
+    waiting_holds = '0;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      logic blocked;
+      blocked = service_reserve[waiting_q.lane_table[lane]][waiting_q.lane_bank[lane]] ||
+          timer_full[waiting_q.lane_table[lane]];
+      for (int earlier = 0; earlier < lane; earlier++) begin
+        blocked = blocked || (waiting_q.lane_valid[earlier] &&
+            waiting_q.lane_table[lane] == waiting_q.lane_table[earlier] &&
+            waiting_q.lane_bank[lane] == waiting_q.lane_bank[earlier]);
+      end
+      waiting_serve[lane] = waiting_q.lane_valid[lane] && !blocked && !clear_q;
+      if (waiting_q.lane_valid[lane]) begin
+        waiting_holds[waiting_q.lane_table[lane]][waiting_q.lane_bank[lane]] = 1'b1;
+      end
+    end
+    waiting_left = (waiting_q.lane_valid & ~waiting_serve) != '0;
+  end
+
+  // Find the bank conflicts of both heads for either order. A header waits only behind an
+  // earlier header on its bank, so headers on free banks pass it.
   always_comb begin
     for (int dir = 0; dir < NumDir; dir++) begin
       for (int lane = 0; lane < Lanes; lane++) begin
@@ -221,19 +325,19 @@ module blm_proto_check
         lane_uses[dir][lane] = head[dir].hdr_valid[lane] &&
             (ttype == TXN_READ || ttype == TXN_COMPLETION);
         lane_table[dir][lane] = (ttype == TXN_READ) ? dir_t'(dir) : !dir_t'(dir);
-        lane_bank[dir][lane] = head[dir].hdr[lane][16+:BankW];
+        lane_bank[dir][lane] = tag_bank(head[dir].hdr[lane][23:16]);
       end
     end
     for (int dir = 0; dir < NumDir; dir++) begin
-      logic own_clear;
-      logic cross_clear;
-      own_clear   = 1'b1;
-      cross_clear = 1'b1;
+      done_alone[dir] = 1'b1;
+      done_after[dir] = 1'b1;
       for (int lane = 0; lane < Lanes; lane++) begin
         logic own_conflict;
         logic cross_conflict;
         own_conflict = lane_uses[dir][lane] &&
-            service_reserve[lane_table[dir][lane]][lane_bank[dir][lane]];
+            (service_reserve[lane_table[dir][lane]][lane_bank[dir][lane]] ||
+             waiting_holds[lane_table[dir][lane]][lane_bank[dir][lane]] ||
+             timer_full[lane_table[dir][lane]]);
         for (int earlier = 0; earlier < lane; earlier++) begin
           own_conflict = own_conflict || (lane_uses[dir][lane] && lane_uses[dir][earlier] &&
               lane_table[dir][lane] == lane_table[dir][earlier] &&
@@ -245,31 +349,35 @@ module blm_proto_check
               lane_table[dir][lane] == lane_table[1-dir][other] &&
               lane_bank[dir][lane] == lane_bank[1-dir][other]);
         end
-        own_clear = own_clear && !own_conflict;
-        cross_clear = cross_clear && !own_conflict && !cross_conflict;
-        serve_alone[dir][lane] = head[dir].hdr_valid[lane] && own_clear;
-        serve_after[dir][lane] = head[dir].hdr_valid[lane] && cross_clear;
+        serve_alone[dir][lane] = head[dir].hdr_valid[lane] && !own_conflict;
+        serve_after[dir][lane] = head[dir].hdr_valid[lane] && !own_conflict && !cross_conflict;
+        done_alone[dir] = done_alone[dir] && !own_conflict;
+        done_after[dir] = done_after[dir] && !own_conflict && !cross_conflict;
       end
-      done_alone[dir] = own_clear;
-      done_after[dir] = cross_clear;
     end
   end
 
-  // Apply the earlier head in the common order, then the other one in the same cycle when the
-  // first completes without a cause and the other comes before everything behind the first
+  // Apply the earlier head in the common order, then the other one in the same cycle when
+  // neither has a cause and the other comes before everything behind the first. A group that a
+  // bank holds back keeps its banks, so no later header passes it on a bank. Its held headers
+  // move to the waiting entry when that is free and the group does not end its flit, and the
+  // second group's only when the first is applied whole, so the entry never passes the first.
   always_comb begin
-    logic [NumDir-1:0] go;
     dir_t first;
     first = allow[0] ? 1'b0 : 1'b1;
     go = '0;
     served = '0;
     head_done = '0;
+    park = '0;
     go[first] = allow[first];
     served[first] = go[first] ? serve_alone[first] : '0;
-    head_done[first] = go[first] && done_alone[first];
-    go[!first] = head_done[first] && !head[first].cause && follow[!first];
+    go[!first] = go[first] && !head[first].cause && !head[!first].cause && follow[!first];
     served[!first] = go[!first] ? serve_after[!first] : '0;
-    head_done[!first] = go[!first] && done_after[!first];
+    park[first] = go[first] && !done_alone[first] && !head[first].flit_end && !waiting_q.valid;
+    park[!first] = go[!first] && !done_after[!first] && !head[!first].flit_end &&
+        !waiting_q.valid && done_alone[first];
+    head_done[first] = go[first] && (done_alone[first] || park[first]);
+    head_done[!first] = go[!first] && (done_after[!first] || park[!first]);
     first_d = first;
 
     for (int dir = 0; dir < NumDir; dir++) begin
@@ -279,12 +387,23 @@ module blm_proto_check
       applied_d[dir].flit_end = head_done[dir] && head[dir].flit_end;
       applied_d[dir].cause = head_done[dir] && head[dir].cause;
       applied_d[dir].unchecked = head_done[dir] ? head[dir].unchecked : '0;
+      fresh_d[dir] = (go[dir] && !head[dir].credited) ? head[dir].hdr_valid : '0;
     end
 
     // Note the lane that each bank serves; the header itself is taken after the register
     access_valid_d = '0;
-    access_lane_d  = '0;
-    access_cpl_d   = '0;
+    access_lane_d = '0;
+    access_cpl_d = '0;
+    access_waiting_d = '0;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      if (waiting_serve[lane]) begin
+        access_valid_d[waiting_q.lane_table[lane]][waiting_q.lane_bank[lane]] = 1'b1;
+        access_lane_d[waiting_q.lane_table[lane]][waiting_q.lane_bank[lane]] = lane_t'(lane);
+        access_cpl_d[waiting_q.lane_table[lane]][waiting_q.lane_bank[lane]] =
+            waiting_q.lane_table[lane] != waiting_q.dir;
+        access_waiting_d[waiting_q.lane_table[lane]][waiting_q.lane_bank[lane]] = 1'b1;
+      end
+    end
     for (int dir = 0; dir < NumDir; dir++) begin
       for (int lane = 0; lane < Lanes; lane++) begin
         if (served[dir][lane] && lane_uses[dir][lane]) begin
@@ -297,43 +416,92 @@ module blm_proto_check
     end
   end
 
+  // Keep the held headers of a parked group. Its contents stay for a cycle after its last
+  // header is served, because a new group parks only while the entry is empty, and the access
+  // stage reads them then.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waiting_q <= '0;
+    end else if (clear_q) begin
+      waiting_q.valid <= 1'b0;
+      waiting_q.lane_valid <= '0;
+    end else if (park != '0) begin
+      dir_t dir;
+      dir = park[1] ? 1'b1 : 1'b0;
+      waiting_q <= '{
+          valid: 1'b1,
+          dir: dir,
+          lane_valid: lane_uses[dir] & ~served[dir],
+          lane_table: lane_table[dir],
+          lane_bank: lane_bank[dir],
+          hdr: head[dir].hdr,
+          seq: head[dir].seq,
+          ot: head[dir].ot
+      };
+    end else begin
+      waiting_q.lane_valid <= waiting_q.lane_valid & ~waiting_serve;
+      waiting_q.valid <= (waiting_q.lane_valid & ~waiting_serve) != '0;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       applied_q <= '0;
+      fresh_q <= '0;
       plan_q <= '0;
       first_q <= 1'b0;
       access_valid_q <= '0;
       access_lane_q <= '0;
       access_cpl_q <= '0;
+      access_waiting_q <= '0;
       cause_valid_q <= 1'b0;
       cause_ot_q <= '0;
+      watermark_q <= '0;
       sweep_bound_q <= '0;
     end else begin
-      applied_q <= flush_q ? '0 : applied_d;
+      applied_q <= clear_q ? '0 : applied_d;
+      fresh_q <= clear_q ? '0 : fresh_d;
       plan_q <= plan_d;
       first_q <= first_d;
-      access_valid_q <= flush_q ? '0 : access_valid_d;
+      access_valid_q <= clear_q ? '0 : access_valid_d;
       access_lane_q <= access_lane_d;
       access_cpl_q <= access_cpl_d;
-      cause_valid_q <= !flush_q && (applied_d[0].cause || applied_d[1].cause);
+      access_waiting_q <= access_waiting_d;
+      cause_valid_q <= !clear_q && (applied_d[0].cause || applied_d[1].cause);
       cause_ot_q <= applied_d[0].cause ? applied_d[0].ot : applied_d[1].ot;
-      sweep_bound_q <= order_min(watermark[0], watermark[1]);
+      // Keep the bound while the checker settles, because the framers' bounds restart
+      if (clear_q) begin
+        watermark_q   <= '0;
+        sweep_bound_q <= '0;
+      end else if (!settle) begin
+        watermark_q <= watermark;
+        sweep_bound_q <= order_min(
+            order_min(
+                watermark_q[0], watermark_q[1]
+            ),
+            waiting_q.valid ? waiting_q.ot : watermark_q[0]
+        );
+      end
     end
   end
 
   // Take each access from the lane it noted. A read of table T comes from direction T and a
-  // completion from direction 1-T.
+  // completion from direction 1-T, from the group applied or from the waiting entry.
   for (genvar table_dir = 0; table_dir < NumDir; table_dir++) begin : g_access
     for (genvar bank = 0; bank < TagBanks; bank++) begin : g_bank
       logic source;
+      logic from_waiting;
       logic [31:0] hdr0;
       logic [31:0] hdr1;
+      logic [31:0] hdr_waiting;
+      assign from_waiting = access_waiting_q[table_dir][bank];
       assign hdr0 = applied_q[0].hdr[access_lane_q[table_dir][bank]];
       assign hdr1 = applied_q[1].hdr[access_lane_q[table_dir][bank]];
-      assign access_hdr_q[table_dir][bank] = source ? hdr1 : hdr0;
+      assign hdr_waiting = waiting_q.hdr[access_lane_q[table_dir][bank]];
+      assign access_hdr_q[table_dir][bank] = from_waiting ? hdr_waiting : source ? hdr1 : hdr0;
       assign source = access_cpl_q[table_dir][bank] ? 1'(1 - table_dir) : 1'(table_dir);
-      assign access_seq_q[table_dir][bank] = applied_q[source].seq;
-      assign access_ot_q[table_dir][bank] = applied_q[source].ot;
+      assign access_seq_q[table_dir][bank] = from_waiting ? waiting_q.seq : applied_q[source].seq;
+      assign access_ot_q[table_dir][bank] = from_waiting ? waiting_q.ot : applied_q[source].ot;
     end
   end
 
@@ -350,13 +518,15 @@ module blm_proto_check
       assign granted_pool[k] = cfg_check.credit_pool[k][1-dir];
     end
 
-    // Plan the credits of the head ahead of its check
-    assign plan_d[dir] = credit_plan_of(head[dir].hdr_valid, head[dir].hdr, granted_pool);
+    // Plan the credits of the head ahead of its check, all in its first cycle
+    assign plan_d[dir] = credit_plan_of(
+        head[dir].credited ? '0 : head[dir].hdr_valid, head[dir].hdr, granted_pool
+    );
 
     blm_check_credit u_credit (
         .clk        (clk),
         .rst_n      (rst_n),
-        .clear      (flush_q),
+        .clear      (clear_q),
         .pool       (pool),
         .own        (applied_q[dir]),
         .own_plan   (plan_q[dir]),
@@ -371,8 +541,9 @@ module blm_proto_check
     ) u_tags (
         .clk               (clk),
         .rst_n             (rst_n),
-        .clear             (flush_q),
+        .clear             (clear_q),
         .clear_ot          (clear_ot_q),
+        .sweep_stop        (settle),
         .tag_en            (cfg_check.tag_en),
         .aging_on          (aging_on_q),
         .tick_shift        (tick_shift_q),
@@ -386,13 +557,14 @@ module blm_proto_check
         .sweep_bound       (sweep_bound_q),
         .timer_taken       (timer_taken[dir]),
         .service_reserve   (service_reserve[dir]),
+        .timer_full        (timer_full[dir]),
         .access_result     (access_result[dir]),
         .length_valid      (length_valid[dir]),
         .length_result     (length_result[dir]),
         .timer_event       (timer_event[dir]),
         .timer_due         (timer_due[dir]),
         .timer_unverifiable(timer_unverifiable[dir]),
-        .timer_lost        (timer_lost[dir])
+        .timer_found       (timer_found[dir])
     );
   end
 
@@ -429,14 +601,14 @@ module blm_proto_check
             unverifiable = unverifiable + 4'(access_result[1-dir][bank] == CHECK_UNVERIFIABLE);
           end
         end
-        r_flit_end_q[dir] <= !flush_q && applied_q[dir].flit_end;
+        r_flit_end_q[dir] <= !clear_q && applied_q[dir].flit_end;
         r_seq_q[dir] <= applied_q[dir].seq;
         r_stamp_q[dir] <= applied_q[dir].stamp;
-        r_unchecked_q[dir] <= flush_q ? '0 : applied_q[dir].unchecked;
-        r_reuse_q[dir] <= flush_q ? '0 : reuse;
-        r_unexpected_q[dir] <= flush_q ? '0 : unexpected;
-        r_unverifiable_q[dir] <= flush_q ? '0 : unverifiable;
-        r_evict_unchecked_q[dir] <= flush_q ? '0 : evict_unchecked[dir];
+        r_unchecked_q[dir] <= clear_q ? '0 : applied_q[dir].unchecked;
+        r_reuse_q[dir] <= clear_q ? '0 : reuse;
+        r_unexpected_q[dir] <= clear_q ? '0 : unexpected;
+        r_unverifiable_q[dir] <= clear_q ? '0 : unverifiable;
+        r_evict_unchecked_q[dir] <= clear_q ? '0 : evict_unchecked[dir];
       end
     end
   end
@@ -489,7 +661,7 @@ module blm_proto_check
     ) u_report (
         .clk(clk),
         .rst_n(rst_n),
-        .clear(flush_r2_q),
+        .clear(clear_r2_q),
         .now(now_q),
         .flit_end(r2_flit_end_q[dir]),
         .flit_seq(r2_seq_q[dir]),
@@ -518,7 +690,7 @@ module blm_proto_check
     end else if (timer_event[!timer_turn_q].valid) begin
       timer_taken[!timer_turn_q] = 1'b1;
     end
-    if (flush_q) timer_taken = '0;
+    if (clear_q) timer_taken = '0;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -568,9 +740,8 @@ module blm_proto_check
   for (genvar dir = 0; dir < NumDir; dir++) begin : g_trig
     always_comb begin
       for (int lane = 0; lane < Lanes; lane++) begin
-        check_trig_txn[dir].valid[lane] = applied_q[dir].valid && applied_q[dir].hdr_valid[lane] &&
-            !flush_q;
-        check_trig_txn[dir].hdr[lane] = applied_q[dir].hdr[lane];
+        check_trig_txn[dir].valid[lane] = fresh_q[dir][lane] && !clear_q;
+        check_trig_txn[dir].hdr[lane]   = applied_q[dir].hdr[lane];
       end
     end
   end
@@ -589,9 +760,9 @@ module blm_proto_check
         stat_q[dir].tag_reuse <= 4'(r_reuse_q[dir]);
         stat_q[dir].unexpected <= 4'(r_unexpected_q[dir]);
         stat_q[dir].length_error <= 4'(r_length[dir]);
-        stat_q[dir].timeout <= check_timer_event.valid && check_timer_event.dir == dir_t'(dir);
+        stat_q[dir].timeout <= timer_found[dir] && cfg_check.tag_en;
         stat_q[dir].unverifiable <= (unverifiable > 6'd15) ? 4'd15 : unverifiable[3:0];
-        stat_q[dir].event_lost <= timer_lost[dir];
+        stat_q[dir].event_lost <= 1'b0;
       end
     end
   end

@@ -63,19 +63,13 @@ module blm_txn_frame
   // Data dwords behind a header, from its first byte (ttype and len_m1)
   function automatic pos_t data_dwords(input logic [7:0] lead);
     txn_type_e ttype;
-    ttype = txn_type_e'(lead[7:6]);
+    pos_t      dwords;
+    ttype  = txn_type_e'(lead[7:6]);
+    dwords = '0;
     if (ttype == TXN_WRITE || ttype == TXN_COMPLETION) begin
-      return pos_t'(lead[5:0]) + pos_t'(1);
+      dwords = pos_t'(lead[5:0]) + pos_t'(1);
     end
-    return '0;
-  endfunction
-
-  function automatic pos_t beat_slots(input beat_idx_t idx);
-    unique case (idx)
-      2'd0: return pos_t'(FrameSlots - FirstSlot);
-      2'd3: return pos_t'(LastSlots);
-      default: return pos_t'(FrameSlots);
-    endcase
+    return dwords;
   endfunction
 
   // Reset
@@ -224,11 +218,20 @@ module blm_txn_frame
     end
   end
 
-  assign flit_error = item_first ? mismatch : error_q;
+  assign flit_error   = item_first ? mismatch : error_q;
 
   // Enter the beat from the start offset at beat 0, else from the carried position
   assign remain_entry = (item_first && start_ok) ? pos_t'(item_start) : remain_q;
-  assign slots_here = beat_slots(rebuild_frame_stream.idx);
+
+  // Count the payload slots of the beat
+  always_comb begin
+    unique case (rebuild_frame_stream.idx)
+      2'd0: slots_here = pos_t'(FrameSlots - FirstSlot);
+      2'd3: slots_here = pos_t'(LastSlots);
+      default: slots_here = pos_t'(FrameSlots);
+    endcase
+  end
+
   assign entry_here = remain_entry < slots_here;
   assign entry = SlotW'(remain_entry) + ((rebuild_frame_stream.idx == '0) ? SlotW'(FirstSlot) : '0);
   assign entry_half = entry[HalfW-1:0];

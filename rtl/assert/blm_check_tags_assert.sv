@@ -21,16 +21,21 @@ module blm_check_tags_assert
     input order_t                           sweep_bound,
     input logic                             timer_taken,
     input logic        [TagBanks-1:0]       service_reserve,
+    input logic                             timer_full,
     input late_event_t                      timer_event,
     input logic        [TagBanks-1:0]       access_timeout_s1,
     input logic        [TagBanks-1:0]       access_defer_s1,
     input logic        [TagBanks-1:0]       service_valid_s1,
     input logic        [TagBanks-1:0]       service_valid_s2,
     input logic        [         2:0]       queue_count,
+    input logic        [         2:0]       push_accepted,
+    input logic                             queue_pop,
+    input logic                             sweep_room,
+    input logic        [TagBanks-1:0]       sweep_found,
     input logic                             sweep_hold,
     input logic                             aging,
     input logic        [         8:0]       unverifiable_pending,
-    input logic        [         8:0]       lost_pending,
+    input logic        [         4:0]       found_pending,
     input logic        [TagBanks-1:0]       found_valid,
     input logic        [TagBanks-1:0][ 2:0] found_age,
     input logic        [TagBanks-1:0]       sweep_expired,
@@ -51,10 +56,22 @@ module blm_check_tags_assert
   a_reserved_bank_free :
   assert property (!$past(clear) |-> ($past(service_reserve) & access_valid) == '0);
 
+  // A full table takes no access in the next cycle
+  a_full_holds_accesses :
+  assert property (!$past(clear) && $past(timer_full) |-> access_valid == '0);
+
+  // Every timeout that is found has a place in the queue
+  a_queue_room :
+  assert property (!clear |-> 4'(queue_count) + 4'(push_accepted) - 4'(queue_pop) <= 4'd4);
+
+  // The sweep never waits for room that its own table's accesses could keep taking
+  a_sweep_waits_alone :
+  assert property (!clear && sweep_found != '0 && !sweep_room |=> access_valid == '0);
+
   // Each access uses the bank of its tag
   for (genvar bank = 0; bank < TagBanks; bank++) begin : g_bank
     a_bank_of_tag :
-    assert property (access_valid[bank] |-> access_hdr[bank][17:16] == bank[1:0]);
+    assert property (access_valid[bank] |-> tag_bank(access_hdr[bank][23:16]) == bank[1:0]);
 
     // Within two ticks of the bound, so a 3-bit age tells a fresh read from a timed-out one
     a_access_near_bound :
@@ -100,7 +117,7 @@ module blm_check_tags_assert
 
   // Counts waiting for their pulses never wrap
   a_pending_room :
-  assert property (unverifiable_pending < 9'd508 && lost_pending < 9'd508);
+  assert property (unverifiable_pending < 9'd508 && found_pending < 5'd28);
 
   a_event_valid :
   assert property (timer_event.valid == (queue_count != '0));
@@ -117,6 +134,9 @@ module blm_check_tags_assert
 
   c_queue_full :
   cover property (queue_count == 3'd4 && !timer_taken);
+
+  c_sweep_waits_room :
+  cover property (sweep_found != '0 && !sweep_room);
 
 endmodule
 
@@ -135,6 +155,7 @@ bind blm_check_tags blm_check_tags_assert u_check_tags_assert (
     .sweep_bound(sweep_bound),
     .timer_taken(timer_taken),
     .service_reserve(service_reserve),
+    .timer_full(timer_full),
     .timer_event(timer_event),
     .access_timeout_s1({
       access_s1_q[3].timeout, access_s1_q[2].timeout, access_s1_q[1].timeout, access_s1_q[0].timeout
@@ -145,10 +166,14 @@ bind blm_check_tags blm_check_tags_assert u_check_tags_assert (
     .service_valid_s1(service_s1_q.valid),
     .service_valid_s2(service_s2_q.valid),
     .queue_count(queue_count_q),
+    .push_accepted(push_accepted),
+    .queue_pop(queue_pop),
+    .sweep_room(sweep_room),
+    .sweep_found(sweep_found & {TagBanks{tag_en}}),
     .sweep_hold(sweep_hold),
     .aging(aging_q),
     .unverifiable_pending(unverifiable_pending_q),
-    .lost_pending(lost_pending_q),
+    .found_pending(found_pending_q),
     .found_valid(found_valid),
     .found_age(found_age),
     .sweep_expired(sweep_expired),

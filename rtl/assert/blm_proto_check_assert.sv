@@ -11,7 +11,8 @@ module blm_proto_check_assert
     input logic                                   clk,
     input logic                                   rst_n,
     input logic                                   flush,
-    input logic                                   flush_q,
+    input logic                                   settle_q,
+    input logic                                   clear_q,
     input frame_beat_t [NumDir-1:0]               frame_check_beat,
     input logic        [NumDir-1:0]               frame_check_evict,
     input logic        [NumDir-1:0]               check_frame_take,
@@ -26,14 +27,23 @@ module blm_proto_check_assert
     input applied_t    [NumDir-1:0]               applied_d,
     input logic        [NumDir-1:0][TagBanks-1:0] access_valid_q,
     input logic                                   cause_valid_q,
-    input dir_t                                   first_d
+    input dir_t                                   first_d,
+    input logic                                   waiting_valid,
+    input dir_t                                   waiting_dir,
+    input logic        [ Lanes-1:0]               waiting_lanes,
+    input logic        [ Lanes-1:0]               waiting_serve,
+    input dir_t        [ Lanes-1:0]               waiting_table,
+    input bank_t       [ Lanes-1:0]               waiting_bank,
+    input logic        [NumDir-1:0]               park
 );
 
   // Position of the last applied item in the common order
   order_t last_ot_q;
   dir_t last_dir_q;
   logic last_valid_q;
+  logic [13:0] last_age_q;
   logic [NumDir-1:0][TagBanks-1:0][3:0] bank_users;
+  logic [7:0] settle_cycles_q;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -46,14 +56,20 @@ module blm_proto_check_assert
   endfunction
 
   for (genvar dir = 0; dir < NumDir; dir++) begin : g_dir
-    // A take names a shown beat and never falls in the cycle the checker clears
+    // A take names a shown beat and never falls between a flush and the cycle after its clear
     a_take_shown :
-    assert property (check_frame_take[dir] |-> frame_check_beat[dir].valid && !flush_q);
+    assert property (check_frame_take[dir] |->
+        frame_check_beat[dir].valid && !flush && !settle_q && !clear_q);
 
-    // A beat that is neither taken nor evicted is shown unchanged in the next cycle. The framer
-    // shows nothing in the flush cycle, a cycle before the checker's registered flush.
+    // The hold memory is empty after a flush and fills far more slowly than the checker
+    // settles, so the framer evicts nothing while the checker leaves its beats waiting
+    a_settle_no_evict :
+    assert property (flush || settle_q || clear_q |->
+        !(frame_check_beat[dir].valid && frame_check_evict[dir]));
+
+    // A beat that is neither taken nor evicted is shown unchanged in the next cycle
     a_beat_held :
-    assert property (disable iff (!rst_n || flush || flush_q)
+    assert property (disable iff (!rst_n || flush || clear_q)
         frame_check_beat[dir].valid && !check_frame_take[dir] && !frame_check_evict[dir] |=>
         $stable(
         frame_check_beat[dir]
@@ -74,6 +90,12 @@ module blm_proto_check_assert
   // Headers of one cycle use distinct banks of each table
   always_comb begin
     bank_users = '0;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      if (waiting_serve[lane]) begin
+        bank_users[waiting_table[lane]][waiting_bank[lane]] =
+            bank_users[waiting_table[lane]][waiting_bank[lane]] + 1'b1;
+      end
+    end
     for (int dir = 0; dir < NumDir; dir++) begin
       for (int lane = 0; lane < Lanes; lane++) begin
         if (served[dir][lane] && lane_uses[dir][lane]) begin
@@ -91,9 +113,39 @@ module blm_proto_check_assert
     end
   end
 
+  for (genvar dir = 0; dir < NumDir; dir++) begin : g_waiting
+    // A flit ends no earlier than its waiting headers, so its events hold their results
+    a_end_after_waiting :
+    assert property (applied_d[dir].flit_end && waiting_dir == dir_t'(dir) |->
+        (waiting_lanes & ~waiting_serve) == '0);
+
+    // A cause comes after every waiting header in the common order
+    a_cause_after_waiting :
+    assert property (applied_d[dir].cause |-> (waiting_lanes & ~waiting_serve) == '0);
+  end
+
+  // A group parks only in an empty waiting entry, and one group a cycle
+  a_park_empty :
+  assert property (park != '0 |-> !waiting_valid && park != 2'b11);
+
   // The tables see no access or cause while they clear
   a_clear_quiet :
-  assert property (flush_q |-> access_valid_q == '0 && !cause_valid_q);
+  assert property (clear_q |-> access_valid_q == '0 && !cause_valid_q);
+
+  // Count the cycles from a flush to its clear
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle_cycles_q <= '0;
+    end else if (flush || settle_q) begin
+      settle_cycles_q <= !settle_q ? 8'd1 : settle_cycles_q + 8'(settle_cycles_q != '1);
+    end else begin
+      settle_cycles_q <= '0;
+    end
+  end
+
+  // The clear comes within SettleCycles of the flush
+  a_settle_bound :
+  assert property (settle_cycles_q <= 8'(SettleCycles));
 
   // The second direction of a cycle follows only a first one that completed
   a_second_follows :
@@ -104,35 +156,73 @@ module blm_proto_check_assert
   assert property (check_timer_event.valid |-> check_timer_event.count == 8'd1 &&
       check_timer_event.code == EV_COMPLETION_TIMEOUT);
 
-  // Track the common order of applied items
+  // Track the common order of applied items. A position older than 2^14 cycles is forgotten,
+  // because times are compared modulo 2^16 and a direction may be idle that long.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_valid_q <= 1'b0;
       last_ot_q <= '0;
       last_dir_q <= 1'b0;
-    end else if (flush_q) begin
+      last_age_q <= '0;
+    end else if (clear_q || last_age_q == '1) begin
       last_valid_q <= 1'b0;
-    end else if (applied_d[!first_d].valid) begin
+      last_age_q   <= '0;
+    end else if (applied_d[!first_d].valid && !applied_d[!first_d].credited) begin
       last_valid_q <= 1'b1;
+      last_age_q <= '0;
       last_ot_q <= applied_d[!first_d].ot;
       last_dir_q <= !first_d;
-    end else if (applied_d[first_d].valid) begin
+    end else if (applied_d[first_d].valid && !applied_d[first_d].credited) begin
       last_valid_q <= 1'b1;
+      last_age_q <= '0;
       last_ot_q <= applied_d[first_d].ot;
       last_dir_q <= first_d;
+    end else if (last_valid_q) begin
+      last_age_q <= last_age_q + 1'b1;
     end
+  end
+
+  // Group order times never decrease within a direction, which the raise to the last group keeps
+  order_t [NumDir-1:0] own_last_q;
+  logic [NumDir-1:0] own_valid_q;
+  logic [NumDir-1:0][13:0] own_age_q;
+
+  for (genvar dir = 0; dir < NumDir; dir++) begin : g_own
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        own_last_q[dir]  <= '0;
+        own_valid_q[dir] <= 1'b0;
+        own_age_q[dir]   <= '0;
+      end else if (clear_q || own_age_q[dir] == '1) begin
+        own_valid_q[dir] <= 1'b0;
+        own_age_q[dir]   <= '0;
+      end else if (applied_d[dir].valid && !applied_d[dir].credited) begin
+        own_last_q[dir]  <= applied_d[dir].ot;
+        own_valid_q[dir] <= 1'b1;
+        own_age_q[dir]   <= '0;
+      end else if (own_valid_q[dir]) begin
+        own_age_q[dir] <= own_age_q[dir] + 1'b1;
+      end
+    end
+
+    a_group_order_rises :
+    assert property (disable iff (!rst_n || clear_q)
+        applied_d[dir].valid && !applied_d[dir].credited && own_valid_q[dir] |->
+        !order_before(
+        applied_d[dir].ot, own_last_q[dir]
+    ));
   end
 
   // Applied order times never decrease in the common order, and ties go to direction 0
   a_order_first :
-  assert property (disable iff (!rst_n || flush_q)
-      applied_d[first_d].valid && last_valid_q |->
+  assert property (disable iff (!rst_n || clear_q)
+      applied_d[first_d].valid && !applied_d[first_d].credited && last_valid_q |->
       in_order(
       applied_d[first_d].ot, first_d, last_ot_q, last_dir_q
   ));
 
   a_order_second :
-  assert property (disable iff (!rst_n || flush_q) applied_d[!first_d].valid |-> in_order(
+  assert property (disable iff (!rst_n || clear_q) applied_d[!first_d].valid |-> in_order(
       applied_d[!first_d].ot, !first_d, applied_d[first_d].ot, first_d
   ));
 
@@ -142,7 +232,8 @@ bind blm_proto_check blm_proto_check_assert u_proto_check_assert (
     .clk              (clk),
     .rst_n            (rst_n),
     .flush            (flush),
-    .flush_q          (flush_q),
+    .settle_q         (settle_q),
+    .clear_q          (clear_q),
     .frame_check_beat (frame_check_beat),
     .frame_check_evict(frame_check_evict),
     .check_frame_take (check_frame_take),
@@ -157,5 +248,12 @@ bind blm_proto_check blm_proto_check_assert u_proto_check_assert (
     .applied_d        (applied_d),
     .access_valid_q   (access_valid_q),
     .cause_valid_q    (cause_valid_q),
-    .first_d          (first_d)
+    .first_d          (first_d),
+    .waiting_valid    (waiting_q.valid),
+    .waiting_dir      (waiting_q.dir),
+    .waiting_lanes    (waiting_q.lane_valid),
+    .waiting_serve    (waiting_serve),
+    .waiting_table    (waiting_q.lane_table),
+    .waiting_bank     (waiting_q.lane_bank),
+    .park             (park)
 );

@@ -50,13 +50,14 @@ module blm_check_tags_tb;
   order_t                             sweep_bound = '0;
   logic                               timer_taken = 1'b1;
   logic          [TagBanks-1:0]       service_reserve;
+  logic                               timer_full;
   check_result_e [TagBanks-1:0]       access_result;
   logic          [TagBanks-1:0]       length_valid;
   check_result_e [TagBanks-1:0]       length_result;
   late_event_t                        timer_event;
   order_t                             timer_due;
   logic                               timer_unverifiable;
-  logic                               timer_lost;
+  logic                               timer_found;
 
   blm_check_tags #(
       .Dir(1'b1)
@@ -65,6 +66,7 @@ module blm_check_tags_tb;
       .rst_n             (rst_n),
       .clear             (clear),
       .clear_ot          (clear_ot),
+      .sweep_stop        (1'b0),
       .tag_en            (tag_en),
       .aging_on          (aging_on),
       .tick_shift        (tick_shift),
@@ -78,13 +80,14 @@ module blm_check_tags_tb;
       .sweep_bound       (sweep_bound),
       .timer_taken       (timer_taken),
       .service_reserve   (service_reserve),
+      .timer_full        (timer_full),
       .access_result     (access_result),
       .length_valid      (length_valid),
       .length_result     (length_result),
       .timer_event       (timer_event),
       .timer_due         (timer_due),
       .timer_unverifiable(timer_unverifiable),
-      .timer_lost        (timer_lost)
+      .timer_found       (timer_found)
   );
 
   always #1.176 clk = ~clk;
@@ -100,6 +103,9 @@ module blm_check_tags_tb;
   int unsigned                      next_seq;
   op_t                              pending               [       $];
   logic              [TagBanks-1:0] reserved_last;
+  bit                               full_last;
+  longint                           slack_extra;
+  int unsigned                      presented_last;
 
   // Reference model
   model_entry_t                     model                 [    Tags];
@@ -112,12 +118,13 @@ module blm_check_tags_tb;
   check_result_e                    length_next_result    [TagBanks];
   int unsigned                      expected_unverifiable;
   int unsigned                      expected_events;
+  int unsigned                      expected_found;
 
   // Observed
   int unsigned                      seen_events;
   int unsigned                      seen_unverifiable;
-  int unsigned                      seen_lost;
-  int unsigned                      lost_used;
+  int unsigned                      seen_found;
+  int unsigned                      full_cycles;
   int unsigned reuse_fail, reuse_unverifiable;
   int unsigned unexpected_fail, unexpected_unverifiable;
   int unsigned length_fail, length_unverifiable, length_pass;
@@ -165,6 +172,7 @@ module blm_check_tags_tb;
       doubtful.push_back(deadline);
     end else begin
       expected_events++;
+      expected_found++;
       expected.push_back('{seq: model[tag].seq, due: due, deadline: deadline});
     end
   endfunction
@@ -192,8 +200,8 @@ module blm_check_tags_tb;
     end else begin
       result = live ? CHECK_PASS : violation(doubt);
       if (live) begin
-        length_next[op.tag%TagBanks] = 1'b1;
-        length_next_result[op.tag%TagBanks] =
+        length_next[tag_bank(8'(op.tag))] = 1'b1;
+        length_next_result[tag_bank(8'(op.tag))] =
             (model[op.tag].len_m1 != op.len_m1 || model[op.tag].fold != fold_of(op.requester)) ?
             violation(doubt) : CHECK_PASS;
       end
@@ -214,7 +222,7 @@ module blm_check_tags_tb;
 
   // Time that a timeout may wait behind a slow timer port or a run of pulses
   function automatic longint queue_slack();
-    return longint'(doubtful.size()) + ((taken_percent < 100) ? 300 : 0);
+    return longint'(doubtful.size()) + ((taken_percent < 100) ? 300 : 0) + slack_extra;
   endfunction
 
   function automatic logic [31:0] header_of(op_t op);
@@ -238,10 +246,13 @@ module blm_check_tags_tb;
     access_valid = '0;
     access_cpl = '0;
     for (int index = 0; index < TagBanks; index++) expected_reserve[index] = 1'b0;
-    while (pending.size() > 0 && $countones(
+
+    // A full table takes nothing, as the checker holds its reads and completions
+    if (full_last && pending.size() > 0) full_cycles++;
+    while (pending.size() > 0 && !full_last && $countones(
         used
     ) < max_per_cycle) begin
-      bank = pending[0].tag % TagBanks;
+      bank = tag_bank(8'(pending[0].tag));
       if (used[bank] || reserved_last[bank]) break;
       used[bank] = 1'b1;
       access_valid[bank] = 1'b1;
@@ -312,7 +323,9 @@ module blm_check_tags_tb;
       end
     end
     check_timer();
-    reserved_last = service_reserve;
+    reserved_last  = service_reserve;
+    full_last      = timer_full;
+    presented_last = $countones(access_valid);
 
     @(posedge clk);
     #0.1;
@@ -348,7 +361,7 @@ module blm_check_tags_tb;
         doubtful.delete(index);
       end
     end
-    if (timer_lost) seen_lost++;
+    if (timer_found) seen_found++;
     if (timer_event.valid && timer_taken) begin
       found = -1;
       foreach (expected[index]) begin
@@ -369,15 +382,11 @@ module blm_check_tags_tb;
     end
     for (int index = expected.size() - 1; index >= 0; index--) begin
       if (expected[index].deadline < cycle) begin
-        if (seen_lost > lost_used) begin
-          lost_used++;
-        end else begin
-          fail($sformatf(
-               "timeout seq %0d due 0x%08h not reported",
-               expected[index].seq,
-               order_t'(expected[index].due)
-               ));
-        end
+        fail($sformatf(
+             "timeout seq %0d due 0x%08h not reported",
+             expected[index].seq,
+             order_t'(expected[index].due)
+             ));
         expected.delete(index);
       end
     end
@@ -414,7 +423,7 @@ module blm_check_tags_tb;
   task automatic settle();
     int unsigned guard;
     guard = 0;
-    while ((expected.size() > 0 || doubtful.size() > 0 || seen_lost > lost_used) &&
+    while ((expected.size() > 0 || doubtful.size() > 0 || seen_found < expected_found) &&
            guard < 4000) begin
       tick_time();
       guard++;
@@ -444,7 +453,9 @@ module blm_check_tags_tb;
     ot_step_max = 1;
     max_per_cycle = TagBanks;
     taken_percent = 100;
+    slack_extra = 0;
     reserved_last = '0;
+    full_last = 1'b0;
     pending.delete();
     causes.delete();
     expected.delete();
@@ -477,9 +488,10 @@ module blm_check_tags_tb;
     length_pass = 0;
     seen_events = 0;
     seen_unverifiable = 0;
-    seen_lost = 0;
-    lost_used = 0;
+    seen_found = 0;
+    full_cycles = 0;
     expected_events = 0;
+    expected_found = 0;
     expected_unverifiable = 0;
     reserve_seen = 0;
   endfunction
@@ -651,9 +663,9 @@ module blm_check_tags_tb;
     expect_count("timeouts reported", seen_events, 0);
   endtask
 
-  // A blocked timer port fills the queue of four and the rest is lost
-  task automatic test_lost();
-    $display("lost: timer queue full");
+  // A blocked timer port fills the queue of four, and the sweep waits for room
+  task automatic test_blocked();
+    $display("blocked: timer queue full, the sweep waits and no timeout is lost");
     reset_all(8, 64'h40000);
     clear_counts();
     for (int unsigned tag = 0; tag < 24; tag += 4) issue(0, tag, 1);
@@ -661,11 +673,163 @@ module blm_check_tags_tb;
     taken_percent = 0;
     tick_time(4 * 256 + SweepDeadline - 10);
     expect_count("timer event waiting", timer_event.valid, 1);
+    expect_count("timeouts counted while the port is blocked", seen_found, 4);
     taken_percent = 100;
     tick_time(20);
     settle();
-    expect_count("timeouts reported", seen_events, 4);
-    expect_count("timeouts lost", seen_lost, 2);
+    expect_count("timeouts reported", seen_events, 6);
+    expect_count("timeouts counted", seen_found, 6);
+  endtask
+
+  // Consecutive tags lie in four banks and are taken four a cycle. Tags in steps of four share
+  // one bank and are taken one a cycle.
+  task automatic test_steps();
+    int unsigned cycles;
+    $display("steps: consecutive tags, four a cycle");
+    reset_all(8, 64'h90000);
+    clear_counts();
+    for (int unsigned tag = 0; tag < 32; tag++) issue(0, tag, tag % 64, 16'h0200 + tag);
+    cycles = 0;
+    while (pending.size() > 0) begin
+      tick_time();
+      cycles++;
+      if (presented_last != TagBanks) begin
+        fail($sformatf("steps: %0d reads taken in one cycle, expected %0d", presented_last, TagBanks
+             ));
+      end
+    end
+    expect_count("cycles for 32 consecutive reads", cycles, 8);
+
+    $display("steps: tags in steps of four, one a cycle");
+    for (int unsigned tag = 32; tag < 160; tag += 4) issue(0, tag, tag % 64, 16'h0200 + tag);
+    cycles = 0;
+    while (pending.size() > 0) begin
+      tick_time();
+      cycles++;
+      if (presented_last != 1) begin
+        fail($sformatf("steps: %0d reads taken in one cycle, expected 1", presented_last));
+      end
+    end
+    expect_count("cycles for 32 reads in steps of four", cycles, 32);
+    for (int unsigned tag = 0; tag < 32; tag++) issue(1, tag, tag % 64, 16'h0200 + tag);
+    drain();
+    tick_time(2);
+    expect_count("length passes", length_pass, 32);
+    expect_count("unexpected completions", unexpected_fail, 0);
+    tick_time(4 * 256 + SweepDeadline);
+    settle();
+    expect_count("timeouts reported", seen_events, 32);
+  endtask
+
+  // Most of the table times out at once behind a slow timer port while reads and completions of
+  // other tags keep coming, and every timeout is reported and counted
+  task automatic test_storm();
+    $display("storm: 192 timeouts behind a slow timer port, with traffic on other tags");
+    reset_all(9, 64'hA0000);
+    clear_counts();
+    for (int unsigned tag = 0; tag < 192; tag++) issue(0, tag, 1);
+    drain();
+    slack_extra = 600;
+    while (expected.size() == 0) tick_time();
+    taken_percent = 50;
+    for (int unsigned round = 0; round < 8; round++) begin
+      for (int unsigned tag = 192; tag < 256; tag += 8) issue(0, tag + round % 8, 2);
+      for (int unsigned tag = 192; tag < 256; tag += 8) issue(1, tag + round % 8, 2);
+      drain();
+    end
+    tick_time(2);
+    settle();
+    taken_percent = 100;
+    $display("storm: accesses held for %0d cycles while the table was full", full_cycles);
+    if (full_cycles == 0) fail("storm: the table never held an access");
+    expect_count("timeouts reported", seen_events, 192);
+    expect_count("timeouts counted", seen_found, 192);
+    expect_count("length passes", length_pass, 64);
+    expect_count("unexpected completions", unexpected_fail, 0);
+  endtask
+
+  // Completions that find timeouts while the queue is full wait until it has room
+  task automatic test_full_access();
+    $display("full_access: completions that find timeouts wait for room in the queue");
+    reset_all(8, 64'hC0000);
+    clear_counts();
+    bound_lag = 400;
+    for (int unsigned tag = 0; tag < 32; tag++) issue(0, tag, 1);
+    drain();
+    tick_time(4 * 256 + 8);
+    taken_percent = 0;
+    for (int unsigned tag = 0; tag < 32; tag++) issue(1, tag, 1);
+    tick_time(50);
+    expect_count("completions waiting behind the full queue", pending.size(), 28);
+    taken_percent = 100;
+    drain();
+    tick_time(2);
+    settle();
+    if (full_cycles == 0) fail("full_access: no completion waited");
+    expect_count("unexpected completions", unexpected_fail, 32);
+    expect_count("timeouts reported", seen_events, 32);
+    expect_count("timeouts counted", seen_found, 32);
+  endtask
+
+  // Due times rebuilt across a wrap of the tick's low byte, behind and ahead of the bound
+  task automatic test_due_wrap();
+    $display("due_wrap: due ticks across a wrap of 256 ticks");
+    reset_all(8, 64'hFB10);
+    clear_counts();
+    for (int unsigned tag = 0; tag < 24; tag += 4) issue(0, tag, 1);
+    drain();
+    while (now_ot < 64'hFF00 - 10) tick_time();
+    taken_percent = 0;
+    while (now_ot < 64'h10040) tick_time();
+    taken_percent = 100;
+    tick_time(20);
+    settle();
+    expect_count("timeouts due in tick 0xFF, reported in tick 0x100", seen_events, 6);
+
+    // A completion two ticks ahead of the bound finds a read due in tick 0x200
+    clear_counts();
+    while (now_ot < 64'h1FC10) tick_time();
+    issue(0, 77, 1);
+    drain();
+    bound_lag = 300;
+    while (now_ot < 64'h20010) tick_time();
+    issue(1, 77, 1);
+    drain();
+    tick_time(4);
+    expect_count("unexpected completions", unexpected_fail, 1);
+    expect_count("timeouts found ahead of the bound", seen_events, 1);
+    bound_lag = 0;
+    tick_time(SweepDeadline);
+    settle();
+  endtask
+
+  // Timeouts waiting in the queue are dropped by a flush and stay counted
+  task automatic test_flush_queued();
+    int unsigned guard;
+    $display("flush_queued: queued timeouts discarded by a flush stay counted");
+    reset_all(8, 64'hB0000);
+    clear_counts();
+    for (int unsigned tag = 0; tag < 16; tag += 4) issue(0, tag, 1);
+    drain();
+    taken_percent = 0;
+    guard = 0;
+    while (seen_found < 4 && guard < 2000) begin
+      tick_time();
+      guard++;
+    end
+    expect_count("timeouts counted before the flush", seen_found, 4);
+    expect_count("timer event waiting", timer_event.valid, 1);
+    clear = 1'b1;
+    clear_ot = order_t'(now_ot);
+    for (int unsigned tag = 0; tag < Tags; tag++) model[tag].valid = 1'b0;
+    causes.push_back(now_ot);
+    expected.delete();
+    step();
+    clear = 1'b0;
+    taken_percent = 100;
+    tick_time(50);
+    expect_count("timeouts reported after the flush", seen_events, 0);
+    expect_count("timeouts counted", seen_found, 4);
   endtask
 
   // A timeout that arrives as the full queue gives up its head takes the freed slot
@@ -694,7 +858,7 @@ module blm_check_tags_tb;
     settle();
     expect_count("unexpected completions", unexpected_fail, 1);
     expect_count("timeouts reported", seen_events, 5);
-    expect_count("timeouts lost", seen_lost, 0);
+    expect_count("timeouts counted", seen_found, 5);
   endtask
 
   // The bound jumps past the end of a doubt window while reads due in its last tick still wait
@@ -763,6 +927,7 @@ module blm_check_tags_tb;
       length_next[index] = 1'b0;
     end
     reserved_last = '0;
+    full_last = 1'b0;
     repeat (2) @(posedge clk);
     #0.1;
     rst_n = 1'b1;
@@ -825,10 +990,10 @@ module blm_check_tags_tb;
     settle();
     $display("random: %0d reuses, %0d unexpected, %0d length errors", reuse_fail, unexpected_fail,
              length_fail);
-    $display("random: %0d timeouts, %0d lost, %0d unverifiable", seen_events, seen_lost,
-             seen_unverifiable);
-    expect_count("timeouts reported or lost", seen_events + lost_used, expected_events);
-    expect_count("lost pulses", seen_lost, lost_used);
+    $display("random: %0d timeouts, %0d counted, %0d unverifiable, %0d cycles held full",
+             seen_events, seen_found, seen_unverifiable, full_cycles);
+    expect_count("timeouts reported", seen_events, expected_events);
+    expect_count("timeouts counted", seen_found, expected_found);
     expect_count("unverifiable timeouts", seen_unverifiable, expected_unverifiable);
     if (seen_events == 0) fail("random traffic reported no timeout");
   endtask
@@ -848,11 +1013,16 @@ module blm_check_tags_tb;
         test_doubt();
         test_flush();
         test_disabled();
-        test_lost();
+        test_blocked();
         test_pop_push();
         test_retire();
         test_stopped();
         test_reset();
+        test_steps();
+        test_storm();
+        test_full_access();
+        test_due_wrap();
+        test_flush_queued();
       end
       "random": test_random(64'h100, 60000);
       "long":   test_random(64'h100, 200000);

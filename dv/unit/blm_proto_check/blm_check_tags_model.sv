@@ -12,6 +12,7 @@ module blm_check_tags
     input  logic                                  rst_n,
     input  logic                                  clear,
     input  order_t                                clear_ot,
+    input  logic                                  sweep_stop,
     input  logic                                  tag_en,
     input  logic                                  aging_on,
     input  logic          [TickShiftW-1:0]        tick_shift,
@@ -25,13 +26,14 @@ module blm_check_tags
     input  order_t                                sweep_bound,
     input  logic                                  timer_taken,
     output logic          [TagBanks-1:0]          service_reserve,
+    output logic                                  timer_full,
     output check_result_e [TagBanks-1:0]          access_result,
     output logic          [TagBanks-1:0]          length_valid,
     output check_result_e [TagBanks-1:0]          length_result,
     output late_event_t                           timer_event,
     output order_t                                timer_due,
     output logic                                  timer_unverifiable,
-    output logic                                  timer_lost
+    output logic                                  timer_found
 );
 
   logic [TagEntries-1:0] outstanding;
@@ -44,11 +46,13 @@ module blm_check_tags
   order_t last_ot = '0;
   bit seen_access = 1'b0;
 
-  assign service_reserve = reserve_pattern;
+  // Reserve nothing while the sweep is stopped, as the table does without a deferred write
+  assign service_reserve = sweep_stop ? '0 : reserve_pattern;
   assign timer_event = '0;
   assign timer_due = '0;
   assign timer_unverifiable = 1'b0;
-  assign timer_lost = 1'b0;
+  assign timer_found = 1'b0;
+  assign timer_full = 1'b0;
 
   always_comb begin
     for (int bank = 0; bank < TagBanks; bank++) begin
@@ -62,7 +66,7 @@ module blm_check_tags
     end
   end
 
-  always_ff @(posedge clk) reserve_before <= reserve_pattern;
+  always_ff @(posedge clk) reserve_before <= service_reserve;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -80,7 +84,7 @@ module blm_check_tags
         tag = access_hdr[bank][23:16];
         if (access_valid[bank]) begin
           accesses <= accesses + 1;
-          if (access_hdr[bank][17:16] != 2'(bank)) $error("tags %0d: tag %0h on bank %0d", Dir, tag, bank);
+          if (tag_bank(tag) != 2'(bank)) $error("tags %0d: tag %0h on bank %0d", Dir, tag, bank);
           if (reserve_before[bank]) $error("tags %0d: access on reserved bank %0d", Dir, bank);
           if (!access_cpl[bank]) begin
             outstanding[tag] <= 1'b1;

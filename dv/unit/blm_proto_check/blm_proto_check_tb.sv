@@ -45,6 +45,7 @@ module blm_proto_check_tb;
   int idle_bound[NumDir];
   logic [NumDir-1:0] evict_request;
   applied_s applied[$];
+  applied_s accessed[$];
   event_t events[$];
   longint cycle;
   int errors;
@@ -94,8 +95,8 @@ module blm_proto_check_tb;
   endfunction
 
   // Queue a beat of headers in slots 2 upwards
-  task automatic push_beat(int dir, int ot, logic [31:0] hdrs[$], bit flit_end = 1'b1,
-                           int seq = 0, longint ts = 0);
+  task automatic push_beat(int dir, int ot, logic [31:0] hdrs[$], bit flit_end = 1'b1, int seq = 0,
+                           longint ts = 0);
     item_s item;
     item = '{default: '0};
     item.flit_end = flit_end;
@@ -142,20 +143,27 @@ module blm_proto_check_tb;
   // Pop what leaves, and record what the checker applies, events and statistics
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    now <= now + 1'b1;
+    now   <= now + 1'b1;
     for (int dir = 0; dir < NumDir; dir++) begin
-      if (rst_n && (take[dir] || evict[dir]) && items[dir].size() != 0) void'(items[dir].pop_front());
+      if (rst_n && (take[dir] || evict[dir]) && items[dir].size() != 0)
+        void'(items[dir].pop_front());
     end
     if (rst_n) begin
       for (int turn = 0; turn < NumDir; turn++) begin
         dir_t dir;
         dir = (turn == 0) ? dut.first_d : !dut.first_d;
-        if (dut.applied_d[dir].valid) begin
-          for (int lane = 0; lane < Lanes; lane++) begin
-            if (dut.applied_d[dir].hdr_valid[lane]) begin
-              applied.push_back('{dir: dir, ot: int'(dut.applied_d[dir].ot),
-                                  hdr: dut.applied_d[dir].hdr[lane], cycle: cycle});
-            end
+        for (int lane = 0; lane < Lanes; lane++) begin
+          if (dut.fresh_d[dir][lane]) begin
+            applied.push_back('{dir: dir, ot: int'(dut.applied_d[dir].ot),
+                              hdr: dut.applied_d[dir].hdr[lane], cycle: cycle});
+          end
+        end
+      end
+      for (int table_dir = 0; table_dir < NumDir; table_dir++) begin
+        for (int bank = 0; bank < TagBanks; bank++) begin
+          if (dut.access_valid_q[table_dir][bank]) begin
+            accessed.push_back('{dir: table_dir, ot: int'(dut.access_ot_q[table_dir][bank]),
+                               hdr: dut.access_hdr_q[table_dir][bank], cycle: cycle});
           end
         end
       end
@@ -183,6 +191,7 @@ module blm_proto_check_tb;
 
   task automatic clear_records();
     applied.delete();
+    accessed.delete();
     events.delete();
     for (int dir = 0; dir < NumDir; dir++) begin
       unchecked_total[dir] = 0;
@@ -195,11 +204,18 @@ module blm_proto_check_tb;
     end
   endtask
 
+  // Wait for the clear that follows a flush, before the framers show anything new
+  task automatic wait_clear();
+    while (dut.settle_q) @(negedge clk);
+    @(negedge clk);
+  endtask
+
   task automatic do_flush();
     @(negedge clk);
     flush = 1'b1;
     @(negedge clk);
     flush = 1'b0;
+    wait_clear();
     repeat (3) @(negedge clk);
     clear_records();
   endtask
@@ -222,6 +238,14 @@ module blm_proto_check_tb;
     end
   endtask
 
+  // Cycle in which the table saw the header with a requester ID, or -1
+  function automatic longint access_cycle(int id);
+    foreach (accessed[index]) begin
+      if (int'(accessed[index].hdr[15:0]) == id) return accessed[index].cycle;
+    end
+    return -1;
+  endfunction
+
   task automatic check_event_at(int index, event_code_e code, int dir, int seq, int count,
                                 longint ts);
     if (index >= events.size()) begin
@@ -230,9 +254,10 @@ module blm_proto_check_tb;
     end else if (events[index].code != code || events[index].dir != dir_t'(dir) ||
                  int'(events[index].seq) != seq || int'(events[index].count) != count ||
                  events[index].ts != ts_t'(TsBase + ts)) begin
-      $error("event %0d: expected %s dir %0d seq %0d count %0d ts %0d, seen %s dir %0d seq %0d count %0d ts %0d",
-             index, code.name(), dir, seq, count, ts, events[index].code.name(),
-             events[index].dir, events[index].seq, events[index].count, events[index].ts);
+      $error(
+          "event %0d: expected %s dir %0d seq %0d count %0d ts %0d, seen %s dir %0d seq %0d count %0d ts %0d",
+          index, code.name(), dir, seq, count, ts, events[index].code.name(), events[index].dir,
+          events[index].seq, events[index].count, events[index].ts);
       errors++;
     end else begin
       $display("  event %0d: %s dir %0d seq %0d count %0d as expected", index, code.name(), dir,
@@ -285,28 +310,50 @@ module blm_proto_check_tb;
     push_beat(1, 401, '{write_hdr(0, 23), write_hdr(0, 24)});
     drain(10);
     check_order("order same cycle", '{0, 0, 1, 1}, '{21, 22, 23, 24});
-    if (applied.size() == 4) check_int("order: cycles apart", int'(applied[3].cycle - applied[0].cycle), 0);
+    if (applied.size() == 4)
+      check_int("order: cycles apart", int'(applied[3].cycle - applied[0].cycle), 0);
 
-    $display("order: a bank taken earlier in the cycle holds the rest of the group");
+    $display("order: a bank taken earlier in the cycle holds its next header, and the rest passes");
     clear_records();
     idle_bound = '{700, 700};
     push_beat(0, 600, '{read_hdr(0, 8'h01, 31), read_hdr(0, 8'h05, 32), write_hdr(0, 33)});
     push_beat(1, 601, '{read_hdr(0, 8'h09, 34)});
     drain(10);
     check_order("order banks", '{0, 0, 0, 1}, '{31, 32, 33, 34});
-    if (applied.size() == 4) check_int("order: second read a cycle later", int'(applied[1].cycle - applied[0].cycle), 1);
+    check_int("order banks: table accesses", accessed.size(), 3);
+    check_int("order: second read a cycle after the first", int'(access_cycle(32) - access_cycle(31
+              )), 1);
+    check_int("order: other direction in the first read's cycle", int'(access_cycle(34
+              ) - access_cycle(31)), 0);
+
+    $display("order: a held header keeps its bank from later headers of either direction");
+    clear_records();
+    idle_bound = '{760, 760};
+    push_beat(0, 700, '{read_hdr(0, 8'h03, 35), read_hdr(0, 8'h07, 36)});
+    push_beat(1, 701, '{cpl_hdr(0, 8'h0B, 37), write_hdr(0, 38)});
+    push_beat(0, 703, '{read_hdr(0, 8'h0F, 39)});
+    drain(10);
+    check_order("order held bank", '{0, 0, 1, 1, 0}, '{35, 36, 37, 38, 39});
+    check_int("order held bank: completion after the held read", int'(access_cycle(37
+              ) - access_cycle(36)), 1);
+    check_int("order held bank: next read after the completion", int'(access_cycle(39
+              ) - access_cycle(37)), 1);
 
     $display("order: a reserved bank holds its header");
     clear_records();
     dut.g_dir[0].u_tags.reserve_pattern = 4'b0100;
-    push_beat(0, 800, '{write_hdr(0, 41), read_hdr(0, 8'h02, 42)});
-    idle_bound = '{900, 900};
+    push_beat(0, 800, '{write_hdr(0, 41), read_hdr(0, 8'h02, 42)}, 1'b0, 1);
+    push_beat(0, 802, '{read_hdr(0, 8'h0A, 43)}, 1'b1, 1);
+    idle_bound  = '{900, 900};
     waited_from = cycle;
     drain(10);
-    check_order("order reserve, held", '{0}, '{41});
+    check_order("order reserve, checked", '{0, 0}, '{41, 42});
+    check_int("order reserve: held access", access_cycle(42), -1);
+    check_int("order reserve: flit end waits behind it", int'(dut.g_take[0].u_take.count_q), 1);
     dut.g_dir[0].u_tags.reserve_pattern = 4'b0000;
     drain(10);
-    check_order("order reserve, released", '{0, 0}, '{41, 42});
+    check_order("order reserve, released", '{0, 0, 0}, '{41, 42, 43});
+    check_int("order reserve: released access", int'(access_cycle(43) - access_cycle(42)), 1);
 
     $display("order: a gap marker is a cause applied last in its cycle");
     clear_records();
@@ -324,6 +371,12 @@ module blm_proto_check_tb;
   // Credits
   //------------------------------------------------------------------------------------------
 
+  task automatic push_writes_end(int dir, int ot, int count, int seq, longint ts, bit flit_end);
+    logic [31:0] hdrs[$];
+    for (int index = 0; index < count; index++) hdrs.push_back(write_hdr(0, index));
+    push_beat(dir, ot, hdrs, flit_end, seq, ts);
+  endtask
+
   task automatic push_writes(int dir, int ot, int count, int seq, longint ts);
     logic [31:0] hdrs[$];
     for (int index = 0; index < count; index++) hdrs.push_back(write_hdr(0, index));
@@ -337,7 +390,8 @@ module blm_proto_check_tb;
     cfg.credit_pool[0][0] = 16'd100;
     idle_bound = '{5000, 5000};
     push_beat(1, 10, '{update_hdr(0, 100)});
-    for (int beat_index = 0; beat_index < 5; beat_index++) push_writes(0, 20 + beat_index, 10, beat_index, 0);
+    for (int beat_index = 0; beat_index < 5; beat_index++)
+      push_writes(0, 20 + beat_index, 10, beat_index, 0);
     push_writes(0, 30, 1, 9, 77);
     drain(60);
     check_int("credit exact: overflows", overflow_total[0], 1);
@@ -348,7 +402,8 @@ module blm_proto_check_tb;
     do_flush();
     push_writes(0, 10, 3, 1, 0);
     push_beat(1, 11, '{update_hdr(0, 100)});
-    for (int beat_index = 0; beat_index < 5; beat_index++) push_writes(0, 20 + beat_index, 10, 2, 0);
+    for (int beat_index = 0; beat_index < 5; beat_index++)
+      push_writes(0, 20 + beat_index, 10, 2, 0);
     push_writes(0, 30, 1, 3, 0);
     drain(60);
     check_int("credit lower: overflows", overflow_total[0], 1);
@@ -364,7 +419,8 @@ module blm_proto_check_tb;
     check_int("credit seed: overflows", overflow_total[0], 1);
     check_int("credit seed: unverifiable", unverifiable_total[0], 5);
 
-    $display("credit: an update and a write in one cycle, the update first, with a lower base after the flush");
+    $display(
+        "credit: an update and a write in one cycle, the update first, with a lower base after the flush");
     do_flush();
     cfg.credit_pool[0][0] = 16'd4;
     idle_bound = '{0, 5000};
@@ -375,7 +431,8 @@ module blm_proto_check_tb;
     drain(20);
     check_int("credit same cycle: overflows", overflow_total[0], 1);
     check_int("credit same cycle: unverifiable", unverifiable_total[0], 2);
-    if (applied.size() == 4) check_int("credit same cycle: cycles apart", int'(applied[3].cycle - applied[0].cycle), 0);
+    if (applied.size() == 4)
+      check_int("credit same cycle: cycles apart", int'(applied[3].cycle - applied[0].cycle), 0);
 
     $display("credit: a gap drops the count's base and the other direction's limits");
     do_flush();
@@ -510,9 +567,17 @@ module blm_proto_check_tb;
     cfg.credit_pool[0][0] = 16'd4;
     idle_bound = '{5000, 5000};
     push_beat(1, 10, '{update_hdr(0, 4)});
-    push_beat(0, 20, '{read_hdr(0, 8'h10, 1), write_hdr(0, 2), cpl_hdr(0, 8'h20, 3),
-                       write_hdr(0, 4), read_hdr(0, 8'h11, 5), read_hdr(0, 8'h10, 6),
-                       write_hdr(0, 7)}, 1'b0, 7, 64'h1234);
+    push_beat(0, 20,
+              '{
+                  read_hdr(0, 8'h10, 1),
+                  write_hdr(0, 2),
+                  cpl_hdr(0, 8'h20, 3),
+                  write_hdr(0, 4),
+                  read_hdr(0, 8'h11, 5),
+                  read_hdr(0, 8'h10, 6),
+                  write_hdr(0, 7)
+              },
+              1'b0, 7, 64'h1234);
     push_beat(0, 22, '{write_hdr(0, 8)}, 1'b1, 7, 64'h1234);
     push_beat(1, 30, '{read_hdr(3, 8'h30, 9)}, 1'b1, 3, 64'h2000);
     push_beat(0, 40, '{cpl_hdr(2, 8'h30, 10)}, 1'b1, 8, 64'h3000);
@@ -526,6 +591,20 @@ module blm_proto_check_tb;
     check_int("events: reuses counted", reuse_total[0], 1);
     check_int("events: unexpected counted", unexpected_total[0], 1);
     check_int("events: length errors counted", length_total[0], 1);
+
+    $display("events: a flit with more than 255 overflows reports a saturated count");
+    do_flush();
+    cfg.tag_en = 1'b0;
+    cfg.credit_pool[0][0] = 16'd4;
+    push_beat(1, 100, '{update_hdr(0, 4)});
+    for (int beat_index = 0; beat_index < 70; beat_index++) begin
+      push_writes_end(0, 110 + beat_index, 4, 9, 64'h5000, beat_index == 69);
+    end
+    drain(200);
+    check_int("events saturated: overflows counted", overflow_total[0], 278);
+    check_event_at(0, EV_CREDIT_OVERFLOW, 0, 9, 255, 64'h5000);
+    check_int("events saturated: count", events.size(), 1);
+    cfg.tag_en = 1'b1;
   endtask
 
   //------------------------------------------------------------------------------------------
@@ -533,6 +612,8 @@ module blm_proto_check_tb;
   //------------------------------------------------------------------------------------------
 
   task automatic test_reset();
+    longint flush_cycle;
+    longint clear_cycle;
     $display("reset: groups taken but not applied are dropped, and counts restart without a base");
     cfg.credit_pool[0][0] = 16'd10;
     idle_bound = '{0, 0};
@@ -557,7 +638,8 @@ module blm_proto_check_tb;
     check_int("reset: overflows", overflow_total[0], 1);
     check_int("reset: unverifiable", unverifiable_total[0], 0);
 
-    $display("flush: groups waiting are dropped, and a write before the first update is unverifiable");
+    $display(
+        "flush: groups waiting are dropped, and a write before the first update is unverifiable");
     clear_records();
     idle_bound = '{0, 0};
     push_writes(0, 100, 8, 4, 0);
@@ -568,6 +650,7 @@ module blm_proto_check_tb;
     items[1].delete();
     @(negedge clk);
     flush = 1'b0;
+    wait_clear();
     idle_bound = '{5000, 5000};
     push_writes(0, 200, 1, 5, 0);
     push_beat(1, 201, '{update_hdr(0, 10)});
@@ -576,17 +659,76 @@ module blm_proto_check_tb;
     check_int("flush: headers applied", applied.size(), 7);
     check_int("flush: overflows", overflow_total[0], 0);
     check_int("flush: unverifiable", unverifiable_total[0], 6);
+
+    $display("flush: headers waiting for a bank make their tag checks before the clear");
+    do_flush();
+    cfg.credit_en = 1'b0;
+    idle_bound = '{0, 0};
+    dut.g_dir[0].u_tags.reserve_pattern = 4'b0010;
+    push_beat(0, 300, '{read_hdr(0, 8'h01, 61), read_hdr(0, 8'h05, 62), write_hdr(0, 63)}, 1'b0,
+              7);
+    push_beat(1, 301, '{cpl_hdr(3, 8'h01, 66), cpl_hdr(0, 8'h0D, 67)}, 1'b0, 8);
+    push_beat(0, 303, '{read_hdr(0, 8'h11, 68)}, 1'b1, 7);
+    idle_bound = '{400, 400};
+    drain(10);
+    check_order("flush waiting, applied", '{0, 0, 0, 1, 1}, '{61, 62, 63, 66, 67});
+    check_int("flush waiting: table accesses before the flush", accessed.size(), 0);
+    check_int("flush waiting: headers in the waiting entry", $countones(dut.waiting_q.lane_valid),
+              2);
+    check_int("flush waiting: direction 1 head applied", int'(dut.g_take[1].u_take.head.credited),
+              1);
+    @(negedge clk);
+    flush = 1'b1;
+    flush_cycle = cycle;
+    items[0].delete();
+    items[1].delete();
+    @(negedge clk);
+    flush = 1'b0;
+    idle_bound = '{5000, 5000};
+    push_beat(0, 10, '{write_hdr(0, 69)}, 1'b1, 9);
+    while (!dut.clear_q) @(negedge clk);
+    clear_cycle = cycle;
+    $display("  clear %0d cycles after the flush", clear_cycle - flush_cycle);
+    if (clear_cycle - flush_cycle > SettleCycles) begin
+      $error("flush waiting: clear later than %0d cycles after the flush", SettleCycles);
+      errors++;
+    end
+    drain(10);
+    dut.g_dir[0].u_tags.reserve_pattern = 4'b0000;
+    check_order("flush waiting, a beat shown after the flush waits for the clear",
+                '{0, 0, 0, 1, 1, 0}, '{61, 62, 63, 66, 67, 69});
+    if (applied.size() == 6) check_int("flush waiting: beat applied after the clear",
+                                       applied[5].cycle > clear_cycle, 1);
+    check_int("flush waiting: table accesses", accessed.size(), 4);
+    check_int("flush waiting: read after the flush", access_cycle(61) > flush_cycle, 1);
+    check_int("flush waiting: completions after their read", access_cycle(66) > access_cycle(61)
+              && access_cycle(67) > access_cycle(62), 1);
+    check_int("flush waiting: dropped group never accessed", access_cycle(68), -1);
+    check_int("flush waiting: clear after the last access", clear_cycle > access_cycle(67), 1);
+    check_int("flush waiting: tag reuse", reuse_total[0], 0);
+    check_int("flush waiting: length errors", length_total[1], 1);
+    check_int("flush waiting: unexpected completions", unexpected_total[1], 1);
+    check_int("flush waiting: outstanding reads after the clear",
+              $countones(dut.g_dir[0].u_tags.outstanding), 0);
+    check_int("flush waiting: waiting entry after the clear", int'(dut.waiting_q.valid), 0);
+    check_int("flush waiting: groups left after the clear", int'(dut.g_take[0].u_take.count_q) +
+              int'(dut.g_take[1].u_take.count_q), 0);
+    cfg.credit_en = 1'b1;
   endtask
 
   //------------------------------------------------------------------------------------------
   // Random traffic against a reference of the common order
   //------------------------------------------------------------------------------------------
 
+  // One group of the common order: up to four headers of a beat from slot first, or a gap
   typedef struct {
-    int           dir;
-    int           ot;
-    int           index;
-    item_s        item;
+    int    dir;
+    int    ot;
+    int    index;
+    int    first;
+    int    count;
+    bit    last;
+    item_s item;
   } ordered_s;
 
   typedef struct {
@@ -596,20 +738,25 @@ module blm_proto_check_tb;
   } expected_event_s;
 
   // Reference state of the credit rules and a plain table
-  typedef enum int {REF_NONE, REF_EXACT, REF_LOWER} ref_base_e;
-  ref_base_e   ref_base[NumDir][3];
-  int          ref_count[NumDir][3];
-  bit          ref_consumed[NumDir][3];
-  bit          ref_known[NumDir][3];
-  int          ref_limit[NumDir][3];
-  bit          ref_outstanding[NumDir][256];
-  logic [31:0] ref_read[NumDir][256];
+  typedef enum int {
+    REF_NONE,
+    REF_EXACT,
+    REF_LOWER
+  } ref_base_e;
+  ref_base_e        ref_base       [NumDir][  3];
+  int               ref_count      [NumDir][  3];
+  bit               ref_consumed   [NumDir][  3];
+  bit               ref_known      [NumDir][  3];
+  int               ref_limit      [NumDir][  3];
+  bit               ref_outstanding[NumDir][256];
+  logic      [31:0] ref_read       [NumDir][256];
 
   function automatic logic [31:0] random_hdr();
     int pick;
     pick = $urandom_range(0, 9);
     if (pick < 4) return write_hdr($urandom_range(0, 3), $urandom_range(0, 65535));
-    if (pick < 6) return read_hdr($urandom_range(0, 3), $urandom_range(0, 31), $urandom_range(0, 3));
+    if (pick < 6)
+      return read_hdr($urandom_range(0, 3), $urandom_range(0, 31), $urandom_range(0, 3));
     if (pick < 8) return cpl_hdr($urandom_range(0, 3), $urandom_range(0, 31), $urandom_range(0, 3));
     return update_hdr($urandom_range(0, 3), $urandom_range(0, 600));
   endfunction
@@ -633,6 +780,10 @@ module blm_proto_check_tb;
     int seen[NumDir];
     int beats;
     int pools[3][NumDir];
+    int credit_fail[NumDir];
+    int reuse[NumDir];
+    int unexpected[NumDir];
+    int length[NumDir];
 
     beats = 300;
     $display("random: %0d beats per direction with gaps, bank reserves and bound waits", beats);
@@ -651,9 +802,9 @@ module blm_proto_check_tb;
         item_s item;
         item = '{default: '0};
         ot += $urandom_range(0, 5);
-        item.ot = ot;
+        item.ot  = ot;
         item.seq = index;
-        item.ts = 1000 + index;
+        item.ts  = 1000 + index;
         if ($urandom_range(0, 39) == 0) begin
           item.gap = 1'b1;
         end else begin
@@ -665,14 +816,32 @@ module blm_proto_check_tb;
       end
     end
 
-    // Work out the common order and the expected outcome
+    // Split each beat into groups of four headers, each group at ot - 3 + j (j at most 3) raised to
+    // the group before it, and sort the groups of both directions into the common order
     for (int dir = 0; dir < NumDir; dir++) begin
+      int last_ot;
+      int position;
+      last_ot  = 0;
+      position = 0;
       for (int index = 0; index < beats; index++) begin
-        order.push_back('{dir: dir, ot: generated[dir][index].ot, index: index,
-                          item: generated[dir][index]});
+        item_s item;
+        int groups;
+        item   = generated[dir][index];
+        groups = item.gap ? 1 : (item.count == 0 ? 1 : (item.count + 3) / 4);
+        for (int group = 0; group < groups; group++) begin
+          int group_ot;
+          group_ot = item.ot - 3 + ((group < 3) ? group : 3);
+          if (group_ot < last_ot) group_ot = last_ot;
+          last_ot = group_ot;
+          order.push_back(
+              '{dir: dir, ot: group_ot, index: position, first: 2 + 4 * group,
+              count: item.gap ? 0 : ((item.count - 4 * group > 4) ? 4 : item.count - 4 * group),
+              last: group == groups - 1, item: item});
+          position++;
+        end
       end
     end
-    order.sort() with (item.ot * 4096 + item.dir * 1024 + item.index);
+    order.sort() with (item.ot * 65536 + item.dir * 16384 + item.index);
     for (int dir = 0; dir < NumDir; dir++) begin
       for (int k = 0; k < 3; k++) begin
         ref_base[dir][k] = REF_NONE;
@@ -688,23 +857,23 @@ module blm_proto_check_tb;
       expected_unexpected[dir] = 0;
       expected_length[dir] = 0;
     end
+    credit_fail = '{0, 0};
+    reuse = '{0, 0};
+    unexpected = '{0, 0};
+    length = '{0, 0};
     foreach (order[position]) begin
       int dir;
       item_s item;
-      int credit_fail;
-      int reuse;
-      int unexpected;
-      int length;
-      dir = order[position].dir;
+      dir  = order[position].dir;
       item = order[position].item;
-      credit_fail = 0;
-      reuse = 0;
-      unexpected = 0;
-      length = 0;
-      for (int slot = 2; slot < 2 + item.count; slot++) begin
+      for (
+          int slot = order[position].first;
+          slot < order[position].first + order[position].count;
+          slot++
+      ) begin
         logic [31:0] hdr;
         int ttype;
-        hdr = item.hdr[slot];
+        hdr   = item.hdr[slot];
         ttype = hdr[31:30];
         if (ttype == 3) begin
           int k;
@@ -712,10 +881,10 @@ module blm_proto_check_tb;
           if (k < 3) begin
             if (ref_base[1-dir][k] == REF_NONE) begin
               if (hdr[15:0] == pools[k][1-dir] && !ref_consumed[1-dir][k]) begin
-                ref_base[1-dir][k] = REF_EXACT;
+                ref_base[1-dir][k]  = REF_EXACT;
                 ref_count[1-dir][k] = 0;
               end else begin
-                ref_base[1-dir][k] = REF_LOWER;
+                ref_base[1-dir][k]  = REF_LOWER;
                 ref_count[1-dir][k] = (hdr[15:0] - pools[k][1-dir]) & 16'hFFFF;
               end
             end
@@ -730,7 +899,7 @@ module blm_proto_check_tb;
           k = ttype;
           amount = (ttype == 1) ? 1 : hdr[29:24] + 2;
           if (ref_base[dir][k] == REF_NONE && ref_known[dir][k]) begin
-            ref_base[dir][k] = REF_LOWER;
+            ref_base[dir][k]  = REF_LOWER;
             ref_count[dir][k] = (ref_limit[dir][k] - pools[k][dir]) & 16'hFFFF;
           end
           if (ref_base[dir][k] == REF_NONE) begin
@@ -739,22 +908,25 @@ module blm_proto_check_tb;
           end else begin
             ref_count[dir][k] = (ref_count[dir][k] + amount) & 16'hFFFF;
             if (!ref_known[dir][k]) expected_unverifiable[dir]++;
-            else if (ref_exceeds(ref_count[dir][k], ref_limit[dir][k])) credit_fail++;
+            else if (ref_exceeds(ref_count[dir][k], ref_limit[dir][k])) credit_fail[dir]++;
             else if (ref_base[dir][k] == REF_LOWER) expected_unverifiable[dir]++;
           end
           tag = hdr[23:16];
           if (ttype == 1) begin
-            if (ref_outstanding[dir][tag]) reuse++;
+            if (ref_outstanding[dir][tag]) reuse[dir]++;
             ref_outstanding[dir][tag] = 1;
             ref_read[dir][tag] = hdr;
           end else if (ttype == 2) begin
             table_dir = 1 - dir;
             if (!ref_outstanding[table_dir][tag]) begin
-              unexpected++;
+              unexpected[dir]++;
             end else begin
-              if (ref_read[table_dir][tag][29:24] != hdr[29:24] ||
-                  fold_requester(ref_read[table_dir][tag][15:0]) != fold_requester(hdr[15:0])) begin
-                length++;
+              if (ref_read[table_dir][tag][29:24] != hdr[29:24] || fold_requester(
+                      ref_read[table_dir][tag][15:0]
+                  ) != fold_requester(
+                      hdr[15:0]
+                  )) begin
+                length[dir]++;
               end
               ref_outstanding[table_dir][tag] = 0;
             end
@@ -768,14 +940,21 @@ module blm_proto_check_tb;
           ref_known[1-dir][k] = 0;
         end
       end
-      expected_overflow[dir] += credit_fail;
-      expected_reuse[dir] += reuse;
-      expected_unexpected[dir] += unexpected;
-      expected_length[dir] += length;
-      if (credit_fail != 0) expected[dir].push_back('{EV_CREDIT_OVERFLOW, item.seq, credit_fail});
-      if (reuse != 0) expected[dir].push_back('{EV_TAG_REUSE, item.seq, reuse});
-      if (unexpected != 0) expected[dir].push_back('{EV_UNEXPECTED_COMPLETION, item.seq, unexpected});
-      if (length != 0) expected[dir].push_back('{EV_LENGTH_ERROR, item.seq, length});
+      if (!order[position].last) continue;
+      expected_overflow[dir] += credit_fail[dir];
+      expected_reuse[dir] += reuse[dir];
+      expected_unexpected[dir] += unexpected[dir];
+      expected_length[dir] += length[dir];
+      if (credit_fail[dir] != 0)
+        expected[dir].push_back('{EV_CREDIT_OVERFLOW, item.seq, credit_fail[dir]});
+      if (reuse[dir] != 0) expected[dir].push_back('{EV_TAG_REUSE, item.seq, reuse[dir]});
+      if (unexpected[dir] != 0)
+        expected[dir].push_back('{EV_UNEXPECTED_COMPLETION, item.seq, unexpected[dir]});
+      if (length[dir] != 0) expected[dir].push_back('{EV_LENGTH_ERROR, item.seq, length[dir]});
+      credit_fail[dir] = 0;
+      reuse[dir] = 0;
+      unexpected[dir] = 0;
+      length[dir] = 0;
     end
 
     // Release the streams a few beats at a time; each bound is the next order time still to come
@@ -822,10 +1001,11 @@ module blm_proto_check_tb;
       end else if (events[index].code != expected[dir][seen[dir]].code ||
                    int'(events[index].seq) != expected[dir][seen[dir]].seq ||
                    int'(events[index].count) != expected[dir][seen[dir]].count) begin
-        $error("random: event %0d of dir %0d expected %s seq %0d count %0d, seen %s seq %0d count %0d",
-               seen[dir], dir, expected[dir][seen[dir]].code.name(), expected[dir][seen[dir]].seq,
-               expected[dir][seen[dir]].count, events[index].code.name(), events[index].seq,
-               events[index].count);
+        $error(
+            "random: event %0d of dir %0d expected %s seq %0d count %0d, seen %s seq %0d count %0d",
+            seen[dir], dir, expected[dir][seen[dir]].code.name(), expected[dir][seen[dir]].seq,
+            expected[dir][seen[dir]].count, events[index].code.name(), events[index].seq,
+            events[index].count);
         errors++;
       end
       seen[dir]++;
@@ -877,7 +1057,7 @@ module blm_proto_check_tb;
     do_flush();
     idle_bound = '{0, 0};
     for (int index = 0; index < beats; index++) begin
-      logic [31:0] reads[$];
+      logic [31:0] reads  [$];
       logic [31:0] answers[$];
       reads.delete();
       answers.delete();
@@ -894,11 +1074,8 @@ module blm_proto_check_tb;
     end
     idle_bound = '{2 * beats + 100, 2 * beats + 100};
     drain(4 * beats);
-    table_accesses = 0;
-    foreach (applied[index]) begin
-      if (applied[index].hdr[31:30] inside {2'd1, 2'd2}) table_accesses++;
-    end
-    cycles = applied[$].cycle - applied[0].cycle + 1;
+    table_accesses = accessed.size();
+    cycles = accessed[$].cycle - accessed[0].cycle + 1;
     $display("  %0d table accesses in %0d cycles, %0.1f a flit time in table 0", table_accesses,
              cycles, per_flit_time(table_accesses, cycles));
     check_int("rate: headers applied", applied.size(), 16 * beats);
@@ -921,7 +1098,7 @@ module blm_proto_check_tb;
     cfg.tag_en = 1'b1;
     cfg.cpl_tick = 24'h001000;
     for (int k = 0; k < CreditClasses; k++) cfg.credit_pool[k] = '{16'h7FFF, 16'h7FFF};
-    beat = '0;
+    beat  = '0;
     bound = '0;
     evict = '0;
     rst_n = 1'b0;
