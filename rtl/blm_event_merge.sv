@@ -122,6 +122,12 @@ module blm_event_merge
     assign merged_count = count_sum[CountW] ? CountMax : count_sum[CountW-1:0];
     assign row_count = coalesce[s] ? merged_count : incoming.count;
 
+    // Sources without merge logic always send a count of 1, so their rows keep no count
+    if (!SourceMerge[s]) begin : g_unused_count
+      logic unused_count;
+      assign unused_count = ^{row_count, count_write};
+    end
+
     // Move the pointers and the fill level
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -162,10 +168,8 @@ module blm_event_merge
 
     // Store rows through gated clocks, with a separate gate for the count of the newest row
     for (genvar i = 0; i < Depth; i++) begin : g_row
-      logic                row_clk;
-      logic                count_clk;
-      entry_t              entry_q;
-      logic   [CountW-1:0] entry_count_q;
+      logic   row_clk;
+      entry_t entry_q;
 
       assign row_write[i]   = push[s] && (write_ptr_q == PtrW'(i));
       assign count_write[i] = row_write[i] || (coalesce[s] && (tail_ptr == PtrW'(i)));
@@ -177,23 +181,31 @@ module blm_event_merge
           .gclk   (row_clk)
       );
 
-      blm_clock_gate u_count_gate (
-          .clk    (clk),
-          .en     (count_write[i]),
-          .test_en(1'b0),
-          .gclk   (count_clk)
-      );
-
       always_ff @(posedge row_clk) begin
         entry_q <= '{key: incoming_key, ts: incoming.ts[StoredTsW-1:0]};
       end
 
-      always_ff @(posedge count_clk) begin
-        entry_count_q <= row_count;
-      end
+      assign row_q[i] = entry_q;
 
-      assign row_q[i]   = entry_q;
-      assign count_q[i] = entry_count_q;
+      if (SourceMerge[s]) begin : g_count
+        logic              count_clk;
+        logic [CountW-1:0] entry_count_q;
+
+        blm_clock_gate u_count_gate (
+            .clk    (clk),
+            .en     (count_write[i]),
+            .test_en(1'b0),
+            .gclk   (count_clk)
+        );
+
+        always_ff @(posedge count_clk) begin
+          entry_count_q <= row_count;
+        end
+
+        assign count_q[i] = entry_count_q;
+      end else begin : g_count_one
+        assign count_q[i] = CountW'(1);
+      end
     end
 
     assign fill[s] = FillW'(fill_q);

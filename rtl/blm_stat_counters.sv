@@ -24,12 +24,8 @@ module blm_stat_counters
     output logic                       stat_regs_hit
 );
 
-  // Counter widths, each the smallest that cannot saturate within half a second at the worst rate
-  // of its ring: one a cycle, one a flit (eight cycles) or several a cycle
+  // Widths of the widest counter, of a read word and of a unit's largest step
   localparam int unsigned WideW = 48;
-  localparam int unsigned CycleW = 28;
-  localparam int unsigned FlitW = 25;
-  localparam int unsigned MultiW = 32;
   localparam int unsigned WordW = 32;
   localparam int unsigned StepW = 6;
 
@@ -76,56 +72,63 @@ module blm_stat_counters
   localparam int unsigned CntCheckTimeout = 38;
   localparam int unsigned CntCheckUnverifiable = 39;
 
-  // Each counter lives in the ring of its width: 48-bit flit totals, counters that move at most
-  // once a cycle, counters that move at most once a flit, and counters that step by more than one
-  typedef enum logic [1:0] {
-    RING_WIDE  = 2'd0,
-    RING_CYCLE = 2'd1,
-    RING_FLIT  = 2'd2,
-    RING_MULTI = 2'd3
+  // Each counter lives in the ring of its width and step: 48-bit flit totals, 32-bit traffic
+  // counters that step by more than one, 25-bit counters of at most one a flit, and 16-bit
+  // fault and violation counters of single and multiple steps
+  localparam int unsigned Rings = 5;
+
+  typedef enum logic [2:0] {
+    RING_WIDE        = 3'd0,
+    RING_TRAFFIC     = 3'd1,
+    RING_FLIT        = 3'd2,
+    RING_FAULT       = 3'd3,
+    RING_FAULT_MULTI = 3'd4
   } ring_e;
+
+  localparam int unsigned RingWidth[Rings] = '{48, 32, 25, 16, 16};
+  localparam int unsigned RingStepW[Rings] = '{1, 6, 1, 1, 5};
 
   localparam ring_e CounterRing[DirCounters] = '{
       RING_WIDE,
-      RING_CYCLE,
-      RING_CYCLE,
-      RING_CYCLE,
-      RING_CYCLE,
+      RING_TRAFFIC,
+      RING_FAULT,
+      RING_FAULT,
+      RING_FAULT,
       RING_WIDE,
       RING_FLIT,
-      RING_FLIT,
-      RING_FLIT,
-      RING_FLIT,
-      RING_MULTI,
+      RING_FAULT,
+      RING_FAULT,
+      RING_FAULT,
+      RING_TRAFFIC,
       RING_WIDE,
       RING_WIDE,
       RING_FLIT,
+      RING_FAULT,
       RING_FLIT,
       RING_FLIT,
       RING_FLIT,
-      RING_FLIT,
-      RING_FLIT,
+      RING_FAULT,
       RING_WIDE,
       RING_FLIT,
-      RING_CYCLE,
-      RING_CYCLE,
+      RING_FAULT,
+      RING_FAULT,
+      RING_FAULT,
       RING_FLIT,
       RING_FLIT,
       RING_FLIT,
-      RING_FLIT,
-      RING_FLIT,
-      RING_FLIT,
-      RING_FLIT,
-      RING_FLIT,
-      RING_MULTI,
-      RING_FLIT,
-      RING_MULTI,
-      RING_MULTI,
-      RING_MULTI,
-      RING_MULTI,
-      RING_MULTI,
-      RING_CYCLE,
-      RING_MULTI
+      RING_FAULT,
+      RING_FAULT,
+      RING_FAULT,
+      RING_FAULT,
+      RING_TRAFFIC,
+      RING_FAULT,
+      RING_TRAFFIC,
+      RING_FAULT_MULTI,
+      RING_FAULT_MULTI,
+      RING_FAULT_MULTI,
+      RING_FAULT_MULTI,
+      RING_FAULT,
+      RING_FAULT_MULTI
   };
 
   // Word offset of each counter in its direction block. A wide counter also takes the next word.
@@ -181,19 +184,24 @@ module blm_stat_counters
     return rank;
   endfunction
 
-  localparam int unsigned WidePerDir = ring_rank(RING_WIDE, DirCounters);
-  localparam int unsigned CyclePerDir = ring_rank(RING_CYCLE, DirCounters);
-  localparam int unsigned FlitPerDir = ring_rank(RING_FLIT, DirCounters);
-  localparam int unsigned MultiPerDir = ring_rank(RING_MULTI, DirCounters);
-  localparam int unsigned WideCounters = NumDir * WidePerDir;
-  localparam int unsigned CycleCounters = NumDir * CyclePerDir;
-  localparam int unsigned FlitCounters = NumDir * FlitPerDir;
-  localparam int unsigned MultiCounters = NumDir * MultiPerDir + 1;
-  localparam int unsigned LostIndex = MultiCounters - 1;
-  localparam int unsigned LargerRing = (FlitCounters > MultiCounters) ? FlitCounters : MultiCounters;
-  localparam int unsigned IndexW = $clog2(
-      (LargerRing > CycleCounters) ? LargerRing : CycleCounters
-  );
+  // Size each ring, the fault ring of multiple steps also taking EVENT_LOST
+  function automatic int unsigned ring_counters(input int unsigned r);
+    return NumDir * ring_rank(ring_e'(r), DirCounters) + ((r == int'(RING_FAULT_MULTI)) ? 1 : 0);
+  endfunction
+
+  localparam int unsigned LostRing = int'(RING_FAULT_MULTI);
+  localparam int unsigned LostIndex = ring_counters(LostRing) - 1;
+
+  // Size the read index for the largest ring
+  function automatic int unsigned largest_ring();
+    int unsigned largest = 0;
+    for (int unsigned r = 0; r < Rings; r++) begin
+      if (ring_counters(r) > largest) largest = ring_counters(r);
+    end
+    return largest;
+  endfunction
+
+  localparam int unsigned IndexW = $clog2(largest_ring());
 
   // Blocks of 0x100 bytes, selected by paddr[11:8]
   localparam logic [3:0] DirBlockFirst = 4'h4;
@@ -202,32 +210,23 @@ module blm_stat_counters
   localparam logic [5:0] WordSnapshotTimeHi = 6'h01;
   localparam logic [5:0] WordEventLost = 6'h02;
 
-  logic  [       NumDir-1:0][DirCounters-1:0][StepW-1:0] step;
-  logic  [ WideCounters-1:0]                             wide_step;
-  logic  [CycleCounters-1:0]                             cycle_step;
-  logic  [ FlitCounters-1:0]                             flit_step;
-  logic  [MultiCounters-1:0][      StepW-1:0]            multi_step;
-  logic  [       IndexW-1:0]                             read_index;
-  ring_e                                                 read_ring;
-  logic                                                  read_upper;
-  logic                                                  read_time;
-  logic                                                  read_wide_q;
-  logic                                                  read_cycle_q;
-  logic                                                  read_flit_q;
-  logic                                                  read_multi_q;
-  logic                                                  read_upper_q;
-  logic                                                  read_time_q;
-  logic                                                  read_hit_q;
-  logic  [        WordW-1:0]                             wide_word;
-  logic  [        WordW-1:0]                             time_word;
-  logic  [        WideW-1:0]                             wide_value;
-  logic  [       CycleW-1:0]                             cycle_value;
-  logic  [        FlitW-1:0]                             flit_value;
-  logic  [       MultiW-1:0]                             multi_value;
-  logic                                                  shadow_clk;
-  ts_t                                                   snapshot_time_n_q;
-  logic  [              3:0]                             block;
-  logic  [              5:0]                             offset;
+  logic  [NumDir-1:0][DirCounters-1:0][StepW-1:0] step;
+  logic  [ Rings-1:0][      WideW-1:0]            ring_value;
+  logic  [ Rings-1:0]                             read_ring_q;
+  logic  [IndexW-1:0]                             read_index;
+  ring_e                                          read_ring;
+  logic                                           read_upper;
+  logic                                           read_time;
+  logic                                           read_upper_q;
+  logic                                           read_time_q;
+  logic                                           read_hit_q;
+  logic  [ WideW-1:0]                             selected_value;
+  logic  [ WordW-1:0]                             counter_word;
+  logic  [ WordW-1:0]                             time_word;
+  logic                                           shadow_clk;
+  ts_t                                            snapshot_time_n_q;
+  logic  [       3:0]                             block;
+  logic  [       5:0]                             offset;
 
   // Route each stat field to its counter
   for (genvar d = 0; d < NumDir; d++) begin : g_dir
@@ -272,82 +271,47 @@ module blm_stat_counters
     assign step[d][CntCheckLengthError] = StepW'(check_regs_stat[d].length_error);
     assign step[d][CntCheckTimeout] = StepW'(check_regs_stat[d].timeout);
     assign step[d][CntCheckUnverifiable] = StepW'(check_regs_stat[d].unverifiable);
-
-    // Place the counter in its ring, direction 0 first
-    for (genvar c = 0; c < DirCounters; c++) begin : g_counter
-      if (CounterRing[c] == RING_WIDE) begin : g_wide
-        assign wide_step[d*WidePerDir+ring_rank(RING_WIDE, c)] = step[d][c][0];
-      end else if (CounterRing[c] == RING_CYCLE) begin : g_cycle
-        assign cycle_step[d*CyclePerDir+ring_rank(RING_CYCLE, c)] = step[d][c][0];
-      end else if (CounterRing[c] == RING_FLIT) begin : g_flit
-        assign flit_step[d*FlitPerDir+ring_rank(RING_FLIT, c)] = step[d][c][0];
-      end else begin : g_multi
-        assign multi_step[d*MultiPerDir+ring_rank(RING_MULTI, c)] = step[d][c];
-      end
-    end
   end
 
-  assign multi_step[LostIndex] = StepW'(regs_stat_lost);
+  // Place each counter in its ring, direction 0 first
+  for (genvar r = 0; r < Rings; r++) begin : g_ring
+    localparam int unsigned Counters = ring_counters(r);
+    localparam int unsigned PerDir = ring_rank(ring_e'(r), DirCounters);
+    localparam int unsigned RingW = RingWidth[r];
+    localparam int unsigned RingStep = RingStepW[r];
 
-  blm_regs_ring #(
-      .Counters(WideCounters),
-      .Width   (WideW),
-      .StepW   (1)
-  ) u_wide_ring (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .stat_ring_step    (wide_step),
-      .stat_ring_clear   (regs_stat_clear),
-      .stat_ring_snapshot(regs_stat_snapshot),
-      .stat_ring_sample  (regs_stat_sample),
-      .stat_ring_index   (read_index[$clog2(WideCounters)-1:0]),
-      .ring_stat_value   (wide_value)
-  );
+    logic [Counters-1:0][RingStep-1:0] ring_step;
+    logic [   RingW-1:0]               value;
 
-  blm_regs_ring #(
-      .Counters(CycleCounters),
-      .Width   (CycleW),
-      .StepW   (1)
-  ) u_cycle_ring (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .stat_ring_step    (cycle_step),
-      .stat_ring_clear   (regs_stat_clear),
-      .stat_ring_snapshot(regs_stat_snapshot),
-      .stat_ring_sample  (regs_stat_sample),
-      .stat_ring_index   (read_index[$clog2(CycleCounters)-1:0]),
-      .ring_stat_value   (cycle_value)
-  );
+    for (genvar d = 0; d < NumDir; d++) begin : g_dir
+      for (genvar c = 0; c < DirCounters; c++) begin : g_counter
+        if (CounterRing[c] == ring_e'(r)) begin : g_member
+          assign ring_step[d*PerDir+ring_rank(ring_e'(r), c)] = step[d][c][RingStep-1:0];
+        end
+      end
+    end
 
-  blm_regs_ring #(
-      .Counters(FlitCounters),
-      .Width   (FlitW),
-      .StepW   (1)
-  ) u_flit_ring (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .stat_ring_step    (flit_step),
-      .stat_ring_clear   (regs_stat_clear),
-      .stat_ring_snapshot(regs_stat_snapshot),
-      .stat_ring_sample  (regs_stat_sample),
-      .stat_ring_index   (read_index),
-      .ring_stat_value   (flit_value)
-  );
+    if (r == LostRing) begin : g_lost
+      assign ring_step[LostIndex] = RingStep'(regs_stat_lost);
+    end
 
-  blm_regs_ring #(
-      .Counters(MultiCounters),
-      .Width   (MultiW),
-      .StepW   (StepW)
-  ) u_multi_ring (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .stat_ring_step    (multi_step),
-      .stat_ring_clear   (regs_stat_clear),
-      .stat_ring_snapshot(regs_stat_snapshot),
-      .stat_ring_sample  (regs_stat_sample),
-      .stat_ring_index   (read_index[$clog2(MultiCounters)-1:0]),
-      .ring_stat_value   (multi_value)
-  );
+    blm_regs_ring #(
+        .Counters(Counters),
+        .Width   (RingW),
+        .StepW   (RingStep)
+    ) u_ring (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .stat_ring_step    (ring_step),
+        .stat_ring_clear   (regs_stat_clear),
+        .stat_ring_snapshot(regs_stat_snapshot),
+        .stat_ring_sample  (regs_stat_sample),
+        .stat_ring_index   (read_index[$clog2(Counters)-1:0]),
+        .ring_stat_value   (value)
+    );
+
+    assign ring_value[r] = WideW'(value);
+  end
 
   // Record the time of the snapshot, held inverted like the ring shadows
   blm_clock_gate u_shadow_gate (
@@ -383,12 +347,8 @@ module blm_stat_counters
           stat_regs_hit = 1'b1;
           read_ring = CounterRing[c];
           read_upper = offset != CounterWord[c];
-          case (CounterRing[c])
-            RING_WIDE: read_index = IndexW'(d * WidePerDir + ring_rank(RING_WIDE, c));
-            RING_CYCLE: read_index = IndexW'(d * CyclePerDir + ring_rank(RING_CYCLE, c));
-            RING_FLIT: read_index = IndexW'(d * FlitPerDir + ring_rank(RING_FLIT, c));
-            default: read_index = IndexW'(d * MultiPerDir + ring_rank(RING_MULTI, c));
-          endcase
+          read_index =
+              IndexW'(d * ring_rank(CounterRing[c], DirCounters) + ring_rank(CounterRing[c], c));
         end
       end
     end
@@ -406,7 +366,7 @@ module blm_stat_counters
         end
         WordEventLost: begin
           stat_regs_hit = 1'b1;
-          read_ring = RING_MULTI;
+          read_ring = ring_e'(LostRing);
           read_index = IndexW'(LostIndex);
         end
         default: ;
@@ -417,18 +377,14 @@ module blm_stat_counters
   // Keep the decoded read for the access phase, in which the rings give the value
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_wide_q  <= 1'b0;
-      read_cycle_q <= 1'b0;
-      read_flit_q  <= 1'b0;
-      read_multi_q <= 1'b0;
+      read_ring_q  <= '0;
       read_upper_q <= 1'b0;
       read_time_q  <= 1'b0;
       read_hit_q   <= 1'b0;
     end else if (regs_stat_sample) begin
-      read_wide_q  <= stat_regs_hit && !read_time && (read_ring == RING_WIDE);
-      read_cycle_q <= stat_regs_hit && !read_time && (read_ring == RING_CYCLE);
-      read_flit_q  <= stat_regs_hit && !read_time && (read_ring == RING_FLIT);
-      read_multi_q <= stat_regs_hit && !read_time && (read_ring == RING_MULTI);
+      for (int unsigned r = 0; r < Rings; r++) begin
+        read_ring_q[r] <= stat_regs_hit && !read_time && (read_ring == ring_e'(r));
+      end
       read_upper_q <= read_upper;
       read_time_q  <= read_time;
       read_hit_q   <= stat_regs_hit;
@@ -436,11 +392,17 @@ module blm_stat_counters
   end
 
   // Combine the one selected source, every other one reading 0
-  assign wide_word = read_upper_q ? WordW'(wide_value[WideW-1:WordW]) : wide_value[WordW-1:0];
+  always_comb begin
+    selected_value = '0;
+    for (int unsigned r = 0; r < Rings; r++) begin
+      selected_value = selected_value | ({WideW{read_ring_q[r]}} & ring_value[r]);
+    end
+  end
+
+  assign counter_word = read_upper_q ? WordW'(selected_value[WideW-1:WordW])
+      : selected_value[WordW-1:0];
   assign time_word = read_upper_q ? ~snapshot_time_n_q[TsW-1:WordW] : ~snapshot_time_n_q[WordW-1:0];
 
-  assign stat_regs_rdata = ({WordW{read_wide_q}} & wide_word)
-      | ({WordW{read_cycle_q}} & WordW'(cycle_value)) | ({WordW{read_flit_q}} & WordW'(flit_value))
-      | ({WordW{read_multi_q}} & multi_value) | ({WordW{read_time_q}} & time_word);
+  assign stat_regs_rdata = counter_word | ({WordW{read_time_q}} & time_word);
 
 endmodule

@@ -77,6 +77,18 @@ module blm_event_merge_assert
     assert property (unit_merge_event[s].valid |-> (unit_merge_event[s].count != '0))
     else $error("blm_event_merge: source %0d sent an event with count 0", s);
 
+    // Check that a source without merge logic sends single events, since its rows keep no count
+    if (!SourceMerge[s]) begin : g_single
+      a_source_single :
+      assert property (unit_merge_event[s].valid |-> (unit_merge_event[s].count == 8'd1))
+      else
+        $error(
+            "blm_event_merge: source %0d has no merge logic but sent count %0d",
+            s,
+            unit_merge_event[s].count
+        );
+    end
+
     // Keep every timestamp in the past and far inside the range of the stored low half
     a_source_ts :
     assert property (unit_merge_event[s].valid |-> (unit_merge_event[s].ts <= now)

@@ -167,9 +167,9 @@ module blm_regs_ring_assert #(
       rst_n
   ) && $past(
       stat_ring_sample
-  ) && $past(
+  ) && {1'b0, $past(
       stat_ring_index
-  ) < IndexW'(Counters) && !$past(
+  )} < (IndexW + 1)'(Counters) && !$past(
       stat_ring_snapshot
   ) |-> ring_stat_value == $past(
       selected_shadow

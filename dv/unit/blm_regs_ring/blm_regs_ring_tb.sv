@@ -52,6 +52,19 @@ module blm_regs_ring_tb;
       .errors()
   );
 
+  // Use a ring of a power of two, whose index has no spare value past the last counter
+  blm_regs_ring_check #(
+      .Counters(8),
+      .Width   (11),
+      .StepW   (3),
+      .Name    ("power of two")
+  ) u_power_check (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .cycle (cycle),
+      .errors()
+  );
+
   initial begin
     rst_n = 1'b0;
     cycle = 0;
@@ -60,16 +73,18 @@ module blm_regs_ring_tb;
     for (cycle = 1; cycle <= Cycles; cycle++) begin
       @(posedge clk);
       if (cycle % ReportEvery == 0) begin
-        $display("regs_ring: cycle %0d, errors %0d %0d %0d", cycle, u_multi_check.errors,
-                 u_single_check.errors, u_wide_step_check.errors);
+        $display("regs_ring: cycle %0d, errors %0d %0d %0d %0d", cycle, u_multi_check.errors,
+                 u_single_check.errors, u_wide_step_check.errors, u_power_check.errors);
       end
     end
-    errors = u_multi_check.errors + u_single_check.errors + u_wide_step_check.errors;
+    errors = u_multi_check.errors + u_single_check.errors + u_wide_step_check.errors
+        + u_power_check.errors;
     u_multi_check.summary();
     u_single_check.summary();
     u_wide_step_check.summary();
+    u_power_check.summary();
     if (errors == 0 && u_multi_check.complete() && u_single_check.complete()
-        && u_wide_step_check.complete()) begin
+        && u_wide_step_check.complete() && u_power_check.complete()) begin
       $display("TEST PASSED");
     end else begin
       $error("regs_ring: %0d errors", errors);
