@@ -44,7 +44,7 @@ done
 # Build the command: cells, macros, netlist, then the testbench
 command=(poppy sim -nospecify --timescale 1ns/1ps --cache "$out/cache")
 command+=("${cells[@]}")
-command+=(-f "${filelists[0]}" "$netlist")
+command+=(-f "${filelists[0]}" "$out/netlist.v")
 for list in "${filelists[@]:1}"; do
   command+=(-f "$list")
 done
@@ -52,6 +52,13 @@ command+=(--top blm_tb_top --seed "$seed" "+test=$test_name")
 
 rm -rf "$out"
 mkdir -p "$out"
+
+# Rename the netlist's top for the shell in the gate-level file list, which keeps the nets that
+# the testbench reads inside the RTL
+tops=$(grep -c '^module blm_lmon(' "$netlist" || true)
+[ "$tops" -eq 1 ] || fail "expected one module blm_lmon in $netlist, found $tops"
+sed 's/^module blm_lmon(/module blm_lmon_gates(/' "$netlist" > "$out/netlist.v"
+
 log=$out/gls.log
 echo "gls: $test_name, seed $seed, on $netlist"
 echo "gls: log in $log"
