@@ -449,9 +449,10 @@ in the known-issues list of the README.
        start in the cycle in which the first finishes its beat, so at some
        phases between the directions a flit costs 10 cycles against 9.06.
      - high
-     - None yet. Order times for each half beat would remove it, but they
-       need two order times per beat from the rebuilder. The rate is listed
-       as a known issue with its figure.
+     - Every group of headers has an order time of its own, derived by the
+       checker from the item's, so the groups of the two directions
+       alternate. A header whose bank is taken waits without holding the
+       rest of its group or the other direction.
      - ``tb_txn_dense_writes``, ``tb_order_full_rate``
    * - N2
      - With ``CREDIT_POOL`` at its first reset value of 0x7FFF, a lower count
@@ -470,7 +471,7 @@ in the known-issues list of the README.
      - high
      - None yet. The proposed fix makes the wait a cause at the ``ack`` flit's
        time. Listed as a known issue.
-     - not written yet
+     - ``tb_review_n3_waited_copy``
    * - N4
      - After a long outage that loses a direction's state, the other
        direction keeps carrying completions of reads the monitor never saw,
@@ -478,15 +479,15 @@ in the known-issues list of the README.
      - high
      - None yet. The proposed fix makes the loss of state a cause. Listed as
        a known issue.
-     - not written yet
+     - ``tb_review_n4_outage_answers``
    * - N5
      - A far end that stalls with 64 reads outstanding times them out four
        a row, while the timer port takes one a cycle and each table queues
        four, so most timeouts are counted in ``EVENT_LOST`` and not reported.
      - high
-     - None yet. The sweep does not wait for room in the queue. Listed as a
-       known issue.
-     - ``check_tags_directed_s1`` shows the count of lost timeouts
+     - The sweep waits for room in the timer queue, and a table takes no read
+       or completion while a timeout is queued or on its way to the queue.
+     - ``check_tags_directed_s1``, ``tb_txn_review_r6_s1``
    * - N6
      - A gap that waits for a replayed copy could let the bound follow the
        clock past the gap's order time.
@@ -500,7 +501,7 @@ in the known-issues list of the README.
        the marker.
      - medium
      - None yet. Listed as a known issue.
-     - not written yet
+     - ``tb_review_n7_lost_answer``
    * - N8
      - An eviction applied when it happens, rather than at the evicted beat's
        order time, changes the other direction's credit checks that come
@@ -528,9 +529,12 @@ in the known-issues list of the README.
        a cycle, so a flit of 32 such reads is reported about 79 cycles after
        its last beat.
      - medium
-     - None yet. A bank chosen by a hash of the tag would spread them. Listed
-       as a known issue.
-     - not written yet
+     - None. A fold of the tag's 2-bit fields spreads tags in steps of four,
+       but makes runs of consecutive tags collide, and the reporting
+       requirement on a link without holds takes precedence. Listed as a
+       known issue.
+     - ``check_tags_directed_s1``, ``tb_review_n11_tag_steps`` (known, 82 to
+       85 cycles)
    * - N12
      - A timeout's time is its due time, which the lower watermark passes
        only ``OrderLag`` cycles later, and the sweep adds up to 65 more.
@@ -561,7 +565,7 @@ in the known-issues list of the README.
      - medium
      - None. It follows from checking every transaction in one order. Listed
        as a known issue.
-     - not written yet
+     - ``tb_review_n15_held_limit``
    * - N16
      - A read that finds a timed-out read of its tag needs the old read's
        sequence and its own write in one bank.
@@ -575,7 +579,12 @@ in the known-issues list of the README.
      - low
      - None yet. The tables assert that items arrive less than 512 cycles
        above the lower watermark. Listed as a known issue.
-     - not written yet
+     - Not built on a legal link. A jump of more than four ticks within the
+       sweep's 65 cycles lies outside the exactness that the specification
+       states. The lower watermark lags only by the drains of the hold
+       memories, and a second drain that waits behind the first goes ahead
+       without the ready, which puts the tables in doubt rather than missing
+       a timeout.
    * - N18
      - Tick differences taken on bits 31:0 fail at their wrap.
      - low
@@ -593,9 +602,9 @@ in the known-issues list of the README.
        of four for the checker.
      - low
      - None yet. Listed as a known issue.
-     - not written yet
+     - ``tb_review_n20_five_codes``
    * - N21
      - A credit update of class 3 that is not a NOP had no defined outcome.
      - low
      - It changes no limit.
-     - not written yet
+     - ``tb_review_n21_class3_update``

@@ -625,76 +625,113 @@ replays of unsent flits, NAKs with no replay and NAKs answered but unseen.
 Stream rebuilding
 -----------------
 
-The rebuilder of a direction keeps a delivery pointer E, the next sequence
-number to deliver, and accepts sequence numbers from E to E+36. That is 37
-positions: 32 for the far receiver's hold, one for the flit it is missing, and
-four that cover the release of a full hold while new flits keep arriving.
-Flits are stored in 40 slots of 256 bytes. A flit is written into a free slot
-as it arrives, and the slot is bound to its sequence number only when the
-verdict is good and the window and duplicate tests pass at that moment, so two
-back-to-back copies of one flit never both bind.
+The rebuilder of a direction keeps two pointers. The delivery pointer E is
+the next sequence number to show on the stream, and it moves as the release
+reads flits and shows gap markers, at the pace of the framer's ready. The
+decision pointer P is the first position at or after E that is neither held
+nor owed a gap. A position is owed a gap from the decision that passes it (an
+``ack`` of the far end or a flit beyond the window, below) until its marker is
+shown, and an owed gap counts as declared. P therefore moves only with
+arrivals, verdicts and acknowledgements, never with the release, and every test
+of an arriving flit is made against P.
+
+The rebuilder accepts sequence numbers from P to P+36. That is 37 positions:
+32 for the far receiver's hold, one for the flit it is missing, and four
+spare, which keep a flit that the far receiver still took from becoming an
+overflow gap when its NAK was missed. Flits are stored in 40 slots of 256
+bytes. A flit is written into a free slot as it arrives, and the slot is bound
+to its sequence number only when the verdict is good and the window and
+duplicate tests pass at that moment, so two back-to-back copies of one flit
+never both bind.
 
 .. list-table::
    :header-rows: 1
 
    * - Situation
      - Action
-   * - Good payload flit, ``seq`` from E to E+36, not held
+   * - Good payload flit, ``seq`` from P to P+36, not held
      - Store
-   * - Good payload flit, ``seq`` from E to E+36, already held
+   * - Good payload flit, ``seq`` from P to P+36, already held
      - Drop, count duplicate
-   * - Good payload flit, ``seq`` behind E
+   * - Good payload flit, ``seq`` behind P
      - Drop. Report ``EV_LATE_REPLAY`` and count a late replay for the
-       first copy of a sequence that was declared a gap within the last 64
-       sequence numbers, else count duplicate
-   * - Good payload flit beyond E+36, a NAK covering E pending
+       first copy of a sequence that was declared a gap within the 64
+       positions before P, else count duplicate
+   * - Good payload flit beyond P+36 with ``replay`` clear, a NAK covering P
+       pending
      - Drop, count window drop. The far receiver fell back to go-back and will
        resend it
-   * - Good payload flit beyond E+36, no NAK covering E
+   * - Good payload flit beyond P+36, no NAK covering P, or ``replay`` set
      - Gap for every missing position until the flit fits (reason overflow),
        then store
-   * - The far end's ``ack`` is not behind E
-     - Release held flits and declare gaps (reason lost) up to ``ack``
+   * - The far end's ``ack`` is not behind P
+     - Declare gaps (reason lost) for the missing positions up to ``ack``,
+       and release the held flits among them
    * - First good payload flit after reset or a flush
-     - E set to its ``seq``, store, no gap
+     - E and P set to its ``seq``, store, no gap
    * - Good payload flit whose verdict comes while the direction's state is
        lost
      - Drop, count duplicate
    * - The tracker places a lost direction from the far end's ``ack`` A
      - When the outage or run was long, or when A+1 is not within 256
        positions behind E (``(E - A - 1) mod 1024`` above 256): one realign
-       gap at E, held and parked flits discarded, E set to A+1. Otherwise
-       nothing changes
+       gap at E, held and parked flits discarded, E and P set to A+1.
+       Otherwise nothing changes
 
-A gap that the far end's ``ack`` causes for E waits while a flit of the
-direction whose header names E has left the CRC checker with its beat 0 but
-has not reached its verdict, so a replayed copy already in the pipeline is
-delivered. The shared decoder serves flits in turn, so a copy is waited for
-when the decoder takes it before the flit that carries the acknowledgement or
-as the very next flit after it. A copy that the decoder takes later is waited
-for only if the gap has not been declared by then, so for such a copy either
-outcome is allowed: the flit delivered from it, or a lost gap and a late
+A flit is held from its decision until its release, so a flit behind P is a
+duplicate both while it waits for the release and after it was delivered.
+
+A missing position keeps the reason of the decision that passed it: overflow
+when a flit beyond the window passed it before the far end's ``ack`` covered
+it, and lost otherwise.
+
+The gaps that the far end's ``ack`` causes wait while a flit of the direction
+whose header names P has left the CRC checker with its beat 0 but has not
+reached its verdict, so a replayed copy already in the pipeline is delivered.
+The shared decoder serves flits in turn, so a copy is waited for when the
+decoder takes it before the flit that carries the acknowledgement or as the
+very next flit after it. A later copy finds its position owed and is a late
 replay.
 
-A gap counts as declared when its marker is shown on the stream. A copy of
-the flit that reaches the rebuilder between the acknowledgement that causes
-the gap and the marker may be counted either as a duplicate or as a late
-replay, so the order of the two is free.
+The slot table finds a held flit by a tag, its sequence number modulo 128, so
+the held positions must never lie 128 positions apart. P stays within 91
+positions of E for this reason: an owed gap more than 51 positions beyond E
+(128 minus the 40 slots and the 37 window positions) is passed by P only as E
+comes within 51 positions of it, and at most 40 held positions lie between.
+A flit beyond the window with no NAK covering P is stored at once when it is
+fewer than 88 positions ahead of E, and P advances until it fits. A flit 88 or
+more positions ahead waits in a two-entry queue until E comes within reach,
+and is then decided against P. While P is held back or a flit waits in the
+queue, the release goes without the framer's ready, as "Release and the
+framer's ready" states. E steps toward the queue one position a cycle between
+decisions, and a third flit that arrives beyond the reach before the first
+leaves the queue is dropped and counted as a window drop, so that flit is later
+declared lost. Only in these cases does a decision depend on the pace of the
+rebuilder. They take an outage of 88 or more flits of the direction, or a run
+of more than 51 missing positions passed while flits are still held.
 
 The rebuilder keeps the far end's latest ``ack`` only while it is not behind
 E-1, and moves it with E. A stored ``ack`` that is not refreshed would
 otherwise grow stale while the monitor keeps delivering, and after half the
 sequence space it would read as ahead of E and declare false gaps.
 
-A NAK covers E when it is a pending selective NAK for E, or a pending go-back
-NAK for N with E not behind N. The rebuilder tracks the far end's last NAK
+A NAK covers P when it is a pending selective NAK for P that no bad flit of
+the direction has followed, or a pending go-back NAK for N with P not behind N
+that no good replay ahead of P has followed. A bad flit after a selective NAK
+may be the replay of P that the far receiver took, and a good replay ahead of
+P after a go-back NAK shows that the train has passed P. In both cases the far
+receiver may have every position up to the flits beyond the window and accept
+them as first copies, which it never resends, so such a flit is stored behind
+an overflow gap instead. The rebuilder tracks the far end's last NAK
 itself, from the routed acknowledgements. A selective NAK for N stays pending
 until the far end's ``ack`` is no longer behind N. A go-back NAK stays pending
 until the far end's ``ack`` is no longer behind H, the highest sequence seen in
 the direction when the NAK arrived (or N, when H is behind N), because the transmitter resends the whole
 range N to H and the far receiver discarded what it held beyond N. Retiring it
 at N would turn the flits that were dropped beyond the window into overflow
-gaps, although their go-back copies are still on the way.
+gaps, although their go-back copies are still on the way. A NAK drops only
+first copies beyond the window. A replayed copy is the resend itself, and the
+transmitter sends it no more.
 
 While a direction's state is lost, the far end's acknowledgements of that
 direction are ignored except the one that places it, so no lost gap is
@@ -704,13 +741,6 @@ cycle as the flit that lost it, still counts, and
 the lost gaps up to it are still declared after the loss. The realign
 gap covers them instead. Because the placing ``ack`` can lag the far end, flits
 beyond it that arrived while the state was lost are declared lost later.
-
-A flit beyond the window with no NAK covering E is stored at once when it is
-fewer than 64 positions ahead of E, and E advances until it fits. A flit 64 or
-more positions ahead waits in a two-entry queue while E advances. A third such
-flit is dropped and counted as a window drop, so that flit is later declared
-lost. It takes a second fault to get there, because the window must be full
-and the far end's acknowledgements unseen for 37 flits.
 
 Release reads the slot bound to E, sends its four beats, frees the slot and
 advances E. A gap is a single-cycle marker in the stream, in sequence order.
@@ -823,11 +853,13 @@ rebuilder must make room for arriving flits:
      - Reason
    * - Three or fewer of the 40 hold slots are free
      - The next beat 0 must still find a free slot
-   * - The highest sequence seen is E+34 or beyond (three or fewer window
-       positions are left)
-     - The next new flit must still fall inside the window
+   * - The highest sequence seen is E+34 or beyond
+     - A held run must drain before a second hold can need its slots
    * - A flit beyond the window waits (an overflow target or a parked flit)
-     - E must advance to take it
+     - E must advance, so that P can pass the gaps in front of it
+   * - A gap owed to the far end's ``ack`` lies more than 51 positions beyond
+       E
+     - P passes it only as E comes within the reach of the tags
 
 Beats and markers released this way may find the framer full. The framer then
 evicts its held output beat, and the checker counts the headers of that beat
@@ -1131,8 +1163,8 @@ port.
      - ``CPL_TICK``, ``CHECK_CTRL`` and ``CREDIT_POOL``
    * - ``check_trig_txn[d]``
      - out
-     - The headers checked in this cycle (applied in the cycle before), for the
-       trigger
+     - The headers of each group in the cycle after the group is first
+       applied, for the trigger
    * - ``check_regs_stat[d]``
      - out
      - Statistics increments of direction d
@@ -1218,10 +1250,12 @@ marker nor its base time. An earlier base time can only move a gap ahead of
 the transactions of a flit that acknowledges it. A base time below 0, which
 only the first cycles after reset can give, counts as 0.
 
-The common order of the two directions sorts every item by order time. Items
-of one direction keep their stream order, and of two items of different
-directions with equal order times, the item of direction 0 comes first. The
-headers of one beat come in slot order.
+The common order of the two directions sorts the checker's groups of
+headers by their group order times, which the checker derives from these
+order times as "Applying the headers" states. Items of one direction keep
+their stream order, and of two groups of different directions with equal
+group order times, the group of direction 0 comes first. The headers of one
+beat come in slot order.
 
 The order is causal for a link that keeps the rule on acknowledgements in
 "Link assumptions". The far end accepts a flit no earlier than the monitor can
@@ -1266,29 +1300,67 @@ other.
 
 The framer drives ``frame_check_bound``, the lowest order time of its items
 behind the one at its output, or ``rebuild_frame_bound`` when it holds none
-behind the output. The watermark of direction d is the order time of the
-first group in the checker's group queue of d when it holds one, else that of
-the beat at the framer's output when one is shown, and
-``frame_check_bound[d]`` otherwise.
+behind the output. The watermark of direction d is the group order time (see
+"Applying the headers") of the first group in the checker's group queue of d
+when it holds one, else that of the next group of the beat at the framer's
+output when one is shown. Otherwise it is ``frame_check_bound[d]`` minus 3,
+or the group order time of the last group of d when that is higher, so a
+watermark never falls between two flushes. The sweep of the
+outstanding-read tables takes the lower of the two watermarks, and no more
+than the group order time of a group whose headers wait for a bank (see
+"Applying the headers").
 
 Applying the headers
 ~~~~~~~~~~~~~~~~~~~~
 
 The checker takes the headers of the beat at a framer's output in groups of at
-most four in slot order, and a group of headers never spans two beats. Each
-direction has a group queue of two groups, and a group is taken while the
+most four in slot order, and a group of headers never spans two beats. A gap
+marker or a beat without headers is one group without headers. A beat whose
+``gap`` is set is taken as a group without headers ahead of its own header
+groups, and is a cause as a gap marker is.
+
+Every group has an order time of its own, the group order time, so that the
+groups of two directions interleave whenever their beats do. Group j of an
+item (j counts from 0 in the order in which the checker takes the item's
+groups, the ``gap`` group included, and counts as 3 when it is higher) has
+the base ``ot - 3 + j``, where ``ot`` is the item's order time. Its group
+order time is the higher of that base and the group order time of the group
+before it in its direction, so group order times never decrease within a
+direction. The group before the first one after reset or a flush counts as
+0. The unchecked headers of an evicted beat (see "Overruns") take the group
+order time that the beat's next group would have had, and count as that group
+for the group order times of the groups behind them.
+
+For example, a beat at order time 100 with seven headers is taken as two
+groups at 97 and 98, and the beat at 102 behind it as groups at 99 and 100.
+The beats of the other direction at 101 and 103, with eight headers each,
+give groups at 98, 99, 100 and 101, so the common order alternates between
+the directions group by group. Beat 3 of a flit, with four groups, gives
+groups at ``ts - 3`` to ``ts``, so the last group of a flit never lies above
+its arrival time and the causal argument of "Order times" holds for groups
+as it does for items. A gap marker at ``ts - 7`` gives its group at
+``ts - 10``, below the first group of the flit that decided it
+(``ts - 9`` at the lowest).
+
+Wherever the checker's sections speak of an item's or a check's order time,
+it is the group order time of its group: the common order sorts groups by
+group order time, items of one direction keep their stream order, and of two
+groups of different directions with equal group order times the group of
+direction 0 comes first. Read ticks, due times, causes of doubt and the
+sweep's comparisons all use group order times.
+
+Each direction has a group queue of two groups, and a group is taken while the
 queue holds at most one, whatever the order allows, so the take never waits on
 the order or the banks. The checker applies the first group of each queue. A
-group of direction 0 is applied when its order time is not above the watermark
-of direction 1, and a group of direction 1 when its order time is below the
-watermark of direction 0. When both queues hold groups, the earlier one in the
-common order is applied first, and the other one follows in the same cycle
-when the first group is applied whole in that cycle without a cause and the
-other group is below (or, for direction 0, not above) the bound of the first
-direction's items behind that group. A gap marker or a beat without headers is
-a group without headers, is applied in the same way and takes a cycle of its
-direction. A beat whose ``gap`` is set is taken as a group without headers
-ahead of its own headers, and is a cause as a gap marker is.
+group of direction 0 is applied when its group order time is not above the
+watermark of direction 1, and a group of direction 1 when its group order
+time is below the watermark of direction 0. When both queues hold groups, the
+earlier one in the common order is applied first, and the other one follows
+in the same cycle when neither group has a cause and the other group is below
+(or, for direction 0, not above) the group order time of the first
+direction's next group (or its lower bound, when that group is not yet
+known). A group without headers is applied in the same way and takes a cycle
+of its direction.
 
 The checker compares bits 15:0 of the order times in modular order. The two
 times that it compares always lie within a few hundred cycles of each other,
@@ -1303,24 +1375,67 @@ the checker applies a header. The exceptions are overruns, which depend on
 when the rebuilder must release without the ready.
 
 A table serves one access per bank and cycle (see Outstanding-read tables).
-When a header needs a bank that an earlier header of the same cycle uses,
-it and the headers after it in the common order wait for the next cycle. At
-full rate the checker keeps pace with beats of up to eight headers in both
-directions at once, 32 headers per flit time in each direction, which
-covers one-dword posted writes (29.5 a flit) in both directions. Denser runs
-wait in the hold memory behind the framer's ready.
+Every credit effect of a group, and the trigger's view of its headers, come
+in the first cycle in which the group is applied. Its reads and completions
+reach their tables in that cycle too, except a header whose bank is taken. A
+bank is taken when the table's own service reserves it, when its table is
+full (see "Events and statistics"), or when an earlier header in the common
+order uses it in that cycle or still waits for it. A header that finds its
+bank taken waits, and every later header of either direction on that bank of
+that table waits behind it, so the accesses to one bank keep the common
+order. Headers on other banks go ahead of it, because two headers on
+different banks never share a tag.
 
-The checker applies nothing in the flush cycle and in the cycle after it.
-The flush drops both group queues with the entry of unchecked headers behind
-them, so a beat that the checker took before the flush can lose some or all
-of its headers without an eviction. The headers of a dropped group are
-neither checked nor counted as unchecked. The headers of a dropped entry were
-counted as unchecked when their beat was evicted. Every header applied before
-the flush cycle, which is every header that ``check_trig_txn`` shows up to
-and including the flush cycle, is checked and counted in the statistics, and
-its violations are reported as "Gaps, overruns and doubt" states. A reset
-drops everything that the checker holds, and the headers that
-``check_trig_txn`` showed before it are the ones that were applied.
+The headers of a group that wait for their banks can move into one waiting
+entry, which both directions share, and the group is then done, so its
+direction goes on with its next group. The headers move when the entry is
+empty at the start of the cycle and the group does not end its flit, and
+those of the second group of a cycle move only when the first group is
+applied whole. Otherwise the group stays at the head of its queue until its
+last header has its bank. A group that ends a flit of direction d is applied
+no earlier than the cycle in which the last header of d in the waiting entry
+has its bank, so the flit's events hold the results of all its headers. A
+group with a cause is applied no earlier than the cycle in which the entry
+empties.
+
+At full rate the checker keeps pace with beats of up to eight headers in both
+directions at once, 32 headers per flit time in each direction, which
+covers one-dword posted writes (29.5 a flit) in both directions, because the
+groups of the two directions alternate in the common order. Reads and
+completions need their banks as well. With random tags about 15 headers a
+flit in both directions, half of them reads and completions, leave no header
+unchecked, although bank conflicts can hold a beat for some cycles. A table
+that takes reads and completions near four a cycle falls behind on its
+banks. Denser runs wait in the hold memory behind the framer's ready.
+
+The checker applies no new group from the flush cycle on. The headers of
+groups applied before the flush cycle that still wait for their banks, in the
+waiting entry or at the head of a group queue, keep their turns on their banks
+until each has made its tag access, and the checker clears its tables, counts
+and queues in the cycle after the last of them, the clear cycle. Meanwhile
+the sweep finds no timeouts, so it takes no bank, and the timer queues keep
+sending their timeouts to ``check_timer_event``. The clear cycle comes within
+72 cycles after the flush. That bound covers up to 12 waiting headers (four
+in the waiting entry and four at the head of each group queue) on one bank of
+one table, each of which can find a timeout and hold its table for up to five
+cycles until the timeout leaves, behind the eight timeouts that the timer
+queues can hold at the flush.
+
+The checker takes no item from the framers from the flush cycle up to and
+including the clear cycle. An item that a framer shows in that time waits
+behind the ready and is taken after the clear, because a flit that arrives
+just after the flush can reach the checker within about 40 cycles. The
+framers evict nothing in that time, because the hold memory is empty after
+the flush. The clear drops both group queues with the entry of unchecked headers behind them, so a
+beat that the checker took before the flush can lose some or all of its
+headers without an eviction. The headers of a dropped group are neither
+checked nor counted as unchecked. The headers of a dropped entry were counted
+as unchecked when their beat was evicted. Every header that
+``check_trig_txn`` shows up to and including the flush cycle is checked in
+full and counted in the statistics, and its violations are reported as "Gaps,
+overruns and doubt" states. A reset drops everything that the checker holds,
+and the headers that ``check_trig_txn`` showed before it are the ones that
+were applied.
 
 Credits
 ~~~~~~~
@@ -1406,6 +1521,10 @@ Outstanding-read tables
 Table T holds the outstanding reads of direction T. Each of its 256 tags is
 free or holds a read, with the read's length, requester fold, flit sequence
 and tick. Reads of direction T and completions of direction 1-T use table T.
+The per-read data lies in four banks of 64 rows. Tag t uses bank ``t[1:0]``
+and row ``t[7:2]``. Four consecutive tags lie in four banks and are served in
+one cycle, and tags in steps of two use two banks. Tags in steps of four or a
+multiple of four share one bank and are applied one a cycle.
 
 The checker ages reads in ticks of order time. The tick period P is
 ``CPL_TICK.CYCLES`` rounded up to a power of two, at least 256 and at most
@@ -1448,19 +1567,23 @@ count of 1 and bits 31:0 of its due time in bits 31:0 of ``ts`` (bits 63:32
 of ``ts`` are those of ``now`` when the event leaves). Each table is swept one
 row of four tags a cycle, so a sweep of the table takes 64 cycles, and every
 timed-out read is found within 65 cycles after the lower of the two
-watermarks passes its due time. The sweep stays one more cycle on a row when
+watermarks passes its due time, plus the cycles in which the sweep waits for
+room in the timer queue. The sweep stays one more cycle on a row when
 a read in the bank of one of its timed-out reads finds a timeout of its own
 in the same cycle, because that read writes its data in the next.
 
 Each tag keeps its tick modulo 8. A read or completion at order time t finds
 the read timed out when ``(floor(t / P) - floor(r / P)) mod 8`` is 4 or more.
-The sweep compares with the lower watermark w of the cycle before, which can
+The sweep compares with the lower watermark w of two cycles before, which can
 lie up to two ticks behind reads applied since, so it takes a read as timed
 out when ``(floor(w / P) - floor(r / P)) mod 8`` is 4 or 5, and as not yet
 due when it is 6 or 7. The tables are therefore exact while every item is
 applied less than 512 cycles of order time after the lower watermark, and
-while that watermark advances by less than one period during the 65 cycles
-in which the sweep must find a read.
+while the sweep finds every timed-out read before the lower watermark passes
+its due time by two periods. The 65 cycles of a sweep and its waits for room
+in the timer queue must fit in that time. The timer port takes one timeout a
+cycle for both tables, so at the shortest period of 256 cycles fewer than 400
+reads of both tables may fall due within one period.
 
 The timer queue keeps the tick of the due time modulo 256 and rebuilds bits
 31:0 of the due time from the lower watermark as the event leaves, so ``ts``
@@ -1493,10 +1616,13 @@ tables with every order time after it up to the end of tick
 whose last group was applied before the flush cycle are reported, also when
 they leave after the flush. That group holds no header when beat 3 of the
 flit holds none. The events collected for a flit whose last group was not
-applied, and the timeouts waiting in the timer queues, are discarded, and
-their violations stay counted in the statistics. Reset is no cause, because
-the link is taken to start after the reset. While aging is stopped, P is 256
-for doubt.
+applied, and the timeouts still in the timer queues at the clear cycle, are
+discarded, and
+their violations stay counted in the statistics. A read that has timed out
+but that neither the sweep nor an access has found when the flush comes is
+cleared with its table and is neither reported nor counted. Reset is no
+cause, because the link is taken to start after the reset. While aging is
+stopped, P is 256 for doubt.
 
 A tag reuse, unexpected completion or length error found in doubt, and a
 completion timeout whose due time is in doubt, is counted as unverifiable and
@@ -1519,23 +1645,24 @@ at the end of the cycle. The checker takes one more group of the beat in that
 cycle when its group queue has room, and every header of the beat that it has
 not taken is unchecked. Headers already in the group queue are applied in the
 common order as usual. The unchecked headers are a cause of doubt and take the
-base of the counts of d, as a gap would, at the beat's order time, after the
-headers of the beat that were taken. The flit that holds them reports one
-``EV_CHECK_OVERRUN`` with the number of its unchecked headers as the count,
-saturating at 255. A take and an eviction in one cycle leave no header of the
-beat unchecked. When a beat is evicted while the group queue is full, its
-unchecked headers wait in one extra entry behind the queue, and the unchecked
-headers of further beats evicted before that entry is applied are added to it.
-The last beat of a flit that is evicted without headers while the queue is full
-also opens the entry, because the entry then ends its flit. The headers of the
-entry are reported in one ``EV_CHECK_OVERRUN`` of the flit of its first beat
-and are one cause at that beat's order time. A beat evicted in the cycle in
-which the entry is applied opens a new entry. The queue also counts as full
-while the entry waits, so a beat evicted then adds all its headers to the entry,
-even after the count has saturated. The rebuilder releases without the ready
-only when it must make room (see "Release and the framer's ready"), so which
-beats are evicted depends on timing, and the checker's trigger port
-(``check_trig_txn``) shows which headers were applied.
+base of the counts of d, as a gap would, at the group order time of the
+beat's next group, after the headers of the beat that were taken. The flit
+that holds them reports one ``EV_CHECK_OVERRUN`` with the number of its
+unchecked headers as the count, saturating at 255. A take and an eviction in
+one cycle leave no header of the beat unchecked. The unchecked headers of an
+evicted beat wait in one extra entry behind the group queue, and the
+unchecked headers of further beats evicted before that entry is applied are
+added to it. The last beat of a flit that is evicted without headers while
+the queue is full also opens the entry, because the entry then ends its flit.
+The headers of the entry are reported in one ``EV_CHECK_OVERRUN`` of the flit
+of its first beat and are one cause at the group order time of that beat's
+unchecked headers. A beat evicted in the cycle in which the entry is applied
+opens a new entry. The queue also counts as full while the entry waits, so a
+beat evicted then adds all its headers to the entry, even after the count has
+saturated. The rebuilder releases without the ready only when it must make
+room (see "Release and the framer's ready"), so which beats are evicted
+depends on timing, and the checker's trigger port (``check_trig_txn``) shows
+which headers were applied.
 
 Events and statistics
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1547,8 +1674,16 @@ violations as its count, in the order ``EV_CHECK_OVERRUN``,
 ``EV_LENGTH_ERROR``. Every event carries the direction, sequence number and
 arrival time of the flit that shows it. Completion timeouts leave on
 ``check_timer_event``, one per read. A timeout that finds the timer port
-busy waits in a queue of four per table, and one that finds the queue full
-is counted in ``EVENT_LOST`` and sets ``IRQ_STATUS.EVENT_LOST``.
+busy waits in a queue of four per table. The sweep of a table stays on its
+row while the table's queue has no room for the row's timeouts. A table is
+full while its queue holds a timeout, while a timeout is on its way to the
+queue, and while the sweep's row holds one. A read or completion of a full
+table waits, with every later read and completion of that table, until the
+table is no longer full, because any access could find a timeout and the
+checker learns that only after it has served the access. On a link whose
+reads are answered no table is ever full. No timeout is therefore lost in
+the checker, and each one leaves on ``check_timer_event``, later by one
+cycle for each timeout queued ahead of it.
 
 ``CHECK_CTRL.CREDIT_EN`` and ``CHECK_CTRL.TAG_EN`` enable the credit and the
 tag checks. A disabled check reports and counts nothing, and the counts and
@@ -1556,6 +1691,8 @@ tables behind it are kept up to date. Overruns are always reported.
 
 The statistics count every violation, every unchecked header and every
 unverifiable check, one per check, even when events are coalesced. A
+completion timeout is counted when the checker finds it, so one that a flush
+discards from the timer queue stays counted. A
 credit check is counted for the direction of its transaction. A tag reuse,
 unexpected completion and length error is counted for the direction of the
 transaction that shows it, and a completion timeout for the direction of
@@ -1735,7 +1872,8 @@ without being counted.
 Only the queues of the aligners, rebuilders, checkers and timers merge
 repeats. The CRC checker, the tracker, the matchers, the framers and the
 trigger present at most one event per flit, so no repeat reaches their queues
-within one flit time, and those queues have no merge logic.
+within one flit time, and those queues have no merge logic. These sources
+always present a count of 1, and their queues keep no count.
 
 A queue keeps bits 31:0 of an event's ``ts``, and the merger takes bits 63:32
 from the current time as the event leaves, one less when bits 31:0 of the
@@ -2803,12 +2941,19 @@ live counter at the second clock edge after the pulse. Every counter
 saturates: a counter at all ones stays there. The bits of a register above
 its counter's width read as 0.
 
-The flit counters are 48 bits wide. Every other counter has the smallest
-width that cannot saturate within half a second at the worst rate the counter
-can see, so you never read a saturated value if you snapshot and clear the
-counters at least twice a second. A direction completes at most one flit every
-eight cycles, which is 53.1 million flits a second at 425 MHz, and no beat
-carries more than 16 transaction headers.
+The flit counters are 48 bits wide. Counters that follow the traffic, such
+as ordered-set beats, headers, corrected flits, acknowledgements and replays,
+are wide enough not to saturate within half a second at the worst rate they
+can see, so you never read a saturated traffic count if you snapshot and
+clear the counters at least twice a second. A direction completes at most one
+flit every eight cycles, which is 53.1 million flits a second at 425 MHz, and
+no beat carries more than 16 transaction headers.
+
+Counters of faults and violations are 16 bits wide and saturate at 65,535.
+Such a count tells you how often the link failed since the last clear, and a
+saturated one means that it failed at least that often. At the highest error
+rate of the requirements' throughput target, one flit in 1,000 in error, an
+uncorrectable-flit counter takes more than a second to saturate.
 
 .. list-table:: Counter widths
    :header-rows: 1
@@ -2822,22 +2967,24 @@ carries more than 16 transaction headers.
      - One a flit
      - 61 days
    * - 32
-     - CRC_SYMBOLS, FRAME_HEADERS, CHECK_UNCHECKED, CHECK_CREDIT_OVERFLOW,
-       CHECK_TAG_REUSE, CHECK_UNEXPECTED, CHECK_LENGTH_ERROR,
-       CHECK_UNVERIFIABLE, EVENT_LOST
-     - Up to 17 a cycle (EVENT_LOST). CHECK_UNCHECKED can add 62 in one
+     - ALIGN_OS_BEAT, CRC_SYMBOLS, FRAME_HEADERS, CHECK_UNCHECKED
+     - Up to 16 a cycle (FRAME_HEADERS). CHECK_UNCHECKED can add 62 in one
        cycle, but never counts more headers than are framed
-     - 0.59 s
-   * - 28
-     - ALIGN_OS_BEAT, ALIGN_ACQUIRED, ALIGN_LOST, ALIGN_OVERFLOW,
-       REBUILD_WINDOW_DROP, REBUILD_GAP, CHECK_TIMEOUT
-     - One a cycle
      - 0.63 s
    * - 25
-     - Every other counter, each of which counts at most one flit, NAK or
-       replay of its direction or of the opposite one
+     - CRC_CORRECTED, TRACK_REPEAT, TRACK_ACK, TRACK_NAK_SELECTIVE,
+       TRACK_NAK_GOBACK, REBUILD_DUPLICATE, MATCH_SELECTIVE, MATCH_GOBACK,
+       MATCH_TIMEOUT
      - One a flit
      - 0.63 s
+   * - 16
+     - ALIGN_ACQUIRED, ALIGN_LOST, ALIGN_OVERFLOW, CRC_UNCORRECTABLE,
+       CRC_MISCORRECTED, CRC_ERROR, TRACK_RESERVED, TRACK_ACK_UNSENT,
+       REBUILD_WINDOW_DROP, REBUILD_GAP, REBUILD_LATE_REPLAY, MATCH_MISMATCH,
+       MATCH_UNSENT, MATCH_NAK_NO_REPLAY, MATCH_NAK_UNSEEN, FRAME_ERROR and
+       the CHECK counters other than CHECK_UNCHECKED, and EVENT_LOST
+     - Up to 17 a cycle (EVENT_LOST)
+     - 9 us
 
 You never read a live counter. Writing 1 to CTRL.SNAPSHOT copies every live
 counter, and the timestamp of the snapshot cycle, into read-only shadows at
@@ -2894,28 +3041,28 @@ are at the same offsets plus 0x100.
    * - 0x408
      - ALIGN_OS_BEAT
      - COUNT
-     - 27:0
+     - 31:0
      - RO
      - 0
      - Ordered-set beats
    * - 0x40C
      - ALIGN_ACQUIRED
      - COUNT
-     - 27:0
+     - 15:0
      - RO
      - 0
      - Acquisitions of alignment
    * - 0x410
      - ALIGN_LOST
      - COUNT
-     - 27:0
+     - 15:0
      - RO
      - 0
      - Losses of alignment
    * - 0x414
      - ALIGN_OVERFLOW
      - COUNT
-     - 27:0
+     - 15:0
      - RO
      - 0
      - Gearbox overflows
@@ -2955,21 +3102,21 @@ are at the same offsets plus 0x100.
    * - 0x42C
      - CRC_UNCORRECTABLE
      - COUNT
-     - 24:0
+     - 15:0
      - RO
      - 0
      - Uncorrectable flits
    * - 0x430
      - CRC_MISCORRECTED
      - COUNT
-     - 24:0
+     - 15:0
      - RO
      - 0
      - Miscorrected flits
    * - 0x434
      - CRC_ERROR
      - COUNT
-     - 24:0
+     - 15:0
      - RO
      - 0
      - Flits with a CRC error and no FEC error
@@ -3030,7 +3177,7 @@ are at the same offsets plus 0x100.
    * - 0x454
      - TRACK_RESERVED
      - COUNT
-     - 24:0
+     - 15:0
      - RO
      - 0
      - Good flits with a reserved type or NAK kind
@@ -3058,7 +3205,7 @@ are at the same offsets plus 0x100.
    * - 0x464
      - TRACK_ACK_UNSENT
      - COUNT
-     - 24:0
+     - 15:0
      - RO
      - 0
      - Acknowledgements of a flit that was never sent
@@ -3098,7 +3245,7 @@ are at the same offsets plus 0x100.
    * - 0x47C
      - REBUILD_WINDOW_DROP
      - COUNT
-     - 27:0
+     - 15:0
      - RO
      - 0
      - Flits dropped beyond the window while a NAK was pending, and held
@@ -3106,14 +3253,14 @@ are at the same offsets plus 0x100.
    * - 0x480
      - REBUILD_GAP
      - COUNT
-     - 27:0
+     - 15:0
      - RO
      - 0
      - Gaps declared
    * - 0x484
      - REBUILD_LATE_REPLAY
      - COUNT
-     - 24:0
+     - 15:0
      - RO
      - 0
      - Late replays
@@ -3153,28 +3300,28 @@ are at the same offsets plus 0x100.
    * - 0x494
      - MATCH_MISMATCH
      - COUNT
-     - 24:0
+     - 15:0
      - RO
      - 0
      - Replays whose content differs from the original
    * - 0x498
      - MATCH_UNSENT
      - COUNT
-     - 24:0
+     - 15:0
      - RO
      - 0
      - Replays of a flit that was never sent
    * - 0x49C
      - MATCH_NAK_NO_REPLAY
      - COUNT
-     - 24:0
+     - 15:0
      - RO
      - 0
      - NAKs whose no-replay timer expired
    * - 0x4A0
      - MATCH_NAK_UNSEEN
      - COUNT
-     - 24:0
+     - 15:0
      - RO
      - 0
      - NAKs retired by the far end's acknowledgement with no replay seen good
@@ -3200,7 +3347,7 @@ are at the same offsets plus 0x100.
    * - 0x4A8
      - FRAME_ERROR
      - COUNT
-     - 24:0
+     - 15:0
      - RO
      - 0
      - Framing errors
@@ -3227,42 +3374,42 @@ are at the same offsets plus 0x100.
    * - 0x4B0
      - CHECK_CREDIT_OVERFLOW
      - COUNT
-     - 31:0
+     - 15:0
      - RO
      - 0
      - Credit overflows, up to 8 a cycle
    * - 0x4B4
      - CHECK_TAG_REUSE
      - COUNT
-     - 31:0
+     - 15:0
      - RO
      - 0
      - Tag reuses, up to 8 a cycle
    * - 0x4B8
      - CHECK_UNEXPECTED
      - COUNT
-     - 31:0
+     - 15:0
      - RO
      - 0
      - Unexpected completions, up to 8 a cycle
    * - 0x4BC
      - CHECK_LENGTH_ERROR
      - COUNT
-     - 31:0
+     - 15:0
      - RO
      - 0
      - Length errors, up to 8 a cycle
    * - 0x4C0
      - CHECK_TIMEOUT
      - COUNT
-     - 27:0
+     - 15:0
      - RO
      - 0
      - Completion timeouts
    * - 0x4C4
      - CHECK_UNVERIFIABLE
      - COUNT
-     - 31:0
+     - 15:0
      - RO
      - 0
      - Checks that could not be verified, up to 8 a cycle
@@ -3295,7 +3442,7 @@ are at the same offsets plus 0x100.
    * - 0x608
      - EVENT_LOST
      - COUNT
-     - 31:0
+     - 15:0
      - RO
      - 0
      - Events lost in a full merger queue or at the full event log. It is a
@@ -4234,6 +4381,11 @@ Sizes
      - 40
      - 10
      - 10
+   * - Rebuilder tags (sequence positions the slot map and the decision
+       pointer's map tell apart)
+     - 128
+     - 64
+     - 32
    * - Replay table entries
      - 256
      - 64
@@ -4259,13 +4411,35 @@ made because a concrete case failed under the plan's rule.
 
    * - Rule
      - Reason
-   * - The hold window is E to E+36 with 40 slots, and the window and
+   * - The hold window is 37 positions with 40 slots, and the window and
        duplicate tests are made at the verdict
      - With E to E+32, a full hold released after its replay advances E only
        after the release ends, about 14 cycles after the replay's verdict. New
        flit E+33 arrives before that, falls outside the window and is lost,
        although the far end never resends it. Testing at arrival also lets two
        back-to-back copies of one flit both bind a slot.
+   * - The window, duplicate and late-replay tests are made against the
+       decision pointer P, and the slot table's tags span 128 positions
+     - E moves only when beat 3 of a flit is read, so it follows the framer's
+       ready. Tested against E, one flit was stored, dropped as a window drop
+       or counted as a late replay depending on the checker's pace, and the
+       reference model could not predict which. P follows only arrivals,
+       verdicts and acknowledgements. P runs ahead of E by at most the 40
+       held flits and 51 owed gaps, so the held positions lie from E to
+       E+127 and tags of 128 positions never alias, where the 64 of the
+       first plan did. The slots still suffice with P up to 40 held flits
+       ahead of E, because the release goes without the ready once three or
+       fewer slots are free and then frees a slot every five cycles, while a
+       direction's flits arrive at most every 9.06 cycles at the highest rate
+       (the bound checker asserts that every beat 0 finds a free slot). The
+       test of slots left at the decision of a flit beyond the window was
+       dropped for the same reason, since it read the release's progress. A
+       missing position takes the reason of the decision that passed it,
+       because the reason in force when E reached it also followed the
+       release. In synthesis of
+       the rebuilder alone the pointer, its map and the step over the map take
+       1,823 cells, and the rebuilder grows from 8,931 to 11,056 cells
+       (``make synth SYNTH_TOP=blm_stream_rebuild SYNTH_HIERARCHY=in_place``).
    * - A loss of alignment keeps the sequence state, the held flits and the
        replay table, and only an outage longer than ``RESEED_CFG.CYCLES``
        data beats loses the state
@@ -4289,6 +4463,15 @@ made because a concrete case failed under the plan's rule.
      - A timer replay of a flit that was bad at the tap alone often reaches the
        monitor just as the far end's ``ack`` of it. Without the wait the flit is
        declared lost and its good copy dropped as a late replay.
+   * - A selective NAK no longer covers P after a bad flit of the direction,
+       and a go-back NAK no longer covers P after a good replay ahead of P
+     - The replay of P can be bad at the monitor and good at the far end,
+       which then takes it with the flits it holds and accepts P+37 and later
+       as first copies. While the ``ack`` that retires the NAK was still on
+       the way, those flits were dropped as window drops, and the ``ack``
+       then declared them lost, although the monitor had seen them good. A bad
+       flit cannot end a go-back NAK's cover, because the far receiver needs
+       the whole train again and drops the first copies sent before it.
    * - A go-back NAK pairs with every replay in its range, up to the highest
        sequence sent when it arrived
      - Retiring it at the first replay, or at the far end's ACK, classifies the
@@ -4341,6 +4524,53 @@ made because a concrete case failed under the plan's rule.
        missed 425 MHz by 451 ps in synthesis of the checker alone. The
        direction without priority stays off every bank that the other
        direction's group may use, so neither arbitration waits for the other.
+   * - Every group of headers has an order time of its own, ``ot - 3 + j``,
+       raised to the group before it
+     - With one order time for all groups of a beat, the other direction
+       could pair only with the last group of the beat, and one-dword writes
+       in both directions needed 10 checker cycles a flit time of 9.06 at some
+       phases between the directions. With a time for each group, the groups
+       of the two directions alternate and ``tb_txn_dense_writes`` leaves no
+       header unchecked. The base starts three cycles below the item, so the
+       last group of a flit never lies above its arrival time.
+   * - The raise compares with the last group's time only until the
+       direction's bound has passed it by three cycles
+     - The checker compares bits 15:0 of order times, and a direction can be
+       idle for longer than 2^15 cycles. No group after that point can be
+       raised, so the stale time is dropped rather than compared.
+   * - A group's credits come in its first cycle, a header whose bank is taken
+       waits only for that bank, and the held headers of one group can wait
+       in a waiting entry while its direction goes on
+     - With random tags a bank conflict held the rest of its group and every
+       group of both directions behind it. In ``tb_order_full_rate`` (15.25
+       headers a flit in both directions, half of them reads and completions)
+       the checker spent 33,437 of about 181,000 cycles on groups split by a
+       bank, 66,373 on one direction alone, and left 107,706 and 98,924
+       headers unchecked. Accesses to different banks never share a tag, and
+       credits and causes do not use the banks, so only the accesses to one
+       bank need the common order. With the waiting entry the same test
+       spends 7,984 cycles on split groups, pairs the directions in 103,142
+       cycles and leaves no header unchecked. A second entry, or an entry per
+       direction, gained under 5% in a model of the same streams. The entry,
+       the third source of every bank's access and the group order times take
+       about 2,600 cells, and the checker alone synthesizes to 34,549 cells
+       against 31,972 before.
+   * - The unchecked headers of an evicted beat always wait in the entry
+       behind the group queue
+     - They take the time of the beat's next group. Carried with the group
+       loaded in the same cycle, their cause came before groups of the other
+       direction that lie between the two times.
+   * - The watermark of a direction with nothing queued or shown does not fall
+       below its last group, and the sweep also waits for the waiting entry
+     - ``frame_check_bound`` minus 3 can lie below the last group of a beat
+       with four groups, and the sweep's bound must never fall. A completion
+       that waits for its bank must reach its read before the sweep can time
+       that read out.
+   * - Headers that wait for a bank at a flush make their tag checks before
+       the checker clears, and the framers' items wait for the clear
+     - Clearing the tables in the cycle after the flush dropped the tag checks
+       of those headers after their credit checks were made, and no port
+       showed which ones, so the reference model could not predict them.
    * - The rebuilder releases without the framer's ready when three or fewer
        hold slots or window positions are left, or while a flit beyond the
        window waits
@@ -4404,14 +4634,38 @@ made because a concrete case failed under the plan's rule.
        comparing a completion with its read, and each timeout must be reported
        with the sequence of the read's own flit.
    * - The per-tag data of the outstanding-read tables sits in eight
-       64 x 28 SRAM macros, four per table by tag bits 1:0, and keeps a
-       12-bit fold of the requester ID
+       64 x 28 SRAM macros, four per table by a fold of the tag's 2-bit
+       fields, and keeps a 12-bit fold of the requester ID
      - Length (6 bits), flit sequence (10) and requester (16) of 512 reads
        take 16,384 bits, as flops or as SRAM. The block already holds
        54.125 KiB of SRAM and must stay under 56 KiB, which leaves 15,360
        bits. With the fold the tables take 14,336 bits, 55.875 KiB in all.
        The fold catches every requester that differs in one bit or only in
        bits 15:12, which the low 12 bits alone would miss.
+   * - A tag's bank is ``t[1:0]``, not a fold of the tag's 2-bit fields
+     - A fold spreads tags in steps of four over the banks, but runs of
+       consecutive tags then collide. At full rate with random tags the fold
+       reported violations up to 97 cycles after their flit's last beat, 60
+       with ``t[1:0]``. The reporting requirement on a link without holds
+       comes first, so tags in steps of four are applied one a cycle.
+   * - A table holds all its reads and completions while a timeout is queued
+       or on its way, and the sweep waits for room in the timer queue
+     - A far end that stalls with many reads outstanding times them out four
+       a row, faster than the timer port takes them, and the queue of four
+       dropped the rest. The checker learns whether an access finds a
+       timeout only after it has served the access, so every access of the
+       table must wait while the queue could not take four more. The flag
+       comes from the table's lookup late in the cycle, and it takes every
+       bank of its table, as a reservation does. On a link whose reads are
+       answered the queue stays empty.
+   * - Completion timeouts are counted when they are found
+     - Counting them as they left the timer port lost those that a flush
+       discarded from the queue.
+   * - The timer port rebuilds a due time from the bound's tick and a carry
+       into its high bits
+     - The due tick is kept modulo 256 in the queue. Rebuilding it with a
+       32-bit add after the queue's read selection missed 425 MHz by 13 to
+       46 ps in synthesis of the checker alone.
    * - Each tag keeps a 3-bit tick count, and the sweep reads one row of four
        tags a cycle
      - The sweep reaches every tag in 64 cycles, well within the four tick
@@ -4470,7 +4724,8 @@ made because a concrete case failed under the plan's rule.
        4,650 cells in synthesis of the merger alone. Leaving it out of the
        seven queues whose sources present at most one event per flit saved
        about 540 cells. The merger's bound checker asserts that no repeat
-       ever reaches those queues.
+       ever reaches those queues. Their sources always present a count of 1,
+       which the checker also asserts, so those queues keep no count either.
    * - The event log holds 4 entries
      - Each entry keeps 89 bits in flops. Halving the log from 16 entries
        saved 1,028 cells, and halving it again from 8 saved 583, in synthesis
@@ -4482,22 +4737,26 @@ made because a concrete case failed under the plan's rule.
        order with their timestamps. A sustained burst overruns a log of any
        depth, because the merger can present an event every cycle and you need
        four transfers to read and pop one entry.
-   * - Only the flit counters are 48 bits wide, and the others take the width
-       of their worst rate
+   * - Only the flit counters are 48 bits wide, traffic counters take the
+       width of their worst rate, and fault and violation counters are 16 bits
      - A counter bit costs about three cells: a live flop, a shadow flop and
        its share of the read multiplexer. A shadow that keeps only the change
        since the snapshot would need as many bits as a copy, because the
        shadows must hold for as long as you wait before the next snapshot, so
        the copy stays and the widths shrink instead. The live counters keep
-       their high parts in one ring per width, which takes the carries of
-       narrow local low parts one counter a cycle, and the snapshot copies the
-       rings, the low parts and the pending carries. A carry that finds its
-       high part at all ones stays pending, and that pair reads as a
-       saturated counter, so no counter keeps a saturation flag. In synthesis
-       of the register file alone, narrowing the 32-bit counters to 25 and 28
-       bits saved 689 cells, one ring for the flit-rate counters of both
-       directions instead of one per direction saved 157, and dropping the
-       saturation flags saved 325.
+       their high parts in one ring per width and step, which takes the
+       carries of narrow local low parts one counter a cycle, and the snapshot
+       copies the rings, the low parts and the pending carries. A carry that
+       finds its high part at all ones stays pending, and that pair reads as a
+       saturated counter, so no counter keeps a saturation flag. Sizing the
+       fault and violation counters for half a second at one a cycle gave
+       them 25 to 32 bits, although software reads and clears them and only
+       needs to know how often the link failed. At 16 bits the counter bank
+       went from 10,661 to 9,413 cells in the in-place synthesis of the whole
+       block (``make synth SYNTH_HIERARCHY=in_place``). Each counter also
+       keeps a low part, its carry and its share of the ring's selection,
+       about 40 cells whatever its width, so narrower counters save less than
+       the bit count suggests.
    * - The checker takes groups of headers into a queue of two per direction
        and applies them from there
      - The framer stalls on ``check_frame_take``. Deciding the take from the

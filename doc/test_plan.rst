@@ -94,11 +94,12 @@ Tests
        event log entry. It then presents three events more than the log
        holds and reads the full log, EVENT_LOST and the interrupt
    * - ``regs_stat_width``
-     - The register file alone, counting exact runs in a 25-bit, a 28-bit and
-       a 32-bit counter, then running the 25-bit counter 64 past its range:
-       it reads all ones, stays there under further increments, and a
-       snapshot with clear reads it before the clear. The higher bits of the
-       narrow counters read 0
+     - The register file alone, counting exact runs in 16-bit counters of
+       one and eight a cycle and in 32-bit counters of one and 16 a cycle,
+       then running the 16-bit counters 64 cycles past their range: they read
+       all ones, stay there under further increments while the 32-bit
+       counters go on counting, and a snapshot with clear reads them before
+       the clear. The higher bits of the narrow counters read 0
    * - ``ref_code``
      - The reference code package against the stored reedsolo, galois and
        CRC vectors
@@ -165,6 +166,18 @@ Tests
        ``EV_LATE_REPLAY``, and REBUILD_LATE_REPLAY and REBUILD_GAP read 27
        and 54. The test prints how close each late replay came to the second
        gap event
+   * - ``tb_soak_owed_copy``
+     - S and S+21 are lost at the tap alone while S+1 to S+30 are held, and
+       one ACK of the far end covers the run. A timer replay of S+21 reaches
+       its verdict while E is still releasing S+1 to S+20. The copy must be
+       the one late replay, S+21 must not be delivered, and two positions
+       must be declared lost
+   * - ``tb_soak_goback_replay``
+     - S and its selective replay are lost before both ends, the monitor alone
+       misses the go-back copy of S, and the far ends are 450 cycles away.
+       The go-back copies beyond S+36 arrive with the go-back NAK pending and
+       must be stored, with S the one overflow position, no lost gap, and
+       every other flit the far end accepted delivered
    * - ``tb_realign_twice``
      - Two runs of 300 bad flits one good flit apart, each losing the
        sequence state and ending in its own realign gap
@@ -219,6 +232,15 @@ Tests
      - Legal traffic of every transaction type, with reads answered by the
        far side, credit updates and transactions spanning flits. No framer
        or checker event, and the framer and checker counters as predicted
+   * - ``tb_txn_model_cases``
+     - Cases worked by hand from the specification and fed straight to the
+       transaction model, without the design: order times of held flits and
+       markers, credit bases, ties between directions, the group order times
+       of the example in "Applying the headers", a completion whose group
+       comes ahead of a read at the same order time, due times and the end of
+       doubt at exact group order times, twelve reads that time out at once
+       and leave the timer port one a cycle, overruns cut on group
+       boundaries, and the framer's ready
    * - ``tb_txn_link_errors``
      - Legal traffic over a link with symbol errors on every segment, so
        that replays, holds and gaps meet the framer and the checker. Checks
@@ -467,7 +489,7 @@ as well.
        symbols, and every flit must be delivered
      - Two corrected symbols in one flit
 
-The rebuilder's park queue is reached only when a flit arrives 64 or more
+The rebuilder's park queue is reached only when a flit arrives 88 or more
 positions beyond E with no NAK pending, which takes an outage of the direction
 and of its acknowledgements at once. The tests below make that case. The
 carry into the upper half of the timestamp comes only after 2^32 cycles, so
@@ -482,17 +504,21 @@ arrays of the RAM wrapper.
      - Stimulus and checks
    * - ``tb_coverage_park``
      - Both directions at x4 and 8 Gb/s. Direction 0 is hidden at the tap for
-       80 flits and direction 1 for 200 from the same cycle, so the first flit
+       100 flits and direction 1 for 200 from the same cycle, so the first flit
        of direction 0 after its outage is parked. Every hidden position must
        be declared an overflow gap, with no lost or realign gap and no window
        drop, and every other flit must be delivered
    * - ``tb_coverage_park_copy``
-     - The same with 100 hidden flits, and the first flit after the outage
-       sent twice back to back, so that both copies are parked. The copy must
-       be the one duplicate of direction 0
+     - The same, with the first flit after the outage sent twice back to
+       back. Exactly one of the two copies must be counted as a duplicate
+   * - ``tb_coverage_park_copy_fast``
+     - The same at 16 Gb/s, where the copy also waits in the queue and finds
+       its position held when it leaves. Exactly one copy must be counted as a
+       duplicate
    * - ``tb_coverage_park_full``
      - The same as ``tb_coverage_park`` at 24 Gb/s, where a third flit finds
        the queue full. It must be dropped and later declared an overflow gap.
+       Whether it does depends on how fast E steps toward the queue head.
        The reference model has no park queue and expects that flit delivered,
        so the test is a known failure and is left out of the coverage list
    * - ``tb_coverage_seed_copy``

@@ -457,7 +457,7 @@ begin
   end;
 end;
 
-procedure rebuild_flit(s: seq_t; id: id_t);
+procedure rebuild_flit(s: seq_t; id: id_t; replay: boolean);
 begin
   if !at_or_after(s, mon.e) then
     return;
@@ -466,9 +466,9 @@ begin
     return;
   end;
 
-  -- Beyond the window
+  -- Beyond the window, where a pending NAK drops only a first copy
   if dist(s, mon.e) > RX_HOLD then
-    if nak_covers_e() then
+    if nak_covers_e() & !replay then
       return;
     end;
     while dist(s, mon.e) > RX_HOLD do
@@ -621,7 +621,7 @@ begin
     end;
     mon.hi := s;
   end;
-  rebuild_flit(s, f.id);
+  rebuild_flit(s, f.id, f.replay);
 end;
 
 procedure monitor_seed_from_ack(r: rev_flit_t);

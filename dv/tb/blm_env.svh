@@ -440,6 +440,7 @@ class blm_env;
 
     apb.read(RegEventLost, data);
     expected = sb.presented > EvlogDepth ? sb.presented - EvlogDepth : 0;
+    if (expected > 65535) expected = 65535;
     $display("EVENT_LOST               %10d %10d", data, expected);
     event_lost = data;
     event_lost_at_log = expected;

@@ -170,14 +170,13 @@ class blm_ref_model;
   bit late_either[NumDir][SeqMod];
   longint gap_shown_by[NumDir][SeqMod];
   bit far_nak_pending[NumDir];
+  bit far_nak_unanswered[NumDir];
   nak_kind_e far_nak_kind[NumDir];
   int far_nak_seq[NumDir];
   int far_nak_high[NumDir];
 
-  // Release times of the positions behind E, at the fastest release rate and at a slow bound
-  longint release_fast[NumDir][$];
-  longint release_slow[NumDir][$];
-  blm_stream_item maybe_items[NumDir][int];
+  // Time by which the DUT has shown every position passed so far, at a slow bound on the release
+  longint release_slow_end[NumDir];
   int ambiguous[NumDir];
 
   // Statistics by counter name
@@ -233,9 +232,7 @@ class blm_ref_model;
     end
     clear_naks(d);
     far_nak_pending[d] = 0;
-    release_fast[d].delete();
-    release_slow[d].delete();
-    maybe_items[d].delete();
+    release_slow_end[d] = 0;
   endfunction
 
   // Drop the NAK records of a direction and their timers
@@ -535,6 +532,9 @@ class blm_ref_model;
     if (!is_good(status)) begin
       miss(d);
       bad_run[d]++;
+
+      // A bad flit after a selective NAK may be the replay that the far receiver took
+      if (far_nak_kind[d] == NAK_SELECTIVE) far_nak_unanswered[d] = 0;
       if (seq_state[d] == SEQ_KNOWN && bad_run[d] > LostBadRun) lose_state(d, now);
       if (seq_state[d] == SEQ_LOST && !loss_ended[d] && bad_run[d] >= LongBadRun) long_loss[d] = 1;
       case (status)
@@ -882,35 +882,19 @@ class blm_ref_model;
 
   // Rebuild the stream
 
-  // Note when a released position leaves the DUT: four cycles a flit at best. Writes of arriving
-  // flits win the hold banks and may space the beats of a release, so the slow bound allows ten
-  // cycles a flit after a start of up to 16 cycles.
-  function void note_release(int d, longint now, int cycles_fast, int cycles_slow);
-    longint fast = release_fast[d].size() > 0 ? release_fast[d][$] : now;
-    longint slow = release_slow[d].size() > 0 ? release_slow[d][$] : now + ReleaseStart;
-    if (fast < now) fast = now;
-    if (slow < now + ReleaseStart) slow = now + ReleaseStart;
-    release_fast[d].push_back(fast + cycles_fast);
-    release_slow[d].push_back(slow + cycles_slow);
-  endfunction
-
-  // Bound the DUT's delivery pointer at time now
-  function void lagging_e(int d, longint now, output int e_fast, output int e_slow);
-    int behind_fast = 0;
-    while (release_slow[d].size() > 0 && release_slow[d][0] <= now) begin
-      void'(release_slow[d].pop_front());
-      void'(release_fast[d].pop_front());
-    end
-    for (int k = release_fast[d].size() - 1; k >= 0 && release_fast[d][k] > now; k--) behind_fast++;
-    e_fast = seq_dist(e_seq[d], behind_fast);
-    e_slow = seq_dist(e_seq[d], release_slow[d].size());
+  // Note when a released position leaves the DUT at the latest. Writes of arriving flits win the
+  // hold banks and may space the beats of a release, so the bound allows ten cycles a flit after a
+  // start of up to 16 cycles.
+  function void note_release(int d, longint now, int cycles_slow);
+    if (release_slow_end[d] < now + ReleaseStart) release_slow_end[d] = now + ReleaseStart;
+    release_slow_end[d] += cycles_slow;
   endfunction
 
   function void deliver_held(int d, longint now);
     while (held[d].exists(e_seq[d])) begin
       sb.expect_item(held[d][e_seq[d]]);
       count(d, "rebuild_delivered");
-      note_release(d, now, 4, ReleaseSlow);
+      note_release(d, now, ReleaseSlow);
       gap_declared[d][e_seq[d]] = 0;
       late_either[d][e_seq[d]] = 0;
       held[d].delete(e_seq[d]);
@@ -933,11 +917,11 @@ class blm_ref_model;
       end
       if (first < 0) first = e_seq[d];
       length++;
-      note_release(d, now, 0, 1);
+      note_release(d, now, 1);
       gap_declared[d][e_seq[d]] = 1;
       late_either[d][e_seq[d]] = 0;
       gap_time[d][e_seq[d]] = now;
-      gap_shown_by[d][e_seq[d]] = release_slow[d][$];
+      gap_shown_by[d][e_seq[d]] = release_slow_end[d];
       e_seq[d] = seq_dist(e_seq[d], -1);
     end
     close_run(d, first, length, reason, now);
@@ -961,7 +945,7 @@ class blm_ref_model;
   endfunction
 
   function bit nak_covers(int d, int e);
-    if (!far_nak_pending[d]) return 0;
+    if (!far_nak_pending[d] || !far_nak_unanswered[d]) return 0;
     if (far_nak_kind[d] == NAK_SELECTIVE) return far_nak_seq[d] == e;
     return !seq_behind(e, far_nak_seq[d]);
   endfunction
@@ -984,9 +968,7 @@ class blm_ref_model;
     count(o, "rebuild_window_drop", held[o].num());
     if (cfg.verbose) $display("[%0d] model: dir %0d realigns from E %0d to %0d, %0d held flits discarded", now, o, e_seq[o], next, held[o].num());
     held[o].delete();
-    maybe_items[o].delete();
-    release_fast[o].delete();
-    release_slow[o].delete();
+    release_slow_end[o] = 0;
     far_nak_pending[o] = 0;
     e_seq[o] = next;
   endfunction
@@ -1013,6 +995,7 @@ class blm_ref_model;
 
     if (hdr.nak != NAK_NONE) begin
       far_nak_pending[o] = 1;
+      far_nak_unanswered[o] = 1;
       far_nak_kind[o] = nak_kind_e'(hdr.nak);
       far_nak_seq[o] = seq_dist(hdr.ack, -1);
       far_nak_high[o] = highest[o];
@@ -1054,11 +1037,6 @@ class blm_ref_model;
     blm_stream_item item = new();
     int s = hdr.seq;
     int offset;
-    int e_fast;
-    int e_slow;
-    int outcome;
-    bit drop_any = 0;
-    bit drop_all = 1;
 
     item.dir = d;
     item.gap = 0;
@@ -1070,6 +1048,9 @@ class blm_ref_model;
     for (int k = 0; k < 8; k++) item.data[8*(CrcFirst+k)+:8] = now[63-8*k-:8];
     item.data[8*FecFirst+:8] = 8'(status);
     for (int k = FecFirst + 1; k < FlitBytes; k++) item.data[8*k+:8] = 8'h00;
+
+    // A good replay beyond P shows that the go-back train has passed P
+    if (far_nak_kind[d] == NAK_GOBACK && hdr.replay && e_known[d] && seq_ahead(s, e_seq[d])) far_nak_unanswered[d] = 0;
 
     // Drop every flit while the state is lost, and seed E from the first good flit sent for the
     // first time. An old copy is only a repeat.
@@ -1084,26 +1065,17 @@ class blm_ref_model;
       e_seq[d] = s;
     end
 
-    // Offer a later copy of a flit whose first copy the DUT may have dropped
-    if (maybe_items[d].exists(s)) maybe_items[d][s].alternatives.push_back(item);
-
     offset = seq_dist(s, e_seq[d]);
     if (offset >= 512) begin
       rebuild_behind(d, s, now);
       return;
     end
 
-    // Test the window at every place the DUT's pointer can be while it releases a run
-    lagging_e(d, now, e_fast, e_slow);
-    for (int e = e_slow; ; e = seq_dist(e, -1)) begin
-      outcome = seq_dist(s, e) >= HoldWindow && seq_dist(s, e) < 512 && nak_covers(d, e);
-      drop_any |= outcome;
-      drop_all &= outcome;
-      if (e == e_fast) break;
-    end
-    if (drop_all || (offset >= HoldWindow && nak_covers(d, e_seq[d]))) begin
+    // Test the window against the decision pointer. A NAK covering it drops only a first copy
+    // beyond the window, because the far end resends that one and a replayed copy is the resend.
+    if (offset >= HoldWindow && nak_covers(d, e_seq[d]) && !hdr.replay) begin
       count(d, "rebuild_window_drop");
-      if (cfg.verbose) $display("[%0d] model: dir %0d drops %0d beyond the window of E %0d", now, d, s, e_seq[d]);
+      if (cfg.verbose) $display("[%0d] model: dir %0d drops %0d beyond the window of P %0d", now, d, s, e_seq[d]);
       return;
     end
     if (offset < HoldWindow && held[d].exists(s)) begin
@@ -1111,13 +1083,6 @@ class blm_ref_model;
       return;
     end
 
-    // Take either copy where the window test depends on how far the release has got
-    if (drop_any) begin
-      item.maybe = 1;
-      maybe_items[d][s] = item;
-      ambiguous[d]++;
-      if (cfg.verbose) $display("[%0d] model: dir %0d stores %0d, which the DUT may drop (E %0d to %0d)", now, d, s, e_slow, e_fast);
-    end
     if (offset >= HoldWindow) begin
       if (cfg.verbose) begin
         $display("[%0d] model: dir %0d flit %0d beyond the window of E %0d, far NAK %s kind %0d seq %0d", now, d, s,

@@ -21,6 +21,9 @@ class blm_txn_plan;
   bit abandon;
   bit wrong_start;
   bit short_completion;
+
+  // Tags of the planned reads in order, drawn at random when empty
+  int unsigned tags[$];
 endclass
 
 class blm_txn_engine;
@@ -69,6 +72,7 @@ class blm_txn_engine;
   int unsigned plan_reads_left;
   bit plan_reuse;
   bit plan_abandon;
+  int unsigned plan_tags[$];
   int unsigned abandoned_count;
 
   // New flits whose start field was broken on purpose, by absolute sequence
@@ -226,6 +230,7 @@ class blm_txn_engine;
 
     if (!credit_ok(CLASS_NONPOSTED, 1)) return 0;
     tag = reuse ? pick_busy_tag() : pick_free_tag();
+    if (plan_tags.size() > 0) tag = plan_tags.pop_front();
     if (tag > 255) return 0;
     if (reuse) begin
       len = tag_len[tag];
@@ -403,6 +408,7 @@ class blm_txn_engine;
       plan_reads_left = plan.reads;
       plan_reuse = plan.reuse;
       plan_abandon = plan.abandon;
+      plan_tags = plan.tags;
     end
 
     while (pos < PayloadDwords) begin
@@ -415,6 +421,7 @@ class blm_txn_engine;
       end
     end
     plan_reads_left = 0;
+    plan_tags.delete();
 
     while (pos < PayloadDwords) dwords[pos++] = NopDwordInt;
   endfunction

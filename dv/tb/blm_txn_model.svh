@@ -59,6 +59,10 @@ class blm_txn_beat;
   bit framing_error;
   int skipped;
 
+  // Group order times of the beat's groups in the order the checker takes them, the unchecked
+  // rest of an evicted beat included
+  longint group_ot[$];
+
   // Cycles in which the beat was first shown at the framer's output and left it, -1 if never
   longint first_shown = -1;
   longint left_at = -1;
@@ -69,6 +73,29 @@ class blm_txn_beat;
   // into an earlier entry, -2 for a cause of its own counted in an earlier beat's event
   int overrun = -1;
 endclass
+
+typedef enum int {
+  GROUP_EMPTY = 0,
+  GROUP_GAP,
+  GROUP_HEADERS,
+  GROUP_UNCHECKED
+} group_kind_e;
+
+// Group of a beat in the common order: a group without headers, the cause of a gap marker or of a
+// beat with gap set, up to four headers from slot first, or the unchecked rest of an evicted beat.
+// It is a struct, because every new object draws a seed from the creating thread and would move
+// the random stimulus of the test that runs the model at a flush.
+typedef struct {
+  int dir;
+  group_kind_e kind;
+  blm_txn_beat beat;
+  longint ot;
+  int first;
+  int count;
+
+  // Last group of the last beat of a flit, after which its events are collected
+  bit closes;
+} txn_group_t;
 
 // Predicted count of one flit-shown event
 class blm_txn_expect;
@@ -90,10 +117,15 @@ class blm_txn_timeout;
   int seq;
   longint due;
   int seen;
+
+  // Latest cycles in which the sweep or an access finds it and it leaves on the timer port
+  longint found_by;
+  longint leave_by;
 endclass
 
 // Outstanding read
 class blm_txn_read;
+  int dir;
   int seq;
   int len;
   int fold;
@@ -204,7 +236,8 @@ class blm_txn_model;
   // Per-epoch state
   blm_txn_header headers[NumDir][$];
   blm_txn_beat beats[NumDir][$];
-  blm_txn_beat order[$];
+  txn_group_t groups[NumDir][$];
+  txn_group_t order[$];
   blm_txn_read tables[NumDir][256];
   longint epoch_end;
   bit epoch_cut;
@@ -325,6 +358,8 @@ class blm_txn_model;
         end else begin
           item.ot[0] = item.ot_seen[0];
           gap_ot_unpredicted++;
+          if (debug) $display("txn model: dir %0d %s marker at %0d shown %0d with ot %0d, whose deciding flit is not known", d,
+                              item.reason.name(), item.seq, item.shown_at, item.ot_seen[0]);
           if (item.ot[0] < last) begin
             ot_error($sformatf("dir %0d gap marker at %0d shown %0d: ot %0d below the item before it (%0d)", d,
                                   item.seq, item.shown_at, item.ot[0], last));
@@ -628,7 +663,15 @@ class blm_txn_model;
       beat.unchecked = 0;
       return;
     end
-    if (beat.evicted) return;
+    // The checker takes whole groups of four, so an eviction cuts a beat on a group boundary
+    if (beat.evicted) begin
+      if ((beat.headers.size() - beat.unchecked) % 4 != 0) begin
+        order_error($sformatf("dir %0d flit %0d: a beat evicted at %0d after %0d of its %0d headers, inside a group",
+                              beat.dir, beat.item.seq, beat.left_at, beat.headers.size() - beat.unchecked,
+                              beat.headers.size()));
+      end
+      return;
+    end
     if (epoch_cut && !applied_after(beat)) begin
       beat.discarded = beat.unchecked;
       beat.unchecked = 0;
@@ -656,10 +699,10 @@ class blm_txn_model;
     if (beat.left_at < 0 || beat.discarded > 0) return 0;
     if (beat.headers.size() > 0 && !beat.evicted && beat.unchecked == 0) return 1;
     if (applied_after(beat)) return 1;
-    foreach (beats[1-d][b]) begin
-      blm_txn_beat other = beats[1-d][b];
-      if (other.ot < beat.ot || (other.ot == beat.ot && d == 1)) continue;
-      foreach (other.headers[h]) if (other.headers[h].applied_at - 1 > beat.left_at) return 1;
+    foreach (headers[1-d][h]) begin
+      blm_txn_header other = headers[1-d][h];
+      if (other.ot < beat.group_ot[$] || (other.ot == beat.group_ot[$] && d == 1)) continue;
+      if (other.applied_at - 1 > beat.left_at) return 1;
     end
     if (beat.left_at >= epoch_end - 1) return 0;
     return -1;
@@ -754,15 +797,51 @@ class blm_txn_model;
 
   // Common order
 
+  function void add_group(int d, blm_txn_beat beat, group_kind_e kind, int first, int count, ref longint last);
+    txn_group_t group;
+    int j = beat.group_ot.size() < 3 ? beat.group_ot.size() : 3;
+    longint base = beat.ot - 3 + j;
+    group.dir = d;
+    group.kind = kind;
+    group.beat = beat;
+    group.first = first;
+    group.count = count;
+    group.ot = base > last ? base : last;
+    last = group.ot;
+    beat.group_ot.push_back(group.ot);
+    for (int h = first; h < first + count; h++) beat.headers[h].ot = group.ot;
+    groups[d].push_back(group);
+  endfunction
+
+  // Split every beat into the groups that the checker takes, and give each its group order time.
+  // The unchecked rest of an evicted beat takes the slot of the beat's next group, so it also
+  // raises the groups behind it. A last beat evicted without headers that opens an entry gives
+  // the entry its slot.
+  function void form_groups(int d);
+    longint last = 0;
+    groups[d].delete();
+    foreach (beats[d][b]) begin
+      blm_txn_beat beat = beats[d][b];
+      int taken = beat.headers.size() - beat.unchecked;
+      beat.group_ot.delete();
+      if (beat.loss) add_group(d, beat, GROUP_GAP, 0, 0, last);
+      for (int h = 0; h < taken; h += 4) add_group(d, beat, GROUP_HEADERS, h, taken - h < 4 ? taken - h : 4, last);
+      if (beat.unchecked > 0 || beat.overrun > 0) add_group(d, beat, GROUP_UNCHECKED, taken, beat.unchecked, last);
+      if (beat.group_ot.size() == 0) add_group(d, beat, GROUP_EMPTY, 0, 0, last);
+      groups[d][$].closes = beat.last && !beat.item.gap;
+    end
+  endfunction
+
+  // Merge the groups of both directions by group order time, ties to direction 0
   function void sort_order();
     int next[NumDir] = '{0, 0};
     order.delete();
-    while (next[0] < beats[0].size() || next[1] < beats[1].size()) begin
+    while (next[0] < groups[0].size() || next[1] < groups[1].size()) begin
       int d;
-      if (next[0] >= beats[0].size()) d = 1;
-      else if (next[1] >= beats[1].size()) d = 0;
-      else d = beats[1][next[1]].ot < beats[0][next[0]].ot ? 1 : 0;
-      order.push_back(beats[d][next[d]]);
+      if (next[0] >= groups[0].size()) d = 1;
+      else if (next[1] >= groups[1].size()) d = 0;
+      else d = groups[1][next[1]].ot < groups[0][next[0]].ot ? 1 : 0;
+      order.push_back(groups[d][next[d]]);
       next[d]++;
     end
   endfunction
@@ -866,37 +945,120 @@ class blm_txn_model;
   // Free a read that timed out. Its doubt is judged at the end of the epoch, against every cause
   // at or before its due time.
   blm_txn_read timed_out[$];
-  int timed_out_dir[$];
 
   function void time_out(int t, int tag);
     timed_out.push_back(tables[t][tag]);
-    timed_out_dir.push_back(t);
     tables[t][tag] = null;
   endfunction
 
-  function void judge_timeouts();
-    foreach (timed_out[k]) judge_timeout(timed_out_dir[k], timed_out[k]);
-    timed_out.delete();
-    timed_out_dir.delete();
+  // First beat of direction d whose first group lies at order time t or later
+  function int first_beat_from(int d, longint t);
+    int low = 0;
+    int high = beats[d].size();
+    while (low < high) begin
+      int middle = (low + high) / 2;
+      if (beats[d][middle].group_ot[0] < t) low = middle + 1;
+      else high = middle;
+    end
+    return low;
   endfunction
 
-  function void judge_timeout(int t, blm_txn_read read);
-    longint sweep_at = read.due + OrderLag;
-    if (!tag_en) return;
-    if (due_in_doubt(read.due)) begin
-      count(t, TXC_UNVERIFIABLE, sweep_at - 8, sweep_at + SweepCycles + 16);
+  // Latest cycle by which the lower watermark passes order time t: the bound of an idle rebuilder,
+  // every beat below t taken and applied, and every item at t or later that arrived by then shown.
+  // It is -1 when a beat below t never left its framer, so that nothing at t is ever reached.
+  function longint passed_by(longint t);
+    longint by = t + OrderLag + 4;
+    for (int d = 0; d < NumDir; d++) begin
+      int b = first_beat_from(d, t);
+      if (b > 0) begin
+        if (beats[d][b-1].left_at < 0) return -1;
+        if (beats[d][b-1].left_at + CheckLag > by) by = beats[d][b-1].left_at + CheckLag;
+      end
+      if (b < beats[d].size()) begin
+        blm_txn_item next = beats[d][b].item;
+        longint arrived = next.gap ? next.shown_at : next.ts;
+        if (arrived <= t + OrderLag && beats[d][b].shown_at + 4 > by) by = beats[d][b].shown_at + 4;
+      end
+    end
+    return by;
+  endfunction
+
+  // Bound when each timeout is found and leaves. The sweep finds a read within a pass of the
+  // table after the watermark passes its due time, later by the timeouts queued ahead of it, and
+  // the timer port sends one a cycle. Timeouts in doubt are found alike but take no place in the
+  // timer queue.
+  function void bound_timeouts(blm_txn_read reads[$], ref longint found_by[$], ref longint leave_by[$],
+                               ref bit reported[$]);
+    longint leaving[$];
+    found_by.delete();
+    leave_by.delete();
+    reported.delete();
+    foreach (reads[k]) begin
+      longint pass = passed_by(reads[k].due);
+      longint found;
+      int ahead = 0;
+      reported.push_back(!due_in_doubt(reads[k].due));
+      if (pass < 0) begin
+        found_by.push_back(-1);
+        leave_by.push_back(-1);
+        continue;
+      end
+      for (int n = leaving.size() - 1; n >= 0 && leaving[n] >= pass; n--) ahead++;
+      found = pass + SweepCycles + 2 + ahead;
+      found_by.push_back(found);
+      if (!reported[k]) begin
+        leave_by.push_back(found);
+        continue;
+      end
+      if (leaving.size() > 0 && leaving[$] > found) found = leaving[$];
+      leaving.push_back(found + 1);
+      leave_by.push_back(found + 1);
+    end
+  endfunction
+
+  // Judge the timeouts of the epoch in order of due time. One found before the end of the epoch is
+  // counted, also when a flush then discards it from the timer queue, and its event is expected
+  // when it leaves before a flush, or reaches the host port before a reset or the end checks.
+  function void judge_timeouts();
+    longint found_by[$];
+    longint leave_by[$];
+    bit reported[$];
+    int lag = epoch_cut && !epoch_reset ? 1 : EventLag;
+    if (!tag_en) begin
+      timed_out.delete();
       return;
     end
-    begin
-      blm_txn_timeout entry = new();
-      entry.dir = t;
-      entry.seq = read.seq;
-      entry.due = read.due;
-      timeouts.push_back(entry);
-      if (!predicted.exists(EV_COMPLETION_TIMEOUT)) predicted[EV_COMPLETION_TIMEOUT] = 0;
-      predicted[EV_COMPLETION_TIMEOUT]++;
+    timed_out.sort() with (item.due);
+    bound_timeouts(timed_out, found_by, leave_by, reported);
+    foreach (timed_out[k]) begin
+      blm_txn_read read = timed_out[k];
+      bit never = found_by[k] < 0 || read.due + 1 >= epoch_end;
+      bit counted = !never && found_by[k] < epoch_end;
+      bit shown = counted && reported[k] && leave_by[k] + lag < epoch_end;
+      if (never) continue;
+      if (!counted || (reported[k] && !shown && read.due + 1 + lag < epoch_end)) begin
+        not_predicted(counted ? "timeout event that may leave after the end of its epoch" :
+                      "timeout that may be found after the end of its epoch", read.due);
+        continue;
+      end
+      if (!reported[k]) begin
+        count(read.dir, TXC_UNVERIFIABLE, read.due + 1, found_by[k]);
+        continue;
+      end
+      count(read.dir, TXC_TIMEOUT, read.due + 1, found_by[k]);
+      if (shown) begin
+        blm_txn_timeout entry = new();
+        entry.dir = read.dir;
+        entry.seq = read.seq;
+        entry.due = read.due;
+        entry.found_by = found_by[k];
+        entry.leave_by = leave_by[k];
+        timeouts.push_back(entry);
+        if (!predicted.exists(EV_COMPLETION_TIMEOUT)) predicted[EV_COMPLETION_TIMEOUT] = 0;
+        predicted[EV_COMPLETION_TIMEOUT]++;
+      end
     end
-    count(t, TXC_TIMEOUT, sweep_at - 8, sweep_at + SweepCycles + 16);
+    timed_out.delete();
   endfunction
 
   // Find the reads of both tables that are due at or before t. next_due is a lower bound on the
@@ -925,13 +1087,8 @@ class blm_txn_model;
     int tag = header.dword[23:16];
     blm_txn_read read = new();
     longint p = period();
-    if (tables[t][tag] != null && tag_en) begin
-      if (in_doubt(header.ot)) count_check(header.dir, TXC_UNVERIFIABLE, header);
-      else begin
-        reuses++;
-        count_check(header.dir, TXC_TAG_REUSE, header);
-      end
-    end
+    if (tables[t][tag] != null && tag_en) tag_outcome(header, TXC_TAG_REUSE, reuses);
+    read.dir = t;
     read.seq = header.seq;
     read.len = header.dword[29:24];
     read.fold = fold_of(header.dword[15:0]);
@@ -947,18 +1104,17 @@ class blm_txn_model;
     blm_txn_read read = tables[t][tag];
     tables[t][tag] = null;
     if (!tag_en) return;
-    if (read == null) begin
-      if (in_doubt(header.ot)) count_check(header.dir, TXC_UNVERIFIABLE, header);
-      else begin
-        unexpected++;
-        count_check(header.dir, TXC_UNEXPECTED, header);
-      end
-    end else if (read.len != header.dword[29:24] || read.fold != fold_of(header.dword[15:0])) begin
-      if (in_doubt(header.ot)) count_check(header.dir, TXC_UNVERIFIABLE, header);
-      else begin
-        length_errors++;
-        count_check(header.dir, TXC_LENGTH, header);
-      end
+    if (read == null) tag_outcome(header, TXC_UNEXPECTED, unexpected);
+    else if (read.len != header.dword[29:24] || read.fold != fold_of(header.dword[15:0])) tag_outcome(header, TXC_LENGTH, length_errors);
+  endfunction
+
+  // Count a tag violation, or an unverifiable check in doubt
+  function void tag_outcome(blm_txn_header header, txn_counter_e violation, ref int violations);
+    if (in_doubt(header.ot)) begin
+      count_check(header.dir, TXC_UNVERIFIABLE, header);
+    end else begin
+      violations++;
+      count_check(header.dir, violation, header);
     end
   endfunction
 
@@ -1014,73 +1170,84 @@ class blm_txn_model;
 
   function void apply_order();
     foreach (order[n]) begin
-      blm_txn_beat beat = order[n];
+      txn_group_t group = order[n];
+      blm_txn_beat beat = group.beat;
+      int d = group.dir;
       int applied_count = beat.headers.size() - beat.unchecked - beat.discarded;
 
       // Reads due by this time have timed out
-      sweep(beat.ot);
+      sweep(group.ot);
 
-      if (beat.loss) begin
-        add_cause(beat.ot);
-        lose_credits(beat.dir);
-      end
-      for (int h = 0; h < applied_count; h++) begin
-        blm_txn_header header = beat.headers[h];
-        int d = header.dir;
-        if (header.applied_at > flit_applied[d]) flit_applied[d] = header.applied_at;
-        case (header.dword[31:30])
-          TXN_CREDIT: credit_update(header);
-          TXN_READ: begin
-            credit_check(header, flit_overflows[d]);
-            read_check(header, flit_reuses[d]);
-          end
-          TXN_COMPLETION: begin
-            credit_check(header, flit_overflows[d]);
-            completion_check(header, flit_unexpected[d], flit_length[d]);
-          end
-          default: credit_check(header, flit_overflows[d]);
-        endcase
-      end
-      if (beat.unchecked > 0) count(beat.dir, TXC_UNCHECKED, beat.left_at, beat.left_at + CheckLag, beat.unchecked);
-      if (beat.overrun > 0 || (beat.overrun == -1 && beat.unchecked > 0)) begin
-        flit_overruns[beat.dir] += beat.overrun > 0 ? beat.overrun : beat.unchecked;
-      end
-      if (beat.overrun > 0 || (beat.overrun < 0 && beat.unchecked > 0)) begin
-        add_cause(beat.ot);
-        lose_credits(beat.dir);
-      end
-      if (beat.last && !beat.item.gap) close_flit(beat);
-    end
-  endfunction
-
-  // Reads whose due time falls near the end of the epoch may or may not have been swept
-
-  function void close_tables();
-    longint sure = epoch_end - OrderLag - SweepCycles - 16;
-    sweep(sure);
-    for (int t = 0; t < NumDir; t++) begin
-      for (int tag = 0; tag < 256; tag++) begin
-        if (tables[t][tag] != null && tables[t][tag].due <= epoch_end && tag_en) begin
-          not_predicted("timeout due within the sweep time before the end of an epoch", tables[t][tag].due);
+      case (group.kind)
+        GROUP_GAP: begin
+          add_cause(group.ot);
+          lose_credits(d);
         end
-        tables[t][tag] = null;
-      end
+        GROUP_HEADERS: begin
+          for (int h = group.first; h < group.first + group.count && h < applied_count; h++) apply_header(beat.headers[h]);
+        end
+        GROUP_UNCHECKED: begin
+          count(d, TXC_UNCHECKED, beat.left_at, beat.left_at + CheckLag, beat.unchecked);
+          if (beat.overrun > 0 || beat.overrun == -1) flit_overruns[d] += beat.overrun > 0 ? beat.overrun : beat.unchecked;
+          if (beat.overrun != 0) begin
+            add_cause(group.ot);
+            lose_credits(d);
+          end
+        end
+        default: ;
+      endcase
+      if (group.closes) close_flit(beat);
     end
   endfunction
 
-  // Latest due time of the reads still outstanding after the streams so far, for the drain
-  function longint latest_due();
-    longint latest = -1;
-    run(0, 1);
-    for (int t = 0; t < NumDir; t++) begin
-      for (int tag = 0; tag < 256; tag++) begin
-        if (tables[t][tag] != null && tables[t][tag].due > latest && period() != 0) latest = tables[t][tag].due;
+  function void apply_header(blm_txn_header header);
+    int d = header.dir;
+    if (header.applied_at > flit_applied[d]) flit_applied[d] = header.applied_at;
+    case (header.dword[31:30])
+      TXN_CREDIT: credit_update(header);
+      TXN_READ: begin
+        credit_check(header, flit_overflows[d]);
+        read_check(header, flit_reuses[d]);
       end
+      TXN_COMPLETION: begin
+        credit_check(header, flit_overflows[d]);
+        completion_check(header, flit_unexpected[d], flit_length[d]);
+      end
+      default: credit_check(header, flit_overflows[d]);
+    endcase
+  endfunction
+
+  // Every read due by the end of the epoch may have timed out, which judge_timeouts decides
+  function void close_tables();
+    sweep(epoch_end);
+    foreach (tables[t, tag]) tables[t][tag] = null;
+  endfunction
+
+  // Latest cycle by which every timeout of the streams so far, and of the reads still outstanding
+  // that are due by the given time, has reached the host port, or -1 when none is open
+  function longint settled_by(longint due_limit);
+    blm_txn_model shadow;
+    blm_txn_read reads[$];
+    longint found_by[$];
+    longint leave_by[$];
+    bit reported[$];
+    longint latest = -1;
+    if (period() == 0) return -1;
+    shadow = dry_run();
+    reads = shadow.timed_out;
+    foreach (shadow.tables[t, tag]) begin
+      if (shadow.tables[t][tag] != null && shadow.tables[t][tag].due <= due_limit) reads.push_back(shadow.tables[t][tag]);
+    end
+    reads.sort() with (item.due);
+    shadow.bound_timeouts(reads, found_by, leave_by, reported);
+    foreach (reads[k]) begin
+      longint by = leave_by[k] < 0 ? reads[k].due + OrderLag + SweepCycles + 2 + k : leave_by[k];
+      if (by + EventLag > latest) latest = by + EventLag;
     end
     return latest;
   endfunction
 
-  function void run(longint end_at, bit dry);
+  function void run(longint end_at);
     epoch_end = end_at;
     foreach (tables[t, tag]) tables[t][tag] = null;
     next_due = 64'h7FFF_FFFF_FFFF_FFFF;
@@ -1105,28 +1272,11 @@ class blm_txn_model;
     cause_at.delete();
     cause_to.delete();
     timed_out.delete();
-    timed_out_dir.delete();
     if (flush_cause >= 0) begin
       longint p = period() == 0 ? 256 : period();
       cause_from.push_back(flush_cause + 1);
       cause_at.push_back(flush_cause);
       cause_to.push_back((tick_of(flush_cause, p) + 8) * p - 1);
-    end
-    if (dry) begin
-      blm_txn_model shadow = new();
-      shadow.copy_config(this);
-      for (int d = 0; d < NumDir; d++) begin
-        shadow.items[d] = items[d];
-        shadow.applied[d] = applied[d];
-        shadow.applied_cycle[d] = applied_cycle[d];
-        shadow.overruns[d] = overruns[d];
-        shadow.leave_cycle[d] = leave_cycle[d];
-        shadow.leave_evict[d] = leave_evict[d];
-      end
-      shadow.flush_cause = flush_cause;
-      shadow.run(end_at, 0);
-      tables = shadow.tables;
-      return;
     end
     for (int d = 0; d < NumDir; d++) form_order_times(d);
     for (int d = 0; d < NumDir; d++) frame_direction(d);
@@ -1146,8 +1296,26 @@ class blm_txn_model;
     end
     for (int d = 0; d < NumDir; d++) foreach (beats[d][b]) judge_unchecked(beats[d][b]);
     for (int d = 0; d < NumDir; d++) merge_overruns(d);
+    for (int d = 0; d < NumDir; d++) form_groups(d);
     sort_order();
     apply_order();
+  endfunction
+
+  // Apply the streams so far in a copy, which leaves this epoch's inputs as they are
+  function blm_txn_model dry_run();
+    blm_txn_model shadow = new();
+    shadow.copy_config(this);
+    for (int d = 0; d < NumDir; d++) begin
+      shadow.items[d] = items[d];
+      shadow.applied[d] = applied[d];
+      shadow.applied_cycle[d] = applied_cycle[d];
+      shadow.overruns[d] = overruns[d];
+      shadow.leave_cycle[d] = leave_cycle[d];
+      shadow.leave_evict[d] = leave_evict[d];
+    end
+    shadow.flush_cause = flush_cause;
+    shadow.run(0);
+    return shadow;
   endfunction
 
   function void copy_config(blm_txn_model from);
@@ -1165,7 +1333,7 @@ class blm_txn_model;
     if (debug) $display("txn model: epoch to %0d, %0d and %0d stream items", end_at, items[0].size(), items[1].size());
     epoch_cut = flushed || reset;
     epoch_reset = reset;
-    run(end_at, 0);
+    run(end_at);
     close_tables();
     judge_timeouts();
     for (int d = 0; d < NumDir; d++) begin

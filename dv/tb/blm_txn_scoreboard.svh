@@ -235,7 +235,13 @@ class blm_txn_scoreboard;
       released = released_at(d, flit.ack, gap_seq);
       if (released < 0) return -1;
       if (released < base + AckReachFirst) return base;
-      if (released <= base + AckReachLast + 1) return -1;
+      if (released <= base + AckReachLast + 1) begin
+        if (model.debug) begin
+          $display("txn model: dir %0d gap at %0d decided by the ack of the flit that arrived at %0d; the ack %0d of the flit that arrived at %0d was passed at %0d, inside the reach window",
+                   d, gap_seq, base, flit.ack, flit.ts, released);
+        end
+        return -1;
+      end
       base = flit.ts;
     end
     return base;
@@ -261,7 +267,10 @@ class blm_txn_scoreboard;
     entry.ev = ev;
     entry.at = now;
     seen.push_back(entry);
-    if (ev.code == EV_CHECK_OVERRUN) model.overruns[ev.dir].push_back(ev);
+    if (ev.code == EV_CHECK_OVERRUN) begin
+      model.overruns[ev.dir].push_back(ev);
+      if (model.debug) $display("txn model: [%0d] dir %0d EV_CHECK_OVERRUN seq %0d ts %0d count %0d", now, ev.dir, ev.seq, ev.ts, ev.count);
+    end
   endfunction
 
   // Hand the beats of a flit cut off by a reset or flush to the model, whose framer and checker
@@ -298,12 +307,12 @@ class blm_txn_scoreboard;
     end
   endfunction
 
-  // Cycles to run before the end checks, so that every read due soon is swept before the end
+  // Cycles to run before the end checks, so that every read due soon is swept and its timeout has
+  // left before the end, however many wait in the timer queue
   function longint settle_cycles(longint now);
-    longint due = model.latest_due();
-    longint margin = OrderLag + model.SweepCycles + 32;
-    if (due < 0 || due + margin <= now || due - now > 200_000) return 0;
-    return due + margin - now;
+    longint by = model.settled_by(now + 200_000);
+    if (by < 0 || by + 32 <= now) return 0;
+    return by + 32 - now;
   endfunction
 
   // Report the order time, framer and eviction errors first, because they explain the rest
@@ -352,7 +361,7 @@ class blm_txn_scoreboard;
           blm_txn_timeout entry = model.timeouts[j];
           if (left == 0) break;
           if (entry.dir == ev.dir && entry.seq == ev.seq && entry.seen == 0 && 32'(entry.due) > ev.ts[31:0]
-              && entry.due - longint'(ev.ts[31:0]) <= 4 && seen[k].at <= entry.due + 4 * model.SweepCycles) begin
+              && 32'(entry.due) - ev.ts[31:0] <= model.period() && seen[k].at <= entry.leave_by + 4 * model.SweepCycles) begin
             entry.seen = 1;
             left--;
           end
@@ -450,6 +459,10 @@ class blm_txn_scoreboard;
     string names[NumTxnCounters] = '{"TXN_HEADERS", "FRAMING_ERRORS", "UNCHECKED", "CREDIT_OVERFLOWS", "TAG_REUSES",
                                      "UNEXPECTED_COMPLETIONS", "LENGTH_ERRORS", "COMPLETION_TIMEOUTS", "UNVERIFIABLE"};
 
+    // Headers and unchecked headers are counted in 32 bits, faults and violations in 16, and each
+    // counter saturates
+    int widths[NumTxnCounters] = '{32, 16, 32, 16, 16, 16, 16, 16, 16};
+
     if (!enabled) begin
       $display("transaction counters: not compared (+check_txn not given)");
       return;
@@ -467,6 +480,7 @@ class blm_txn_scoreboard;
       while (line.len() < 24) line = {line, " "};
       for (int d = 0; d < NumDir; d++) begin
         longint expected = model.counters[d][k];
+        if (expected > (longint'(1) << widths[k]) - 1) expected = (longint'(1) << widths[k]) - 1;
         apb.transfer(0, RegStatsDir + RegStatsStride * d + FirstCounter + 4 * k, '0, '0, data, slverr);
         if (slverr) fail($sformatf("%s dir %0d read completes with pslverr", names[k], d));
         dut_counters[d][k] = data;

@@ -1,17 +1,17 @@
 // Rebuilder park queue and seeding
 
-// Direction 0 is hidden from the monitor for 80 flits while direction 1, which carries its
+// Direction 0 is hidden from the monitor for 100 flits while direction 1, which carries its
 // acknowledgements, stays hidden for 200. The first flit of direction 0 after its outage is then
-// 64 or more positions beyond E with no NAK pending, so it waits in the park queue while E moves
-// on with overflow gaps. At 8 Gb/s per lane a flit takes about 27 cycles, far longer than the
+// 88 or more positions beyond E with no NAK pending, beyond the reach of the tags, so it waits in
+// the park queue while E moves on with overflow gaps. At 8 Gb/s per lane a flit takes about 27 cycles, far longer than the
 // markers that bring E within reach of the queue head, so no third flit finds the queue full.
 // Every hidden position must become an overflow gap and every other flit must be delivered.
 class blm_test_coverage_park extends blm_test_review_base;
 
   localparam int AckHiddenFlits = 200;
-  localparam int ParkDistance = 64;
+  localparam int ParkDistance = 88;
 
-  int hidden_flits = 80;
+  int hidden_flits = 100;
   rate_e link_rate = RATE_8G;
   bit queue_overflows;
   bit copy_first;
@@ -112,7 +112,7 @@ class blm_test_coverage_park extends blm_test_review_base;
 
 endclass
 
-// The same at 24 Gb/s, where a flit arrives every nine cycles and a third flit 64 or more positions
+// The same at 24 Gb/s, where a flit arrives every nine cycles and a third flit 88 or more positions
 // beyond E finds the queue full. It is dropped, counted as a window drop, and declared a gap when
 // later flits push E past it.
 class blm_test_coverage_park_full extends blm_test_coverage_park;
@@ -125,13 +125,26 @@ class blm_test_coverage_park_full extends blm_test_coverage_park;
 
 endclass
 
-// A copy of the first flit after a 100-flit outage follows it at once. Both wait in the queue, and
-// the copy finds the first already bound when it leaves the queue, so it is dropped as a duplicate.
+// A copy of the first flit after a 100-flit outage follows it at once. The first waits in the queue,
+// and whichever of the two is bound second is dropped as a duplicate.
 class blm_test_coverage_park_copy extends blm_test_coverage_park;
 
   function new(virtual blm_tb_if vif);
     super.new(vif, "coverage_park_copy");
     hidden_flits = 100;
+    copy_first = 1;
+  endfunction
+
+endclass
+
+// The same at 16 Gb/s, where the copy arrives 14 cycles after the first, still beyond the reach of
+// the tags, and waits in the queue behind it. The first binds when it leaves the queue, and the copy
+// then finds its position held.
+class blm_test_coverage_park_copy_fast extends blm_test_coverage_park;
+
+  function new(virtual blm_tb_if vif);
+    super.new(vif, "coverage_park_copy_fast");
+    link_rate = RATE_16G;
     copy_first = 1;
   endfunction
 
@@ -287,6 +300,10 @@ function automatic blm_test_base make_coverage_test(string name, virtual blm_tb_
     end
     "coverage_park_full": begin
       blm_test_coverage_park_full test = new(vif);
+      return test;
+    end
+    "coverage_park_copy_fast": begin
+      blm_test_coverage_park_copy_fast test = new(vif);
       return test;
     end
     "coverage_park_copy": begin

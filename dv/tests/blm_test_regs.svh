@@ -548,9 +548,9 @@ class blm_test_regs_snapshot extends blm_test_directed_base;
     $display("regs_snapshot: %0d snapshots under traffic checked against the model within %0d cycles (%0d for delivered flits)",
              snapshots_taken, lag_limit, delivered_lag_limit);
 
-    // The 25-bit counters move at most once a flit, so the first of them saturates after 2^25 flits
-    $display("regs_snapshot: saturation not reached; a 25-bit counter needs at least %0d cycles, this test ran %0d",
-             (longint'(1) << 25) * 8, env.cycle);
+    // Every counter above equals the model, so none of the 16-bit fault counters saturated
+    $display("regs_snapshot: saturation not reached; a 16-bit fault counter needs %0d faults, this test ran %0d cycles",
+             (longint'(1) << 16) - 1, env.cycle);
   endtask
 
 endclass
@@ -635,9 +635,10 @@ class blm_test_regs_w1c_race extends blm_test_directed_base;
     bit slverr;
     event_t ev;
 
-    replay_log(env.now);
+    // Replay only up to the edge whose state the read returned, since traffic may still log events.
+    // The read data leaves a register, so it shows the log of the cycle before the read completes.
     read_reg(RegEvlogStatus, count, slverr);
-    replay_log(env.now);
+    replay_log(env.apb.last_ts - 2);
     if (count !== 32'(log_model.size())) fail($sformatf("%s: EVLOG_STATUS reads %0d, the model holds %0d", when, count, log_model.size()));
     while (log_model.size() > 0) begin
       ev = log_model[0];

@@ -367,10 +367,269 @@ class blm_test_soak_flush_train extends blm_test_review_base;
 
 endclass
 
+// Soak seeds 102 and 107: S and S+21 are lost on the monitor tap alone while direction 0 sends S+1
+// to S+30 and stops. The far end's ACK of S+30 makes P pass the whole run at once, and E then needs
+// about 80 cycles to release S+1 to S+20. A timer replay of S+21 reaches its verdict in that time.
+// S+21 is owed a lost gap, so the copy is a late replay and S+21 is never delivered, however far
+// the release has got.
+class blm_test_soak_owed_copy extends blm_test_model_base;
+
+  localparam int HeldRun = 30;
+  localparam int Owed = 21;
+
+  // Cycles from the first beat of the ACK's flit to the replay's release
+  localparam int ReplayDelay = 30;
+
+  int lost;
+  bit armed;
+  blm_flit_rec carrier;
+  longint replay_at = -1;
+
+  function new(virtual blm_tb_if vif);
+    super.new("soak_owed_copy", vif);
+  endfunction
+
+  // Send the replay of S+21 a fixed time after the flit whose ACK covers the run
+  virtual function void on_cycle();
+    blm_flit_rec rec;
+    super.on_cycle();
+    if (armed && carrier == null) begin
+      rec = env.drivers[1].current;
+      if (rec != null && rec.first_beat_ts == env.now && !rec.forged_ack
+          && !seq_behind(rec.hdr.ack, (lost + HeldRun) % SeqMod)) begin
+        carrier = rec;
+        replay_at = env.now + ReplayDelay;
+      end
+    end
+    if (env.now == replay_at) begin
+      queue_replays(0, lost + Owed, lost + Owed);
+      env.drivers[0].paused = 0;
+    end
+  endfunction
+
+  virtual task body();
+    int next;
+
+    start_steps();
+    env.traffic_on = 1;
+    run_until_sent(100, next);
+    lost = next + 4;
+    watch_abs = '{lost, lost + Owed - 1, lost + Owed};
+    env.channels[0].force_error(SEG_TAP, ERR_TWO, lost);
+    env.channels[0].force_error(SEG_TAP, ERR_TWO, lost + Owed);
+
+    // Stop direction 1 before S is sent, and direction 0 after S+30, until the far end has taken
+    // S+30, so that the first ACK of S that the monitor sees covers the whole run
+    pause_direction(1);
+    while (!is_sending(0, lost + HeldRun, 0)) @(stepped);
+    pause_direction(0);
+    while (env.partners[1].rx_expected_abs <= lost + HeldRun) @(stepped);
+    armed = 1;
+    env.drivers[1].paused = 0;
+    $display("[%0d] %s: %0d and %0d bad at the tap, far end has taken up to %0d", env.now, name, lost % SeqMod,
+             (lost + Owed) % SeqMod, (lost + HeldRun) % SeqMod);
+    while (replay_at < 0 || env.now <= replay_at) @(stepped);
+    finish_traffic();
+  endtask
+
+  virtual task check();
+    longint copy_at = arrival(lost + Owed, 1);
+    longint ack_at = carrier != null ? carrier.arrival_ts : -1;
+    longint before_at = flit_at.exists(lost + Owed - 1) ? flit_at[lost + Owed - 1] : -1;
+
+    $display("%s: ACK of %0d at %0d, copy of %0d at %0d, %0d shown at %0d; %0d delivered at %s; lost positions %0d; late replays %0d, events %0d (model %0d)",
+             name, (lost + HeldRun) % SeqMod, ack_at, (lost + Owed) % SeqMod, copy_at, (lost + Owed - 1) % SeqMod,
+             before_at, (lost + Owed) % SeqMod, flit_text(lost + Owed), env.sb.gap_seqs[0][GAP_LOST],
+             env.model.stat(0, "rebuild_late_replay"), event_count(EV_LATE_REPLAY),
+             env.model.stat(0, "rebuild_late_replay"));
+
+    // Check that the copy came after the ACK, and was decided before E reached it
+    if (ack_at < 0 || copy_at < 0) begin
+      fail("the ACK of the run or the copy of S+21 was not seen");
+    end else if (copy_at <= ack_at) begin
+      fail("the copy of S+21 arrived before the ACK that covers it");
+    end else if (before_at < 0 || before_at < copy_at + 24) begin
+      fail("E reached S+21 before the copy was decided, so the case does not depend on the release");
+    end
+
+    // Check the outcome against the model
+    if (delivered(lost + Owed)) fail($sformatf("flit %0d was delivered from its late copy", (lost + Owed) % SeqMod));
+    if (env.model.stat(0, "rebuild_late_replay") != 1) fail("the model does not count one late replay");
+    if (event_count(EV_LATE_REPLAY) != 1) fail($sformatf("%0d late replays reported, expected 1", event_count(EV_LATE_REPLAY)));
+    if (env.sb.gap_seqs[0][GAP_LOST] != 2) fail($sformatf("expected 2 lost positions, saw %0d", env.sb.gap_seqs[0][GAP_LOST]));
+  endtask
+
+endclass
+
+// Soak seeds 103 and 108: S is lost before both the monitor and the far end, and direction 0 stops
+// after S+36 until the selective NAK is in. The far receiver's hold overflows at S+33 and it goes
+// back to S. The selective replay is lost before both as well, and the monitor alone misses the
+// go-back copy of S, so it keeps P at S with S+1 to S+36 held and drops the first copies beyond
+// them. The far ends are 450 cycles away, so the go-back copies beyond S+36 arrive before the far
+// end's ACK of S, with the go-back NAK pending. They are replays, which the transmitter sends no
+// more, so they must not be dropped: the first of them declares S an overflow gap and every flit
+// the far end accepts after S is delivered.
+class blm_test_soak_goback_replay extends blm_test_review_base;
+
+  localparam int Window = 37;
+  localparam int FarDelay = 450;
+
+  int lost;
+
+  function new(virtual blm_tb_if vif);
+    super.new("soak_goback_replay", vif);
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    for (int d = 0; d < NumDir; d++) cfg.set_mode(d, WIDTH_X4, 0, RATE_24G);
+    cfg.far_delay[0] = FarDelay;
+    cfg.far_delay[1] = FarDelay;
+    cfg.new_flits = 400;
+  endfunction
+
+  virtual task body();
+    start_steps();
+    env.traffic_on = 1;
+    run_until_sent(100, lost);
+    lost += 4;
+    env.channels[0].force_error(SEG_TX_RETIMER, ERR_TWO, lost, 1);
+    env.channels[0].force_error(SEG_TAP, ERR_TWO, lost, 2);
+    $display("[%0d] %s: dir 0 flit %0d and its next copy lost before both, the third on the tap", env.now, name,
+             lost % SeqMod);
+    hold32(0, lost, 0, Window - 1);
+    finish_traffic();
+  endtask
+
+  virtual task check();
+    int beyond = 0;
+
+    // Count the go-back copies beyond S+36 that passed the monitor
+    foreach (env.sb.transmissions[0][abs_seq]) begin
+      if (abs_seq < lost + Window) continue;
+      foreach (env.sb.transmissions[0][abs_seq][k]) begin
+        blm_flit_rec rec = env.sb.transmissions[0][abs_seq][k];
+        if (rec.cause == CAUSE_GOBACK && rec.arrived && rec.tap_good) beyond++;
+      end
+    end
+    $display("%s: %0d go-back copies beyond %0d; overflow %0d, lost %0d positions; window drops %0d (model)",
+             name, beyond, (lost + Window - 1) % SeqMod, env.sb.gap_seqs[0][GAP_OVERFLOW],
+             env.sb.gap_seqs[0][GAP_LOST], env.model.stat(0, "rebuild_window_drop"));
+
+    // Check that the stimulus made the case
+    if (env.partners[1].naks_sent[NAK_GOBACK] == 0) fail("the far receiver did not go back");
+    if (env.sb.transmissions[0][lost].size() < 3) fail("S was not sent three times");
+    if (beyond == 0) fail("no go-back copy beyond the window passed the monitor");
+    if (env.model.stat(0, "rebuild_window_drop") == 0) fail("no first copy beyond the window was dropped");
+
+    // Check the outcome. A go-back copy dropped beyond the window would later be declared lost.
+    if (env.sb.gap_seqs[0][GAP_OVERFLOW] != 1) fail($sformatf("expected S as the one overflow position, saw %0d", env.sb.gap_seqs[0][GAP_OVERFLOW]));
+    if (env.sb.gap_seqs[0][GAP_LOST] != 0) fail($sformatf("expected no lost gap, saw %0d positions", env.sb.gap_seqs[0][GAP_LOST]));
+    if (env.sb.delivered[0] + 1 != env.partners[1].accepted_count) begin
+      fail($sformatf("dir 0 delivered %0d flits and one gap, the far end accepted %0d", env.sb.delivered[0],
+                     env.partners[1].accepted_count));
+    end
+  endtask
+
+endclass
+
+// Soak seed 101: the far end NAKs L, and its selective copy of L is bad at the monitor but good at
+// the far end, which takes it and the flits it holds. The ACK that covers L comes late, and first
+// copies of L+37 and beyond pass the monitor before it. The pending NAK alone would drop them as
+// window drops, as if the far receiver had gone back, and the ACK would then declare them lost.
+// The bad copy after the NAK ends that inference, so they are stored behind an overflow gap at L.
+class blm_test_soak_nak_answered extends blm_test_review_base;
+
+  localparam int Hold = 20;
+  localparam int Beyond = 40;
+
+  int lost;
+  bit far_went_back;
+
+  function new(virtual blm_tb_if vif);
+    super.new("soak_nak_answered", vif);
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    for (int d = 0; d < NumDir; d++) cfg.set_mode(d, WIDTH_X4, 0, RATE_24G);
+    cfg.new_flits = 300;
+    max_cycles = 60_000;
+  endfunction
+
+  virtual function void on_cycle();
+    super.on_cycle();
+    if (env.partners[1].rx_state == RX_GOBACK) far_went_back = 1;
+  endfunction
+
+  virtual task body();
+    start_steps();
+    env.traffic_on = 1;
+    run_until_sent(100, lost);
+    lost += 4;
+
+    // Lose L at both ends, then its selective copy at the monitor alone
+    env.channels[0].force_error(SEG_TAP, ERR_TWO, lost, 1);
+    hold32(0, lost, 0, Hold);
+    $display("[%0d] %s: selective copy of %0d sent, bad at the monitor only", env.now, name, lost % SeqMod);
+
+    // Hold back the ACKs until first copies beyond the window have passed the monitor
+    pause_direction(1);
+    while (env.partners[0].tx_next_abs < lost + Beyond + 1) @(stepped);
+    wait_cycles(150);
+    $display("[%0d] %s: dir 0 sent up to %0d, ACKs resume", env.now, name, (lost + Beyond) % SeqMod);
+    env.drivers[1].paused = 0;
+    finish_traffic();
+  endtask
+
+  virtual task check();
+    blm_flit_rec copy;
+    blm_flit_rec beyond;
+    longint ack_at = -1;
+
+    // Find the selective copy of L, the first copy beyond the window and the ACK that covers L
+    foreach (env.sb.transmissions[0][lost][k]) begin
+      blm_flit_rec rec = env.sb.transmissions[0][lost][k];
+      if (rec.cause == CAUSE_SELECTIVE && copy == null) copy = rec;
+    end
+    foreach (env.sb.good_arrivals[0][k]) begin
+      blm_flit_rec rec = env.sb.good_arrivals[0][k];
+      if (beyond == null && rec.abs_seq >= lost + HoldWindow && !rec.hdr.replay) beyond = rec;
+    end
+    foreach (env.sb.good_arrivals[1][k]) begin
+      blm_flit_rec rec = env.sb.good_arrivals[1][k];
+      if (ack_at < 0 && copy != null && rec.arrival_ts > copy.arrival_ts && !seq_behind(rec.hdr.ack, lost % SeqMod)) begin
+        ack_at = rec.arrival_ts;
+      end
+    end
+    $display("%s: copy of %0d at %0d, first flit beyond the window at %0d, ACK of %0d at %0d", name, lost % SeqMod,
+             copy == null ? -1 : copy.arrival_ts, beyond == null ? -1 : beyond.arrival_ts, lost % SeqMod, ack_at);
+
+    // Check that the stimulus made the case
+    if (copy == null || !copy.arrived || copy.tap_good || !copy.far_good) begin
+      fail("the selective copy of L was not bad at the monitor and good at the far end");
+    end
+    if (far_went_back) fail("the far receiver went back");
+    if (beyond == null || ack_at < 0 || beyond.arrival_ts > ack_at) begin
+      fail("no first copy beyond the window passed the monitor before the ACK of L");
+    end
+
+    // Check the outcome
+    if (env.model.stat(0, "rebuild_window_drop") != 0) fail("a first copy beyond the window was dropped");
+    if (env.sb.gap_seqs[0][GAP_OVERFLOW] != 1) fail($sformatf("expected L as the one overflow position, saw %0d", env.sb.gap_seqs[0][GAP_OVERFLOW]));
+    if (env.sb.gap_seqs[0][GAP_LOST] != 0) fail($sformatf("expected no lost gap, saw %0d positions", env.sb.gap_seqs[0][GAP_LOST]));
+  endtask
+
+endclass
+
 function automatic blm_test_base make_soak_test(string name, virtual blm_tb_if vif);
   case (name)
     "soak_goback_end": begin
       blm_test_soak_goback_end test = new(vif);
+      return test;
+    end
+    "soak_nak_answered": begin
+      blm_test_soak_nak_answered test = new(vif);
       return test;
     end
     "soak_selective_copy": begin
@@ -379,6 +638,14 @@ function automatic blm_test_base make_soak_test(string name, virtual blm_tb_if v
     end
     "soak_flush_train": begin
       blm_test_soak_flush_train test = new(vif);
+      return test;
+    end
+    "soak_owed_copy": begin
+      blm_test_soak_owed_copy test = new(vif);
+      return test;
+    end
+    "soak_goback_replay": begin
+      blm_test_soak_goback_replay test = new(vif);
       return test;
     end
     default: return null;

@@ -1007,6 +1007,7 @@ class blm_test_txn_review_r6 extends blm_test_txn_base;
     int first;
     longint seen_at;
     longint reuse_at;
+    longint period;
 
     set_cpl_tick(1500);
 
@@ -1023,7 +1024,8 @@ class blm_test_txn_review_r6 extends blm_test_txn_base;
 
     // Four flits of reads from direction 0 that are never answered. A reuse that could not be
     // parked puts the table in doubt for eight ticks, so they are sent after that.
-    while (env.now < reuse_at + 9 * 1500) @(stepped);
+    period = env.txn_sb.model.period();
+    while (env.now < reuse_at + 9 * period) @(stepped);
     first = env.partners[0].tx_next_abs + 2;
     for (int k = 0; k < 4; k++) begin
       env.partners[0].plan_flit(first + k).reads = PayloadDwords;
@@ -1032,10 +1034,11 @@ class blm_test_txn_review_r6 extends blm_test_txn_base;
     seen_at = env.now;
     $display("[%0d] %s: 236 reads of dir 0 will never be answered", env.now, name);
 
-    // Let both partners overdraw their posted credits while the reads expire, 3 to 4 ticks later.
-    // A framing error or a gap would put the read tables in doubt and hide the timeouts.
-    while (env.now < seen_at + 3 * 1500 - 200) @(stepped);
-    for (int k = 0; k < 1600 / 150; k++) begin
+    // Let both partners overdraw their posted credits while the reads expire, 3 to 4 ticks later
+    // of the rounded period. A framing error or a gap would put the read tables in doubt and hide
+    // the timeouts.
+    while (env.now < seen_at + 3 * period - 200) @(stepped);
+    for (int k = 0; k < (period + 600) / 150; k++) begin
       for (int d = 0; d < NumDir; d++) engine(d).overdraw(CLASS_POSTED, 200);
       wait_cycles(150);
     end
@@ -1363,42 +1366,48 @@ class blm_test_txn_model_cases extends blm_test_base;
   endfunction
 
   // Tag reuse, and timeouts at the due time (floor(r / P) + 4) P with P 256 for CPL_TICK 200.
-  // Reads at order time 1000 are due at 1792, and the reused tag's read at 1110 at 2048.
+  // Reads at group order time 997 are due at 1792, and the reused tag's read at 1107 at 2048. The
+  // completions lie in different directions, so that no flit before them raises their groups.
   function void tags();
     blm_txn_item reuse;
     blm_txn_item before_due;
     blm_txn_item at_due;
     fresh(16'h7FFF, 200);
     model.credit_en = 0;
-    void'(flit(0, 0, 1006, '{read_hdr(1), read_hdr(3)}));
+    void'(flit(0, 0, 1006, '{read_hdr(1)}));
+    void'(flit(1, 0, 1006, '{read_hdr(3)}));
     void'(flit(0, 1, 1106, '{read_hdr(5)}));
     reuse = flit(0, 2, 1116, '{read_hdr(5)});
-    before_due = flit(1, 0, 1797, '{completion_hdr(1)});
-    at_due = flit(1, 1, 1798, '{completion_hdr(3)});
+    before_due = flit(1, 1, 1800, '{completion_hdr(1)});
+    at_due = flit(0, 3, 1801, '{completion_hdr(3)});
     finish("tags");
     same("tag reuse in flit 2", expected(EV_TAG_REUSE, reuse), 1);
-    same("completion at order time 1791, one before the due time", expected(EV_UNEXPECTED_COMPLETION, before_due), 0);
+    same("completion at group order time 1791, one before the due time", expected(EV_UNEXPECTED_COMPLETION, before_due), 0);
     same("completion at the due time 1792", expected(EV_UNEXPECTED_COMPLETION, at_due), 1);
     same("timeouts", model.timeouts.size(), 2);
     if (model.timeouts.size() == 2) begin
       same("first timeout due time", model.timeouts[0].due, 1792);
+      same("first timeout direction", model.timeouts[0].dir, 1);
       same("first timeout flit", model.timeouts[0].seq, 0);
       same("second timeout due time", model.timeouts[1].due, 2048);
       same("second timeout flit", model.timeouts[1].seq, 2);
     end
-    same("COMPLETION_TIMEOUTS dir 0", model.counters[0][TXC_TIMEOUT], 2);
+    same("COMPLETION_TIMEOUTS dir 0", model.counters[0][TXC_TIMEOUT], 1);
+    same("COMPLETION_TIMEOUTS dir 1", model.counters[1][TXC_TIMEOUT], 1);
     same("UNVERIFIABLE dir 0 with the credit checks off", model.counters[0][TXC_UNVERIFIABLE], 0);
   endfunction
 
-  // Doubt from a gap at c = 2000 with P 256 lasts to the end of tick 14, order time 3839
+  // Doubt from a gap marker at order time 2000, whose group lies at 1997, lasts with P 256 to the
+  // end of tick 14, order time 3839. Both tables are in doubt, so the completions lie in different
+  // directions to meet the end of the doubt exactly.
   function void doubt();
     blm_txn_item in_doubt;
     blm_txn_item past_doubt;
     fresh(16'h7FFF, 256);
     model.credit_en = 0;
     void'(marker(1, 0, 2007, 2030));
-    in_doubt = flit(1, 1, 3845, '{completion_hdr(9)});
-    past_doubt = flit(1, 2, 3846, '{completion_hdr(9)});
+    in_doubt = flit(1, 1, 3848, '{completion_hdr(9)});
+    past_doubt = flit(0, 0, 3849, '{completion_hdr(9)});
     finish("doubt");
     same("unexpected completion at 3839", expected(EV_UNEXPECTED_COMPLETION, in_doubt), 0);
     same("unexpected completion at 3840", expected(EV_UNEXPECTED_COMPLETION, past_doubt), 1);
@@ -1415,14 +1424,74 @@ class blm_test_txn_model_cases extends blm_test_base;
     same("UNVERIFIABLE dir 0", model.counters[0][TXC_UNVERIFIABLE], 1);
   endfunction
 
-  // An overrun leaves the last two headers of a beat unchecked, and they are a cause of doubt
+  // Twelve reads due at one time all time out and are counted, and leave the timer port one a cycle
+  function void timer_queue();
+    logic [31:0] reads[$];
+    int in_turn = 0;
+    fresh(16'h7FFF, 256);
+    model.credit_en = 0;
+    for (int k = 0; k < 12; k++) reads.push_back(read_hdr(k));
+    void'(flit(0, 0, 1006, reads));
+    void'(flit(1, 0, 3000, '{}));
+    finish("timer queue");
+    same("timeouts reported", model.timeouts.size(), 12);
+    same("COMPLETION_TIMEOUTS dir 0", model.counters[0][TXC_TIMEOUT], 12);
+    foreach (model.timeouts[k]) if (k == 0 || model.timeouts[k].leave_by > model.timeouts[k-1].leave_by) in_turn++;
+    same("timeouts that leave after the one before them", in_turn, 12);
+  endfunction
+
+  // Groups of four headers take their own order times: the example of "Applying the headers",
+  // with a beat at 100 holding seven headers and one at 102 holding eight in dir 0, and beats at
+  // 101 and 103 holding eight each in dir 1. A write whose data fills the rest of beat 0 puts the
+  // next headers in beat 1. The common order alternates, and the group of the empty beat 2 of dir 0
+  // at 101 comes before the last header group of dir 1 at 101.
+  function void group_times();
+    logic [31:0] first[$];
+    logic [31:0] second[$];
+    longint dir0[$] = '{97, 97, 97, 97, 98, 98, 98, 99, 99, 99, 99, 100, 100, 100, 100};
+    longint dir1[$] = '{98, 98, 98, 98, 99, 99, 99, 99, 100, 100, 100, 100, 101, 101, 101, 101};
+    int order_dirs[$] = '{0, 0, 1, 0, 1, 0, 1, 0, 1};
+    fresh();
+    model.credit_en = 0;
+    for (int k = 0; k < 6; k++) first.push_back(read_hdr(k));
+    first.push_back(write_hdr(6));
+    for (int k = 0; k < 8; k++) first.push_back(read_hdr(16 + k));
+    for (int k = 0; k < 7; k++) second.push_back(read_hdr(32 + k));
+    second.push_back(write_hdr(5));
+    for (int k = 0; k < 8; k++) second.push_back(read_hdr(48 + k));
+    void'(flit(0, 0, 106, first));
+    void'(flit(1, 0, 107, second));
+    finish("group times");
+    same("headers of dir 0", model.headers[0].size(), dir0.size());
+    same("headers of dir 1", model.headers[1].size(), dir1.size());
+    foreach (dir0[h]) if (h < model.headers[0].size()) same($sformatf("dir 0 header %0d group order time", h), model.headers[0][h].ot, dir0[h]);
+    foreach (dir1[h]) if (h < model.headers[1].size()) same($sformatf("dir 1 header %0d group order time", h), model.headers[1][h].ot, dir1[h]);
+    foreach (order_dirs[n]) begin
+      if (n < model.order.size()) same($sformatf("direction of group %0d of the common order", n), model.order[n].dir, order_dirs[n]);
+    end
+
+    // The fifth header of a beat at 100 lies at 98, after a completion of the other direction at
+    // 97, although both beats share order time 100 and a tie would go to dir 0
+    fresh();
+    model.credit_en = 0;
+    begin
+      blm_txn_item answer;
+      void'(flit(0, 0, 106, '{read_hdr(10), read_hdr(11), read_hdr(12), read_hdr(13), read_hdr(7)}));
+      answer = flit(1, 0, 106, '{completion_hdr(7)});
+      finish("group before a tie");
+      same("completion at group order time 97 before the read at 98", expected(EV_UNEXPECTED_COMPLETION, answer), 1);
+    end
+  endfunction
+
+  // An overrun leaves the last two headers of a beat unchecked after its first group, and they are
+  // a cause of doubt at the slot of the beat's second group
   function void overrun();
     blm_txn_item evicted;
     blm_txn_item answer;
     fresh(16'h7FFF, 256);
     model.credit_en = 0;
     model.overrun_allowed = 1;
-    evicted = flit(0, 0, 1006, '{read_hdr(1), read_hdr(2), read_hdr(3)}, 1);
+    evicted = flit(0, 0, 1006, '{read_hdr(1), read_hdr(4), read_hdr(5), read_hdr(6), read_hdr(2), read_hdr(3)}, 4);
     answer = flit(1, 0, 1100, '{completion_hdr(2)});
     finish("overrun");
     same("EV_CHECK_OVERRUN count", expected(EV_CHECK_OVERRUN, evicted), 2);
@@ -1451,7 +1520,7 @@ class blm_test_txn_model_cases extends blm_test_base;
     fresh(16'h7FFF, 256);
     model.credit_en = 0;
     model.overrun_allowed = 1;
-    first = flit(0, 0, 1006, '{read_hdr(1), read_hdr(2), read_hdr(3)}, 1);
+    first = flit(0, 0, 1006, '{read_hdr(1), read_hdr(6), read_hdr(7), read_hdr(8), read_hdr(2), read_hdr(3)}, 4);
     second = flit(0, 1, 1015, '{read_hdr(4), read_hdr(5)}, 0);
     ev.code = EV_CHECK_OVERRUN;
     ev.seq = 0;
@@ -1466,7 +1535,7 @@ class blm_test_txn_model_cases extends blm_test_base;
     fresh(16'h7FFF, 256);
     model.credit_en = 0;
     model.overrun_allowed = 1;
-    first = flit(0, 0, 1006, '{read_hdr(1), read_hdr(2), read_hdr(3)}, 1);
+    first = flit(0, 0, 1006, '{read_hdr(1), read_hdr(6), read_hdr(7), read_hdr(8), read_hdr(2), read_hdr(3)}, 4);
     second = flit(0, 1, 1015, '{read_hdr(4), read_hdr(5)}, 0);
     ev.count = 2;
     model.overruns[0].push_back(ev);
@@ -1528,6 +1597,8 @@ class blm_test_txn_model_cases extends blm_test_base;
     doubt();
     overrun();
     merged_overrun();
+    group_times();
+    timer_queue();
     trigger_order();
     framer_timing(0);
     framer_timing(1);

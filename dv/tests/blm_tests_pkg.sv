@@ -32,6 +32,7 @@ package blm_tests_pkg;
   `include "blm_test_cover.svh"
   `include "blm_test_coverage.svh"
   `include "blm_test_order.svh"
+  `include "blm_test_review_order.svh"
   `include "blm_test_soak_cases.svh"
 
   function automatic blm_test_base make_test(string name, virtual blm_tb_if vif);
@@ -69,6 +70,7 @@ package blm_tests_pkg;
         if (test == null) test = make_cover_test(name, vif);
         if (test == null) test = make_coverage_test(name, vif);
         if (test == null) test = make_order_test(name, vif);
+        if (test == null) test = make_review_order_test(name, vif);
         if (test == null) test = make_soak_test(name, vif);
         return test != null ? test : make_directed_test(name, vif);
       end
