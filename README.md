@@ -51,7 +51,9 @@ Every unit of the block is built and wired in:
   replay, one record per replay on the replay port.
 - Per-direction stream rebuilding with a 37-position hold window in 40 SRAM
   slots, duplicate drop, gap markers with their reason, and a wait for a
-  replayed copy still in the pipeline. The hold memory is also the
+  replayed copy still in the pipeline. Window, duplicate and late-replay
+  decisions are made against a decision pointer that follows arrivals and
+  acknowledgements, never the pace of the release. The hold memory is also the
   checker's queue: the release reads the next flit's arrival time while the
   beats before it go out, and sends each beat only on the framer's ready,
   unless it must make room. Every beat and marker carries an order time, and
@@ -62,8 +64,9 @@ Every unit of the block is built and wired in:
   behind a registered ready, with the order time of each beat and a bound on
   those behind it.
 - A protocol checker that applies the transactions of both directions in one
-  common order of order times, up to four headers of the framer's held beat
-  each cycle per direction, and decides every check at once against exact
+  common order, up to four headers of the framer's held beat each cycle per
+  direction, each group of headers at an order time of its own so that the
+  two directions interleave, and decides every check at once against exact
   state: credit accounting for three classes with counts that take their
   base from the credit pool registers, 256-tag outstanding-read tables with
   tag reuse, unexpected completion, length and completion timeout checks in
@@ -75,9 +78,9 @@ Every unit of the block is built and wired in:
   records with 64-bit timestamps, and a readout window.
 - An APB4 register file with saturating statistics counters, atomic
   snapshot, interrupts and a 4-entry event log, fed by an event merger that
-  coalesces repeats and counts every event it cannot queue. Each counter is
-  as wide as its worst rate needs for half a second, and the flit counters
-  are 48 bits.
+  coalesces repeats and counts every event it cannot queue. The flit
+  counters are 48 bits, the other traffic counters are as wide as their worst
+  rate needs for half a second, and fault and violation counters are 16 bits.
 
 ## Layout
 
@@ -99,8 +102,9 @@ test in `dv/tests.list` in the simulator with the bound checkers on, an
 elaboration check that refuses latches, combinational loops and undriven or
 multiply driven nets, line and branch coverage in Verilator, every proof but
 the longest, and the planted-fault table. A test marked `known:` in the test
-list still runs and its failure is printed, but it does not fail the run. It
-takes about 19 minutes on eight cores.
+list, and a proof listed in `FORMAL_KNOWN` of the Makefile, still runs and
+its failure is printed, but it does not fail the run. It took 41 minutes
+on eight cores, 30 of them in the owner proof that is a known issue.
 
 | Target | What it does |
 | --- | --- |
@@ -125,61 +129,63 @@ from the ASAP7 slow corner at 425 MHz (a 2,353 ps clock), before placement.
 
 | Figure | Target | Result |
 | --- | --- | --- |
-| Tests | `make test` | 181 passed, 10 failed, and every failure is a known issue below |
-| Throughput: both directions at x4 and 24 Gb/s, back-to-back flits, one flit in 1,000 in error | `make test` (`tb_throughput`) | 200,118 flits delivered of 200,118 accepted by the far ends, none lost, duplicated or corrupted |
+| Tests | `make test` | 191 of 202 pass, and each of the 11 failures is a known issue below |
+| Throughput: both directions at x4 and 24 Gb/s, back-to-back flits, one flit in 1,000 in error | `make test` (`tb_throughput`) | 200,182 flits delivered of 200,182 accepted by the far ends, none lost, duplicated or corrupted |
 | Correction: every single-symbol error of every interleave | `make test` (`fec_single`, `tb_correction`) | all corrected, in both directions |
 | Correction: 100,000 flits with two or three errors in one interleave | `make test` (`fec_multi`, `tb_correction`) | none delivered as good (67,227 uncorrectable, 32,773 miscorrected) |
 | Reporting latency of link-level events | `make test` (`tb_latency`) | 20 cycles at most, against 64 |
-| Reporting latency of checker violations on a link without holds, every width and rate, the other direction slow or stopped mid-flit | `make test` (`tb_order_latency_modes`) | 36 to 37 cycles, against 64 |
-| Reporting latency after a direction idle or unaligned for 70,000 cycles | `make test` (`tb_order_idle`, `tb_order_unaligned`) | 43 cycles at most, against 64 |
-| Reporting latency of an unexpected completion after a reset in mid-traffic | `make test` (`tb_txn_check_reset_mid`) | 41 cycles at most, against 64 |
-| Reporting latency of held flits and of flits behind a drain | `make test` (`tb_order_drain_latency`, `tb_txn_review_r5`) | held flits up to 461 cycles after their own last beat, flits behind the drain up to 228 (dir 0) and 233 (dir 1), and held flit E+k up to 221 cycles after the replay's last beat |
-| Cells, whole design | `make synth` | 124,011 cells, against under 120,000 required |
+| Reporting latency of checker violations on a link without holds, every width and rate, the other direction slow or stopped mid-flit | `make test` (`tb_order_latency_modes`) | 37 cycles at most, against 64 |
+| Reporting latency of checker violations with both directions at x4 and 24 Gb/s and 15.25 headers a flit | `make test` (`tb_order_full_rate`) | 60 cycles at most, against 64 |
+| Reporting latency after a direction idle or unaligned for 70,000 cycles | `make test` (`tb_order_idle`, `tb_order_unaligned`) | 44 cycles at most, against 64 |
+| Reporting latency of an unexpected completion after a reset in mid-traffic | `make test` (`tb_txn_check_reset_mid`) | 40 cycles at most, against 64 |
+| Reporting latency of held flits and of flits behind a drain | `make test` (`tb_order_drain_latency`, `tb_txn_review_r5`) | held flits up to 463 cycles after their own last beat, flits behind the drain up to 227 (dir 0) and 228 (dir 1), and held flit E+k up to 224 cycles after the replay's last beat |
+| Cells, whole design | `make synth` | 129,984 cells, against under 120,000 required |
 | SRAM macros | `make synth` | 55.875 KiB in 24 macros (10 hold-buffer, 2 replay-table, 8 tag-data and 4 capture macros), against under 56 KiB |
-| Worst setup slack, ideal clocks and no buffering | `make synth` | -43.0 ps, on a path from the lane aligner's read selection into the FEC decoder |
+| Worst setup slack, ideal clocks and no buffering | `make synth` | -284.0 ps, on a path from the lane aligner's read selection into the FEC decoder |
 | Timing with the synthesis tool's layout estimate | `make synth` | met with 70 ps to spare |
-| Layout of twelve units at the reduced sizes | `make pnr` | every net routed and no router DRC violation in all twelve, and setup and hold slack positive at both corners in all twelve |
-| Equivalence of the routed netlists | `make pnr-equiv` | eleven equivalent, and the framer's proof ends without an answer since its reset stage was added |
-| Gate-level test of the full-size netlist | `make gls` | `smoke` passes on the RTL of commit 606eb6f, 6,061 cycles checked after reset with no unknown control output (not run on this landing's RTL) |
-| Rebuilder proofs at 8-flit buffers and 6-bit sequence numbers | `make formal` | 12 of 12 pass, every one bounded (depths 23 to 48), the `unique` proof's `bmc` included, on the rebuilder with order times |
+| Layout of twelve units at the reduced sizes | `make pnr` | every net routed and no router DRC violation in all twelve, and setup and hold slack positive at both corners in all twelve, on the RTL of the commits in the layout table |
+| Equivalence of the routed netlists | `make pnr-equiv` | twelve of twelve equivalent, the framer's with its reset stage included |
+| Gate-level test of the full-size netlist | `make gls` | `smoke` passes on the RTL of commit 9a49f1c, 6,052 cycles checked after reset with no unknown control output |
+| Rebuilder proofs at 8-flit buffers and 6-bit sequence numbers | `make formal` | 11 of 12 pass on commit 9a49f1c, every one bounded (depths 23 to 48): the order, unique, data and progress `bmc` tasks and every cover task. The owner `bmc` is a known issue (step 26 of 30 in an hour) |
 | Matcher proofs at 8 entries and 6-bit sequence numbers | `make formal` | the bounded proof passes at depth 28 and the cover task reaches its cover points |
-| Line and branch coverage of the RTL | `make coverage` | 98.9% of lines and 95.8% of branches from 67 tests, and 52 of 52 cover-point bins |
+| Line and branch coverage of the RTL | `make coverage` | 99.0% of lines and 97.0% of branches from 73 tests on commit c5c0d13, and 52 of 52 cover-point bins. Every module has 90% of its branches or more |
 | Protocol models | `make model` | 5 of 5 configurations pass, and each rejected rule fails with its expected check |
 | Planted faults | `make mutants` | 30 rows (15 in control logic): 24 killed, 4 proved equivalent, 2 waived with their reasons |
-| Soak, seeds 101 to 108 | `make soak` | 3 of 8 pass (101, 105, 106), on the link-level fixes before the checker's common order was merged (see the known issues) |
+| Soak, seeds 101 to 108 | `make soak` | 8 of 8 pass on commit 36cc28d, 3,000,000 cycles of traffic each |
 
 Cells per unit from `make synth SYNTH_HIERARCHY=in_place`, which keeps each
 unit's logic inside its own border, against the budget in the
-specification's design notes. That run totals 132,502 cells with a worst
-slack of -146.1 ps, and the layout estimate meets the clock with 18 ps to
+specification's design notes. That run totals 138,216 cells with a worst
+slack of -226.3 ps, and the layout estimate meets the clock with 33 ps to
 spare. The plain `make synth` lets logic move across unit borders and comes
-out 8,491 cells smaller.
+out 8,232 cells smaller.
 
 | Unit | Cells | Budget |
 | --- | --- | --- |
-| Lane aligners (2) | 8,789 + 8,809 | 18,000 |
-| FEC decoder | 8,658 | 9,000 |
-| CRC checker | 9,218 | 9,000 |
-| Link tracker | 1,777 | 2,000 |
-| Replay matchers (2) | 3,912 + 3,901 | 8,000 |
-| Stream rebuilders (2) | 9,093 + 9,058 | 8,000 |
-| Transaction framers (2) | 5,021 + 5,041 | 8,000 |
-| Protocol checker | 32,323 | 24,000 |
-| Trigger and filter | 4,914 | 5,000 |
-| Capture ring | 4,402 | 5,000 |
-| Register file and event merger | 12,800 + 4,418 | 12,000 |
-| Top level, timestamp and reset synchronizer | 368 | 2,000 |
-| Total | 132,502 | 110,000 planned, under 120,000 required |
+| Lane aligners (2) | 8,818 + 8,805 | 18,000 |
+| FEC decoder | 8,595 | 9,000 |
+| CRC checker | 9,175 | 9,000 |
+| Link tracker | 1,784 | 2,000 |
+| Replay matchers (2) | 3,956 + 3,924 | 8,000 |
+| Stream rebuilders (2) | 11,061 + 11,032 | 8,000 |
+| Transaction framers (2) | 5,025 + 5,033 | 8,000 |
+| Protocol checker | 35,480 | 24,000 |
+| Trigger and filter | 4,867 | 5,000 |
+| Capture ring | 4,397 | 5,000 |
+| Register file and event merger | 11,588 + 4,313 | 12,000 |
+| Top level, timestamp and reset synchronizer | 363 | 2,000 |
+| Total | 138,216 | 110,000 planned, under 120,000 required |
 
 Layout of each unit by `make pnr` at the reduced sizes, with the equivalence
 of its routed netlist by `make pnr-equiv`. Slack is the worst after routing,
 in ps, at the slow (WC) and fast (BC) corners. Layout cells include the
 port, hold and tie buffers of the flow, and the minimum input delay of the
-constraints makes the flow add hold buffers on the input paths. The first
-eight rows ran on the RTL of commit 67a1e78, the rebuilder, checker and event
-merger on that of commit 606eb6f, and the framer on that of commit e2da471.
-The rebuilder and the checker have changed since, and their rows are not
-repeated on this landing's RTL.
+constraints makes the flow add hold buffers on the input paths. The lane
+aligner, FEC decoder, CRC checker, tracker, matcher, capture and trigger rows
+ran on the RTL of commit 67a1e78, the framer on that of commit f19fdb8, the
+register file, checker and event merger on that of commit 07f6085, and the
+rebuilder on that of commit c5c0d13, which is the current RTL (the register
+file, checker and merger are the same in both).
 
 | Unit | Synthesis cells | Layout cells | Die (um2) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Equivalence |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -190,105 +196,114 @@ repeated on this landing's RTL.
 | Replay matcher | 11,619 | 13,076 | 4,924.4 | 630.7 | 39.4 | 1,274.1 | 42.1 | 0 | equivalent |
 | Capture (2 x 64x256 macros) | 2,764 | 5,118 | 9,528.3 | 1,053.6 | 48.9 | 1,471.4 | 27.0 | 0 | equivalent |
 | Trigger | 5,399 | 6,327 | 2,836.7 | 1,063.5 | 62.4 | 1,411.7 | 43.7 | 0 | equivalent |
-| Register file | 14,238 | 18,805 | 9,025.2 | 370.6 | 45.5 | 1,159.4 | 16.0 | 0 | equivalent |
-| Stream rebuilder (hold memory in flops at the reduced size) | 79,558 | 92,633 | 31,253.6 | 89.9 | 38.2 | 798.7 | 30.0 | 0 | equivalent |
-| Transaction framer | 5,039 | 8,451 | 2,559.9 | 670.3 | 35.9 | 1,190.1 | 27.8 | 0 | no answer |
-| Protocol checker (8 x 64x28 macros) | 54,042 | 61,096 | 22,024.3 | 224.3 | 53.4 | 909.6 | 23.7 | 0 | equivalent |
-| Event merger (its default queue depths) | 5,191 | 9,094 | 2,930.8 | 768.4 | 30.6 | 1,549.7 | 33.2 | 0 | equivalent |
+| Register file | 11,445 | 15,582 | 6,795.0 | 465.1 | 49.5 | 1,156.6 | 17.4 | 0 | equivalent |
+| Stream rebuilder (hold memory in flops at the reduced size) | 83,573 | 99,364 | 32,708.5 | 271.1 | 54.8 | 864.4 | 30.0 | 0 | equivalent |
+| Transaction framer | 4,814 | 8,592 | 2,555.6 | 655.3 | 42.9 | 1,142.4 | 26.4 | 0 | equivalent |
+| Protocol checker (8 x 64x28 macros) | 33,343 | 40,888 | 15,828.4 | 424.9 | 35.7 | 926.4 | 13.5 | 0 | equivalent |
+| Event merger (its default queue depths) | 5,191 | 10,023 | 2,930.8 | 644.9 | 17.9 | 1,518.9 | 35.4 | 0 | equivalent |
 
 ## Known issues
 
 Each line gives the issue and its reason.
 
-- The block is over the required 120,000 cells: 124,011 by `make synth`
-  (149,350 before the checker's common order). In place, the protocol
-  checker takes 32,323 cells against its line of 24,000 (two tag tables of
-  about 6,500 cells each, two header takes of about 3,000, and the order,
-  credit and report logic), the two rebuilders 18,151 against 8,000 (their
-  64-bit order times, bound and marker times take about 2,100 cells each),
-  the register file and event merger 17,218 against 12,000, the framers
-  10,062 against 8,000 and the CRC checker 9,218 against 9,000. Keeping the
-  rebuilders' order times at 32 bits and writing the metadata with beat 3
-  were measured or estimated at about 600 to 1,000 cells a rebuilder and have
-  not been done.
-- Worst setup slack is -43.0 ps in synthesis, on a path from the lane
-  aligner's read selection into the FEC decoder's syndrome stage (-146.1 ps
-  with strict unit borders). The synthesis tool's layout estimate meets the
-  clock. In synthesis of the checker alone its worst path is -39.9 ps, in the
-  tag table's due-time adder.
-- The checker is slower than the specification's rate claim. At full rate in
-  both directions with random tags it takes about 10 cycles a flit time of
-  9.06: table bank conflicts add 0.38 cycles a group, and the two directions
-  share a cycle only when their groups are next to each other in the common
-  order, so one-dword writes need 10 cycles a flit when the flits of the two
-  directions are two cycles apart (design review N1). The hold memory then
-  fills, the release goes ahead without the ready and headers are counted as
-  unchecked and reported as overruns on legal traffic. Tests that show it,
-  each failing and listed as known in `dv/tests.list` with its figures:
-  `tb_order_full_rate` (107,706 and 98,924 headers unchecked at 15.25 a flit),
-  `tb_txn_dense_writes`, `tb_txn_dense_reads`, `tb_txn_table_mix`,
-  `tb_txn_review_s3` and `tb_order_overrun_rate`. In `tb_order_overrun_rate`
-  the backlog keeps the window of dir 0 within three positions of full, so a
-  selective NAK overflows it and one flit of 20,025 is lost, an overflow gap
-  on a legal link.
-- `tb_txn_review_r6`: 236 reads that are never answered time out within one
-  tick, and the timeouts that find the table's timer queue of four full are
-  counted only in `EVENT_LOST`, not in the completion timeout counter, so
-  the counter reads 67. The sweep does not wait for room in the queue
-  (design review N5).
+- The block is over the required 120,000 cells: 129,984 by `make synth`,
+  against 124,011 before the checker's group order and waiting entry and the
+  rebuilder's decision pointer. In place (138,216 cells) the protocol checker
+  takes 35,480 against its line of 24,000 (tag tables of 6,038 and 6,064,
+  header takes of 3,646 and 3,664, credit and report logic of about 6,300,
+  and the order, bank and waiting-entry logic), the two rebuilders 11,061
+  and 11,032 against 8,000 for both (the decision pointer and its map of 128
+  tags take 1,723 and 1,718, and their 64-bit order times about 2,100 each),
+  the register file and event merger 11,588 and 4,313 against 12,000, and
+  the CRC checker 9,175 against 9,000. The register file and merger were
+  narrowed by 1,348 cells and the tag tables by 719, while the waiting entry
+  added about 2,600 and the decision pointer about 3,500 for both rebuilders.
+  Keeping the rebuilders' order times at 32 bits was measured at 975 cells a
+  rebuilder and has not been done, because the raise to the previous order
+  time would then need a comparison modulo 2^32. These are the second
+  attempts at the checker's line and at the block total.
+- Worst setup slack in synthesis is -284.0 ps, on a path from the lane
+  aligner's read selection into the FEC decoder's syndrome stage (-226.3 ps
+  in place). The synthesis tool's layout estimate meets the clock with 70 ps
+  to spare (33 ps in place). The checker alone met the clock with 15.7 ps
+  before its flush rule was added and was not synthesized alone again.
+- The checker keeps pace with one-dword writes in both directions
+  (`tb_txn_dense_writes`) and leaves no header unchecked at 15.25 headers a
+  flit with random tags, but not with every mix within the specification's
+  rates. Each group of headers has its own order time, a header whose bank
+  is taken waits alone, and the held headers of one group can wait in a
+  shared waiting entry (specification, "Applying the headers"). Bank
+  conflicts between random tags still queue behind that entry. Tests that
+  show it, each failing and listed as known in `dv/tests.list` with its
+  figures: `tb_order_full_rate` (no header unchecked and violations reported
+  within 60 cycles, but a beat waits up to 12 cycles for the other direction
+  against the test's 8), `tb_txn_table_mix` (33,541 and 13,373 headers
+  unchecked at 31.8 table entries a flit time, below the specification's
+  36), `tb_txn_dense_reads` (beyond the specification's table rate) and
+  `tb_txn_review_s3` (129 and 60 headers unchecked when both directions
+  drain a hold one after the other).
+- A tag's bank is its bits 1:0, so tags in steps of four share one bank and
+  are applied one a cycle. A flit of 32 such reads is reported 82 to 85
+  cycles after its last beat (`tb_review_n11_tag_steps`, design review N11).
+  A fold of the tag bits spreads those tags but makes runs of consecutive
+  tags collide, which took `tb_order_full_rate` to 97 cycles.
+- While a table's timer queue holds a timeout, or one is on its way to it,
+  the checker holds every read and completion of that table. A far end that
+  stalls with many reads outstanding therefore slows the checker for the
+  cycles in which their timeouts leave, one a cycle.
 - Reporting latency misses 64 cycles for held flits and for the flits of
-  either direction that wait behind their drain: up to 461 cycles after a
-  held flit's own last beat, 228 and 233 for the flits behind the drain
-  (`tb_order_drain_latency`), and up to 221 cycles after the replay's last
+  either direction that wait behind their drain: up to 463 cycles after a
+  held flit's own last beat, 227 and 228 for the flits behind the drain
+  (`tb_order_drain_latency`), and up to 224 cycles after the replay's last
   beat for held flit E+32 (`tb_txn_review_r5`). No release rate within the
   area budget meets the requirement for a full hold.
-- The written common order was reviewed on its own text, and these cases have
-  no fix yet (design review rows N3, N4, N7, N11, N15, N17 and N20): a
-  replayed copy that the rebuilder waits for is ordered after the flit whose
-  acknowledgement passed it, so that flit's completion and credit-using write
-  can be reported as violations on a legal link; after a long outage that
-  loses a direction's state, completions of reads the monitor never saw are
-  reported as unexpected; a read whose completion was lost between its due
-  time and the gap marker times out without doubt; reads with tags in steps
-  of four share one bank and are applied one a cycle; a held write is checked
-  against the limit in force when its replay frees it; a jump of the lower
-  watermark by more than four ticks can hide a timeout; and a flit with all
-  five checker codes can fill the merger's queue for the checker. None of
-  them has a test yet.
-- A timeout discarded from the timer queue by a flush is not counted in the
-  statistics, although the specification says it stays counted.
+- Design review rows N3, N4 and N7 have no fix, and their tests fail and are
+  listed as known: a replayed copy that the rebuilder waits for is ordered
+  after the flit whose acknowledgement passed it, so that flit's completion
+  and credit-using write are reported as violations on a legal link
+  (`tb_review_n3_waited_copy`); after a long outage that loses a direction's
+  state, completions of reads the monitor never saw are reported as
+  unexpected (`tb_review_n4_outage_answers`); and a read whose completion
+  was lost at the monitor between its due time and the gap marker is
+  reported as a completion timeout (`tb_review_n7_lost_answer`). In
+  `tb_review_n3_waited_copy` the link model also expects a lost gap where
+  the rebuilder waited for a copy taken as the very next flit, which the
+  specification requires. N15 (a held write is checked against the limit in
+  force when its replay frees it) is the specification's rule and
+  `tb_review_n15_held_limit` asserts it. N17 (a jump of the lower watermark
+  by more than four ticks) could not be built on a legal link and has no
+  test.
 - The transaction model takes the order time of some gap markers from the
   stream and checks only a bound on it: 8 markers in `tb_txn_credit_wrap`
-  and 1 in `tb_txn_check_replay`, where the arrival window of the deciding
-  acknowledgement does not decide. It also cannot decide two cases that no
-  test reaches: a flit whose last group holds no header when a flush comes,
-  and an event whose flit's last header was applied 7 or 8 cycles before a
-  reset.
-- `make soak` passes 3 of 8 seeds (101, 105 and 106). The remaining failures
-  (102, 103, 104, 107 and 108) come from one cause: the window, duplicate and
-  late-replay tests are made against E, which moves only when beat 3 of a
-  flit is read and so follows the framer's ready, and the reference model
-  cannot know where E is when a flit is decided. A decision pointer that
-  follows the bound slots rather than the release makes these tests exact;
-  it passed every link-level check of all eight seeds in an experiment, but
-  it changes the rebuilder's tags and window tests and is not merged. Seeds
-  102 and 103 then fail only on `a_overrun_reported` of the checker, the rate
-  issue above. The soak ran before the checker's common order was merged.
-- `tb_coverage_park_full`: whether the two-entry park queue for flits far
-  beyond the window is full depends on how E steps over gaps cycle by cycle,
-  which the reference model does not follow, so it expects the flit that a
-  full queue drops to be delivered.
-- The framer's routed netlist is no longer proved equivalent: since the framer
-  releases its reset through a local synchronizer stage, the equivalence
-  checker finds no partner for the stage's second flop and ends without an
-  answer (exit 2), on the routed and on the synthesized netlist. With the
-  control rule turned off it proves equivalent, which is not counted as a
-  pass. The reset stage fixed the framer's hold miss on the removal check
-  from `rst_n` (now +35.9 ps at the slow corner).
-- The layout of the rebuilder and the checker, and the gate-level test, were
-  not run on this landing's RTL.
-- Branch coverage is below 90% in three modules: `blm_check_report` (81.2%),
-  `blm_rebuild_arrival` (83.3%) and `blm_txn_frame` (86.7%).
+  and 222 in `tb_review_n4_outage_answers`, runs of consecutive lost flits
+  whose acknowledgements arrive 9 cycles apart. The specification gives only
+  an upper bound (19 cycles) on when an acknowledgement reaches the
+  rebuilder and compares it with E, so it does not decide whether the later
+  acknowledgement takes the earlier one's base time. The design gives every
+  one of them the later acknowledgement's own base. The model also cannot
+  decide two cases that no test reaches: a flit whose last group holds no
+  header when a flush comes, and an event whose flit's last header was
+  applied 7 or 8 cycles before a reset. Near the end of an epoch it bounds
+  when each timeout is found and leaves, later by one cycle for every
+  timeout queued ahead of it, and does not predict one whose bound crosses a
+  flush or reset.
+- `tb_coverage_park_full`: a flit 88 or more positions beyond E, beyond the
+  reach of the rebuilder's tags, waits in a two-entry park queue until E
+  comes within reach. Whether a third such flit finds the queue full depends
+  on how fast E steps toward the queue head, one position a cycle between
+  decisions, which the reference model does not follow (it has no park
+  queue), so it expects the dropped flit to be delivered. It takes an outage
+  of 88 or more flits of one direction.
+- The owner proof's `bmc` (slot ownership, at depth 30) has not finished
+  since the decision pointer was added: it reached step 26 in an hour, and
+  `make formal` now runs it for half an hour as a listed known issue and
+  prints the last step it reached. ABC `pdr`, SMT BMC with Yices and with
+  Bitwuzla did not do better, and the owner properties without the
+  pointer's two new ones were no faster. The same properties hold in every
+  top-level test through the rebuilder's bound checker.
+- `blm_stat_counters` has 89.2% of its lines covered (58 of 65) and 90.0% of
+  its branches, below 90% of lines since its counters were regrouped by
+  width. No test was added for the missed lines.
 - The requester ID is compared as a 12-bit fold in the completion check,
   because the full 16 bits of 512 tags do not fit the SRAM limit, so
   differences that cancel in the fold are missed.
@@ -299,7 +314,9 @@ Each line gives the issue and its reason.
   add hold buffers on input paths, so layout cell counts are above the
   synthesis counts.
 - The gate-level test runs one test at zero delay with the timing checks
-  off.
+  off. The netlist keeps none of the four internal nets that the
+  transaction model reads, so a shell declares them unknown and the
+  gate-level run compares no transactions.
 - Every proof is bounded, and no proof covers the order times or the bound;
   the simulation assertions do.
 - Verilator simulates two states, so the `$isunknown` checks of the outputs
@@ -314,15 +331,20 @@ Each line gives the issue and its reason.
   beats, a direction's state is placed again from the far end's
   acknowledgement. A direction whose opposite direction never sends a good
   flit stays lost, and its flits are dropped.
-- A third flit 64 or more positions beyond a full window is dropped and later
-  gapped. It takes a second fault to get there.
+- A third flit 88 or more positions beyond E is dropped from the full park
+  queue and later gapped. It takes an outage of 88 or more flits, or a run of
+  51 or more missing positions while flits are held.
+- A go-back NAK covers P until a good replay ahead of P arrives, so when every
+  copy of the go-back train beyond P is bad at the monitor, new flits beyond
+  the window after the train are dropped and later declared lost. It takes a
+  bad copy of every replayed flit of the train at the monitor alone, and no
+  test reaches it.
 - Two planted faults are waived on their reasons alone. M008 only shows with
   `RESEED_CFG.CYCLES` below the supported minimum of 64. M021 changes the
   reset value of a capture register that is loaded before every read, and its
   equivalence proof could not be run with the ring macros as black boxes.
   Rows whose lines are gone left the table and new rows were drawn in their
-  place (M020, M035 and M038 to M042 in this landing, and M043, whose slice
-  past the beat does not build). M045 and M046 survived their drawn test and
+  place (M047, drawn again as M051). M045 and M046 survived their drawn test and
   are caught by `check_overrun_s1` and `tb_txn_requester_mismatch_s1`, and
   M049 is proved equivalent. M033 is caught only by `regs_evlog_ts`, a unit
   test of the event log with timestamps above 2^32.
