@@ -22,7 +22,6 @@ module blm_check_credit
     BASE_LOWER = 2'd2
   } base_e;
 
-  // The seed is the limit minus the pool, kept ready for a transaction that finds no base
   typedef struct packed {
     base_e   base;
     credit_t count;
@@ -30,13 +29,20 @@ module blm_check_credit
     logic    fresh;
     logic    limit_known;
     credit_t limit;
-    credit_t seed;
   } class_state_t;
+
+  // What a transaction of the class needs: the base and the room left below the limit
+  typedef struct packed {
+    base_e   base;
+    logic    limit_known;
+    credit_t room;
+  } class_found_t;
 
   class_state_t  [CreditClasses-1:0]              state_q;
   class_state_t  [CreditClasses-1:0]              state_next;
   class_state_t  [CreditClasses-1:0]              before_own;
-  class_state_t  [CreditClasses-1:0]              found_q;
+  class_found_t  [CreditClasses-1:0]              found;
+  class_found_t  [CreditClasses-1:0]              found_q;
   check_result_e [        Lanes-1:0]              lane_decision;
   logic          [        Lanes-1:0]              lane_use_q;
   logic          [        Lanes-1:0][        1:0] lane_class_q;
@@ -66,15 +72,15 @@ module blm_check_credit
     end
   end
 
-  // Apply a group's updates: a count without a base takes one from the first update
+  // Apply a group's updates: a count without a base takes one from the first update, whose
+  // seed is zero when the update equals the pool
   function automatic class_state_t apply_grant(input class_state_t state, input logic any,
-                                               input logic first_is_pool, input credit_t first_seed,
-                                               input credit_t last, input credit_t class_pool);
+                                               input credit_t first_seed, input credit_t last);
     class_state_t next;
     next = state;
     if (any) begin
       if (state.base == BASE_NONE) begin
-        if (state.fresh && first_is_pool && !state.consumed) begin
+        if (state.fresh && first_seed == '0 && !state.consumed) begin
           next.base  = BASE_EXACT;
           next.count = '0;
         end else begin
@@ -85,28 +91,37 @@ module blm_check_credit
       next.fresh = 1'b0;
       next.limit_known = 1'b1;
       next.limit = last;
-      next.seed = last - class_pool;
     end
     return next;
   endfunction
 
-  // State that the own transactions find
+  // State that the own transactions find. A count seeded from the limit minus the pool finds the
+  // pool as its room, so the seed's subtraction stays off the path to the room.
   always_comb begin
     for (int k = 0; k < CreditClasses; k++) begin
+      logic seeded;
       before_own[k] = own_first ? state_q[k] : apply_grant(
-        state_q[k],
-        grant_any[k],
-        grant_plan.first_is_pool[k],
-        grant_plan.first_seed[k],
-        grant_last[k],
-        pool[k]
+        state_q[k], grant_any[k], grant_plan.first_seed[k], grant_last[k]
       );
-      if (own_any[k] && before_own[k].base == BASE_NONE && before_own[k].limit_known) begin
+      seeded = own_any[k] && before_own[k].base == BASE_NONE && before_own[k].limit_known;
+      found[k].base = seeded ? BASE_LOWER : before_own[k].base;
+      found[k].limit_known = before_own[k].limit_known;
+      found[k].room = seeded ? pool[k] : before_own[k].limit - before_own[k].count;
+      if (seeded) begin
         before_own[k].base  = BASE_LOWER;
-        before_own[k].count = before_own[k].seed;
+        before_own[k].count = before_own[k].limit - pool[k];
       end
     end
   end
+
+  // A count plus its group's credits exceeds the limit when (credits - room) mod 2^16 lies in 1 to
+  // 32767. The credits of a group stay below 512, so two 9-bit compares decide it.
+  function automatic logic room_exceeded(input credit_t room, input logic [PrefixW-1:0] credits);
+    logic [PrefixW-1:0] room_low;
+    room_low = room[PrefixW-1:0];
+    if (room[CreditLimitW-1:PrefixW] == '0) return credits > room_low;
+    return room[CreditLimitW-1] && (room[CreditLimitW-2:PrefixW] != '0 || room_low > credits);
+  endfunction
 
   // Register what the transactions find, and decide them in the next cycle. The decisions stay
   // out of the loop that carries the counts from cycle to cycle.
@@ -117,7 +132,7 @@ module blm_check_credit
       lane_class_q <= '0;
       lane_prefix_q <= '0;
     end else begin
-      found_q <= before_own;
+      found_q <= found;
       lane_use_q <= (clear || !own.valid) ? '0 : own_plan.use_credit;
       lane_class_q <= own_plan.credit_class;
       lane_prefix_q <= own_plan.prefix;
@@ -127,18 +142,16 @@ module blm_check_credit
   // Decide each transaction on its count after the addition, into a flop
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
-      class_state_t state;
-      credit_t count;
+      class_found_t state;
       state = found_q[0];
       for (int k = 1; k < CreditClasses; k++) begin
         if (lane_class_q[lane] == 2'(k)) state = found_q[k];
       end
-      count = state.count + credit_t'(lane_prefix_q[lane]);
       lane_decision[lane] = CHECK_PASS;
       if (lane_use_q[lane]) begin
         if (state.base == BASE_NONE || !state.limit_known) begin
           lane_decision[lane] = CHECK_UNVERIFIABLE;
-        end else if (credit_exceeds(count, state.limit)) begin
+        end else if (room_exceeded(state.room, lane_prefix_q[lane])) begin
           lane_decision[lane] = CHECK_FAIL;
         end else if (state.base == BASE_LOWER) begin
           lane_decision[lane] = CHECK_UNVERIFIABLE;
@@ -165,14 +178,7 @@ module blm_check_credit
       if (own_any[k] && state.base == BASE_NONE) state.consumed = 1'b1;
       if (state.base != BASE_NONE) state.count = state.count + credit_t'(own_total[k]);
       if (own_first) begin
-        state = apply_grant(
-          state,
-          grant_any[k],
-          grant_plan.first_is_pool[k],
-          grant_plan.first_seed[k],
-          grant_last[k],
-          pool[k]
-        );
+        state = apply_grant(state, grant_any[k], grant_plan.first_seed[k], grant_last[k]);
       end
       if (own.valid && own.cause) begin
         state.base = BASE_NONE;

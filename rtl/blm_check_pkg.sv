@@ -79,7 +79,6 @@ package blm_check_pkg;
     logic [Lanes-1:0][PrefixW-1:0]              prefix;
     logic [CreditClasses-1:0][Lanes-1:0]        update;
     logic [CreditClasses-1:0][Lanes-1:0]        consume;
-    logic [CreditClasses-1:0]                   first_is_pool;
     logic [CreditClasses-1:0][CreditLimitW-1:0] first_seed;
   } credit_plan_t;
 
@@ -134,13 +133,6 @@ package blm_check_pkg;
     stamp_t diff;
     diff = a - b;
     return diff[StampW-1];
-  endfunction
-
-  // A cumulative count beyond a limit, modulo 2^16
-  function automatic logic credit_exceeds(input credit_t used, input credit_t limit);
-    credit_t diff;
-    diff = used - limit;
-    return (diff != '0) && !diff[CreditLimitW-1];
   endfunction
 
   // Bank a tag by its low bits, so runs of consecutive tags spread over the banks
@@ -212,7 +204,6 @@ package blm_check_pkg;
         if (pending[lane] && use_of.update && use_of.credit_class == 2'(k)) begin
           plan.update[k][lane] = 1'b1;
           if (!found[k]) begin
-            plan.first_is_pool[k] = hdr[lane][15:0] == granted_pool[k];
             plan.first_seed[k] = hdr[lane][15:0] - granted_pool[k];
           end
           found[k] = 1'b1;
