@@ -26,6 +26,12 @@ package blm_check_pkg;
   localparam int unsigned TickShiftMin = 8;
   localparam int unsigned TickShiftMax = 24;
 
+  // Ticks kept modulo 256, and the tick bits above them
+  localparam int unsigned TickW = 8;
+
+  // Sweep passes counted after a span of doubt expires
+  localparam int unsigned PassW = $clog2(TagRows + 3);
+
   // Longest wait from a flush to the checker's clear, in cycles
   localparam int unsigned SettleCycles = 72;
 
@@ -40,6 +46,19 @@ package blm_check_pkg;
   typedef logic [$clog2(Lanes)-1:0] lane_t;
   typedef logic [WireSeqW-1:0] wire_seq_t;
   typedef logic [TickShiftW-1:0] tick_shift_t;
+  typedef logic [TickW-1:0] tick_t;
+  typedef logic [OrderW-TickShiftMin-1:TickW] tick_high_t;
+  typedef logic [OrderW-TickShiftMin-1:0] wide_tick_t;
+
+  // Order times of doubt, in ticks: due times from start up to but not including finish
+  typedef struct packed {
+    logic             valid;
+    tick_t            start;
+    logic             start_settled;
+    tick_t            finish;
+    logic             expired;
+    logic [PassW-1:0] passes;
+  } doubt_span_t;
 
   // One group of up to four headers of a beat, in slot order, with the marks of its beat. A
   // cause (gap or unchecked headers) applies after the group's headers. A group's credits are
@@ -104,7 +123,6 @@ package blm_check_pkg;
     event_code_e code;
     dir_t        dir;
     wire_seq_t   seq;
-    stamp_t      stamp;
   } late_event_t;
 
   // Order time a before b in the common order, on bits 15:0 modulo 2^16
@@ -126,6 +144,18 @@ package blm_check_pkg;
   // Tick of an order time for a period of 2^shift
   function automatic order_t order_tick(input order_t t, input tick_shift_t shift);
     return t >> shift;
+  endfunction
+
+  // Tick a before tick b, modulo 2^TickW
+  function automatic logic tick_before(input tick_t a, input tick_t b);
+    tick_t diff;
+    diff = a - b;
+    return diff[TickW-1];
+  endfunction
+
+  // First order time of a tick that is counted at the shortest period
+  function automatic order_t tick_start(input wide_tick_t tick, input tick_shift_t shift);
+    return {wide_tick_t'(tick << (shift - tick_shift_t'(TickShiftMin))), TickShiftMin'(0)};
   endfunction
 
   // Modular order of arrival times

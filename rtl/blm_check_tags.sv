@@ -9,32 +9,32 @@ module blm_check_tags
     input  logic                               clk,
     input  logic                               rst_n,
     input  logic                               clear,
-    input  order_t                             clear_ot,
     input  logic                               sweep_stop,
     input  logic                               tag_en,
-    input  logic                               aging_on,
-    input  logic          [         4:0]       tick_shift,
+    input  logic                               aging,
+    input  tick_t                              bound_tick,
+    input  tick_high_t                         bound_high,
+    input  doubt_span_t                        span_new,
+    input  doubt_span_t                        span_old,
     input  logic          [TagBanks-1:0]       access_valid,
     input  logic          [TagBanks-1:0]       access_cpl,
     input  logic          [TagBanks-1:0][31:0] access_hdr,
     input  wire_seq_t     [TagBanks-1:0]       access_seq,
-    input  order_t        [TagBanks-1:0]       access_ot,
-    input  logic                               cause_valid,
-    input  order_t                             cause_ot,
-    input  order_t                             sweep_bound,
+    input  tick_t         [TagBanks-1:0]       access_tick,
+    input  logic          [TagBanks-1:0]       access_doubt,
     input  logic                               timer_taken,
+    output logic                               sweep_advanced,
     output logic          [TagBanks-1:0]       service_reserve,
     output logic                               timer_full,
     output check_result_e [TagBanks-1:0]       access_result,
     output logic          [TagBanks-1:0]       length_valid,
     output check_result_e [TagBanks-1:0]       length_result,
     output late_event_t                        timer_event,
-    output order_t                             timer_due,
+    output wide_tick_t                         timer_due_tick,
     output logic                               timer_unverifiable,
     output logic                               timer_found
 );
 
-  localparam int unsigned TickW = 8;
   localparam int unsigned BankBits = $clog2(TagBanks);
   localparam int unsigned QueueDepth = 4;
   localparam int unsigned QueueW = $clog2(QueueDepth);
@@ -43,39 +43,13 @@ module blm_check_tags
   localparam int unsigned PendingW = 9;
   localparam int unsigned FoundW = 5;
   localparam int unsigned CommitW = $clog2(4 * TagBanks + 1);
-  localparam int unsigned PassW = $clog2(TagRows + 3);
   localparam int unsigned DataW = $bits(tag_data_t);
 
-  // Doubt while aging is stopped is kept in periods of 256
-  localparam logic [4:0] StoppedShift = 5'd8;
+  // A read falls due four ticks after the tick of its own order time
+  localparam tick_t DueTicks = tick_t'(4);
 
-  // A span retires two cycles after its last pass, once the push stage has seen every timeout
-  // decided in that pass
-  localparam logic [PassW-1:0] PassRows = PassW'(TagRows);
-  localparam logic [PassW-1:0] RetirePasses = PassW'(TagRows + 2);
-
-  // The doubt window ends seven ticks after the tick of its cause
-  localparam logic [TickW-1:0] DoubtTicks = TickW'(8);
-  localparam logic [TickW-1:0] DueTicks = TickW'(4);
-
-  // Every timeout still to be decided is due less than two ticks behind the bound, so a start
-  // eight ticks behind it no longer needs comparing
-  localparam logic [TickW-1:0] StartSettled = TickW'(8);
-
-  typedef logic [TickW-1:0] tick_t;
-  typedef logic [OrderW-TickShiftMin-1:TickW] tick_high_t;
   typedef logic [AgeW-1:0] entry_tick_t;
   typedef logic [RowW-1:0] row_index_t;
-
-  // Order times of doubt, in ticks: due times from start up to but not including finish
-  typedef struct packed {
-    logic             valid;
-    tick_t            start;
-    logic             start_settled;
-    tick_t            finish;
-    logic             expired;
-    logic [PassW-1:0] passes;
-  } doubt_span_t;
 
   typedef struct packed {
     logic length;
@@ -103,68 +77,10 @@ module blm_check_tags
     tick_t     due;
   } timer_entry_t;
 
-  function automatic tick_t tick_of(input order_t time_value, input logic [4:0] amount);
-    order_t shifted;
-    shifted = time_value >> amount;
-    return shifted[TickW-1:0];
-  endfunction
-
-  function automatic entry_tick_t age_tick_of(input order_t time_value, input logic [4:0] amount);
-    order_t shifted;
-    shifted = time_value >> amount;
-    return shifted[AgeW-1:0];
-  endfunction
-
-  // Tick a before tick b, modulo 2^TickW
-  function automatic logic tick_before(input tick_t a, input tick_t b);
-    tick_t diff;
-    diff = a - b;
-    return diff[TickW-1];
-  endfunction
-
-  function automatic doubt_span_t span_open(input tick_t cause_tick);
-    doubt_span_t span;
-    span = '0;
-    span.valid = 1'b1;
-    span.start = cause_tick + 1'b1;
-    span.finish = cause_tick + DoubtTicks;
-    return span;
-  endfunction
-
   function automatic logic span_covers(input doubt_span_t span, input tick_t due);
     return span.valid && (span.start_settled || !tick_before(due, span.start)) &&
         tick_before(due, span.finish);
   endfunction
-
-  // Settle the start, expire the span once the bound passes its finish, and retire it after a
-  // whole sweep pass behind that
-  function automatic doubt_span_t span_age(input doubt_span_t span, input tick_t bound_tick,
-                                           input logic advance);
-    doubt_span_t aged;
-    tick_t since_start;
-    aged = span;
-    since_start = bound_tick - span.start;
-    if (!since_start[TickW-1] && since_start >= StartSettled) begin
-      aged.start_settled = 1'b1;
-    end
-    if (!tick_before(bound_tick, span.finish)) begin
-      aged.expired = 1'b1;
-    end
-    if (span.expired) begin
-      if (span.passes == RetirePasses) begin
-        aged = '0;
-      end else if (advance || span.passes >= PassRows) begin
-        aged.passes = span.passes + 1'b1;
-      end
-    end
-    return aged;
-  endfunction
-
-  // Configuration and bound, the bound in ticks
-  tick_high_t                                      bound_high_q;
-  tick_t                                           bound_tick_q;
-  logic                                            aging_q;
-  logic          [            4:0]                 shift_q;
 
   // Entry state
   logic          [   TagBanks-1:0][   TagRows-1:0] entry_valid_q;
@@ -172,13 +88,11 @@ module blm_check_tags
 
   // Access stage
   row_index_t    [   TagBanks-1:0]                 access_row;
-  tick_t         [   TagBanks-1:0]                 access_tick;
   logic          [   TagBanks-1:0]                 found_valid;
   entry_tick_t   [   TagBanks-1:0]                 found_tick;
   entry_tick_t   [   TagBanks-1:0]                 found_age;
   logic          [   TagBanks-1:0]                 found_expired;
   logic          [   TagBanks-1:0]                 found_live;
-  logic          [   TagBanks-1:0]                 access_doubt;
   logic          [   TagBanks-1:0]                 access_violation;
   logic          [   TagBanks-1:0]                 access_timeout;
   logic          [   TagBanks-1:0]                 access_defer;
@@ -196,7 +110,6 @@ module blm_check_tags
   logic          [   TagBanks-1:0]                 sweep_take;
   logic                                            sweep_room;
   logic                                            sweep_hold;
-  logic                                            sweep_advanced_q;
 
   // Memory stage
   access_flags_t [   TagBanks-1:0]                 access_s1_q;
@@ -234,43 +147,15 @@ module blm_check_tags
   tick_t                                           head_offset;
   logic                                            head_wrapped;
   tick_high_t                                      head_high;
-  logic          [            4:0]                 due_shift;
-
-  // Doubt
-  doubt_span_t                                     span_new_q;
-  doubt_span_t                                     span_old_q;
-  doubt_span_t                                     span_new_aged;
-  doubt_span_t                                     span_old_aged;
-  tick_t                                           cause_tick;
-
-  // Register the bound and the configuration. The configuration flops load in every cycle,
-  // reset included, so the first cycle after a reset already ages with the reset values.
-  always_ff @(posedge clk) begin
-    aging_q <= aging_on;
-    shift_q <= aging_on ? tick_shift : StoppedShift;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bound_high_q <= '0;
-      bound_tick_q <= '0;
-    end else begin
-      {bound_high_q, bound_tick_q} <= (OrderW - TickShiftMin)'(sweep_bound >> shift_q);
-    end
-  end
 
   // Look up each access
   for (genvar bank = 0; bank < TagBanks; bank++) begin : g_access
     assign access_row[bank] = access_hdr[bank][16+BankBits+:RowW];
-    assign access_tick[bank] = tick_of(access_ot[bank], shift_q);
     assign found_valid[bank] = entry_valid_q[bank][access_row[bank]];
     assign found_tick[bank] = entry_tick_q[bank][access_row[bank]];
-    assign found_age[bank] = age_tick_of(access_ot[bank], shift_q) - found_tick[bank];
-    assign found_expired[bank] = aging_q && found_valid[bank] && found_age[bank][AgeW-1];
+    assign found_age[bank] = access_tick[bank][AgeW-1:0] - found_tick[bank];
+    assign found_expired[bank] = aging && found_valid[bank] && found_age[bank][AgeW-1];
     assign found_live[bank] = found_valid[bank] && !found_expired[bank];
-    assign access_doubt[bank] = span_new_q.valid && tick_before(
-        access_tick[bank], span_new_q.finish
-    );
 
     // Reuse for a read, unexpected for a completion
     assign access_violation[bank] = access_cpl[bank] ? !found_live[bank] : found_live[bank];
@@ -295,10 +180,10 @@ module blm_check_tags
   for (genvar bank = 0; bank < TagBanks; bank++) begin : g_sweep
     assign sweep_valid[bank] = entry_valid_q[bank][sweep_row_q];
     assign sweep_tick[bank] = entry_tick_q[bank][sweep_row_q];
-    assign sweep_age[bank] = bound_tick_q[AgeW-1:0] - sweep_tick[bank];
+    assign sweep_age[bank] = bound_tick[AgeW-1:0] - sweep_tick[bank];
 
     // Ages 6 and 7 are reads written after the registered bound, up to two ticks ahead of it
-    assign sweep_expired[bank] = aging_q && sweep_valid[bank] && sweep_age[bank][2] &&
+    assign sweep_expired[bank] = aging && sweep_valid[bank] && sweep_age[bank][2] &&
         !sweep_age[bank][1];
 
     // An access on the same entry reports it itself. A read that writes its bank in the next
@@ -316,17 +201,15 @@ module blm_check_tags
   end
 
   assign sweep_hold = |sweep_blocked;
+  assign sweep_advanced = !sweep_hold;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sweep_row_q      <= '0;
-      sweep_advanced_q <= 1'b0;
+      sweep_row_q <= '0;
     end else if (clear) begin
-      sweep_row_q      <= '0;
-      sweep_advanced_q <= 1'b0;
+      sweep_row_q <= '0;
     end else begin
-      sweep_row_q      <= sweep_row_q + RowW'(!sweep_hold);
-      sweep_advanced_q <= !sweep_hold;
+      sweep_row_q <= sweep_row_q + RowW'(!sweep_hold);
     end
   end
 
@@ -419,7 +302,7 @@ module blm_check_tags
 
   always_ff @(posedge clk) begin
     service_row_s1_q  <= sweep_row_q;
-    service_tick_s1_q <= bound_tick_q;
+    service_tick_s1_q <= bound_tick;
     service_tick_s2_q <= service_tick_s1_q;
   end
 
@@ -474,9 +357,9 @@ module blm_check_tags
     assign push_due[bank]   = access_s1_q[bank].timeout ? access_hold_s1_q[bank].due :
         service_tick_s2_q - TickW'(service_s2_q.early[bank]);
     assign push_doubt[bank] = span_covers(
-        span_new_q, push_due[bank]
+        span_new, push_due[bank]
     ) || span_covers(
-        span_old_q, push_due[bank]
+        span_old, push_due[bank]
     );
     assign push_queue[bank] = push_valid[bank] && !push_doubt[bank];
   end
@@ -561,19 +444,16 @@ module blm_check_tags
   // Present the oldest timeout. Its due tick lies within 128 ticks of the bound's, so its high
   // tick bits are the bound's or one either side, and no wide adder follows the queue.
   assign queue_head = queue_entry_q[queue_read_q];
-  assign head_offset = queue_head.due - bound_tick_q;
-  assign head_wrapped = queue_head.due < bound_tick_q;
+  assign head_offset = queue_head.due - bound_tick;
+  assign head_wrapped = queue_head.due < bound_tick;
 
   always_comb begin
-    head_high = bound_high_q;
-    if (!head_offset[TickW-1] && head_wrapped) head_high = bound_high_q + 1'b1;
-    if (head_offset[TickW-1] && !head_wrapped) head_high = bound_high_q - 1'b1;
+    head_high = bound_high;
+    if (!head_offset[TickW-1] && head_wrapped) head_high = bound_high + 1'b1;
+    if (head_offset[TickW-1] && !head_wrapped) head_high = bound_high - 1'b1;
   end
 
-  assign due_shift = shift_q - 5'(TickShiftMin);
-  assign timer_due = {
-    (OrderW - TickShiftMin)'({head_high, queue_head.due} << due_shift), TickW'(0)
-  };
+  assign timer_due_tick = {head_high, queue_head.due};
 
   always_comb begin
     timer_event       = '0;
@@ -581,47 +461,6 @@ module blm_check_tags
     timer_event.code  = EV_COMPLETION_TIMEOUT;
     timer_event.dir   = Dir;
     timer_event.seq   = queue_head.seq;
-    timer_event.stamp = timer_due[$bits(timer_event.stamp)-1:0];
-  end
-
-  // Track the doubt spans. Accesses compare their tick with the finish of the newest span.
-  assign cause_tick = tick_of(clear ? clear_ot : cause_ot, shift_q);
-
-  // Passes are counted a cycle late, off the path of the accesses; a span expires no later
-  // than the decisions that use its bound
-  assign span_new_aged = span_age(span_new_q, bound_tick_q, sweep_advanced_q);
-  assign span_old_aged = span_age(span_old_q, bound_tick_q, sweep_advanced_q);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      span_new_q <= '0;
-      span_old_q <= '0;
-    end else if (clear) begin
-      span_new_q <= span_open(cause_tick);
-      span_old_q <= '0;
-    end else if (cause_valid && span_new_aged.valid && tick_before(
-            cause_tick, span_new_aged.finish
-        )) begin
-      span_new_q        <= span_new_aged;
-      span_new_q.finish <= cause_tick + DoubtTicks;
-      span_old_q        <= span_old_aged;
-    end else if (cause_valid) begin
-      span_new_q <= span_open(cause_tick);
-      if (!span_new_aged.valid) begin
-        span_old_q <= span_old_aged;
-      end else if (!span_old_aged.valid) begin
-        span_old_q <= span_new_aged;
-      end else begin
-        // Both spans still in use; keep their union so no doubt is lost
-        span_old_q         <= span_old_aged;
-        span_old_q.finish  <= span_new_aged.finish;
-        span_old_q.expired <= span_new_aged.expired;
-        span_old_q.passes  <= span_new_aged.passes;
-      end
-    end else begin
-      span_new_q <= span_new_aged;
-      span_old_q <= span_old_aged;
-    end
   end
 
 endmodule

@@ -24,6 +24,7 @@ rtl/blm_txn_frame_chain.sv
 rtl/blm_txn_frame.sv
 rtl/blm_check_pkg.sv
 rtl/blm_check_take.sv
+rtl/blm_check_ticks.sv
 rtl/blm_check_credit.sv
 rtl/blm_check_tags.sv
 rtl/blm_check_report.sv

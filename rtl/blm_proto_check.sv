@@ -19,7 +19,8 @@ module blm_proto_check
     output event_t                   check_timer_event
 );
 
-  localparam int unsigned TickW = $bits(cfg_check.cpl_tick);
+  localparam int unsigned CplTickW = $bits(cfg_check.cpl_tick);
+  localparam int unsigned TickSources = NumDir + 1;
 
   // Table headers of an applied group that a bank held back, served ahead of every later header
   typedef struct packed {
@@ -99,25 +100,35 @@ module blm_proto_check
   lane_t         [NumDir-1:0][TagBanks-1:0]       access_lane_q;
   logic          [NumDir-1:0][TagBanks-1:0][31:0] access_hdr_q;
   wire_seq_t     [NumDir-1:0][TagBanks-1:0]       access_seq_q;
-  order_t        [NumDir-1:0][TagBanks-1:0]       access_ot_q;
+  tick_t         [NumDir-1:0][TagBanks-1:0]       access_tick_q;
+  logic          [NumDir-1:0][TagBanks-1:0]       access_doubt_q;
   logic                                           cause_valid_q;
   order_t                                         cause_ot_q;
   order_t                                         sweep_bound_q;
+  logic                                           aging;
+  tick_shift_t                                    aging_shift;
+  tick_t                                          bound_tick;
+  tick_high_t                                     bound_high;
+  doubt_span_t                                    span_new;
+  doubt_span_t                                    span_old;
+  order_t        [TickSources-1:0]                source_ot;
+  tick_t         [TickSources-1:0]                source_tick;
+  logic          [TickSources-1:0]                source_doubt;
+  logic          [NumDir-1:0]                     sweep_advanced;
   order_t        [NumDir-1:0]                     watermark_q;
   check_result_e [NumDir-1:0][   Lanes-1:0]       credit_result;
   check_result_e [NumDir-1:0][TagBanks-1:0]       access_result;
   logic          [NumDir-1:0][TagBanks-1:0]       length_valid;
   check_result_e [NumDir-1:0][TagBanks-1:0]       length_result;
   late_event_t   [NumDir-1:0]                     timer_event;
-  order_t        [NumDir-1:0]                     timer_due;
+  wide_tick_t    [NumDir-1:0]                     timer_due_tick;
   logic          [NumDir-1:0]                     timer_unverifiable;
   logic          [NumDir-1:0]                     timer_found;
   logic          [NumDir-1:0]                     timer_full;
   logic          [NumDir-1:0]                     timer_taken;
   logic                                           timer_turn_q;
   event_t                                         timer_event_q;
-  order_t        [NumDir-1:0]                     timer_due_q;
-  logic                                           timer_from_q;
+  wide_tick_t                                     timer_due_q;
 
   // Report stage
   logic          [NumDir-1:0]                     r_flit_end_q;
@@ -150,12 +161,12 @@ module blm_proto_check
   endfunction
 
   // Period of a tick as a power of two, 2^8 to 2^24; 256 while aging is stopped
-  function automatic tick_shift_t tick_shift_of(input logic [TickW-1:0] cycles);
-    logic [TickW-1:0] below;
+  function automatic tick_shift_t tick_shift_of(input logic [CplTickW-1:0] cycles);
+    logic [CplTickW-1:0] below;
     tick_shift_t shift;
     below = cycles - 1'b1;
     shift = tick_shift_t'(TickShiftMin);
-    for (int bit_index = TickShiftMin; bit_index < TickW; bit_index++) begin
+    for (int bit_index = TickShiftMin; bit_index < CplTickW; bit_index++) begin
       if (below[bit_index]) shift = tick_shift_t'(bit_index + 1);
     end
     return (cycles == '0) ? tick_shift_t'(TickShiftMin) : shift;
@@ -501,9 +512,43 @@ module blm_proto_check
       assign access_hdr_q[table_dir][bank] = from_waiting ? hdr_waiting : source ? hdr1 : hdr0;
       assign source = access_cpl_q[table_dir][bank] ? 1'(1 - table_dir) : 1'(table_dir);
       assign access_seq_q[table_dir][bank] = from_waiting ? waiting_q.seq : applied_q[source].seq;
-      assign access_ot_q[table_dir][bank] = from_waiting ? waiting_q.ot : applied_q[source].ot;
+      assign access_tick_q[table_dir][bank] = from_waiting ? source_tick[NumDir] :
+          source_tick[{1'b0, source}];
+      assign access_doubt_q[table_dir][bank] = from_waiting ? source_doubt[NumDir] :
+          source_doubt[{1'b0, source}];
     end
   end
+
+  // Tick the two applied groups and the waiting entry once, and keep one set of spans of doubt,
+  // because both tables take the same causes and bound
+  for (genvar dir = 0; dir < NumDir; dir++) begin : g_source
+    assign source_ot[dir] = applied_q[dir].ot;
+  end
+  assign source_ot[NumDir] = waiting_q.ot;
+
+  blm_check_ticks #(
+      .Sources(TickSources)
+  ) u_ticks (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (clear_q),
+      .clear_ot      (clear_ot_q),
+      .aging_on      (aging_on_q),
+      .tick_shift    (tick_shift_q),
+      .cause_valid   (cause_valid_q),
+      .cause_ot      (cause_ot_q),
+      .sweep_bound   (sweep_bound_q),
+      .sweep_advanced(&sweep_advanced),
+      .source_ot     (source_ot),
+      .aging         (aging),
+      .shift         (aging_shift),
+      .bound_tick    (bound_tick),
+      .bound_high    (bound_high),
+      .source_tick   (source_tick),
+      .source_doubt  (source_doubt),
+      .span_new      (span_new),
+      .span_old      (span_old)
+  );
 
   //--------------------------------------------------------------------------------------------
   // Credits and tables
@@ -542,27 +587,28 @@ module blm_proto_check
         .clk               (clk),
         .rst_n             (rst_n),
         .clear             (clear_q),
-        .clear_ot          (clear_ot_q),
         .sweep_stop        (settle),
         .tag_en            (cfg_check.tag_en),
-        .aging_on          (aging_on_q),
-        .tick_shift        (tick_shift_q),
+        .aging             (aging),
+        .bound_tick        (bound_tick),
+        .bound_high        (bound_high),
+        .span_new          (span_new),
+        .span_old          (span_old),
         .access_valid      (access_valid_q[dir]),
         .access_cpl        (access_cpl_q[dir]),
         .access_hdr        (access_hdr_q[dir]),
         .access_seq        (access_seq_q[dir]),
-        .access_ot         (access_ot_q[dir]),
-        .cause_valid       (cause_valid_q),
-        .cause_ot          (cause_ot_q),
-        .sweep_bound       (sweep_bound_q),
+        .access_tick       (access_tick_q[dir]),
+        .access_doubt      (access_doubt_q[dir]),
         .timer_taken       (timer_taken[dir]),
+        .sweep_advanced    (sweep_advanced[dir]),
         .service_reserve   (service_reserve[dir]),
         .timer_full        (timer_full[dir]),
         .access_result     (access_result[dir]),
         .length_valid      (length_valid[dir]),
         .length_result     (length_result[dir]),
         .timer_event       (timer_event[dir]),
-        .timer_due         (timer_due[dir]),
+        .timer_due_tick    (timer_due_tick[dir]),
         .timer_unverifiable(timer_unverifiable[dir]),
         .timer_found       (timer_found[dir])
     );
@@ -701,18 +747,15 @@ module blm_proto_check
     end
   end
 
-  // Hold the timeout in a flop. Both tables' due times are registered as they are, because the
-  // tables form them late in the cycle, and bits 63:32 of the time are those of now as the event
-  // leaves.
+  // Hold the timeout in a flop with its due tick, which becomes a time only after the flop, and
+  // bits 63:32 of the time are those of now as the event leaves
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       timer_event_q <= '0;
       timer_due_q   <= '0;
-      timer_from_q  <= 1'b0;
     end else begin
       timer_event_q <= '0;
-      timer_due_q   <= timer_due;
-      timer_from_q  <= timer_taken[1];
+      timer_due_q   <= timer_due_tick[timer_taken[1]];
       for (int dir = 0; dir < NumDir; dir++) begin
         if (timer_taken[dir] && cfg_check.tag_en) begin
           timer_event_q <= '{
@@ -730,7 +773,7 @@ module blm_proto_check
 
   always_comb begin
     check_timer_event = timer_event_q;
-    check_timer_event.ts = {now[TsW-1:OrderW], timer_due_q[timer_from_q]};
+    check_timer_event.ts = {now[TsW-1:OrderW], tick_start(timer_due_q, aging_shift)};
   end
 
   //--------------------------------------------------------------------------------------------

@@ -10,15 +10,9 @@ module blm_check_tags_assert
     input logic                             clk,
     input logic                             rst_n,
     input logic                             clear,
-    input logic                             aging_on,
-    input logic        [         4:0]       tick_shift,
     input logic        [TagBanks-1:0]       access_valid,
     input logic        [TagBanks-1:0]       access_cpl,
     input logic        [TagBanks-1:0][31:0] access_hdr,
-    input order_t      [TagBanks-1:0]       access_ot,
-    input logic                             cause_valid,
-    input order_t                           cause_ot,
-    input order_t                           sweep_bound,
     input logic                             timer_taken,
     input logic        [TagBanks-1:0]       service_reserve,
     input logic                             timer_full,
@@ -39,14 +33,8 @@ module blm_check_tags_assert
     input logic        [TagBanks-1:0]       found_valid,
     input logic        [TagBanks-1:0][ 2:0] found_age,
     input logic        [TagBanks-1:0]       sweep_expired,
-    input logic        [TagBanks-1:0]       sweep_same,
-    input logic                             span_new_valid,
-    input logic                             span_old_valid,
-    input logic                             span_extend
+    input logic        [TagBanks-1:0]       sweep_same
 );
-
-  // Largest distance of an access or a cause above the bound, below two of the shortest periods
-  localparam order_t BoundSpread = order_t'(512);
 
   default clocking cb @(posedge clk);
   endclocking
@@ -73,10 +61,6 @@ module blm_check_tags_assert
     a_bank_of_tag :
     assert property (access_valid[bank] |-> tag_bank(access_hdr[bank][23:16]) == bank[1:0]);
 
-    // Within two ticks of the bound, so a 3-bit age tells a fresh read from a timed-out one
-    a_access_near_bound :
-    assert property (access_valid[bank] |-> (access_ot[bank] - sweep_bound) < BoundSpread);
-
     // One read-out per bank and cycle
     a_one_read_out :
     assert property (!(access_timeout_s1[bank] && service_valid_s2[bank]));
@@ -92,25 +76,9 @@ module blm_check_tags_assert
     cover property (sweep_expired[bank] && sweep_same[bank]);
   end
 
-  a_cause_near_bound :
-  assert property (cause_valid |-> (cause_ot - sweep_bound) < BoundSpread);
-
-  // The bound never falls
-  order_t bound_step;
-  order_t bound_last_q;
-
-  always_ff @(posedge clk) bound_last_q <= sweep_bound;
-  assign bound_step = sweep_bound - bound_last_q;
-
-  a_bound_rises :
-  assert property (!clear && !$past(clear) |-> bound_step < 32'h8000_0000);
-
-  a_shift_range :
-  assert property (aging_on |-> tick_shift inside {[5'd8 : 5'd24]});
-
   // The checker applies nothing in the cycle of a flush
   a_clear_alone :
-  assert property (clear |-> access_valid == '0 && !cause_valid);
+  assert property (clear |-> access_valid == '0);
 
   a_queue_depth :
   assert property (queue_count <= 3'd4);
@@ -121,10 +89,6 @@ module blm_check_tags_assert
 
   a_event_valid :
   assert property (timer_event.valid == (queue_count != '0));
-
-  // A new cause never finds two spans still in use, or doubt would be widened
-  a_span_room :
-  assert property (cause_valid && !clear && span_new_valid && !span_extend |-> !span_old_valid);
 
   c_sweep_hold :
   cover property (sweep_hold);
@@ -144,15 +108,9 @@ bind blm_check_tags blm_check_tags_assert u_check_tags_assert (
     .clk(clk),
     .rst_n(rst_n),
     .clear(clear),
-    .aging_on(aging_on),
-    .tick_shift(tick_shift),
     .access_valid(access_valid),
     .access_cpl(access_cpl),
     .access_hdr(access_hdr),
-    .access_ot(access_ot),
-    .cause_valid(cause_valid),
-    .cause_ot(cause_ot),
-    .sweep_bound(sweep_bound),
     .timer_taken(timer_taken),
     .service_reserve(service_reserve),
     .timer_full(timer_full),
@@ -171,14 +129,11 @@ bind blm_check_tags blm_check_tags_assert u_check_tags_assert (
     .sweep_room(sweep_room),
     .sweep_found(sweep_found & {TagBanks{tag_en}}),
     .sweep_hold(sweep_hold),
-    .aging(aging_q),
+    .aging(aging),
     .unverifiable_pending(unverifiable_pending_q),
     .found_pending(found_pending_q),
     .found_valid(found_valid),
     .found_age(found_age),
     .sweep_expired(sweep_expired),
-    .sweep_same(sweep_same),
-    .span_new_valid(span_new_aged.valid),
-    .span_old_valid(span_old_aged.valid),
-    .span_extend(tick_before(cause_tick, span_new_aged.finish))
+    .sweep_same(sweep_same)
 );

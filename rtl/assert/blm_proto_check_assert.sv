@@ -26,6 +26,10 @@ module blm_proto_check_assert
     input bank_t       [NumDir-1:0][   Lanes-1:0] lane_bank,
     input applied_t    [NumDir-1:0]               applied_d,
     input logic        [NumDir-1:0][TagBanks-1:0] access_valid_q,
+    input logic        [NumDir-1:0][TagBanks-1:0] access_cpl_q,
+    input logic        [NumDir-1:0][TagBanks-1:0] access_waiting_q,
+    input order_t      [  NumDir:0]               source_ot,
+    input order_t                                 sweep_bound_q,
     input logic                                   cause_valid_q,
     input dir_t                                   first_d,
     input logic                                   waiting_valid,
@@ -36,6 +40,9 @@ module blm_proto_check_assert
     input bank_t       [ Lanes-1:0]               waiting_bank,
     input logic        [NumDir-1:0]               park
 );
+
+  // Largest distance of an access above the sweep's bound, below two of the shortest periods
+  localparam order_t BoundSpread = order_t'(512);
 
   // Position of the last applied item in the common order
   order_t last_ot_q;
@@ -108,8 +115,19 @@ module blm_proto_check_assert
 
   for (genvar table_dir = 0; table_dir < NumDir; table_dir++) begin : g_table
     for (genvar bank = 0; bank < TagBanks; bank++) begin : g_bank
+      order_t access_ot;
+
       a_bank_exclusive :
       assert property (bank_users[table_dir][bank] <= 4'd1);
+
+      // Every access lies within two ticks of the bound, so a 3-bit age tells a fresh read from
+      // a timed-out one
+      assign access_ot = access_waiting_q[table_dir][bank] ? source_ot[NumDir] :
+          source_ot[access_cpl_q[table_dir][bank] ? 1 - table_dir : table_dir];
+
+      a_access_near_bound :
+      assert property (access_valid_q[table_dir][bank] |->
+          (access_ot - sweep_bound_q) < BoundSpread);
     end
   end
 
@@ -247,6 +265,10 @@ bind blm_proto_check blm_proto_check_assert u_proto_check_assert (
     .lane_bank        (lane_bank),
     .applied_d        (applied_d),
     .access_valid_q   (access_valid_q),
+    .access_cpl_q     (access_cpl_q),
+    .access_waiting_q (access_waiting_q),
+    .source_ot        (source_ot),
+    .sweep_bound_q    (sweep_bound_q),
     .cause_valid_q    (cause_valid_q),
     .first_d          (first_d),
     .waiting_valid    (waiting_q.valid),

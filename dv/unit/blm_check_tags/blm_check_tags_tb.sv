@@ -55,9 +55,48 @@ module blm_check_tags_tb;
   logic          [TagBanks-1:0]       length_valid;
   check_result_e [TagBanks-1:0]       length_result;
   late_event_t                        timer_event;
+  wide_tick_t                         timer_due_tick;
   order_t                             timer_due;
   logic                               timer_unverifiable;
   logic                               timer_found;
+
+  // Ticks and doubt that the checker shares between its tables, here with one source per bank
+  logic                               aging;
+  tick_shift_t                        shift;
+  tick_t                              bound_tick;
+  tick_high_t                         bound_high;
+  tick_t         [TagBanks-1:0]       access_tick;
+  logic          [TagBanks-1:0]       access_doubt;
+  doubt_span_t                        span_new;
+  doubt_span_t                        span_old;
+  logic                               sweep_advanced;
+
+  // The checker turns a due tick into a time as the timeout leaves
+  assign timer_due = tick_start(timer_due_tick, shift);
+
+  blm_check_ticks #(
+      .Sources(TagBanks)
+  ) u_ticks (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (clear),
+      .clear_ot      (clear_ot),
+      .aging_on      (aging_on),
+      .tick_shift    (tick_shift),
+      .cause_valid   (cause_valid),
+      .cause_ot      (cause_ot),
+      .sweep_bound   (sweep_bound),
+      .sweep_advanced(sweep_advanced),
+      .source_ot     (access_ot),
+      .aging         (aging),
+      .shift         (shift),
+      .bound_tick    (bound_tick),
+      .bound_high    (bound_high),
+      .source_tick   (access_tick),
+      .source_doubt  (access_doubt),
+      .span_new      (span_new),
+      .span_old      (span_old)
+  );
 
   blm_check_tags #(
       .Dir(1'b1)
@@ -65,27 +104,28 @@ module blm_check_tags_tb;
       .clk               (clk),
       .rst_n             (rst_n),
       .clear             (clear),
-      .clear_ot          (clear_ot),
       .sweep_stop        (1'b0),
       .tag_en            (tag_en),
-      .aging_on          (aging_on),
-      .tick_shift        (tick_shift),
+      .aging             (aging),
+      .bound_tick        (bound_tick),
+      .bound_high        (bound_high),
+      .span_new          (span_new),
+      .span_old          (span_old),
       .access_valid      (access_valid),
       .access_cpl        (access_cpl),
       .access_hdr        (access_hdr),
       .access_seq        (access_seq),
-      .access_ot         (access_ot),
-      .cause_valid       (cause_valid),
-      .cause_ot          (cause_ot),
-      .sweep_bound       (sweep_bound),
+      .access_tick       (access_tick),
+      .access_doubt      (access_doubt),
       .timer_taken       (timer_taken),
+      .sweep_advanced    (sweep_advanced),
       .service_reserve   (service_reserve),
       .timer_full        (timer_full),
       .access_result     (access_result),
       .length_valid      (length_valid),
       .length_result     (length_result),
       .timer_event       (timer_event),
-      .timer_due         (timer_due),
+      .timer_due_tick    (timer_due_tick),
       .timer_unverifiable(timer_unverifiable),
       .timer_found       (timer_found)
   );

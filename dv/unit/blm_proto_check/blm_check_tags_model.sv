@@ -11,27 +11,28 @@ module blm_check_tags
     input  logic                                  clk,
     input  logic                                  rst_n,
     input  logic                                  clear,
-    input  order_t                                clear_ot,
     input  logic                                  sweep_stop,
     input  logic                                  tag_en,
-    input  logic                                  aging_on,
-    input  logic          [TickShiftW-1:0]        tick_shift,
+    input  logic                                  aging,
+    input  tick_t                                 bound_tick,
+    input  tick_high_t                            bound_high,
+    input  doubt_span_t                           span_new,
+    input  doubt_span_t                           span_old,
     input  logic          [TagBanks-1:0]          access_valid,
     input  logic          [TagBanks-1:0]          access_cpl,
     input  logic          [TagBanks-1:0][31:0]    access_hdr,
     input  wire_seq_t     [TagBanks-1:0]          access_seq,
-    input  order_t        [TagBanks-1:0]          access_ot,
-    input  logic                                  cause_valid,
-    input  order_t                                cause_ot,
-    input  order_t                                sweep_bound,
+    input  tick_t         [TagBanks-1:0]          access_tick,
+    input  logic          [TagBanks-1:0]          access_doubt,
     input  logic                                  timer_taken,
+    output logic                                  sweep_advanced,
     output logic          [TagBanks-1:0]          service_reserve,
     output logic                                  timer_full,
     output check_result_e [TagBanks-1:0]          access_result,
     output logic          [TagBanks-1:0]          length_valid,
     output check_result_e [TagBanks-1:0]          length_result,
     output late_event_t                           timer_event,
-    output order_t                                timer_due,
+    output wide_tick_t                            timer_due_tick,
     output logic                                  timer_unverifiable,
     output logic                                  timer_found
 );
@@ -42,14 +43,12 @@ module blm_check_tags
   logic [TagBanks-1:0] reserve_before = '0;
   logic [TagBanks-1:0] length_fail;
   int accesses = 0;
-  int causes = 0;
-  order_t last_ot = '0;
-  bit seen_access = 1'b0;
 
   // Reserve nothing while the sweep is stopped, as the table does without a deferred write
   assign service_reserve = sweep_stop ? '0 : reserve_pattern;
+  assign sweep_advanced = 1'b1;
   assign timer_event = '0;
-  assign timer_due = '0;
+  assign timer_due_tick = '0;
   assign timer_unverifiable = 1'b0;
   assign timer_found = 1'b0;
   assign timer_full = 1'b0;
@@ -97,7 +96,6 @@ module blm_check_tags
           end
         end
       end
-      if (cause_valid) causes <= causes + 1;
     end
   end
 

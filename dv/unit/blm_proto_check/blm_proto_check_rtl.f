@@ -2,6 +2,7 @@
 rtl/blm_pkg.sv
 rtl/blm_check_pkg.sv
 rtl/blm_check_take.sv
+rtl/blm_check_ticks.sv
 rtl/blm_check_credit.sv
 dv/unit/blm_proto_check/blm_check_tags_model.sv
 rtl/blm_check_report.sv

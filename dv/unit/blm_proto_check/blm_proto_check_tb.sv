@@ -47,6 +47,7 @@ module blm_proto_check_tb;
   applied_s applied[$];
   applied_s accessed[$];
   event_t events[$];
+  int causes;
   longint cycle;
   int errors;
 
@@ -148,6 +149,7 @@ module blm_proto_check_tb;
       if (rst_n && (take[dir] || evict[dir]) && items[dir].size() != 0)
         void'(items[dir].pop_front());
     end
+    if (rst_n && !dut.clear_q && dut.cause_valid_q) causes <= causes + 1;
     if (rst_n) begin
       for (int turn = 0; turn < NumDir; turn++) begin
         dir_t dir;
@@ -162,7 +164,7 @@ module blm_proto_check_tb;
       for (int table_dir = 0; table_dir < NumDir; table_dir++) begin
         for (int bank = 0; bank < TagBanks; bank++) begin
           if (dut.access_valid_q[table_dir][bank]) begin
-            accessed.push_back('{dir: table_dir, ot: int'(dut.access_ot_q[table_dir][bank]),
+            accessed.push_back('{dir: table_dir, ot: int'(dut.access_tick_q[table_dir][bank]),
                                hdr: dut.access_hdr_q[table_dir][bank], cycle: cycle});
           end
         end
@@ -363,8 +365,7 @@ module blm_proto_check_tb;
     push_beat(0, 1001, '{write_hdr(0, 52)});
     drain(10);
     check_order("order gap", '{1, 0}, '{51, 52});
-    check_int("order: causes seen by table 0", dut.g_dir[0].u_tags.causes, 1);
-    check_int("order: causes seen by table 1", dut.g_dir[1].u_tags.causes, 1);
+    check_int("order: causes seen by the tables", causes, 1);
   endtask
 
   //------------------------------------------------------------------------------------------
@@ -506,11 +507,11 @@ module blm_proto_check_tb;
     check_int("overrun: headers shown to the trigger", trig_total[0], 13);
     check_event_at(0, EV_CHECK_OVERRUN, 0, 5, 5, 1000);
     check_int("overrun: events", events.size(), 1);
-    check_int("overrun: causes", dut.g_dir[0].u_tags.causes, 1);
+    check_int("overrun: causes", causes, 1);
 
     $display("overrun: evictions behind a full queue add up in one record");
     do_flush();
-    causes_before = dut.g_dir[0].u_tags.causes;
+    causes_before = causes;
     idle_bound = '{0, 0};
     push_beat(0, 10, six, 1'b0, 5, 1000);
     push_beat(0, 10, five, 1'b1, 5, 1000);
@@ -528,7 +529,7 @@ module blm_proto_check_tb;
     check_int("overrun merged: headers applied", applied.size(), 9);
     check_event_at(0, EV_CHECK_OVERRUN, 0, 5, 12, 1000);
     check_int("overrun merged: events", events.size(), 1);
-    check_int("overrun merged: causes", dut.g_dir[0].u_tags.causes - causes_before, 1);
+    check_int("overrun merged: causes", causes - causes_before, 1);
 
     $display("overrun: an evicted beat keeps the group it loads");
     do_flush();
