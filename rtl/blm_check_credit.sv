@@ -100,9 +100,8 @@ module blm_check_credit
   always_comb begin
     for (int k = 0; k < CreditClasses; k++) begin
       logic seeded;
-      before_own[k] = own_first ? state_q[k] : apply_grant(
-        state_q[k], grant_any[k], grant_plan.first_seed[k], grant_last[k]
-      );
+      before_own[k] = own_first ? state_q[k] :
+          apply_grant(state_q[k], grant_any[k], grant_plan.first_seed[k], grant_last[k]);
       seeded = own_any[k] && before_own[k].base == BASE_NONE && before_own[k].limit_known;
       found[k].base = seeded ? BASE_LOWER : before_own[k].base;
       found[k].limit_known = before_own[k].limit_known;

@@ -141,11 +141,6 @@ package blm_check_pkg;
     return order_before(b, a) ? b : a;
   endfunction
 
-  // Tick of an order time for a period of 2^shift
-  function automatic order_t order_tick(input order_t t, input tick_shift_t shift);
-    return t >> shift;
-  endfunction
-
   // Tick a before tick b, modulo 2^TickW
   function automatic logic tick_before(input tick_t a, input tick_t b);
     tick_t diff;
@@ -156,13 +151,6 @@ package blm_check_pkg;
   // First order time of a tick that is counted at the shortest period
   function automatic order_t tick_start(input wide_tick_t tick, input tick_shift_t shift);
     return {wide_tick_t'(tick << (shift - tick_shift_t'(TickShiftMin))), TickShiftMin'(0)};
-  endfunction
-
-  // Modular order of arrival times
-  function automatic logic stamp_lt(input stamp_t a, input stamp_t b);
-    stamp_t diff;
-    diff = a - b;
-    return diff[StampW-1];
   endfunction
 
   // Bank a tag by its low bits, so runs of consecutive tags spread over the banks
@@ -241,16 +229,6 @@ package blm_check_pkg;
       end
     end
     return plan;
-  endfunction
-
-  // Rebuild a full timestamp from its low bits, for a time at most 2^StampW cycles in the past
-  function automatic ts_t stamp_to_ts(input stamp_t stamp, input ts_t now);
-    ts_t full;
-    full = {now[TsW-1:StampW], stamp};
-    if (stamp > now[StampW-1:0]) begin
-      full = full - (ts_t'(1) << StampW);
-    end
-    return full;
   endfunction
 
 endpackage

@@ -6,21 +6,22 @@ module blm_check_report
 #(
     parameter blm_pkg::dir_t Dir = 1'b0
 ) (
-    input  logic            clk,
-    input  logic            rst_n,
-    input  logic            clear,
-    input  ts_t             now,
-    input  logic            flit_end,
-    input  wire_seq_t       flit_seq,
-    input  stamp_t          flit_stamp,
-    input  count_t          add_unchecked,
-    input  logic      [2:0] add_credit,
-    input  logic      [2:0] add_reuse,
-    input  logic      [2:0] add_unexpected,
-    input  logic      [2:0] add_length,
-    input  logic      [1:0] ends_in_flight,
-    output logic            room,
-    output event_t          check_event
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic                     clear,
+    input  ts_t                      now,
+    input  logic      [TsW-1:StampW] now_high_before,
+    input  logic                     flit_end,
+    input  wire_seq_t                flit_seq,
+    input  stamp_t                   flit_stamp,
+    input  count_t                   add_unchecked,
+    input  logic      [         2:0] add_credit,
+    input  logic      [         2:0] add_reuse,
+    input  logic      [         2:0] add_unexpected,
+    input  logic      [         2:0] add_length,
+    input  logic      [         1:0] ends_in_flight,
+    output logic                     room,
+    output event_t                   check_event
 );
 
   localparam int unsigned Codes = 5;
@@ -93,7 +94,10 @@ module blm_check_report
           dir: Dir,
           seq: seq_t'(queue_q[0].seq),
           count: head_count,
-          ts: stamp_to_ts(queue_q[0].stamp, now)
+          ts: {
+            queue_q[0].stamp > now[StampW-1:0] ? now_high_before : now[TsW-1:StampW],
+            queue_q[0].stamp
+          }
       };
     end else begin
       check_event <= '0;

@@ -117,8 +117,9 @@ module blm_check_ticks
   // Tick each source once for every bank that it serves
   for (genvar source = 0; source < Sources; source++) begin : g_source
     assign source_tick[source] = tick_of(source_ot[source], shift_q);
-    assign source_doubt[source] = span_new_q.valid &&
-        tick_before(source_tick[source], span_new_q.finish);
+    assign source_doubt[source] = span_new_q.valid && tick_before(
+        source_tick[source], span_new_q.finish
+    );
   end
 
   // Track the spans. Accesses compare their tick with the finish of the newest span.

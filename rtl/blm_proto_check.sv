@@ -34,123 +34,123 @@ module blm_proto_check
     order_t                 ot;
   } waiting_t;
 
-  logic                                           settle;
-  logic                                           settle_q;
-  logic                                           pending;
-  logic                                           clear_q;
-  logic                                           clear_r_q;
-  logic                                           clear_r2_q;
-  ts_t                                            now_q;
-  order_t                                         clear_ot_q;
-  tick_shift_t                                    tick_shift_q;
-  logic                                           aging_on_q;
+  logic                                                settle;
+  logic                                                settle_q;
+  logic                                                pending;
+  logic                                                clear_q;
+  logic                                                clear_r_q;
+  logic                                                clear_r2_q;
+  logic          [   TsW-1:StampW]                     now_high_before;
+  order_t                                              clear_ot_q;
+  tick_shift_t                                         tick_shift_q;
+  logic                                                aging_on_q;
 
   // Intake
-  group_t        [NumDir-1:0]                     head;
-  logic          [NumDir-1:0]                     head_present;
-  logic          [NumDir-1:0]                     second_valid;
-  order_t        [NumDir-1:0]                     second_ot;
-  order_t        [NumDir-1:0]                     next_ot;
-  logic          [NumDir-1:0][         1:0]       next_index;
-  order_t        [NumDir-1:0]                     last_ot;
-  logic          [NumDir-1:0]                     last_live;
-  order_t        [NumDir-1:0]                     bound_ot;
-  logic          [NumDir-1:0]                     go;
-  logic          [NumDir-1:0][   Lanes-1:0]       served;
-  logic          [NumDir-1:0]                     head_done;
-  logic          [NumDir-1:0][         4:0]       evict_unchecked;
+  group_t        [     NumDir-1:0]                     head;
+  logic          [     NumDir-1:0]                     head_present;
+  logic          [     NumDir-1:0]                     second_valid;
+  order_t        [     NumDir-1:0]                     second_ot;
+  order_t        [     NumDir-1:0]                     next_ot;
+  logic          [     NumDir-1:0][         1:0]       next_index;
+  order_t        [     NumDir-1:0]                     last_ot;
+  logic          [     NumDir-1:0]                     last_live;
+  order_t        [     NumDir-1:0]                     bound_ot;
+  logic          [     NumDir-1:0]                     go;
+  logic          [     NumDir-1:0][   Lanes-1:0]       served;
+  logic          [     NumDir-1:0]                     head_done;
+  logic          [     NumDir-1:0][         4:0]       evict_unchecked;
 
   // Order
-  order_t        [NumDir-1:0]                     watermark;
-  logic          [NumDir-1:0]                     report_room;
-  applied_t      [NumDir-1:0]                     applied_d;
-  dir_t                                           first_d;
+  order_t        [     NumDir-1:0]                     watermark;
+  logic          [     NumDir-1:0]                     report_room;
+  applied_t      [     NumDir-1:0]                     applied_d;
+  dir_t                                                first_d;
 
   // Accesses of both tables, indexed by table and bank
-  logic          [NumDir-1:0]                     allow;
-  logic          [NumDir-1:0]                     follow;
-  logic          [NumDir-1:0][   Lanes-1:0]       lane_uses;
-  dir_t          [NumDir-1:0][   Lanes-1:0]       lane_table;
-  bank_t         [NumDir-1:0][   Lanes-1:0]       lane_bank;
-  logic          [NumDir-1:0][   Lanes-1:0]       serve_alone;
-  logic          [NumDir-1:0][   Lanes-1:0]       serve_after;
-  logic          [NumDir-1:0]                     done_alone;
-  logic          [NumDir-1:0]                     done_after;
-  logic          [NumDir-1:0]                     park;
-  logic          [NumDir-1:0][   Lanes-1:0]       fresh_d;
-  waiting_t                                       waiting_q;
-  logic          [NumDir-1:0][TagBanks-1:0]       waiting_holds;
-  logic          [ Lanes-1:0]                     waiting_serve;
-  logic                                           waiting_left;
-  logic          [NumDir-1:0][TagBanks-1:0]       access_waiting_d;
-  logic          [NumDir-1:0][TagBanks-1:0]       service_reserve;
-  logic          [NumDir-1:0][TagBanks-1:0]       access_valid_d;
-  logic          [NumDir-1:0][TagBanks-1:0]       access_cpl_d;
-  lane_t         [NumDir-1:0][TagBanks-1:0]       access_lane_d;
-  credit_plan_t  [NumDir-1:0]                     plan_d;
+  logic          [     NumDir-1:0]                     allow;
+  logic          [     NumDir-1:0]                     follow;
+  logic          [     NumDir-1:0][   Lanes-1:0]       lane_uses;
+  dir_t          [     NumDir-1:0][   Lanes-1:0]       lane_table;
+  bank_t         [     NumDir-1:0][   Lanes-1:0]       lane_bank;
+  logic          [     NumDir-1:0][   Lanes-1:0]       serve_alone;
+  logic          [     NumDir-1:0][   Lanes-1:0]       serve_after;
+  logic          [     NumDir-1:0]                     done_alone;
+  logic          [     NumDir-1:0]                     done_after;
+  logic          [     NumDir-1:0]                     park;
+  logic          [     NumDir-1:0][   Lanes-1:0]       fresh_d;
+  waiting_t                                            waiting_q;
+  logic          [     NumDir-1:0][TagBanks-1:0]       waiting_holds;
+  logic          [      Lanes-1:0]                     waiting_serve;
+  logic                                                waiting_left;
+  logic          [     NumDir-1:0][TagBanks-1:0]       access_waiting_d;
+  logic          [     NumDir-1:0][TagBanks-1:0]       service_reserve;
+  logic          [     NumDir-1:0][TagBanks-1:0]       access_valid_d;
+  logic          [     NumDir-1:0][TagBanks-1:0]       access_cpl_d;
+  lane_t         [     NumDir-1:0][TagBanks-1:0]       access_lane_d;
+  credit_plan_t  [     NumDir-1:0]                     plan_d;
 
   // Check stage
-  applied_t      [NumDir-1:0]                     applied_q;
-  logic          [NumDir-1:0][   Lanes-1:0]       fresh_q;
-  logic          [NumDir-1:0][TagBanks-1:0]       access_waiting_q;
-  credit_plan_t  [NumDir-1:0]                     plan_q;
-  dir_t                                           first_q;
-  logic          [NumDir-1:0][TagBanks-1:0]       access_valid_q;
-  logic          [NumDir-1:0][TagBanks-1:0]       access_cpl_q;
-  lane_t         [NumDir-1:0][TagBanks-1:0]       access_lane_q;
-  logic          [NumDir-1:0][TagBanks-1:0][31:0] access_hdr_q;
-  wire_seq_t     [NumDir-1:0][TagBanks-1:0]       access_seq_q;
-  tick_t         [NumDir-1:0][TagBanks-1:0]       access_tick_q;
-  logic          [NumDir-1:0][TagBanks-1:0]       access_doubt_q;
-  logic                                           cause_valid_q;
-  order_t                                         cause_ot_q;
-  order_t                                         sweep_bound_q;
-  logic                                           aging;
-  tick_shift_t                                    aging_shift;
-  tick_t                                          bound_tick;
-  tick_high_t                                     bound_high;
-  doubt_span_t                                    span_new;
-  doubt_span_t                                    span_old;
-  order_t        [TickSources-1:0]                source_ot;
-  tick_t         [TickSources-1:0]                source_tick;
-  logic          [TickSources-1:0]                source_doubt;
-  logic          [NumDir-1:0]                     sweep_advanced;
-  order_t        [NumDir-1:0]                     watermark_q;
-  check_result_e [NumDir-1:0][   Lanes-1:0]       credit_result;
-  check_result_e [NumDir-1:0][TagBanks-1:0]       access_result;
-  logic          [NumDir-1:0][TagBanks-1:0]       length_valid;
-  check_result_e [NumDir-1:0][TagBanks-1:0]       length_result;
-  late_event_t   [NumDir-1:0]                     timer_event;
-  wide_tick_t    [NumDir-1:0]                     timer_due_tick;
-  logic          [NumDir-1:0]                     timer_unverifiable;
-  logic          [NumDir-1:0]                     timer_found;
-  logic          [NumDir-1:0]                     timer_full;
-  logic          [NumDir-1:0]                     timer_taken;
-  logic                                           timer_turn_q;
-  event_t                                         timer_event_q;
-  wide_tick_t                                     timer_due_q;
+  applied_t      [     NumDir-1:0]                     applied_q;
+  logic          [     NumDir-1:0][   Lanes-1:0]       fresh_q;
+  logic          [     NumDir-1:0][TagBanks-1:0]       access_waiting_q;
+  credit_plan_t  [     NumDir-1:0]                     plan_q;
+  dir_t                                                first_q;
+  logic          [     NumDir-1:0][TagBanks-1:0]       access_valid_q;
+  logic          [     NumDir-1:0][TagBanks-1:0]       access_cpl_q;
+  lane_t         [     NumDir-1:0][TagBanks-1:0]       access_lane_q;
+  logic          [     NumDir-1:0][TagBanks-1:0][31:0] access_hdr_q;
+  wire_seq_t     [     NumDir-1:0][TagBanks-1:0]       access_seq_q;
+  tick_t         [     NumDir-1:0][TagBanks-1:0]       access_tick_q;
+  logic          [     NumDir-1:0][TagBanks-1:0]       access_doubt_q;
+  logic                                                cause_valid_q;
+  order_t                                              cause_ot_q;
+  order_t                                              sweep_bound_q;
+  logic                                                aging;
+  tick_shift_t                                         aging_shift;
+  tick_t                                               bound_tick;
+  tick_high_t                                          bound_high;
+  doubt_span_t                                         span_new;
+  doubt_span_t                                         span_old;
+  order_t        [TickSources-1:0]                     source_ot;
+  tick_t         [TickSources-1:0]                     source_tick;
+  logic          [TickSources-1:0]                     source_doubt;
+  logic          [     NumDir-1:0]                     sweep_advanced;
+  order_t        [     NumDir-1:0]                     watermark_q;
+  check_result_e [     NumDir-1:0][   Lanes-1:0]       credit_result;
+  check_result_e [     NumDir-1:0][TagBanks-1:0]       access_result;
+  logic          [     NumDir-1:0][TagBanks-1:0]       length_valid;
+  check_result_e [     NumDir-1:0][TagBanks-1:0]       length_result;
+  late_event_t   [     NumDir-1:0]                     timer_event;
+  wide_tick_t    [     NumDir-1:0]                     timer_due_tick;
+  logic          [     NumDir-1:0]                     timer_unverifiable;
+  logic          [     NumDir-1:0]                     timer_found;
+  logic          [     NumDir-1:0]                     timer_full;
+  logic          [     NumDir-1:0]                     timer_taken;
+  logic                                                timer_turn_q;
+  event_t                                              timer_event_q;
+  wide_tick_t                                          timer_due_q;
 
   // Report stage
-  logic          [NumDir-1:0]                     r_flit_end_q;
-  wire_seq_t     [NumDir-1:0]                     r_seq_q;
-  stamp_t        [NumDir-1:0]                     r_stamp_q;
-  count_t        [NumDir-1:0]                     r_unchecked_q;
-  check_result_e [NumDir-1:0][   Lanes-1:0]       r_credit_result;
-  logic          [NumDir-1:0][         2:0]       r_credit;
-  logic          [NumDir-1:0][         2:0]       r_reuse_q;
-  logic          [NumDir-1:0][         2:0]       r_unexpected_q;
-  logic          [NumDir-1:0][         3:0]       r_unverifiable_q;
-  logic          [NumDir-1:0][         2:0]       r_length;
-  logic          [NumDir-1:0]                     r2_flit_end_q;
-  wire_seq_t     [NumDir-1:0]                     r2_seq_q;
-  stamp_t        [NumDir-1:0]                     r2_stamp_q;
-  count_t        [NumDir-1:0]                     r2_unchecked_q;
-  logic          [NumDir-1:0][         2:0]       r2_reuse_q;
-  logic          [NumDir-1:0][         2:0]       r2_unexpected_q;
-  logic          [NumDir-1:0][         2:0]       r2_length_q;
-  logic          [NumDir-1:0][         2:0]       r_length_unverifiable;
-  logic          [NumDir-1:0][         4:0]       r_evict_unchecked_q;
-  check_stat_t   [NumDir-1:0]                     stat_q;
+  logic          [     NumDir-1:0]                     r_flit_end_q;
+  wire_seq_t     [     NumDir-1:0]                     r_seq_q;
+  stamp_t        [     NumDir-1:0]                     r_stamp_q;
+  count_t        [     NumDir-1:0]                     r_unchecked_q;
+  check_result_e [     NumDir-1:0][   Lanes-1:0]       r_credit_result;
+  logic          [     NumDir-1:0][         2:0]       r_credit;
+  logic          [     NumDir-1:0][         2:0]       r_reuse_q;
+  logic          [     NumDir-1:0][         2:0]       r_unexpected_q;
+  logic          [     NumDir-1:0][         3:0]       r_unverifiable_q;
+  logic          [     NumDir-1:0][         2:0]       r_length;
+  logic          [     NumDir-1:0]                     r2_flit_end_q;
+  wire_seq_t     [     NumDir-1:0]                     r2_seq_q;
+  stamp_t        [     NumDir-1:0]                     r2_stamp_q;
+  count_t        [     NumDir-1:0]                     r2_unchecked_q;
+  logic          [     NumDir-1:0][         2:0]       r2_reuse_q;
+  logic          [     NumDir-1:0][         2:0]       r2_unexpected_q;
+  logic          [     NumDir-1:0][         2:0]       r2_length_q;
+  logic          [     NumDir-1:0][         2:0]       r_length_unverifiable;
+  logic          [     NumDir-1:0][         4:0]       r_evict_unchecked_q;
+  check_stat_t   [     NumDir-1:0]                     stat_q;
 
   function automatic logic [2:0] count_lanes(input check_result_e [Lanes-1:0] result,
                                              input check_result_e match);
@@ -197,12 +197,10 @@ module blm_proto_check
   // Register the flush time and the tick period, which reach many flops
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      now_q <= '0;
-      clear_ot_q <= '0;
+      clear_ot_q   <= '0;
       tick_shift_q <= tick_shift_t'(TickShiftMin);
-      aging_on_q <= 1'b0;
+      aging_on_q   <= 1'b0;
     end else begin
-      now_q <= now;
       if (flush) clear_ot_q <= now[OrderW-1:0];
       tick_shift_q <= tick_shift_of(cfg_check.cpl_tick);
       aging_on_q   <= cfg_check.cpl_tick != '0;
@@ -701,6 +699,9 @@ module blm_proto_check
     end
   end
 
+  // Bits 63:16 of the time one period of the arrival stamp ago, for both reports
+  assign now_high_before = now[TsW-1:StampW] - 1'b1;
+
   for (genvar dir = 0; dir < NumDir; dir++) begin : g_report
     blm_check_report #(
         .Dir(dir_t'(dir))
@@ -708,7 +709,8 @@ module blm_proto_check
         .clk(clk),
         .rst_n(rst_n),
         .clear(clear_r2_q),
-        .now(now_q),
+        .now(now),
+        .now_high_before(now_high_before),
         .flit_end(r2_flit_end_q[dir]),
         .flit_seq(r2_seq_q[dir]),
         .flit_stamp(r2_stamp_q[dir]),

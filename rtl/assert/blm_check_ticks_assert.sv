@@ -27,6 +27,7 @@ module blm_check_ticks_assert
   endclocking
   default disable iff (!rst_n);
 
+  // A cause lies within two ticks of the bound
   a_cause_near_bound :
   assert property (cause_valid |-> (cause_ot - sweep_bound) < BoundSpread);
 
