@@ -15,6 +15,9 @@ package blm_check_pkg;
   localparam int unsigned TagRows = TagEntries / TagBanks;
   localparam int unsigned RowW = $clog2(TagRows);
   localparam int unsigned AgeW = 3;
+
+  // Header bits that a table access uses: length, tag and requester
+  localparam int unsigned AccessHdrW = 30;
   localparam int unsigned ReportDepth = 2;
   localparam int unsigned TimerDepth = 4;
 
@@ -94,7 +97,6 @@ package blm_check_pkg;
   typedef struct packed {
     logic [Lanes-1:0]                           use_credit;
     logic [Lanes-1:0][1:0]                      credit_class;
-    logic [Lanes-1:0][6:0]                      amount;
     logic [Lanes-1:0][PrefixW-1:0]              prefix;
     logic [CreditClasses-1:0][Lanes-1:0]        update;
     logic [CreditClasses-1:0][Lanes-1:0]        consume;
@@ -117,7 +119,7 @@ package blm_check_pkg;
     CHECK_UNVERIFIABLE = 2'd2
   } check_result_e;
 
-  // A late event waiting for its port
+  // A timeout waiting for the timer port
   typedef struct packed {
     logic        valid;
     event_code_e code;
@@ -211,7 +213,6 @@ package blm_check_pkg;
       credit_use_t use_of;
       use_of = credit_use_of(hdr[lane]);
       plan.credit_class[lane] = use_of.credit_class;
-      plan.amount[lane] = use_of.amount;
       for (int k = 0; k < CreditClasses; k++) begin
         if (pending[lane] && use_of.use_credit && use_of.credit_class == 2'(k)) begin
           running[k] = running[k] + PrefixW'(use_of.amount);

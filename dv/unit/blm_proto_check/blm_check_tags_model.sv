@@ -20,7 +20,7 @@ module blm_check_tags
     input  doubt_span_t                           span_old,
     input  logic          [TagBanks-1:0]          access_valid,
     input  logic          [TagBanks-1:0]          access_cpl,
-    input  logic          [TagBanks-1:0][31:0]    access_hdr,
+    input  logic          [TagBanks-1:0][AccessHdrW-1:0] access_hdr,
     input  wire_seq_t     [TagBanks-1:0]          access_seq,
     input  tick_t         [TagBanks-1:0]          access_tick,
     input  logic          [TagBanks-1:0]          access_doubt,
