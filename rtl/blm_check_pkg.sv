@@ -15,9 +15,6 @@ package blm_check_pkg;
   localparam int unsigned TagRows = TagEntries / TagBanks;
   localparam int unsigned RowW = $clog2(TagRows);
   localparam int unsigned AgeW = 3;
-
-  // Header bits that a table access uses: length, tag and requester
-  localparam int unsigned AccessHdrW = 30;
   localparam int unsigned ReportDepth = 2;
   localparam int unsigned TimerDepth = 4;
 
@@ -112,6 +109,13 @@ package blm_check_pkg;
 
   localparam int unsigned TagDataW = $bits(tag_data_t);
 
+  // What a table access takes from its header, folded before the banks are chosen
+  typedef struct packed {
+    logic [5:0]       len_m1;
+    row_t             row;
+    logic [FoldW-1:0] fold;
+  } tag_access_t;
+
   // Outcome of one check
   typedef enum logic [1:0] {
     CHECK_PASS = 2'd0,
@@ -166,6 +170,10 @@ package blm_check_pkg;
 
   function automatic logic [FoldW-1:0] fold_requester(input logic [15:0] requester);
     return requester[FoldW-1:0] ^ FoldW'(requester[15:FoldW]);
+  endfunction
+
+  function automatic tag_access_t tag_access_of(input logic [31:0] hdr);
+    return '{len_m1: hdr[29:24], row: tag_row(hdr[23:16]), fold: fold_requester(hdr[15:0])};
   endfunction
 
   // Credits that one header consumes or grants

@@ -6,36 +6,35 @@ module blm_check_tags
 #(
     parameter blm_pkg::dir_t Dir = 1'b0
 ) (
-    input  logic                                         clk,
-    input  logic                                         rst_n,
-    input  logic                                         clear,
-    input  logic                                         sweep_stop,
-    input  logic                                         tag_en,
-    input  logic                                         aging,
-    input  tick_t                                        bound_tick,
-    input  tick_high_t                                   bound_high,
-    input  doubt_span_t                                  span_new,
-    input  doubt_span_t                                  span_old,
-    input  logic          [TagBanks-1:0]                 access_valid,
-    input  logic          [TagBanks-1:0]                 access_cpl,
-    input  logic          [TagBanks-1:0][AccessHdrW-1:0] access_hdr,
-    input  wire_seq_t     [TagBanks-1:0]                 access_seq,
-    input  tick_t         [TagBanks-1:0]                 access_tick,
-    input  logic          [TagBanks-1:0]                 access_doubt,
-    input  logic                                         timer_taken,
-    output logic                                         sweep_advanced,
-    output logic          [TagBanks-1:0]                 service_reserve,
-    output logic                                         timer_full,
-    output check_result_e [TagBanks-1:0]                 access_result,
-    output logic          [TagBanks-1:0]                 length_valid,
-    output check_result_e [TagBanks-1:0]                 length_result,
-    output late_event_t                                  timer_event,
-    output wide_tick_t                                   timer_due_tick,
-    output logic                                         timer_unverifiable,
-    output logic                                         timer_found
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         clear,
+    input  logic                         sweep_stop,
+    input  logic                         tag_en,
+    input  logic                         aging,
+    input  tick_t                        bound_tick,
+    input  tick_high_t                   bound_high,
+    input  doubt_span_t                  span_new,
+    input  doubt_span_t                  span_old,
+    input  logic          [TagBanks-1:0] access_valid,
+    input  logic          [TagBanks-1:0] access_cpl,
+    input  tag_access_t   [TagBanks-1:0] access,
+    input  wire_seq_t     [TagBanks-1:0] access_seq,
+    input  tick_t         [TagBanks-1:0] access_tick,
+    input  logic          [TagBanks-1:0] access_doubt,
+    input  logic                         timer_taken,
+    output logic                         sweep_advanced,
+    output logic          [TagBanks-1:0] service_reserve,
+    output logic                         timer_full,
+    output check_result_e [TagBanks-1:0] access_result,
+    output logic          [TagBanks-1:0] length_valid,
+    output check_result_e [TagBanks-1:0] length_result,
+    output late_event_t                  timer_event,
+    output wide_tick_t                   timer_due_tick,
+    output logic                         timer_unverifiable,
+    output logic                         timer_found
 );
 
-  localparam int unsigned BankBits = $clog2(TagBanks);
   localparam int unsigned QueueDepth = 4;
   localparam int unsigned QueueW = $clog2(QueueDepth);
   localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
@@ -150,7 +149,7 @@ module blm_check_tags
 
   // Look up each access
   for (genvar bank = 0; bank < TagBanks; bank++) begin : g_access
-    assign access_row[bank] = access_hdr[bank][16+BankBits+:RowW];
+    assign access_row[bank] = access[bank].row;
     assign found_valid[bank] = entry_valid_q[bank][access_row[bank]];
     assign found_tick[bank] = entry_tick_q[bank][access_row[bank]];
     assign found_age[bank] = access_tick[bank][AgeW-1:0] - found_tick[bank];
@@ -171,8 +170,8 @@ module blm_check_tags
     assign access_timeout[bank] = access_valid[bank] && found_expired[bank] && tag_en;
     assign access_defer[bank]   = access_timeout[bank] && !access_cpl[bank];
 
-    assign access_data[bank].len_m1 = access_hdr[bank][29:24];
-    assign access_data[bank].fold   = fold_requester(access_hdr[bank][15:0]);
+    assign access_data[bank].len_m1 = access[bank].len_m1;
+    assign access_data[bank].fold   = access[bank].fold;
     assign access_data[bank].seq    = access_seq[bank];
   end
 

@@ -24,133 +24,135 @@ module blm_proto_check
 
   // Table headers of an applied group that a bank held back, served ahead of every later header
   typedef struct packed {
-    logic                   valid;
-    dir_t                   dir;
-    logic [Lanes-1:0]       lane_valid;
-    dir_t [Lanes-1:0]       lane_table;
-    bank_t [Lanes-1:0]      lane_bank;
-    logic [Lanes-1:0][31:0] hdr;
-    wire_seq_t              seq;
-    order_t                 ot;
+    logic                            valid;
+    dir_t                            dir;
+    logic [Lanes-1:0]                lane_valid;
+    dir_t [Lanes-1:0]                lane_table;
+    bank_t [Lanes-1:0]               lane_bank;
+    tag_access_t [Lanes-1:0] access;
+    wire_seq_t                       seq;
+    order_t                          ot;
   } waiting_t;
 
-  logic                                                          settle;
-  logic                                                          settle_q;
-  logic                                                          pending;
-  logic                                                          clear_q;
-  logic                                                          clear_r_q;
-  logic                                                          clear_r2_q;
-  logic          [   TsW-1:StampW]                               now_high_before;
-  order_t                                                        clear_ot_q;
-  tick_shift_t                                                   tick_shift_q;
-  logic                                                          aging_on_q;
+  logic                                          settle;
+  logic                                          settle_q;
+  logic                                          pending;
+  logic                                          clear_q;
+  logic                                          clear_r_q;
+  logic                                          clear_r2_q;
+  logic          [   TsW-1:StampW]               now_high_before;
+  order_t                                        clear_ot_q;
+  tick_shift_t                                   tick_shift_q;
+  logic                                          aging_on_q;
 
   // Intake
-  group_t        [     NumDir-1:0]                               head;
-  logic          [     NumDir-1:0]                               head_present;
-  logic          [     NumDir-1:0]                               second_valid;
-  order_t        [     NumDir-1:0]                               second_ot;
-  order_t        [     NumDir-1:0]                               next_ot;
-  logic          [     NumDir-1:0][         1:0]                 next_index;
-  order_t        [     NumDir-1:0]                               last_ot;
-  logic          [     NumDir-1:0]                               last_live;
-  order_t        [     NumDir-1:0]                               bound_ot;
-  logic          [     NumDir-1:0]                               go;
-  logic          [     NumDir-1:0][   Lanes-1:0]                 served;
-  logic          [     NumDir-1:0]                               head_done;
-  logic          [     NumDir-1:0][         4:0]                 evict_unchecked;
+  group_t        [     NumDir-1:0]               head;
+  logic          [     NumDir-1:0]               head_present;
+  logic          [     NumDir-1:0]               second_valid;
+  order_t        [     NumDir-1:0]               second_ot;
+  order_t        [     NumDir-1:0]               next_ot;
+  logic          [     NumDir-1:0][         1:0] next_index;
+  order_t        [     NumDir-1:0]               last_ot;
+  logic          [     NumDir-1:0]               last_live;
+  order_t        [     NumDir-1:0]               bound_ot;
+  logic          [     NumDir-1:0]               go;
+  logic          [     NumDir-1:0][   Lanes-1:0] served;
+  logic          [     NumDir-1:0]               head_done;
+  logic          [     NumDir-1:0][         4:0] evict_unchecked;
 
   // Order
-  order_t        [     NumDir-1:0]                               watermark;
-  logic          [     NumDir-1:0]                               report_room;
-  applied_t      [     NumDir-1:0]                               applied_d;
-  dir_t                                                          first_d;
+  order_t        [     NumDir-1:0]               watermark;
+  logic          [     NumDir-1:0]               report_room;
+  applied_t      [     NumDir-1:0]               applied_d;
+  dir_t                                          first_d;
 
   // Accesses of both tables, indexed by table and bank
-  logic          [     NumDir-1:0]                               allow;
-  logic          [     NumDir-1:0]                               follow;
-  logic          [     NumDir-1:0][   Lanes-1:0]                 lane_uses;
-  dir_t          [     NumDir-1:0][   Lanes-1:0]                 lane_table;
-  bank_t         [     NumDir-1:0][   Lanes-1:0]                 lane_bank;
-  logic          [     NumDir-1:0][   Lanes-1:0]                 serve_alone;
-  logic          [     NumDir-1:0][   Lanes-1:0]                 serve_after;
-  logic          [     NumDir-1:0]                               done_alone;
-  logic          [     NumDir-1:0]                               done_after;
-  logic          [     NumDir-1:0]                               park;
-  logic          [     NumDir-1:0][   Lanes-1:0]                 fresh_d;
-  waiting_t                                                      waiting_q;
-  logic          [     NumDir-1:0][TagBanks-1:0]                 waiting_holds;
-  logic          [      Lanes-1:0]                               waiting_serve;
-  logic                                                          waiting_left;
-  logic          [     NumDir-1:0][TagBanks-1:0]                 access_waiting_d;
-  logic          [     NumDir-1:0][TagBanks-1:0]                 service_reserve;
-  logic          [     NumDir-1:0][TagBanks-1:0]                 access_valid_d;
-  logic          [     NumDir-1:0][TagBanks-1:0]                 access_cpl_d;
-  lane_t         [     NumDir-1:0][TagBanks-1:0]                 access_lane_d;
-  credit_plan_t  [     NumDir-1:0]                               plan_d;
+  logic          [     NumDir-1:0]               allow;
+  logic          [     NumDir-1:0]               follow;
+  logic          [     NumDir-1:0][   Lanes-1:0] lane_uses;
+  dir_t          [     NumDir-1:0][   Lanes-1:0] lane_table;
+  bank_t         [     NumDir-1:0][   Lanes-1:0] lane_bank;
+  logic          [     NumDir-1:0][   Lanes-1:0] serve_alone;
+  logic          [     NumDir-1:0][   Lanes-1:0] serve_after;
+  logic          [     NumDir-1:0]               done_alone;
+  logic          [     NumDir-1:0]               done_after;
+  logic          [     NumDir-1:0]               park;
+  logic          [     NumDir-1:0][   Lanes-1:0] fresh_d;
+  waiting_t                                      waiting_q;
+  tag_access_t   [     NumDir-1:0][   Lanes-1:0] head_access;
+  tag_access_t   [     NumDir-1:0][   Lanes-1:0] applied_access;
+  logic          [     NumDir-1:0][TagBanks-1:0] waiting_holds;
+  logic          [      Lanes-1:0]               waiting_serve;
+  logic                                          waiting_left;
+  logic          [     NumDir-1:0][TagBanks-1:0] access_waiting_d;
+  logic          [     NumDir-1:0][TagBanks-1:0] service_reserve;
+  logic          [     NumDir-1:0][TagBanks-1:0] access_valid_d;
+  logic          [     NumDir-1:0][TagBanks-1:0] access_cpl_d;
+  lane_t         [     NumDir-1:0][TagBanks-1:0] access_lane_d;
+  credit_plan_t  [     NumDir-1:0]               plan_d;
 
   // Check stage
-  applied_t      [     NumDir-1:0]                               applied_q;
-  logic          [     NumDir-1:0][   Lanes-1:0]                 fresh_q;
-  logic          [     NumDir-1:0][TagBanks-1:0]                 access_waiting_q;
-  credit_plan_t  [     NumDir-1:0]                               plan_q;
-  dir_t                                                          first_q;
-  logic          [     NumDir-1:0][TagBanks-1:0]                 access_valid_q;
-  logic          [     NumDir-1:0][TagBanks-1:0]                 access_cpl_q;
-  lane_t         [     NumDir-1:0][TagBanks-1:0]                 access_lane_q;
-  logic          [     NumDir-1:0][TagBanks-1:0][AccessHdrW-1:0] access_hdr_q;
-  wire_seq_t     [     NumDir-1:0][TagBanks-1:0]                 access_seq_q;
-  tick_t         [     NumDir-1:0][TagBanks-1:0]                 access_tick_q;
-  logic          [     NumDir-1:0][TagBanks-1:0]                 access_doubt_q;
-  logic                                                          cause_valid_q;
-  order_t                                                        cause_ot_q;
-  order_t                                                        sweep_bound_q;
-  logic                                                          aging;
-  tick_shift_t                                                   aging_shift;
-  tick_t                                                         bound_tick;
-  tick_high_t                                                    bound_high;
-  doubt_span_t                                                   span_new;
-  doubt_span_t                                                   span_old;
-  order_t        [TickSources-1:0]                               source_ot;
-  tick_t         [TickSources-1:0]                               source_tick;
-  logic          [TickSources-1:0]                               source_doubt;
-  logic          [     NumDir-1:0]                               sweep_advanced;
-  order_t        [     NumDir-1:0]                               watermark_q;
-  check_result_e [     NumDir-1:0][   Lanes-1:0]                 credit_result;
-  check_result_e [     NumDir-1:0][TagBanks-1:0]                 access_result;
-  logic          [     NumDir-1:0][TagBanks-1:0]                 length_valid;
-  check_result_e [     NumDir-1:0][TagBanks-1:0]                 length_result;
-  late_event_t   [     NumDir-1:0]                               timer_event;
-  wide_tick_t    [     NumDir-1:0]                               timer_due_tick;
-  logic          [     NumDir-1:0]                               timer_unverifiable;
-  logic          [     NumDir-1:0]                               timer_found;
-  logic          [     NumDir-1:0]                               timer_full;
-  logic          [     NumDir-1:0]                               timer_taken;
-  logic                                                          timer_turn_q;
-  event_t                                                        timer_event_q;
-  wide_tick_t                                                    timer_due_q;
+  applied_t      [     NumDir-1:0]               applied_q;
+  logic          [     NumDir-1:0][   Lanes-1:0] fresh_q;
+  logic          [     NumDir-1:0][TagBanks-1:0] access_waiting_q;
+  credit_plan_t  [     NumDir-1:0]               plan_q;
+  dir_t                                          first_q;
+  logic          [     NumDir-1:0][TagBanks-1:0] access_valid_q;
+  logic          [     NumDir-1:0][TagBanks-1:0] access_cpl_q;
+  lane_t         [     NumDir-1:0][TagBanks-1:0] access_lane_q;
+  tag_access_t   [     NumDir-1:0][TagBanks-1:0] access_q;
+  wire_seq_t     [     NumDir-1:0][TagBanks-1:0] access_seq_q;
+  tick_t         [     NumDir-1:0][TagBanks-1:0] access_tick_q;
+  logic          [     NumDir-1:0][TagBanks-1:0] access_doubt_q;
+  logic                                          cause_valid_q;
+  order_t                                        cause_ot_q;
+  order_t                                        sweep_bound_q;
+  logic                                          aging;
+  tick_shift_t                                   aging_shift;
+  tick_t                                         bound_tick;
+  tick_high_t                                    bound_high;
+  doubt_span_t                                   span_new;
+  doubt_span_t                                   span_old;
+  order_t        [TickSources-1:0]               source_ot;
+  tick_t         [TickSources-1:0]               source_tick;
+  logic          [TickSources-1:0]               source_doubt;
+  logic          [     NumDir-1:0]               sweep_advanced;
+  order_t        [     NumDir-1:0]               watermark_q;
+  check_result_e [     NumDir-1:0][   Lanes-1:0] credit_result;
+  check_result_e [     NumDir-1:0][TagBanks-1:0] access_result;
+  logic          [     NumDir-1:0][TagBanks-1:0] length_valid;
+  check_result_e [     NumDir-1:0][TagBanks-1:0] length_result;
+  late_event_t   [     NumDir-1:0]               timer_event;
+  wide_tick_t    [     NumDir-1:0]               timer_due_tick;
+  logic          [     NumDir-1:0]               timer_unverifiable;
+  logic          [     NumDir-1:0]               timer_found;
+  logic          [     NumDir-1:0]               timer_full;
+  logic          [     NumDir-1:0]               timer_taken;
+  logic                                          timer_turn_q;
+  event_t                                        timer_event_q;
+  wide_tick_t                                    timer_due_q;
 
   // Report stage
-  logic          [     NumDir-1:0]                               r_flit_end_q;
-  wire_seq_t     [     NumDir-1:0]                               r_seq_q;
-  stamp_t        [     NumDir-1:0]                               r_stamp_q;
-  count_t        [     NumDir-1:0]                               r_unchecked_q;
-  check_result_e [     NumDir-1:0][   Lanes-1:0]                 r_credit_result;
-  logic          [     NumDir-1:0][         2:0]                 r_credit;
-  logic          [     NumDir-1:0][         2:0]                 r_reuse_q;
-  logic          [     NumDir-1:0][         2:0]                 r_unexpected_q;
-  logic          [     NumDir-1:0][         3:0]                 r_unverifiable_q;
-  logic          [     NumDir-1:0][         2:0]                 r_length;
-  logic          [     NumDir-1:0]                               r2_flit_end_q;
-  wire_seq_t     [     NumDir-1:0]                               r2_seq_q;
-  stamp_t        [     NumDir-1:0]                               r2_stamp_q;
-  count_t        [     NumDir-1:0]                               r2_unchecked_q;
-  logic          [     NumDir-1:0][         2:0]                 r2_reuse_q;
-  logic          [     NumDir-1:0][         2:0]                 r2_unexpected_q;
-  logic          [     NumDir-1:0][         2:0]                 r2_length_q;
-  logic          [     NumDir-1:0][         2:0]                 r_length_unverifiable;
-  logic          [     NumDir-1:0][         4:0]                 r_evict_unchecked_q;
-  check_stat_t   [     NumDir-1:0]                               stat_q;
+  logic          [     NumDir-1:0]               r_flit_end_q;
+  wire_seq_t     [     NumDir-1:0]               r_seq_q;
+  stamp_t        [     NumDir-1:0]               r_stamp_q;
+  count_t        [     NumDir-1:0]               r_unchecked_q;
+  check_result_e [     NumDir-1:0][   Lanes-1:0] r_credit_result;
+  logic          [     NumDir-1:0][         2:0] r_credit;
+  logic          [     NumDir-1:0][         2:0] r_reuse_q;
+  logic          [     NumDir-1:0][         2:0] r_unexpected_q;
+  logic          [     NumDir-1:0][         3:0] r_unverifiable_q;
+  logic          [     NumDir-1:0][         2:0] r_length;
+  logic          [     NumDir-1:0]               r2_flit_end_q;
+  wire_seq_t     [     NumDir-1:0]               r2_seq_q;
+  stamp_t        [     NumDir-1:0]               r2_stamp_q;
+  count_t        [     NumDir-1:0]               r2_unchecked_q;
+  logic          [     NumDir-1:0][         2:0] r2_reuse_q;
+  logic          [     NumDir-1:0][         2:0] r2_unexpected_q;
+  logic          [     NumDir-1:0][         2:0] r2_length_q;
+  logic          [     NumDir-1:0][         2:0] r_length_unverifiable;
+  logic          [     NumDir-1:0][         4:0] r_evict_unchecked_q;
+  check_stat_t   [     NumDir-1:0]               stat_q;
 
   function automatic logic [2:0] count_lanes(input check_result_e [Lanes-1:0] result,
                                              input check_result_e match);
@@ -443,7 +445,7 @@ module blm_proto_check
           lane_valid: lane_uses[dir] & ~served[dir],
           lane_table: lane_table[dir],
           lane_bank: lane_bank[dir],
-          hdr: head[dir].hdr,
+          access : head_access[dir],
           seq: head[dir].seq,
           ot: head[dir].ot
       };
@@ -494,21 +496,28 @@ module blm_proto_check
     end
   end
 
+  // Fold the headers that can reach a table, as they wait or once they are applied
+  for (genvar dir = 0; dir < NumDir; dir++) begin : g_fold
+    for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
+      assign head_access[dir][lane] = tag_access_of(head[dir].hdr[lane]);
+      assign applied_access[dir][lane] = tag_access_of(applied_q[dir].hdr[lane]);
+    end
+  end
+
   // Take each access from the lane it noted. A read of table T comes from direction T and a
   // completion from direction 1-T, from the group applied or from the waiting entry.
   for (genvar table_dir = 0; table_dir < NumDir; table_dir++) begin : g_access
     for (genvar bank = 0; bank < TagBanks; bank++) begin : g_bank
       logic source;
       logic from_waiting;
-      logic [31:0] hdr0;
-      logic [31:0] hdr1;
-      logic [31:0] hdr_waiting;
+      tag_access_t access0;
+      tag_access_t access1;
+      tag_access_t access_waiting;
       assign from_waiting = access_waiting_q[table_dir][bank];
-      assign hdr0 = applied_q[0].hdr[access_lane_q[table_dir][bank]];
-      assign hdr1 = applied_q[1].hdr[access_lane_q[table_dir][bank]];
-      assign hdr_waiting = waiting_q.hdr[access_lane_q[table_dir][bank]];
-      assign access_hdr_q[table_dir][bank] = AccessHdrW'(from_waiting ? hdr_waiting :
-          source ? hdr1 : hdr0);
+      assign access0 = applied_access[0][access_lane_q[table_dir][bank]];
+      assign access1 = applied_access[1][access_lane_q[table_dir][bank]];
+      assign access_waiting = waiting_q.access[access_lane_q[table_dir][bank]];
+      assign access_q[table_dir][bank] = from_waiting ? access_waiting : source ? access1 : access0;
       assign source = access_cpl_q[table_dir][bank] ? 1'(1 - table_dir) : 1'(table_dir);
       assign access_seq_q[table_dir][bank] = from_waiting ? waiting_q.seq : applied_q[source].seq;
       assign access_tick_q[table_dir][bank] = from_waiting ? source_tick[NumDir] :
@@ -595,7 +604,7 @@ module blm_proto_check
         .span_old          (span_old),
         .access_valid      (access_valid_q[dir]),
         .access_cpl        (access_cpl_q[dir]),
-        .access_hdr        (access_hdr_q[dir]),
+        .access            (access_q[dir]),
         .access_seq        (access_seq_q[dir]),
         .access_tick       (access_tick_q[dir]),
         .access_doubt      (access_doubt_q[dir]),

@@ -7,33 +7,32 @@ module blm_check_tags_assert
   import blm_pkg::*;
   import blm_check_pkg::*;
 (
-    input logic                                       clk,
-    input logic                                       rst_n,
-    input logic                                       clear,
-    input logic        [TagBanks-1:0]                 access_valid,
-    input logic        [TagBanks-1:0]                 access_cpl,
-    input logic        [TagBanks-1:0][AccessHdrW-1:0] access_hdr,
-    input logic                                       timer_taken,
-    input logic        [TagBanks-1:0]                 service_reserve,
-    input logic                                       timer_full,
-    input late_event_t                                timer_event,
-    input logic        [TagBanks-1:0]                 access_timeout_s1,
-    input logic        [TagBanks-1:0]                 access_defer_s1,
-    input logic        [TagBanks-1:0]                 service_valid_s1,
-    input logic        [TagBanks-1:0]                 service_valid_s2,
-    input logic        [         2:0]                 queue_count,
-    input logic        [         2:0]                 push_accepted,
-    input logic                                       queue_pop,
-    input logic                                       sweep_room,
-    input logic        [TagBanks-1:0]                 sweep_found,
-    input logic                                       sweep_hold,
-    input logic                                       aging,
-    input logic        [         8:0]                 unverifiable_pending,
-    input logic        [         4:0]                 found_pending,
-    input logic        [TagBanks-1:0]                 found_valid,
-    input logic        [TagBanks-1:0][           2:0] found_age,
-    input logic        [TagBanks-1:0]                 sweep_expired,
-    input logic        [TagBanks-1:0]                 sweep_same
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            clear,
+    input logic        [TagBanks-1:0]      access_valid,
+    input logic        [TagBanks-1:0]      access_cpl,
+    input logic                            timer_taken,
+    input logic        [TagBanks-1:0]      service_reserve,
+    input logic                            timer_full,
+    input late_event_t                     timer_event,
+    input logic        [TagBanks-1:0]      access_timeout_s1,
+    input logic        [TagBanks-1:0]      access_defer_s1,
+    input logic        [TagBanks-1:0]      service_valid_s1,
+    input logic        [TagBanks-1:0]      service_valid_s2,
+    input logic        [         2:0]      queue_count,
+    input logic        [         2:0]      push_accepted,
+    input logic                            queue_pop,
+    input logic                            sweep_room,
+    input logic        [TagBanks-1:0]      sweep_found,
+    input logic                            sweep_hold,
+    input logic                            aging,
+    input logic        [         8:0]      unverifiable_pending,
+    input logic        [         4:0]      found_pending,
+    input logic        [TagBanks-1:0]      found_valid,
+    input logic        [TagBanks-1:0][2:0] found_age,
+    input logic        [TagBanks-1:0]      sweep_expired,
+    input logic        [TagBanks-1:0]      sweep_same
 );
 
   default clocking cb @(posedge clk);
@@ -56,11 +55,7 @@ module blm_check_tags_assert
   a_sweep_waits_alone :
   assert property (!clear && sweep_found != '0 && !sweep_room |=> access_valid == '0);
 
-  // Each access uses the bank of its tag
   for (genvar bank = 0; bank < TagBanks; bank++) begin : g_bank
-    a_bank_of_tag :
-    assert property (access_valid[bank] |-> tag_bank(access_hdr[bank][23:16]) == bank[1:0]);
-
     // One read-out per bank and cycle
     a_one_read_out :
     assert property (!(access_timeout_s1[bank] && service_valid_s2[bank]));
@@ -110,7 +105,6 @@ bind blm_check_tags blm_check_tags_assert u_check_tags_assert (
     .clear(clear),
     .access_valid(access_valid),
     .access_cpl(access_cpl),
-    .access_hdr(access_hdr),
     .timer_taken(timer_taken),
     .service_reserve(service_reserve),
     .timer_full(timer_full),

@@ -8,37 +8,39 @@ module blm_proto_check_assert
   import blm_pkg::*;
   import blm_check_pkg::*;
 (
-    input logic                                   clk,
-    input logic                                   rst_n,
-    input logic                                   flush,
-    input logic                                   settle_q,
-    input logic                                   clear_q,
-    input frame_beat_t [NumDir-1:0]               frame_check_beat,
-    input logic        [NumDir-1:0]               frame_check_evict,
-    input logic        [NumDir-1:0]               check_frame_take,
-    input event_t      [NumDir-1:0]               check_event,
-    input event_t                                 check_timer_event,
-    input logic        [NumDir-1:0][TagBanks-1:0] service_reserve,
-    input logic        [NumDir-1:0][TagBanks-1:0] access_valid_d,
-    input logic        [NumDir-1:0][   Lanes-1:0] served,
-    input logic        [NumDir-1:0][   Lanes-1:0] lane_uses,
-    input dir_t        [NumDir-1:0][   Lanes-1:0] lane_table,
-    input bank_t       [NumDir-1:0][   Lanes-1:0] lane_bank,
-    input applied_t    [NumDir-1:0]               applied_d,
-    input logic        [NumDir-1:0][TagBanks-1:0] access_valid_q,
-    input logic        [NumDir-1:0][TagBanks-1:0] access_cpl_q,
-    input logic        [NumDir-1:0][TagBanks-1:0] access_waiting_q,
-    input order_t      [  NumDir:0]               source_ot,
-    input order_t                                 sweep_bound_q,
-    input logic                                   cause_valid_q,
-    input dir_t                                   first_d,
-    input logic                                   waiting_valid,
-    input dir_t                                   waiting_dir,
-    input logic        [ Lanes-1:0]               waiting_lanes,
-    input logic        [ Lanes-1:0]               waiting_serve,
-    input dir_t        [ Lanes-1:0]               waiting_table,
-    input bank_t       [ Lanes-1:0]               waiting_bank,
-    input logic        [NumDir-1:0]               park
+    input logic                                         clk,
+    input logic                                         rst_n,
+    input logic                                         flush,
+    input logic                                         settle_q,
+    input logic                                         clear_q,
+    input frame_beat_t [NumDir-1:0]                     frame_check_beat,
+    input logic        [NumDir-1:0]                     frame_check_evict,
+    input logic        [NumDir-1:0]                     check_frame_take,
+    input event_t      [NumDir-1:0]                     check_event,
+    input event_t                                       check_timer_event,
+    input logic        [NumDir-1:0][TagBanks-1:0]       service_reserve,
+    input logic        [NumDir-1:0][TagBanks-1:0]       access_valid_d,
+    input logic        [NumDir-1:0][   Lanes-1:0]       served,
+    input logic        [NumDir-1:0][   Lanes-1:0]       lane_uses,
+    input dir_t        [NumDir-1:0][   Lanes-1:0]       lane_table,
+    input bank_t       [NumDir-1:0][   Lanes-1:0]       lane_bank,
+    input applied_t    [NumDir-1:0]                     applied_d,
+    input logic        [NumDir-1:0][TagBanks-1:0]       access_valid_q,
+    input logic        [NumDir-1:0][TagBanks-1:0]       access_cpl_q,
+    input logic        [NumDir-1:0][TagBanks-1:0]       access_waiting_q,
+    input order_t      [  NumDir:0]                     source_ot,
+    input lane_t       [NumDir-1:0][TagBanks-1:0]       access_lane_q,
+    input logic        [NumDir-1:0][   Lanes-1:0][31:0] applied_hdr,
+    input order_t                                       sweep_bound_q,
+    input logic                                         cause_valid_q,
+    input dir_t                                         first_d,
+    input logic                                         waiting_valid,
+    input dir_t                                         waiting_dir,
+    input logic        [ Lanes-1:0]                     waiting_lanes,
+    input logic        [ Lanes-1:0]                     waiting_serve,
+    input dir_t        [ Lanes-1:0]                     waiting_table,
+    input bank_t       [ Lanes-1:0]                     waiting_bank,
+    input logic        [NumDir-1:0]                     park
 );
 
   // Largest distance of an access above the sweep's bound, below two of the shortest periods
@@ -116,18 +118,32 @@ module blm_proto_check_assert
   for (genvar table_dir = 0; table_dir < NumDir; table_dir++) begin : g_table
     for (genvar bank = 0; bank < TagBanks; bank++) begin : g_bank
       order_t access_ot;
+      lane_t  access_lane;
+      dir_t   access_source;
+      bank_t  access_bank;
 
       a_bank_exclusive :
       assert property (bank_users[table_dir][bank] <= 4'd1);
 
+      // Find the order time and bank of each access from its source
+      assign access_ot = access_waiting_q[table_dir][bank] ? source_ot[NumDir] :
+          source_ot[access_source];
+      assign access_lane = access_lane_q[table_dir][bank];
+      assign access_source = access_cpl_q[table_dir][bank] ? dir_t'(1 - table_dir) :
+          dir_t'(table_dir);
+      assign access_bank = access_waiting_q[table_dir][bank] ? waiting_bank[access_lane] : tag_bank(
+          applied_hdr[access_source][access_lane][23:16]
+      );
+
       // Every access lies within two ticks of the bound, so a 3-bit age tells a fresh read from
       // a timed-out one
-      assign access_ot = access_waiting_q[table_dir][bank] ? source_ot[NumDir] :
-          source_ot[access_cpl_q[table_dir][bank] ? 1 - table_dir : table_dir];
-
       a_access_near_bound :
       assert property (access_valid_q[table_dir][bank] |->
           (access_ot - sweep_bound_q) < BoundSpread);
+
+      // Each access uses the bank of its tag
+      a_bank_of_tag :
+      assert property (access_valid_q[table_dir][bank] |-> access_bank == bank[1:0]);
     end
   end
 
@@ -268,6 +284,8 @@ bind blm_proto_check blm_proto_check_assert u_proto_check_assert (
     .access_cpl_q     (access_cpl_q),
     .access_waiting_q (access_waiting_q),
     .source_ot        (source_ot),
+    .access_lane_q    (access_lane_q),
+    .applied_hdr      ({applied_q[1].hdr, applied_q[0].hdr}),
     .sweep_bound_q    (sweep_bound_q),
     .cause_valid_q    (cause_valid_q),
     .first_d          (first_d),

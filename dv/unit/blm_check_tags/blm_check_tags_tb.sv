@@ -42,7 +42,7 @@ module blm_check_tags_tb;
   logic          [         4:0]                 tick_shift = 5'd8;
   logic          [TagBanks-1:0]                 access_valid = '0;
   logic          [TagBanks-1:0]                 access_cpl = '0;
-  logic          [TagBanks-1:0][AccessHdrW-1:0] access_hdr = '0;
+  tag_access_t   [TagBanks-1:0]       access = '0;
   wire_seq_t     [TagBanks-1:0]                 access_seq = '0;
   order_t        [TagBanks-1:0]                 access_ot = '0;
   logic                                         cause_valid = 1'b0;
@@ -113,7 +113,7 @@ module blm_check_tags_tb;
       .span_old          (span_old),
       .access_valid      (access_valid),
       .access_cpl        (access_cpl),
-      .access_hdr        (access_hdr),
+      .access            (access),
       .access_seq        (access_seq),
       .access_tick       (access_tick),
       .access_doubt      (access_doubt),
@@ -297,7 +297,7 @@ module blm_check_tags_tb;
       used[bank] = 1'b1;
       access_valid[bank] = 1'b1;
       access_cpl[bank] = pending[0].cpl;
-      access_hdr[bank] = AccessHdrW'(header_of(pending[0]));
+      access[bank] = tag_access_of(header_of(pending[0]));
       access_seq[bank] = wire_seq_t'(next_seq);
       access_ot[bank] = order_t'(now_ot);
       expected_result[bank] = model_access(pending[0], next_seq % 1024, now_ot, timed_out);
@@ -321,7 +321,7 @@ module blm_check_tags_tb;
                "bank %0d %s tag %0d: result %s, expected %s",
                index,
                access_cpl[index] ? "completion" : "read",
-               access_hdr[index][23:16],
+               {access[index].row, bank_t'(index)},
                access_result[index].name(),
                expected_result[index].name()
                ));

@@ -20,7 +20,7 @@ module blm_check_tags
     input  doubt_span_t                           span_old,
     input  logic          [TagBanks-1:0]          access_valid,
     input  logic          [TagBanks-1:0]          access_cpl,
-    input  logic          [TagBanks-1:0][AccessHdrW-1:0] access_hdr,
+    input  tag_access_t   [TagBanks-1:0]          access,
     input  wire_seq_t     [TagBanks-1:0]          access_seq,
     input  tick_t         [TagBanks-1:0]          access_tick,
     input  logic          [TagBanks-1:0]          access_doubt,
@@ -38,7 +38,7 @@ module blm_check_tags
 );
 
   logic [TagEntries-1:0] outstanding;
-  logic [TagEntries-1:0][31:0] read_hdr;
+  tag_access_t [TagEntries-1:0] read_access;
   logic [TagBanks-1:0] reserve_pattern = '0;
   logic [TagBanks-1:0] reserve_before = '0;
   logic [TagBanks-1:0] length_fail;
@@ -56,7 +56,7 @@ module blm_check_tags
   always_comb begin
     for (int bank = 0; bank < TagBanks; bank++) begin
       logic [7:0] tag;
-      tag = access_hdr[bank][23:16];
+      tag = {access[bank].row, bank_t'(bank)};
       access_result[bank] = CHECK_PASS;
       if (access_valid[bank] && tag_en) begin
         if (!access_cpl[bank] && outstanding[tag]) access_result[bank] = CHECK_FAIL;
@@ -80,19 +80,18 @@ module blm_check_tags
       length_valid <= '0;
       for (int bank = 0; bank < TagBanks; bank++) begin
         logic [7:0] tag;
-        tag = access_hdr[bank][23:16];
+        tag = {access[bank].row, bank_t'(bank)};
         if (access_valid[bank]) begin
           accesses <= accesses + 1;
-          if (tag_bank(tag) != 2'(bank)) $error("tags %0d: tag %0h on bank %0d", Dir, tag, bank);
           if (reserve_before[bank]) $error("tags %0d: access on reserved bank %0d", Dir, bank);
           if (!access_cpl[bank]) begin
             outstanding[tag] <= 1'b1;
-            read_hdr[tag] <= access_hdr[bank];
+            read_access[tag] <= access[bank];
           end else if (outstanding[tag]) begin
             outstanding[tag] <= 1'b0;
             length_valid[bank] <= tag_en;
-            length_fail[bank] <= read_hdr[tag][29:24] != access_hdr[bank][29:24] ||
-                fold_requester(read_hdr[tag][15:0]) != fold_requester(access_hdr[bank][15:0]);
+            length_fail[bank] <= read_access[tag].len_m1 != access[bank].len_m1 ||
+                read_access[tag].fold != access[bank].fold;
           end
         end
       end

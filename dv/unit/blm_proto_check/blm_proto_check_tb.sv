@@ -165,7 +165,7 @@ module blm_proto_check_tb;
         for (int bank = 0; bank < TagBanks; bank++) begin
           if (dut.access_valid_q[table_dir][bank]) begin
             accessed.push_back('{dir: table_dir, ot: int'(dut.access_tick_q[table_dir][bank]),
-                               hdr: dut.access_hdr_q[table_dir][bank], cycle: cycle});
+                               hdr: 32'(dut.access_q[table_dir][bank].fold), cycle: cycle});
           end
         end
       end
