@@ -49,6 +49,8 @@ module blm_check_report
   event_code_e                   head_event;
   count_t                        head_count;
   logic                          head_any;
+  event_t                        event_q;
+  stamp_t                        event_stamp_q;
 
   function automatic count_t add_saturate(input count_t base, input count_t amount);
     logic [CountW:0] total;
@@ -83,24 +85,34 @@ module blm_check_report
     end
   end
 
-  // Show the event from a flop
+  // Show the event from a flop. Only the arrival stamp is held, and its upper time bits are
+  // taken from now after the flop, which gives the same time for a stamp this recent.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      check_event <= '0;
+      event_q <= '0;
+      event_stamp_q <= '0;
     end else if (head_any) begin
-      check_event <= '{
+      event_q <= '{
           valid: 1'b1,
           code: head_event,
           dir: Dir,
           seq: seq_t'(queue_q[0].seq),
           count: head_count,
-          ts: {
-            queue_q[0].stamp > now[StampW-1:0] ? now_high_before : now[TsW-1:StampW],
-            queue_q[0].stamp
-          }
+          ts: '0
       };
+      event_stamp_q <= queue_q[0].stamp;
     end else begin
-      check_event <= '0;
+      event_q <= '0;
+      event_stamp_q <= '0;
+    end
+  end
+
+  always_comb begin
+    check_event = event_q;
+    if (event_q.valid) begin
+      check_event.ts = {
+        event_stamp_q > now[StampW-1:0] ? now_high_before : now[TsW-1:StampW], event_stamp_q
+      };
     end
   end
 

@@ -266,7 +266,8 @@ module blm_check_take
   // An eviction record waiting for its addition still bounds the direction's order times
   assign head_present = count_q != '0 || evicted_q.valid;
   assign second_valid = (count_q == 2'd2) || (count_q == 2'd1 && evicted_q.valid);
-  assign second_ot = (count_q == 2'd2) ? ring_q[!read_q].ot : evicted_q.ot;
+  // Only bits 15:0 of the second time are ever compared
+  assign second_ot = order_t'(OrderCmpW'((count_q == 2'd2) ? ring_q[!read_q].ot : evicted_q.ot));
 
   // Write the ring at its write pointer and retire served headers at its read pointer
   always_ff @(posedge clk or negedge rst_n) begin
