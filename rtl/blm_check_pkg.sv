@@ -207,35 +207,43 @@ package blm_check_pkg;
     return use_of;
   endfunction
 
-  // Plan the credits of a group's pending headers, with the pools of the direction they limit
+  // Plan the credits of a group's pending headers, with the pools of the direction they limit.
+  // Each prefix adds the amounts of the earlier headers of its class, and each class subtracts
+  // its pool once, from the first update that it selects.
   function automatic credit_plan_t credit_plan_of(
       input logic [Lanes-1:0] pending, input logic [Lanes-1:0][31:0] hdr,
       input logic [CreditClasses-1:0][CreditLimitW-1:0] granted_pool);
     credit_plan_t plan;
-    logic [CreditClasses-1:0][PrefixW-1:0] running;
+    credit_use_t [Lanes-1:0] use_of;
     logic [CreditClasses-1:0] found;
+    logic [CreditClasses-1:0][CreditLimitW-1:0] first_limit;
     plan = '0;
-    running = '0;
     found = '0;
+    first_limit = '0;
     for (int lane = 0; lane < Lanes; lane++) begin
-      credit_use_t use_of;
-      use_of = credit_use_of(hdr[lane]);
-      plan.credit_class[lane] = use_of.credit_class;
+      use_of[lane] = credit_use_of(hdr[lane]);
+      plan.credit_class[lane] = use_of[lane].credit_class;
+      plan.use_credit[lane] = pending[lane] && use_of[lane].use_credit;
+    end
+    for (int lane = 0; lane < Lanes; lane++) begin
+      for (int earlier = 0; earlier <= lane; earlier++) begin
+        if (plan.use_credit[earlier] && use_of[earlier].credit_class == use_of[lane].credit_class)
+          plan.prefix[lane] = plan.prefix[lane] + PrefixW'(use_of[earlier].amount);
+      end
+      if (!plan.use_credit[lane]) plan.prefix[lane] = '0;
       for (int k = 0; k < CreditClasses; k++) begin
-        if (pending[lane] && use_of.use_credit && use_of.credit_class == 2'(k)) begin
-          running[k] = running[k] + PrefixW'(use_of.amount);
-          plan.use_credit[lane] = 1'b1;
+        if (plan.use_credit[lane] && use_of[lane].credit_class == 2'(k)) begin
           plan.consume[k][lane] = 1'b1;
-          plan.prefix[lane] = running[k];
         end
-        if (pending[lane] && use_of.update && use_of.credit_class == 2'(k)) begin
+        if (pending[lane] && use_of[lane].update && use_of[lane].credit_class == 2'(k)) begin
           plan.update[k][lane] = 1'b1;
-          if (!found[k]) begin
-            plan.first_seed[k] = hdr[lane][15:0] - granted_pool[k];
-          end
+          if (!found[k]) first_limit[k] = hdr[lane][15:0];
           found[k] = 1'b1;
         end
       end
+    end
+    for (int k = 0; k < CreditClasses; k++) begin
+      if (found[k]) plan.first_seed[k] = first_limit[k] - granted_pool[k];
     end
     return plan;
   endfunction
