@@ -4672,6 +4672,47 @@ made because a concrete case failed under the plan's rule.
        periods of at least 256 cycles each that the count leaves before it
        wraps. The third bit keeps the timeout at three to four periods, as
        before, for 256 flops per table.
+   * - One unit keeps the spans of doubt, the bound's tick and the tick
+       period for both outstanding-read tables, and ticks each access source
+       once
+     - Both tables take the same causes, bound and period, so each kept its
+       own copy of the spans and of the shifters behind them, and each of the
+       eight banks shifted the order time of its own access. The shared unit
+       ticks the two applied groups and the waiting entry, and each bank
+       selects one of the three ticks. A span retires after a sweep pass of
+       both tables, which can only keep it longer. The timer port turns the
+       due tick of the timeout that it takes into a time after its flop, with
+       one shifter for both tables. In synthesis of the checker alone
+       (``make synth SYNTH_TOP=blm_proto_check SYNTH_HIERARCHY=in_place``)
+       each table went from 6,054 to about 5,130 cells, and the shared unit
+       takes about 790.
+   * - A credit check compares the credits of the group up to the header with
+       the room left below the limit
+     - The credits of one group stay below 512, so ``(count + credits -
+       limit) mod 2^16`` lies between 1 and 32767 exactly when the room
+       ``(limit - count) mod 2^16`` is below the credits or at least 32,769
+       above them. Two 9-bit compares per header replace a 16-bit addition
+       and comparison, the decision stage keeps the room instead of the count
+       and the limit, and the seed of a count without a base is formed from
+       the limit when it is needed instead of being kept. Each credit unit
+       went from 1,867 to about 1,400 cells in the same synthesis.
+   * - A table access carries the length, the row and the requester fold of
+       its header, and the fold is formed before the bank accesses are
+       selected
+     - Synthesis keeps the logic behind every bit that crosses a module
+       border, used or not. Each of the eight bank accesses selects its
+       header from twelve places (four lanes of each applied group and of the
+       waiting entry), the largest logic at the checker's own level.
+       Selecting 24 bits instead of 32, and keeping the folded record in the
+       waiting entry, took about 400 cells off that level.
+   * - Each event of the checker keeps 16 bits of its time in its flop and
+       takes bits 63:16 from ``now`` after it, with one borrow for both
+       directions
+     - An arrival stamp at the event port is far less than 2^16 cycles old,
+       so bits 63:16 of its time are those of ``now``, or one less when the
+       stamp lies above bits 15:0 of ``now``, in the cycle of the flop and in
+       the next alike. Each report unit went from about 1,280 to about 1,060
+       cells.
    * - The checker keeps bits 15:0 of every time
      - Every credit and tag decision compares times. With 32-bit times the
        checker took 66,564 cells in its first synthesis, and the comparisons
