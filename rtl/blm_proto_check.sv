@@ -24,14 +24,14 @@ module blm_proto_check
 
   // Table headers of an applied group that a bank held back, served ahead of every later header
   typedef struct packed {
-    logic                            valid;
-    dir_t                            dir;
-    logic [Lanes-1:0]                lane_valid;
-    dir_t [Lanes-1:0]                lane_table;
-    bank_t [Lanes-1:0]               lane_bank;
-    tag_access_t [Lanes-1:0] access;
-    wire_seq_t                       seq;
-    order_t                          ot;
+    logic                    valid;
+    dir_t                    dir;
+    logic [Lanes-1:0]        lane_valid;
+    dir_t [Lanes-1:0]        lane_table;
+    bank_t [Lanes-1:0]       lane_bank;
+    tag_access_t [Lanes-1:0] tag_access;
+    wire_seq_t               seq;
+    order_t                  ot;
   } waiting_t;
 
   logic                                          settle;
@@ -445,7 +445,7 @@ module blm_proto_check
           lane_valid: lane_uses[dir] & ~served[dir],
           lane_table: lane_table[dir],
           lane_bank: lane_bank[dir],
-          access : head_access[dir],
+          tag_access: head_access[dir],
           seq: head[dir].seq,
           ot: head[dir].ot
       };
@@ -516,7 +516,7 @@ module blm_proto_check
       assign from_waiting = access_waiting_q[table_dir][bank];
       assign access0 = applied_access[0][access_lane_q[table_dir][bank]];
       assign access1 = applied_access[1][access_lane_q[table_dir][bank]];
-      assign access_waiting = waiting_q.access[access_lane_q[table_dir][bank]];
+      assign access_waiting = waiting_q.tag_access[access_lane_q[table_dir][bank]];
       assign access_q[table_dir][bank] = from_waiting ? access_waiting : source ? access1 : access0;
       assign source = access_cpl_q[table_dir][bank] ? 1'(1 - table_dir) : 1'(table_dir);
       assign access_seq_q[table_dir][bank] = from_waiting ? waiting_q.seq : applied_q[source].seq;
