@@ -57,6 +57,9 @@ module blm_regs_ring #(
   logic                           read_cleared;
   logic [  IndexW-1:0]            read_index_q;
   logic [  IndexW-1:0]            read_position_q;
+  logic [Counters-1:0]            position_hit;
+  logic [Counters-1:0]            index_hit;
+  logic                           past_last;
   logic                           read_cleared_q;
   logic [     HighW:0]            read_sum_high;
 
@@ -222,20 +225,27 @@ module blm_regs_ring #(
     end
   end
 
-  // Select the shadow fields through the inverted outputs, reading 0 past the last counter, and
-  // put the polarity right once after the selection
+  // Select the shadow fields through the inverted outputs as an AND-OR of one-hot selects, and put
+  // the polarity right once after the selection. An index past the last counter reads 0.
+  if (Counters == (1 << IndexW)) begin : g_full_index
+    assign past_last = 1'b0;
+  end else begin : g_spare_index
+    assign past_last = read_index_q > LastIndex;
+  end
+
+  for (genvar k = 0; k < Counters; k++) begin : g_select
+    assign position_hit[k] = read_position_q == IndexW'(k);
+    assign index_hit[k] = read_index_q == IndexW'(k);
+  end
+
   always_comb begin
     read_stored  = '0;
-    read_low_n   = '1;
-    read_carry_n = 1'b1;
+    read_low_n   = {LowW{past_last}};
+    read_carry_n = past_last;
     for (int unsigned k = 0; k < Counters; k++) begin
-      if (read_position_q == IndexW'(k)) begin
-        read_stored = ~shadow_ring_n_q[k];
-      end
-      if (read_index_q == IndexW'(k)) begin
-        read_low_n   = ~shadow_low_q[k];
-        read_carry_n = !shadow_carry_q[k];
-      end
+      read_stored  = read_stored | ({HighW{position_hit[k]}} & ~shadow_ring_n_q[k]);
+      read_low_n   = read_low_n | ({LowW{index_hit[k]}} & ~shadow_low_q[k]);
+      read_carry_n = read_carry_n | (index_hit[k] && !shadow_carry_q[k]);
     end
   end
 
