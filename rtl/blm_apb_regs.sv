@@ -135,6 +135,8 @@ module blm_apb_regs
 
   // Control and configuration
   logic                                  ctrl_write;
+  logic          [                 31:0] pwdata_n;
+  logic          [                  3:0] lane_write;
   logic                                  enable_q;
   logic                                  flush_q;
   logic                                  snapshot;
@@ -145,6 +147,13 @@ module blm_apb_regs
   logic          [           TimerW-1:0] cpl_tick_q;
   logic          [        CheckBits-1:0] check_ctrl_q;
   logic [PoolClasses-1:0][NumDir-1:0][CreditLimitW-1:0] credit_pool_q;
+  logic                                  enable_n_q;
+  logic          [                  7:0] uncorr_limit_n_q;
+  logic          [                 15:0] reseed_cycles_n_q;
+  logic          [           TimerW-1:0] nak_timeout_n_q;
+  logic          [           TimerW-1:0] cpl_tick_n_q;
+  logic          [        CheckBits-1:0] check_ctrl_n_q;
+  logic [PoolClasses-1:0][NumDir-1:0][CreditLimitW-1:0] credit_pool_n_q;
 
   // Unit inputs, registered once
   align_status_t [           NumDir-1:0] align_status_s1;
@@ -161,6 +170,7 @@ module blm_apb_regs
   // Interrupts
   logic          [          IrqBits-1:0] irq_status_q;
   logic          [          IrqBits-1:0] irq_enable_q;
+  logic          [          IrqBits-1:0] irq_enable_n_q;
   logic          [          IrqBits-1:0] irq_set;
   logic          [          IrqBits-1:0] irq_clear;
 
@@ -200,13 +210,32 @@ module blm_apb_regs
   assign snapshot = ctrl_write && pwdata[CtrlSnapshot];
   assign clear_stats = ctrl_write && pwdata[CtrlClearStats];
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  // Keep the configuration inverted behind gated clocks. Every byte then loads the one shared
+  // inverted write data without a hold mux, and its inverted output gives the true value.
+  assign pwdata_n = ~pwdata;
+
+  for (genvar lane = 0; lane < 4; lane++) begin : g_lane_write
+    assign lane_write[lane] = write_access && pstrb[lane];
+  end
+
+  logic enable_clk;
+
+  blm_clock_gate u_enable_gate (
+      .clk    (clk),
+      .en     (ctrl_write || !rst_n),
+      .test_en(1'b0),
+      .gclk   (enable_clk)
+  );
+
+  always_ff @(posedge enable_clk or negedge rst_n) begin
     if (!rst_n) begin
-      enable_q <= 1'b1;
-    end else if (ctrl_write) begin
-      enable_q <= pwdata[CtrlEnable];
+      enable_n_q <= 1'b0;
+    end else begin
+      enable_n_q <= pwdata_n[CtrlEnable];
     end
   end
+
+  assign enable_q = !enable_n_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -217,23 +246,48 @@ module blm_apb_regs
   end
 
   // Write the configuration byte by byte
-  always_ff @(posedge clk or negedge rst_n) begin
+  logic uncorr_limit_clk;
+
+  blm_clock_gate u_uncorr_limit_gate (
+      .clk    (clk),
+      .en     ((lane_write[0] && (word == WordAlignCfg)) || !rst_n),
+      .test_en(1'b0),
+      .gclk   (uncorr_limit_clk)
+  );
+
+  always_ff @(posedge uncorr_limit_clk or negedge rst_n) begin
     if (!rst_n) begin
-      uncorr_limit_q <= UncorrLimitReset;
-    end else if (write_access && (word == WordAlignCfg) && pstrb[0]) begin
-      uncorr_limit_q <= pwdata[7:0];
+      uncorr_limit_n_q <= ~UncorrLimitReset;
+    end else begin
+      uncorr_limit_n_q <= pwdata_n[7:0];
     end
   end
 
+  assign uncorr_limit_q = ~uncorr_limit_n_q;
+
   for (genvar lane = 0; lane < 2; lane++) begin : g_reseed_lane
-    always_ff @(posedge clk or negedge rst_n) begin
+    logic       lane_clk;
+    logic [7:0] byte_n_q;
+
+    blm_clock_gate u_lane_gate (
+        .clk    (clk),
+        .en     ((lane_write[lane] && (word == WordReseedCfg)) || !rst_n),
+        .test_en(1'b0),
+        .gclk   (lane_clk)
+    );
+
+    always_ff @(posedge lane_clk or negedge rst_n) begin
       if (!rst_n) begin
-        reseed_cycles_q[8*lane+:8] <= ReseedCyclesReset[8*lane+:8];
-      end else if (write_access && (word == WordReseedCfg) && pstrb[lane]) begin
-        reseed_cycles_q[8*lane+:8] <= pwdata[8*lane+:8];
+        byte_n_q <= ~ReseedCyclesReset[8*lane+:8];
+      end else begin
+        byte_n_q <= pwdata_n[8*lane+:8];
       end
     end
+
+    assign reseed_cycles_n_q[8*lane+:8] = byte_n_q;
   end
+
+  assign reseed_cycles_q = ~reseed_cycles_n_q;
 
   assign regs_all_cfg = '{
           enable: enable_q,
@@ -244,43 +298,94 @@ module blm_apb_regs
 
   // Write the matcher and checker timers byte by byte
   for (genvar lane = 0; lane < TimerW / 8; lane++) begin : g_timer_lane
-    always_ff @(posedge clk or negedge rst_n) begin
+    logic       nak_clk;
+    logic       cpl_clk;
+    logic [7:0] nak_byte_n_q;
+    logic [7:0] cpl_byte_n_q;
+
+    blm_clock_gate u_nak_gate (
+        .clk    (clk),
+        .en     ((lane_write[lane] && (word == WordNakTimeout)) || !rst_n),
+        .test_en(1'b0),
+        .gclk   (nak_clk)
+    );
+
+    always_ff @(posedge nak_clk or negedge rst_n) begin
       if (!rst_n) begin
-        nak_timeout_q[8*lane+:8] <= NakTimeoutReset[8*lane+:8];
-      end else if (write_access && (word == WordNakTimeout) && pstrb[lane]) begin
-        nak_timeout_q[8*lane+:8] <= pwdata[8*lane+:8];
+        nak_byte_n_q <= ~NakTimeoutReset[8*lane+:8];
+      end else begin
+        nak_byte_n_q <= pwdata_n[8*lane+:8];
       end
     end
 
-    always_ff @(posedge clk or negedge rst_n) begin
+    assign nak_timeout_n_q[8*lane+:8] = nak_byte_n_q;
+
+    blm_clock_gate u_cpl_gate (
+        .clk    (clk),
+        .en     ((lane_write[lane] && (word == WordCplTick)) || !rst_n),
+        .test_en(1'b0),
+        .gclk   (cpl_clk)
+    );
+
+    always_ff @(posedge cpl_clk or negedge rst_n) begin
       if (!rst_n) begin
-        cpl_tick_q[8*lane+:8] <= CplTickReset[8*lane+:8];
-      end else if (write_access && (word == WordCplTick) && pstrb[lane]) begin
-        cpl_tick_q[8*lane+:8] <= pwdata[8*lane+:8];
+        cpl_byte_n_q <= ~CplTickReset[8*lane+:8];
+      end else begin
+        cpl_byte_n_q <= pwdata_n[8*lane+:8];
       end
     end
+
+    assign cpl_tick_n_q[8*lane+:8] = cpl_byte_n_q;
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  assign nak_timeout_q = ~nak_timeout_n_q;
+  assign cpl_tick_q = ~cpl_tick_n_q;
+
+  logic check_ctrl_clk;
+
+  blm_clock_gate u_check_ctrl_gate (
+      .clk    (clk),
+      .en     ((lane_write[0] && (word == WordCheckCtrl)) || !rst_n),
+      .test_en(1'b0),
+      .gclk   (check_ctrl_clk)
+  );
+
+  always_ff @(posedge check_ctrl_clk or negedge rst_n) begin
     if (!rst_n) begin
-      check_ctrl_q <= '1;
-    end else if (write_access && (word == WordCheckCtrl) && pstrb[0]) begin
-      check_ctrl_q <= pwdata[CheckBits-1:0];
+      check_ctrl_n_q <= '0;
+    end else begin
+      check_ctrl_n_q <= pwdata_n[CheckBits-1:0];
     end
   end
+
+  assign check_ctrl_q = ~check_ctrl_n_q;
 
   // Write the credit pools byte by byte, one register per class
   for (genvar k = 0; k < PoolClasses; k++) begin : g_pool
     for (genvar lane = 0; lane < 4; lane++) begin : g_lane
-      always_ff @(posedge clk or negedge rst_n) begin
+      logic       lane_clk;
+      logic [7:0] byte_n_q;
+
+      blm_clock_gate u_lane_gate (
+          .clk    (clk),
+          .en     ((lane_write[lane] && (word == WordCreditPool + 10'(k))) || !rst_n),
+          .test_en(1'b0),
+          .gclk   (lane_clk)
+      );
+
+      always_ff @(posedge lane_clk or negedge rst_n) begin
         if (!rst_n) begin
-          credit_pool_q[k][lane/2][8*(lane%2)+:8] <= CreditPoolReset[8*(lane%2)+:8];
-        end else if (write_access && (word == WordCreditPool + 10'(k)) && pstrb[lane]) begin
-          credit_pool_q[k][lane/2][8*(lane%2)+:8] <= pwdata[8*lane+:8];
+          byte_n_q <= ~CreditPoolReset[8*(lane%2)+:8];
+        end else begin
+          byte_n_q <= pwdata_n[8*lane+:8];
         end
       end
+
+      assign credit_pool_n_q[k][lane/2][8*(lane%2)+:8] = byte_n_q;
     end
   end
+
+  assign credit_pool_q = ~credit_pool_n_q;
 
   assign regs_all_cfg_check = '{
           nak_timeout: nak_timeout_q,
@@ -389,15 +494,30 @@ module blm_apb_regs
     end
   end
 
-  for (genvar b = 0; b < IrqBits; b++) begin : g_irq_enable
-    always_ff @(posedge clk or negedge rst_n) begin
+  for (genvar lane = 0; lane < (IrqBits + 7) / 8; lane++) begin : g_irq_enable_lane
+    localparam int unsigned LaneBits = (IrqBits - 8 * lane < 8) ? IrqBits - 8 * lane : 8;
+    logic                lane_clk;
+    logic [LaneBits-1:0] bits_n_q;
+
+    blm_clock_gate u_lane_gate (
+        .clk    (clk),
+        .en     ((lane_write[lane] && (word == WordIrqEnable)) || !rst_n),
+        .test_en(1'b0),
+        .gclk   (lane_clk)
+    );
+
+    always_ff @(posedge lane_clk or negedge rst_n) begin
       if (!rst_n) begin
-        irq_enable_q[b] <= 1'b0;
-      end else if (write_access && (word == WordIrqEnable) && pstrb[b/8]) begin
-        irq_enable_q[b] <= pwdata[b];
+        bits_n_q <= '1;
+      end else begin
+        bits_n_q <= pwdata_n[8*lane+:LaneBits];
       end
     end
+
+    assign irq_enable_n_q[8*lane+:LaneBits] = bits_n_q;
   end
+
+  assign irq_enable_q = ~irq_enable_n_q;
 
   assign regs_host_irq = (irq_status_q & irq_enable_q) != '0;
 
