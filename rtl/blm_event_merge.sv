@@ -6,7 +6,13 @@ module blm_event_merge
     parameter int unsigned               Sources                = 16,
     parameter logic        [Sources-1:0] TimeoutSource          = '0,
     parameter logic        [Sources-1:0] SourceMerge            = '1,
-    parameter int unsigned               SourceDepth  [Sources] = '{default: 2}
+    parameter int unsigned               SourceDepth  [Sources] = '{default: 2},
+    // Code bits that each source can vary and the value of the others, and the sources whose
+    // direction is fixed, with that direction. A queue stores only what its source can vary.
+    parameter logic        [        5:0] SourceCodeMask[Sources] = '{default: '1},
+    parameter logic        [        5:0] SourceCodeBase[Sources] = '{default: '0},
+    parameter logic        [Sources-1:0] SourceDirFixed         = '0,
+    parameter logic        [Sources-1:0] SourceDir              = '0
 ) (
     input  logic                 clk,
     input  logic                 rst_n,
@@ -40,6 +46,17 @@ module blm_event_merge
     logic [StoredTsW-1:0] ts;
   } entry_t;
 
+  localparam int unsigned KeyW = $bits(key_t);
+
+  // Count the stored bits of a key mask
+  function automatic int unsigned stored_bits(input logic [KeyW-1:0] mask);
+    int unsigned count = 0;
+    for (int unsigned b = 0; b < KeyW; b++) begin
+      count += int'(mask[b]);
+    end
+    return count;
+  endfunction
+
   logic   [      Sources-1:0]             queue_busy;
   logic   [      Sources-1:0]             push;
   logic   [      Sources-1:0]             repeat_seen;
@@ -60,8 +77,8 @@ module blm_event_merge
   logic   [TsW-StoredTsW-1:0]             now_high_before;
   ts_t                                    selected_ts;
   event_t                                 selected;
-  event_t                                 merge_host_event_q;
-  logic   [      Sources-1:0]             merge_regs_lost_q;
+  event_t                                 merge_host_event_n_q;
+  logic   [      Sources-1:0]             merge_regs_lost_n_q;
 
   // Isolate the lowest set bit
   function automatic logic [Sources-1:0] lowest_one(input logic [Sources-1:0] bits);
@@ -73,10 +90,16 @@ module blm_event_merge
     localparam int unsigned PtrW = (Depth > 1) ? $clog2(Depth) : 1;
     localparam logic [PtrW-1:0] LastRow = PtrW'(Depth - 1);
     localparam int unsigned Rows = 1 << PtrW;
+    localparam logic [KeyW-1:0] KeyMask = {SourceCodeMask[s], !SourceDirFixed[s], {SeqW{1'b1}}};
+    localparam logic [KeyW-1:0] KeyBase = {SourceCodeBase[s] & ~SourceCodeMask[s], SourceDir[s], SeqW'(0)};
+    localparam int unsigned StoredBits = stored_bits(KeyMask);
+    localparam int unsigned StoredKeyW = (StoredBits > 0) ? StoredBits : 1;
 
     // Give every pointer value a row, the ones past the depth reading 0, so no select runs off
     // the end of the array
-    entry_t               row_q        [Rows];
+    entry_t                row_q        [Rows];
+    logic [StoredKeyW-1:0] row_key_q    [Rows];
+    logic [StoredKeyW-1:0] stored_key;
     logic   [ CountW-1:0] count_q      [Rows];
     logic   [   PtrW-1:0] write_ptr_q;
     logic   [   PtrW-1:0] read_ptr_q;
@@ -85,7 +108,6 @@ module blm_event_merge
     logic   [WindowW-1:0] window_q;
     event_t               incoming;
     key_t                 incoming_key;
-    key_t                 tail_key;
     logic                 popped;
     logic                 full;
     logic                 tail_open;
@@ -105,12 +127,24 @@ module blm_event_merge
     assign full = fill_q == FillW'(Depth);
     assign tail_ptr = (write_ptr_q == '0) ? LastRow : write_ptr_q - PtrW'(1);
     assign incoming_key = '{code: incoming.code, dir: incoming.dir, seq: incoming.seq};
-    assign tail_key = row_q[tail_ptr].key;
+
+    // Pack the varying key bits, low bit first
+    always_comb begin
+      int unsigned position;
+      position   = 0;
+      stored_key = '0;
+      for (int unsigned b = 0; b < KeyW; b++) begin
+        if (KeyMask[b]) begin
+          stored_key[position] = incoming_key[b];
+          position++;
+        end
+      end
+    end
 
     // Merge with the newest entry unless it leaves in this cycle. A source that never repeats an
     // event within one flit time has no merge logic, and its checker asserts that no repeat comes.
     assign tail_open = (fill_q != '0) && (window_q != '0) && !(popped && fill_q == FillW'(1));
-    assign tail_match = tail_key == incoming_key;
+    assign tail_match = row_key_q[tail_ptr] == stored_key;
     assign repeat_seen[s] = incoming.valid && tail_open && tail_match;
     assign coalesce[s] = SourceMerge[s] && repeat_seen[s];
 
@@ -168,8 +202,10 @@ module blm_event_merge
 
     // Store rows through gated clocks, with a separate gate for the count of the newest row
     for (genvar i = 0; i < Depth; i++) begin : g_row
-      logic   row_clk;
-      entry_t entry_q;
+      logic                  row_clk;
+      logic [StoredKeyW-1:0] key_q;
+      logic [ StoredTsW-1:0] ts_q;
+      key_t                  row_key;
 
       assign row_write[i]   = push[s] && (write_ptr_q == PtrW'(i));
       assign count_write[i] = row_write[i] || (coalesce[s] && (tail_ptr == PtrW'(i)));
@@ -182,10 +218,33 @@ module blm_event_merge
       );
 
       always_ff @(posedge row_clk) begin
-        entry_q <= '{key: incoming_key, ts: incoming.ts[StoredTsW-1:0]};
+        ts_q <= incoming.ts[StoredTsW-1:0];
       end
 
-      assign row_q[i] = entry_q;
+      if (StoredBits > 0) begin : g_key
+        always_ff @(posedge row_clk) begin
+          key_q <= stored_key;
+        end
+      end else begin : g_fixed_key
+        assign key_q = '0;
+      end
+
+      assign row_key_q[i] = key_q;
+
+      // Unpack the key, taking the fixed bits from the base
+      always_comb begin
+        int unsigned position;
+        position = 0;
+        row_key  = KeyBase;
+        for (int unsigned b = 0; b < KeyW; b++) begin
+          if (KeyMask[b]) begin
+            row_key[b] = key_q[position];
+            position++;
+          end
+        end
+      end
+
+      assign row_q[i] = '{key: row_key, ts: ts_q};
 
       if (SourceMerge[s]) begin : g_count
         logic              count_clk;
@@ -212,6 +271,7 @@ module blm_event_merge
     assign queue_busy[s] = fill_q != '0;
     for (genvar i = Depth; i < Rows; i++) begin : g_spare
       assign row_q[i]   = '0;
+      assign row_key_q[i] = '0;
       assign count_q[i] = '0;
     end
 
@@ -259,18 +319,19 @@ module blm_event_merge
           ts: selected_ts
       };
 
-  // Register the merged event and the losses
+  // Register the merged event and the losses inverted, so the outputs come straight from the
+  // flops' inverted outputs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      merge_host_event_q <= '0;
-      merge_regs_lost_q  <= '0;
+      merge_host_event_n_q <= '1;
+      merge_regs_lost_n_q  <= '1;
     end else begin
-      merge_host_event_q <= selected;
-      merge_regs_lost_q  <= lost;
+      merge_host_event_n_q <= ~selected;
+      merge_regs_lost_n_q  <= ~lost;
     end
   end
 
-  assign merge_host_event = merge_host_event_q;
-  assign merge_regs_lost  = merge_regs_lost_q;
+  assign merge_host_event = ~merge_host_event_n_q;
+  assign merge_regs_lost  = ~merge_regs_lost_n_q;
 
 endmodule

@@ -358,7 +358,17 @@ module blm_lmon
       .Sources      (EventSources),
       .TimeoutSource(TimeoutSources),
       .SourceMerge  (MergeSources),
-      .SourceDepth  ('{1, 1, 1, 2, 2, 2, 2, 2, 1, 1, 4, 4, 1, 1, 1, 4})
+      .SourceDepth  ('{1, 1, 1, 2, 2, 2, 2, 2, 1, 1, 4, 4, 1, 1, 1, 4}),
+      .SourceCodeMask('{
+          6'h03, 6'h03, 6'h03, 6'h0C, 6'h03, 6'h03, 6'h01, 6'h01,
+          6'h00, 6'h00, 6'h07, 6'h07, 6'h00, 6'h00, 6'h00, 6'h00
+      }),
+      .SourceCodeBase('{
+          6'h00, 6'h00, 6'h04, 6'h03, 6'h10, 6'h10, 6'h08, 6'h08,
+          6'h18, 6'h18, 6'h18, 6'h18, 6'h20, 6'h0A, 6'h0A, 6'h1D
+      }),
+      .SourceDirFixed(16'h7FF3),
+      .SourceDir    (16'h4AA2)
   ) u_event_merge (
       .clk             (clk),
       .rst_n           (rst_sync_n),

@@ -7,6 +7,10 @@ module blm_event_merge_assert
     parameter logic [Sources-1:0] TimeoutSource = '0,
     parameter logic [Sources-1:0] SourceMerge = '1,
     parameter int unsigned SourceDepth[Sources] = '{default: 2},
+    parameter logic [5:0] SourceCodeMask[Sources] = '{default: '1},
+    parameter logic [5:0] SourceCodeBase[Sources] = '{default: '0},
+    parameter logic [Sources-1:0] SourceDirFixed = '0,
+    parameter logic [Sources-1:0] SourceDir = '0,
     parameter int unsigned FillW = 3,
     parameter int unsigned StoredTsW = 32
 ) (
@@ -76,6 +80,18 @@ module blm_event_merge_assert
     a_source_count :
     assert property (unit_merge_event[s].valid |-> (unit_merge_event[s].count != '0))
     else $error("blm_event_merge: source %0d sent an event with count 0", s);
+
+    // Check that a source varies only the key bits its queue stores
+    a_source_code :
+    assert property (unit_merge_event[s].valid |-> ((unit_merge_event[s].code & ~SourceCodeMask[s])
+        == (SourceCodeBase[s] & ~SourceCodeMask[s])))
+    else $error("blm_event_merge: source %0d sent code %02h outside its set", s,
+                unit_merge_event[s].code);
+
+    a_source_dir :
+    assert property (unit_merge_event[s].valid && SourceDirFixed[s]
+        |-> unit_merge_event[s].dir == SourceDir[s])
+    else $error("blm_event_merge: source %0d sent direction %0d", s, unit_merge_event[s].dir);
 
     // Check that a source without merge logic sends single events, since its rows keep no count
     if (!SourceMerge[s]) begin : g_single
@@ -180,6 +196,10 @@ bind blm_event_merge blm_event_merge_assert #(
     .TimeoutSource(TimeoutSource),
     .SourceMerge  (SourceMerge),
     .SourceDepth  (SourceDepth),
+    .SourceCodeMask(SourceCodeMask),
+    .SourceCodeBase(SourceCodeBase),
+    .SourceDirFixed(SourceDirFixed),
+    .SourceDir    (SourceDir),
     .FillW        (FillW),
     .StoredTsW    (StoredTsW)
 ) u_event_merge_assert (
