@@ -107,7 +107,12 @@ module blm_regs_ring #(
     logic [  LowW:0] low_sum;
     logic [LowW-1:0] count_n_q;
 
-    assign low_sum = {1'b0, ~low_n_q[k]} + (LowW + 1)'(stat_ring_step[k]);
+    // A single-step counter is clocked only on a step or a clear, so it adds a constant 1
+    if (StepW == 1) begin : g_single
+      assign low_sum = {1'b0, ~low_n_q[k]} + (LowW + 1)'(1);
+    end else begin : g_multi
+      assign low_sum = {1'b0, ~low_n_q[k]} + (LowW + 1)'(stat_ring_step[k]);
+    end
     assign low_en  = stat_ring_clear || !rst_n || (stat_ring_step[k] != '0);
 
     blm_clock_gate u_low_gate (
