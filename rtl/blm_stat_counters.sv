@@ -224,7 +224,7 @@ module blm_stat_counters
   logic  [ WordW-1:0]                             counter_word;
   logic  [ WordW-1:0]                             time_word;
   logic                                           shadow_clk;
-  ts_t                                            snapshot_time_n_q;
+  ts_t                                            snapshot_time_q;
   logic  [       3:0]                             block;
   logic  [       5:0]                             offset;
 
@@ -313,7 +313,7 @@ module blm_stat_counters
     assign ring_value[r] = WideW'(value);
   end
 
-  // Record the time of the snapshot, held inverted like the ring shadows
+  // Record the time of the snapshot
   blm_clock_gate u_shadow_gate (
       .clk    (clk),
       .en     (regs_stat_snapshot || !rst_n),
@@ -323,9 +323,9 @@ module blm_stat_counters
 
   always_ff @(posedge shadow_clk or negedge rst_n) begin
     if (!rst_n) begin
-      snapshot_time_n_q <= '1;
+      snapshot_time_q <= '0;
     end else begin
-      snapshot_time_n_q <= ~now;
+      snapshot_time_q <= now;
     end
   end
 
@@ -401,7 +401,7 @@ module blm_stat_counters
 
   assign counter_word = read_upper_q ? WordW'(selected_value[WideW-1:WordW])
       : selected_value[WordW-1:0];
-  assign time_word = read_upper_q ? ~snapshot_time_n_q[TsW-1:WordW] : ~snapshot_time_n_q[WordW-1:0];
+  assign time_word = read_upper_q ? snapshot_time_q[TsW-1:WordW] : snapshot_time_q[WordW-1:0];
 
   assign stat_regs_rdata = counter_word | ({WordW{read_time_q}} & time_word);
 

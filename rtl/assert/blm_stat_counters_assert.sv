@@ -9,7 +9,7 @@ module blm_stat_counters_assert
     input logic        regs_stat_snapshot,
     input logic        read_hit_q,
     input logic [31:0] stat_regs_rdata,
-    input ts_t         snapshot_time_n_q
+    input ts_t         snapshot_time_q
 );
 
   default clocking cb @(posedge clk);
@@ -23,11 +23,11 @@ module blm_stat_counters_assert
   // start in the cycle the reset is released
 
   a_snapshot_time :
-  assert property ($past(rst_n) && $past(regs_stat_snapshot) |-> ~snapshot_time_n_q == $past(now))
+  assert property ($past(rst_n) && $past(regs_stat_snapshot) |-> snapshot_time_q == $past(now))
   else $error("blm_stat_counters: snapshot time is not the snapshot cycle");
 
   a_snapshot_time_hold :
-  assert property ($past(rst_n) && !$past(regs_stat_snapshot) |-> $stable(snapshot_time_n_q))
+  assert property ($past(rst_n) && !$past(regs_stat_snapshot) |-> $stable(snapshot_time_q))
   else $error("blm_stat_counters: snapshot time changed without a snapshot");
 
   a_read_known :
@@ -47,5 +47,5 @@ bind blm_stat_counters blm_stat_counters_assert u_stat_counters_assert (
     .regs_stat_snapshot(regs_stat_snapshot),
     .read_hit_q        (read_hit_q),
     .stat_regs_rdata   (stat_regs_rdata),
-    .snapshot_time_n_q (snapshot_time_n_q)
+    .snapshot_time_q   (snapshot_time_q)
 );
