@@ -1875,13 +1875,19 @@ trigger present at most one event per flit, so no repeat reaches their queues
 within one flit time, and those queues have no merge logic. These sources
 always present a count of 1, and their queues keep no count.
 
-A queue keeps bits 31:0 of an event's ``ts``, and the merger takes bits 63:32
-from the current time as the event leaves, one less when bits 31:0 of the
-current time are below the stored ones. The timestamp on ``lmon_host_event``
-is therefore exact for an event that leaves less than 2^32 cycles (about 10 s)
-after its ``ts``. Every unit must present an event less than 2^31 cycles
-after its ``ts``, which leaves the other half of that range for the wait in
-the merger.
+A queue stores only the bits of an event's code and direction that its source
+can vary, because the code table above fixes the rest for each source.
+
+The queues of the aligners, the CRC checker, the tracker, the rebuilders, the
+matchers and the trigger keep bits 15:0 of an event's ``ts``, and the other
+queues keep bits 31:0. As the event leaves, the merger takes the missing upper
+bits from the current time, one less when the kept bits of the current time
+are below the stored ones. The timestamp on ``lmon_host_event`` is therefore
+exact for an event that leaves less than 2^16 cycles after its ``ts`` from a
+short queue, or 2^32 cycles (about 10 s) from the others. The units with
+short queues must present an event less than 2^15 cycles after its ``ts``, and
+every other unit less than 2^31 cycles, which leaves the other half of each
+range for the wait in the merger.
 
 Trigger and filter
 ------------------

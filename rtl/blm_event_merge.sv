@@ -12,7 +12,9 @@ module blm_event_merge
     parameter logic        [        5:0] SourceCodeMask[Sources] = '{default: '1},
     parameter logic        [        5:0] SourceCodeBase[Sources] = '{default: '0},
     parameter logic        [Sources-1:0] SourceDirFixed         = '0,
-    parameter logic        [Sources-1:0] SourceDir              = '0
+    parameter logic        [Sources-1:0] SourceDir              = '0,
+    // Sources whose events always leave within 2^15 cycles of their ts keep only its low 16 bits
+    parameter logic        [Sources-1:0] SourceShortTs          = '0
 ) (
     input  logic                 clk,
     input  logic                 rst_n,
@@ -30,6 +32,7 @@ module blm_event_merge
 
   // Queues keep the low half of the timestamp and take the high half from now on the way out
   localparam int unsigned StoredTsW = 32;
+  localparam int unsigned ShortTsW = 16;
 
   // Merge a repeat into the newest entry only within one flit time of the shared engine
   localparam int unsigned FlitCycles = BeatsPerFlit;
@@ -74,6 +77,10 @@ module blm_event_merge
   entry_t                                 selected_entry;
   logic   [       CountW-1:0]             selected_count;
   logic                                   wrapped;
+  logic                                   short_wrapped;
+  logic                                   selected_short;
+  logic   [StoredTsW-ShortTsW-1:0]          now_middle_before;
+  logic   [        StoredTsW-1:0]           selected_low;
   logic   [TsW-StoredTsW-1:0]             now_high_before;
   ts_t                                    selected_ts;
   event_t                                 selected;
@@ -90,8 +97,10 @@ module blm_event_merge
     localparam int unsigned PtrW = (Depth > 1) ? $clog2(Depth) : 1;
     localparam logic [PtrW-1:0] LastRow = PtrW'(Depth - 1);
     localparam int unsigned Rows = 1 << PtrW;
+    localparam int unsigned QueueFillW = $clog2(Depth + 1);
     localparam logic [KeyW-1:0] KeyMask = {SourceCodeMask[s], !SourceDirFixed[s], {SeqW{1'b1}}};
     localparam logic [KeyW-1:0] KeyBase = {SourceCodeBase[s] & ~SourceCodeMask[s], SourceDir[s], SeqW'(0)};
+    localparam int unsigned SourceTsW = SourceShortTs[s] ? ShortTsW : StoredTsW;
     localparam int unsigned StoredBits = stored_bits(KeyMask);
     localparam int unsigned StoredKeyW = (StoredBits > 0) ? StoredBits : 1;
 
@@ -104,7 +113,7 @@ module blm_event_merge
     logic   [   PtrW-1:0] write_ptr_q;
     logic   [   PtrW-1:0] read_ptr_q;
     logic   [   PtrW-1:0] tail_ptr;
-    logic   [  FillW-1:0] fill_q;
+    logic   [ QueueFillW-1:0] fill_q;
     logic   [WindowW-1:0] window_q;
     event_t               incoming;
     key_t                 incoming_key;
@@ -124,7 +133,7 @@ module blm_event_merge
 
     assign incoming = unit_merge_event[s];
     assign popped = grant[s];
-    assign full = fill_q == FillW'(Depth);
+    assign full = fill_q == QueueFillW'(Depth);
     assign tail_ptr = (write_ptr_q == '0) ? LastRow : write_ptr_q - PtrW'(1);
     assign incoming_key = '{code: incoming.code, dir: incoming.dir, seq: incoming.seq};
 
@@ -143,7 +152,7 @@ module blm_event_merge
 
     // Merge with the newest entry unless it leaves in this cycle. A source that never repeats an
     // event within one flit time has no merge logic, and its checker asserts that no repeat comes.
-    assign tail_open = (fill_q != '0) && (window_q != '0) && !(popped && fill_q == FillW'(1));
+    assign tail_open = (fill_q != '0) && (window_q != '0) && !(popped && fill_q == QueueFillW'(1));
     assign tail_match = row_key_q[tail_ptr] == stored_key;
     assign repeat_seen[s] = incoming.valid && tail_open && tail_match;
     assign coalesce[s] = SourceMerge[s] && repeat_seen[s];
@@ -183,7 +192,7 @@ module blm_event_merge
       if (!rst_n) begin
         fill_q <= '0;
       end else if (push[s] != popped) begin
-        fill_q <= push[s] ? fill_q + FillW'(1) : fill_q - FillW'(1);
+        fill_q <= push[s] ? fill_q + QueueFillW'(1) : fill_q - QueueFillW'(1);
       end
     end
 
@@ -204,7 +213,7 @@ module blm_event_merge
     for (genvar i = 0; i < Depth; i++) begin : g_row
       logic                  row_clk;
       logic [StoredKeyW-1:0] key_q;
-      logic [ StoredTsW-1:0] ts_q;
+      logic [     SourceTsW-1:0] ts_q;
       key_t                  row_key;
 
       assign row_write[i]   = push[s] && (write_ptr_q == PtrW'(i));
@@ -218,7 +227,7 @@ module blm_event_merge
       );
 
       always_ff @(posedge row_clk) begin
-        ts_q <= incoming.ts[StoredTsW-1:0];
+        ts_q <= incoming.ts[SourceTsW-1:0];
       end
 
       if (StoredBits > 0) begin : g_key
@@ -244,7 +253,7 @@ module blm_event_merge
         end
       end
 
-      assign row_q[i] = '{key: row_key, ts: ts_q};
+      assign row_q[i] = '{key: row_key, ts: StoredTsW'(ts_q)};
 
       if (SourceMerge[s]) begin : g_count
         logic              count_clk;
@@ -304,11 +313,23 @@ module blm_event_merge
     end
   end
 
+  // Widen a short timestamp to the low half first, with bits 31:16 from now and one less when
+  // its low bits have wrapped since. Both compares take the selected entry directly, and the
+  // decrements take only now, to keep them off the path through the arbiter.
+  assign selected_short = (grant & SourceShortTs) != '0;
+  assign short_wrapped = selected_entry.ts[ShortTsW-1:0] > now[ShortTsW-1:0];
+  assign now_middle_before = now[StoredTsW-1:ShortTsW] - (StoredTsW - ShortTsW)'(1);
+  assign selected_low = selected_short
+      ? {short_wrapped ? now_middle_before : now[StoredTsW-1:ShortTsW],
+         selected_entry.ts[ShortTsW-1:0]}
+      : selected_entry.ts;
+
   // Rebuild the high half of the timestamp, one less when the low half has wrapped since
-  assign wrapped = selected_entry.ts > now[StoredTsW-1:0];
+  assign wrapped = selected_short ? (short_wrapped && (now[StoredTsW-1:ShortTsW] == '0))
+      : (selected_entry.ts > now[StoredTsW-1:0]);
   assign now_high_before = now[TsW-1:StoredTsW] - (TsW - StoredTsW)'(1);
   assign selected_ts = (grant == '0) ? '0
-      : {wrapped ? now_high_before : now[TsW-1:StoredTsW], selected_entry.ts};
+      : {wrapped ? now_high_before : now[TsW-1:StoredTsW], selected_low};
 
   assign selected = '{
           valid: grant != '0,

@@ -368,7 +368,8 @@ module blm_lmon
           6'h18, 6'h18, 6'h18, 6'h18, 6'h20, 6'h0A, 6'h0A, 6'h1D
       }),
       .SourceDirFixed(16'h7FF3),
-      .SourceDir    (16'h4AA2)
+      .SourceDir    (16'h4AA2),
+      .SourceShortTs(16'h10FF)
   ) u_event_merge (
       .clk             (clk),
       .rst_n           (rst_sync_n),

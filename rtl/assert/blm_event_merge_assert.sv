@@ -12,7 +12,9 @@ module blm_event_merge_assert
     parameter logic [Sources-1:0] SourceDirFixed = '0,
     parameter logic [Sources-1:0] SourceDir = '0,
     parameter int unsigned FillW = 3,
-    parameter int unsigned StoredTsW = 32
+    parameter logic [Sources-1:0] SourceShortTs = '0,
+    parameter int unsigned StoredTsW = 32,
+    parameter int unsigned ShortTsW = 16
 ) (
     input logic                            clk,
     input logic                            rst_n,
@@ -105,16 +107,18 @@ module blm_event_merge_assert
         );
     end
 
-    // Keep every timestamp in the past and far inside the range of the stored low half
+    // Keep every timestamp in the past and far inside the range of the stored low bits
+    localparam int unsigned SourceTsW = SourceShortTs[s] ? ShortTsW : StoredTsW;
+
     a_source_ts :
     assert property (unit_merge_event[s].valid |-> (unit_merge_event[s].ts <= now)
-        && ((now - unit_merge_event[s].ts) < (ts_t'(1) << (StoredTsW - 1))))
+        && ((now - unit_merge_event[s].ts) < (ts_t'(1) << (SourceTsW - 1))))
     else
       $error(
           "blm_event_merge: source %0d timestamp %0d is not within 2^%0d cycles before %0d",
           s,
           unit_merge_event[s].ts,
-          StoredTsW - 1,
+          SourceTsW - 1,
           now
       );
 
@@ -201,7 +205,9 @@ bind blm_event_merge blm_event_merge_assert #(
     .SourceDirFixed(SourceDirFixed),
     .SourceDir    (SourceDir),
     .FillW        (FillW),
-    .StoredTsW    (StoredTsW)
+    .SourceShortTs(SourceShortTs),
+    .StoredTsW    (StoredTsW),
+    .ShortTsW     (ShortTsW)
 ) u_event_merge_assert (
     .clk             (clk),
     .rst_n           (rst_n),

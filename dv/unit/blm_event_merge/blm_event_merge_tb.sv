@@ -6,6 +6,21 @@ module blm_event_merge_tb;
   localparam int unsigned Sources = 16;
   localparam logic [Sources-1:0] TimeoutSource = 16'hE000;
   localparam int unsigned SourceDepth[Sources] = '{1, 1, 1, 2, 2, 2, 2, 2, 1, 1, 4, 4, 1, 1, 1, 2};
+
+  // Sources 0 to 3 vary one code bit and 4 and 5 none, 0 to 5 have a fixed direction, and 0 to 7
+  // keep short timestamps. The others store every key bit and the low half of the timestamp.
+  localparam logic [5:0] SourceCodeMask[Sources] = '{
+      6'h01, 6'h01, 6'h01, 6'h01, 6'h00, 6'h00, 6'h3F, 6'h3F,
+      6'h3F, 6'h3F, 6'h3F, 6'h3F, 6'h3F, 6'h3F, 6'h3F, 6'h3F
+  };
+  localparam logic [5:0] SourceCodeBase[Sources] = '{
+      6'h08, 6'h08, 6'h08, 6'h08, 6'h18, 6'h18, 6'h00, 6'h00,
+      6'h00, 6'h00, 6'h00, 6'h00, 6'h00, 6'h00, 6'h00, 6'h00
+  };
+  localparam logic [Sources-1:0] SourceDirFixed = 16'h003F;
+  localparam logic [Sources-1:0] SourceDir = 16'h002A;
+  localparam logic [Sources-1:0] SourceShortTs = 16'h00FF;
+  localparam int unsigned ShortTsW = 16;
   localparam int unsigned Cycles = 60_000;
   localparam int unsigned QuietCycles = 200;
   localparam int unsigned ReportEvery = 10_000;
@@ -44,13 +59,19 @@ module blm_event_merge_tb;
   int unsigned               lost;
   int unsigned               timer_served;
   int unsigned               wrapped;
+  int unsigned               short_wrapped;
   int unsigned               alone_checked;
   int unsigned               busy_percent;
 
   blm_event_merge #(
       .Sources      (Sources),
       .TimeoutSource(TimeoutSource),
-      .SourceDepth  (SourceDepth)
+      .SourceDepth  (SourceDepth),
+      .SourceCodeMask(SourceCodeMask),
+      .SourceCodeBase(SourceCodeBase),
+      .SourceDirFixed(SourceDirFixed),
+      .SourceDir    (SourceDir),
+      .SourceShortTs(SourceShortTs)
   ) dut (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -89,12 +110,14 @@ module blm_event_merge_tb;
   function automatic event_t make_event(int unsigned s);
     event_t item;
     item.valid = 1'b1;
-    item.code  = $urandom_range(1) ? EV_TAG_REUSE : EV_FLIT_CRC_ERROR;
-    item.dir   = dir_t'($urandom_range(1));
+    if (SourceCodeMask[s] == '1) item.code = $urandom_range(1) ? EV_TAG_REUSE : EV_FLIT_CRC_ERROR;
+    else item.code = event_code_e'(SourceCodeBase[s] | (6'($urandom_range(63)) & SourceCodeMask[s]));
+    item.dir   = SourceDirFixed[s] ? SourceDir[s] : dir_t'($urandom_range(1));
     item.seq   = seq_t'({4'(s), 6'($urandom_range(1))});
     item.count = 8'($urandom_range(1, 3));
     if (TimeoutSource[s]) item.ts = now;
-    else if ($urandom_range(99) == 0) item.ts = now - ts_t'($urandom_range(200_000));
+    else if ($urandom_range(99) == 0)
+      item.ts = now - ts_t'($urandom_range(SourceShortTs[s] ? 30_000 : 200_000));
     else item.ts = now - ts_t'($urandom_range(300));
     return item;
   endfunction
@@ -143,6 +166,7 @@ module blm_event_merge_tb;
             fail($sformatf("timer source %0d served while a flit-shown event waits", popped));
         end
         if (head.ts[31:0] > now[31:0] - 1) wrapped++;
+        if (SourceShortTs[popped] && head.ts[ShortTsW-1:0] > ShortTsW'(now - 1)) short_wrapped++;
         if (head.alone) begin
           alone_checked++;
           if (cycle + 1 - head.issued != 2) begin
@@ -208,6 +232,7 @@ module blm_event_merge_tb;
     lost = 0;
     timer_served = 0;
     wrapped = 0;
+    short_wrapped = 0;
     alone_checked = 0;
     foreach (window[s]) window[s] = 0;
     issued_q = '0;
@@ -254,10 +279,10 @@ module blm_event_merge_tb;
     end
 
     $display(
-        "event_merge: %0d presented, %0d merged, %0d lost, %0d timer events, %0d across a wrap of the low timestamp half, %0d checked for the two-cycle path, %0d errors",
-        presented, coalesced, lost, timer_served, wrapped, alone_checked, errors);
+        "event_merge: %0d presented, %0d merged, %0d lost, %0d timer events, %0d across a wrap of the low timestamp half, %0d across a wrap of a short timestamp, %0d checked for the two-cycle path, %0d errors",
+        presented, coalesced, lost, timer_served, wrapped, short_wrapped, alone_checked, errors);
     if (errors == 0 && coalesced > 100 && lost > 100 && timer_served > 100 && wrapped > 10
-        && alone_checked > 100) begin
+        && short_wrapped > 10 && alone_checked > 100) begin
       $display("TEST PASSED");
     end else begin
       $error("event_merge: failed (%0d errors, or a case was not reached)", errors);
