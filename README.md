@@ -172,7 +172,7 @@ out 8,232 cells smaller.
 | Protocol checker | 35,480 | 24,000 |
 | Trigger and filter | 4,867 | 5,000 |
 | Capture ring | 4,397 | 5,000 |
-| Register file and event merger | 11,588 + 4,313 | 12,000 |
+| Register file and event merger | 11,110 + 3,460 | 12,000 |
 | Top level, timestamp and reset synchronizer | 363 | 2,000 |
 | Total | 138,216 | 110,000 planned, under 120,000 required |
 
@@ -214,10 +214,11 @@ Each line gives the issue and its reason.
   and the order, bank and waiting-entry logic), the two rebuilders 11,061
   and 11,032 against 8,000 for both (the decision pointer and its map of 128
   tags take 1,723 and 1,718, and their 64-bit order times about 2,100 each),
-  the register file and event merger 11,588 and 4,313 against 12,000, and
+  the register file and event merger 11,110 and 3,460 against 12,000, and
   the CRC checker 9,175 against 9,000. The register file and merger were
-  narrowed by 1,348 cells and the tag tables by 719, while the waiting entry
-  added about 2,600 and the decision pointer about 3,500 for both rebuilders.
+  narrowed by 2,679 cells in two steps and the tag tables by 719, while the
+  waiting entry added about 2,600 and the decision pointer about 3,500 for
+  both rebuilders.
   Keeping the rebuilders' order times at 32 bits was measured at 975 cells a
   rebuilder and has not been done, because the raise to the previous order
   time would then need a comparison modulo 2^32. These are the second
