@@ -51,15 +51,6 @@ module blm_event_merge
 
   localparam int unsigned KeyW = $bits(key_t);
 
-  // Count the stored bits of a key mask
-  function automatic int unsigned stored_bits(input logic [KeyW-1:0] mask);
-    int unsigned count = 0;
-    for (int unsigned b = 0; b < KeyW; b++) begin
-      count += int'(mask[b]);
-    end
-    return count;
-  endfunction
-
   logic   [      Sources-1:0]             queue_busy;
   logic   [      Sources-1:0]             push;
   logic   [      Sources-1:0]             repeat_seen;
@@ -101,7 +92,7 @@ module blm_event_merge
     localparam logic [KeyW-1:0] KeyMask = {SourceCodeMask[s], !SourceDirFixed[s], {SeqW{1'b1}}};
     localparam logic [KeyW-1:0] KeyBase = {SourceCodeBase[s] & ~SourceCodeMask[s], SourceDir[s], SeqW'(0)};
     localparam int unsigned SourceTsW = SourceShortTs[s] ? ShortTsW : StoredTsW;
-    localparam int unsigned StoredBits = stored_bits(KeyMask);
+    localparam int unsigned StoredBits = $countones(KeyMask);
     localparam int unsigned StoredKeyW = (StoredBits > 0) ? StoredBits : 1;
 
     // Give every pointer value a row, the ones past the depth reading 0, so no select runs off
