@@ -34,6 +34,7 @@ package blm_tests_pkg;
   `include "blm_test_order.svh"
   `include "blm_test_review_order.svh"
   `include "blm_test_soak_cases.svh"
+  `include "blm_test_config.svh"
 
   function automatic blm_test_base make_test(string name, virtual blm_tb_if vif);
     case (name)
@@ -72,6 +73,7 @@ package blm_tests_pkg;
         if (test == null) test = make_order_test(name, vif);
         if (test == null) test = make_review_order_test(name, vif);
         if (test == null) test = make_soak_test(name, vif);
+        if (test == null) test = make_config_test(name, vif);
         return test != null ? test : make_directed_test(name, vif);
       end
     endcase

@@ -1,0 +1,723 @@
+// Configuration registers under traffic
+
+// Register reads shared by the tests below
+class blm_config_reads;
+
+  // Take a snapshot and read one counter of one direction
+  static task counter(blm_test_directed_base test, int d, logic [11:0] offset, output longint value);
+    logic [31:0] data;
+    bit slverr;
+    test.expect_write(RegCtrl, (1 << CtrlEnable) | (1 << CtrlSnapshot));
+    test.read_reg(RegStatsDir + RegStatsStride * d + offset, data, slverr);
+    if (slverr !== 1'b0) test.fail($sformatf("counter at 0x%03h of dir %0d completes with pslverr", offset, d));
+    value = data;
+  endtask
+
+  static task register(blm_test_directed_base test, logic [11:0] offset, output logic [31:0] value);
+    bit slverr;
+    test.read_reg(offset, value, slverr);
+    if (slverr !== 1'b0) test.fail($sformatf("read of 0x%03h completes with pslverr", offset));
+  endtask
+
+endclass
+
+// Replay mismatches with CHECK_CTRL.SEQ_EN clear, then set. The matcher counts both, but only the
+// second one is reported and sets IRQ_STATUS.SEQUENCE.
+class blm_test_seq_en_off extends blm_test_match_base;
+
+  localparam logic [11:0] MatchMismatch = 12'h094;
+  localparam int IrqSequence = 10;
+
+  int changed[2];
+  longint mismatches[2];
+  longint events[2];
+  logic [31:0] irq_status[2];
+
+  function new(virtual blm_tb_if vif);
+    super.new("seq_en_off", vif);
+  endfunction
+
+  // Flip one payload byte of the replay and seal it, so the copy stays good with other content
+  function blm_ref_code_pkg::flit_t content_mask();
+    blm_ref_code_pkg::flit_t mask = '0;
+    mask[8*(PayloadFirst+40)+:8] = 8'hC3;
+    return env.code.seal(mask);
+  endfunction
+
+  // Lose a flit before the far receiver only and change its selective replay at the tap
+  task mismatch_round(int round);
+    int next;
+    run_until_sent(150 + 200 * round, next);
+    changed[round] = next + 4;
+    env.channels[0].force_error(SEG_RETIMER_RX, ERR_THREE, changed[round]);
+    env.channels[0].force_mask(SEG_TAP, content_mask(), changed[round], 1);
+    while (arrival(changed[round], 1) < 0) @(stepped);
+    wait_cycles(400);
+    blm_config_reads::counter(this, 0, MatchMismatch, mismatches[round]);
+    blm_config_reads::register(this, RegIrqStatus, irq_status[round]);
+    events[round] = event_count(EV_REPLAY_MISMATCH);
+    $display("[%0d] %s: round %0d, replay of %0d changed at the tap: MATCH_MISMATCH %0d, EV_REPLAY_MISMATCH %0d, IRQ_STATUS %03h",
+             env.now, name, round, changed[round] % SeqMod, mismatches[round], events[round], irq_status[round]);
+  endtask
+
+  virtual task body();
+    start_steps();
+    expect_write(RegCheckCtrl, (1 << CheckCreditEn) | (1 << CheckTagEn));
+    $display("[%0d] %s: CHECK_CTRL.SEQ_EN cleared", env.now, name);
+    env.traffic_on = 1;
+    mismatch_round(0);
+    expect_write(RegCheckCtrl, (1 << CheckCreditEn) | (1 << CheckTagEn) | (1 << CheckSeqEn));
+    $display("[%0d] %s: CHECK_CTRL.SEQ_EN set", env.now, name);
+    mismatch_round(1);
+    finish_traffic();
+  endtask
+
+  virtual task check();
+    if (env.channels[0].forged_count != 2) fail($sformatf("%0d replays changed at the tap, expected 2", env.channels[0].forged_count));
+    for (int round = 0; round < 2; round++) begin
+      if (copies_of(0, changed[round]) != 2) fail($sformatf("flit %0d was sent %0d times, expected twice", changed[round] % SeqMod,
+                                                            copies_of(0, changed[round])));
+    end
+
+    // The matcher counts whatever SEQ_EN holds
+    if (mismatches[0] != 1) fail($sformatf("MATCH_MISMATCH reads %0d after the first mismatch, expected 1", mismatches[0]));
+    if (mismatches[1] != 2) fail($sformatf("MATCH_MISMATCH reads %0d after the second mismatch, expected 2", mismatches[1]));
+
+    // Only the mismatch with SEQ_EN set is reported and raises the interrupt cause
+    if (events[0] != 0) fail($sformatf("%0d EV_REPLAY_MISMATCH with SEQ_EN clear, expected none", events[0]));
+    if (irq_status[0][IrqSequence] !== 1'b0) fail($sformatf("IRQ_STATUS reads %03h with SEQ_EN clear, SEQUENCE must stay clear", irq_status[0]));
+    if (events[1] != 1) fail($sformatf("%0d EV_REPLAY_MISMATCH after SEQ_EN was set, expected 1", events[1]));
+    if (irq_status[1][IrqSequence] !== 1'b1) fail($sformatf("IRQ_STATUS reads %03h after a mismatch with SEQ_EN set, SEQUENCE must be set", irq_status[1]));
+    expect_no_gaps(0);
+    expect_complete(0);
+  endtask
+
+endclass
+
+// Tag and credit violations with CHECK_CTRL.TAG_EN and CREDIT_EN clear, then set. Disabled checks
+// report and count nothing and set no PROTOCOL interrupt, and the tables and counts behind them
+// stay up to date, so the same violations are found once the bits are set again.
+class blm_test_check_en_off extends blm_test_txn_base;
+
+  localparam logic [11:0] CheckCreditOverflow = 12'h0B0;
+  localparam int CheckCounters = 4;
+  localparam int IrqProtocol = 11;
+
+  string counter_names[CheckCounters] = '{"CHECK_CREDIT_OVERFLOW", "CHECK_TAG_REUSE", "CHECK_UNEXPECTED", "CHECK_LENGTH_ERROR"};
+  event_code_e codes[CheckCounters] = '{EV_CREDIT_OVERFLOW, EV_TAG_REUSE, EV_UNEXPECTED_COMPLETION, EV_LENGTH_ERROR};
+  longint off_counts[NumDir][CheckCounters];
+  longint off_events[CheckCounters];
+  logic [31:0] irq_off;
+  logic [31:0] irq_on;
+  int breaks_off[NumDir];
+
+  function new(virtual blm_tb_if vif);
+    super.new("check_en_off", vif);
+  endfunction
+
+  // The flush between the two settings is a cause of doubt
+  virtual function void configure();
+    super.configure();
+    certain = 0;
+    cfg.new_flits = 2100;
+    cfg.weight_read = 40;
+    cfg.weight_write = 30;
+    cfg.initial_credit[CLASS_POSTED] = 80;
+    cfg.initial_credit[CLASS_NONPOSTED] = 128;
+    cfg.credit_step = 8;
+  endfunction
+
+  function int seen_code(event_code_e code);
+    int found = 0;
+    for (int d = 0; d < NumDir; d++) found += presented(code, d);
+    return found;
+  endfunction
+
+  // Pause both directions until every item is applied, then write CHECK_CTRL
+  task write_check_ctrl(logic [31:0] value);
+    pause_direction(0);
+    pause_direction(1);
+    wait_cycles(600);
+    expect_write(RegCheckCtrl, value);
+    $display("[%0d] %s: CHECK_CTRL set to %0h with the link paused", env.now, name, value);
+  endtask
+
+  // Break the tag and credit rules in both directions
+  task break_rules(int count);
+    for (int d = 0; d < NumDir; d++) begin
+      engine(d).break_rule(BREAK_TAG_REUSE);
+      engine(d).break_rule(BREAK_UNEXPECTED);
+      engine(d).break_rule(BREAK_SHORT);
+      engine(d).overdraw(CLASS_POSTED, 200);
+    end
+    $display("[%0d] %s: both partners reuse a tag, send an unexpected and a short completion and overdraw posted credits (%0d)",
+             env.now, name, count);
+  endtask
+
+  virtual task traffic();
+    // Keep the doubt after the flush to eight periods of 1,024 cycles
+    set_cpl_tick(1024);
+    write_check_ctrl(1 << CheckSeqEn);
+    env.drivers[0].paused = 0;
+    env.drivers[1].paused = 0;
+    wait_sent(0, 200);
+    break_rules(1);
+    wait_sent(0, 500);
+
+    // Read the counters and the interrupt cause with the checks off
+    write_check_ctrl(1 << CheckSeqEn);
+    for (int d = 0; d < NumDir; d++) begin
+      for (int k = 0; k < CheckCounters; k++) begin
+        blm_config_reads::counter(this, d, CheckCreditOverflow + 12'(4 * k), off_counts[d][k]);
+      end
+      breaks_off[d] = engine(d).breaks_made[BREAK_TAG_REUSE] + engine(d).breaks_made[BREAK_UNEXPECTED]
+          + engine(d).breaks_made[BREAK_SHORT] + engine(d).breaks_made[BREAK_CREDIT];
+    end
+    foreach (codes[k]) off_events[k] = seen_code(codes[k]);
+    blm_config_reads::register(this, RegIrqStatus, irq_off);
+    $display("[%0d] %s: with the checks off, %0d and %0d rules broken, IRQ_STATUS %03h", env.now, name, breaks_off[0],
+             breaks_off[1], irq_off);
+
+    // Flush before the bits are set again, because the transaction model holds one setting per
+    // epoch between flushes
+    expect_write(RegCtrl, (1 << CtrlEnable) | (1 << CtrlFlush));
+    $display("[%0d] %s: flushed with the link paused", env.now, name);
+
+    // Set the bits again and break the rules once more
+    write_check_ctrl((1 << CheckSeqEn) | (1 << CheckTagEn) | (1 << CheckCreditEn));
+    env.drivers[0].paused = 0;
+    env.drivers[1].paused = 0;
+    wait_sent(0, 1600);
+    break_rules(2);
+    wait_sent(0, 1900);
+    pause_direction(0);
+    pause_direction(1);
+    wait_cycles(600);
+    blm_config_reads::register(this, RegIrqStatus, irq_on);
+    env.drivers[0].paused = 0;
+    env.drivers[1].paused = 0;
+  endtask
+
+  virtual task check();
+    super.check();
+    for (int d = 0; d < NumDir; d++) begin
+      if (breaks_off[d] == 0) fail($sformatf("dir %0d broke no rule while the checks were off", d));
+      for (int k = 0; k < CheckCounters; k++) begin
+        if (off_counts[d][k] != 0) fail($sformatf("dir %0d %s reads %0d with the check disabled", d, counter_names[k], off_counts[d][k]));
+      end
+    end
+    foreach (codes[k]) begin
+      $display("%s: %s presented %0d times with the checks off, %0d in all", name, codes[k].name(), off_events[k], seen_code(codes[k]));
+      if (off_events[k] != 0) fail($sformatf("%0d %s presented with the check disabled", off_events[k], codes[k].name()));
+    end
+    if (irq_off[IrqProtocol] !== 1'b0) fail($sformatf("IRQ_STATUS reads %03h with the checks off, PROTOCOL must stay clear", irq_off));
+
+    // Once enabled, the same kinds of violation are reported again
+    if (seen_code(EV_TAG_REUSE) + seen_code(EV_UNEXPECTED_COMPLETION) + seen_code(EV_LENGTH_ERROR) == 0) begin
+      fail("no tag check reported anything after TAG_EN was set");
+    end
+    if (seen_code(EV_CREDIT_OVERFLOW) == 0) fail("no credit overflow reported after CREDIT_EN was set");
+    if (irq_on[IrqProtocol] !== 1'b1) fail($sformatf("IRQ_STATUS reads %03h after the checks reported, PROTOCOL must be set", irq_on));
+  endtask
+
+endclass
+
+// RESEED_CFG below its reset value. Two outages of direction 0 with CTRL.ENABLE clear, one shorter
+// and one longer than the configured data beats. Only the longer one loses the sequence state and
+// ends in a realign gap, although both are far below the reset value of 2,048.
+class blm_test_reseed_cfg extends blm_test_model_base;
+
+  localparam int ReseedBeats = 512;
+  localparam int ShortFlits = 30;
+  localparam int LongFlits = 100;
+
+  longint realign_events[2];
+  longint realign_positions[2];
+  int outage_beats[2];
+
+  function new(virtual blm_tb_if vif);
+    super.new("reseed_cfg", vif);
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    cfg.new_flits = 1000;
+    max_cycles = 250_000;
+  endfunction
+
+  // Let the replays of an outage settle
+  task settle();
+    wait_cycles(4000);
+    while (env.partners[0].rx_state != RX_NORMAL || env.partners[1].rx_state != RX_NORMAL) @(stepped);
+  endtask
+
+  // Clear CTRL.ENABLE while direction 0 sends `flits` flits at x4, which are data beats of an outage
+  task outage(int index, int flits);
+    longint flits_before;
+    longint events_before = event_count(EV_GAP_REALIGN);
+    longint positions_before = env.sb.gap_seqs[0][GAP_REALIGN];
+
+    while (!env.model.confirmed[0] || !env.model.confirmed[1]) @(stepped);
+    pause_direction(0);
+    pause_direction(1);
+    wait_cycles(300);
+    expect_write(RegCtrl, 32'h0);
+    flits_before = env.drivers[0].flits;
+    env.drivers[0].paused = 0;
+    while (env.drivers[0].flits < flits_before + flits) @(stepped);
+    pause_direction(0);
+    outage_beats[index] = flits * 32 / (1 << env.drivers[0].width);
+
+    // Let direction 1 send ordered sets, so that it acquires at its first data beat
+    env.drivers[1].os_while_paused = 4;
+    while (env.drivers[1].os_while_paused > 0) @(stepped);
+    wait_cycles(100);
+    expect_write(RegCtrl, 32'h1 << CtrlEnable);
+    $display("[%0d] %s: CTRL.ENABLE set again after %0d flits of dir 0 (%0d data beats, RESEED_CFG %0d)", env.now, name,
+             env.drivers[0].flits - flits_before, outage_beats[index], ReseedBeats);
+    env.drivers[0].sod_next = 1;
+    env.drivers[1].sod_next = 0;
+    env.drivers[0].paused = 0;
+    env.drivers[1].paused = 0;
+    settle();
+    realign_events[index] = event_count(EV_GAP_REALIGN) - events_before;
+    realign_positions[index] = env.sb.gap_seqs[0][GAP_REALIGN] - positions_before;
+    $display("[%0d] %s: outage %0d gave %0d EV_GAP_REALIGN, %0d realign markers of dir 0", env.now, name, index,
+             realign_events[index], realign_positions[index]);
+  endtask
+
+  virtual task body();
+    int next;
+    start_steps();
+    expect_write(RegReseedCfg, ReseedBeats);
+    cfg.reseed_cycles = ReseedBeats;
+    env.traffic_on = 1;
+    run_until_sent(200, next);
+    outage(0, ShortFlits);
+    run_until_sent(500, next);
+    outage(1, LongFlits);
+    finish_traffic();
+  endtask
+
+  virtual task check();
+    logic [31:0] value;
+    bit slverr;
+    print_events();
+    if (outage_beats[0] >= ReseedBeats || outage_beats[1] <= ReseedBeats) fail("the outages do not straddle RESEED_CFG");
+    if (realign_events[0] != 0 || realign_positions[0] != 0) begin
+      fail($sformatf("an outage of %0d data beats gave %0d realign events, RESEED_CFG is %0d", outage_beats[0], realign_events[0],
+                     ReseedBeats));
+    end
+    if (realign_events[1] != 1 || realign_positions[1] != 1) begin
+      fail($sformatf("an outage of %0d data beats gave %0d realign events and %0d markers, expected one each as RESEED_CFG is %0d",
+                     outage_beats[1], realign_events[1], realign_positions[1], ReseedBeats));
+    end
+    if (env.sb.gap_seqs[1][GAP_REALIGN] != 0) fail("dir 1, which sent nothing while disabled, shows a realign gap");
+  endtask
+
+endclass
+
+// ALIGN_CFG.UNCORR_LIMIT at 3 and at 0. A run of two uncorrectable flits keeps a confirmed
+// alignment and a run of three loses it, and with the rule disabled a run of ten keeps it.
+class blm_test_uncorr_limit extends blm_test_align_loss;
+
+  int runs_done;
+  longint lost_counts[3];
+  logic [31:0] status_after[3];
+  int run_lengths[3] = '{2, 3, 10};
+  int limits[3] = '{3, 3, 0};
+
+  function new(virtual blm_tb_if vif);
+    super.new(vif);
+    name = "uncorr_limit";
+  endfunction
+
+  task set_limit(int limit);
+    expect_write(RegAlignCfg, 32'(limit));
+    cfg.uncorrectable_limit = limit;
+    $display("[%0d] %s: ALIGN_CFG.UNCORR_LIMIT set to %0d", env.now, name, limit);
+  endtask
+
+  // Send a run of uncorrectable flits at the tap, pause after it and read the results
+  task uncorrectable_run(int index);
+    blm_partner tx = env.partners[0];
+    int first;
+    int last;
+
+    while (!env.model.confirmed[0]) @(stepped);
+    first = tx.tx_count + 1;
+    last = first + run_lengths[index] - 1;
+    for (int k = first; k <= last; k++) env.channels[0].force_mask(SEG_TAP, uncorrectable_mask(), 0, 0, k);
+    while (env.drivers[0].current == null || env.drivers[0].current.tx_index != last) @(stepped);
+    env.drivers[0].paused = 1;
+    while (env.drivers[0].current != null) @(stepped);
+    wait_cycles(200);
+    blm_config_reads::counter(this, 0, 12'h010, lost_counts[index]);
+    blm_config_reads::register(this, RegStatus, status_after[index]);
+    $display("[%0d] %s: run of %0d uncorrectable flits with limit %0d: ALIGN_LOST %0d, STATUS %04h", env.now, name,
+             run_lengths[index], limits[index], lost_counts[index], status_after[index][15:0]);
+    env.drivers[0].sod_next = status_after[index][0] === 1'b0;
+    env.drivers[0].paused = 0;
+    settle();
+    runs_done++;
+  endtask
+
+  virtual task body();
+    int next;
+    start_steps();
+    env.traffic_on = 1;
+    run_until_sent(100, next);
+    set_limit(limits[0]);
+    uncorrectable_run(0);
+    uncorrectable_run(1);
+    set_limit(limits[2]);
+    uncorrectable_run(2);
+    set_limit(8);
+    finish_traffic();
+  endtask
+
+  virtual task check();
+    longint expected[3] = '{0, 1, 1};
+    bit aligned[3] = '{1, 0, 1};
+    print_events();
+    if (runs_done != 3) fail($sformatf("%0d of 3 runs done", runs_done));
+    for (int k = 0; k < 3; k++) begin
+      if (lost_counts[k] != expected[k]) begin
+        fail($sformatf("after a run of %0d with UNCORR_LIMIT %0d ALIGN_LOST reads %0d, expected %0d", run_lengths[k], limits[k],
+                       lost_counts[k], expected[k]));
+      end
+      if (status_after[k][0] !== aligned[k]) begin
+        fail($sformatf("after a run of %0d with UNCORR_LIMIT %0d STATUS.ALIGNED0 reads %b, expected %b", run_lengths[k], limits[k],
+                       status_after[k][0], aligned[k]));
+      end
+    end
+    if (event_count(EV_ALIGN_LOST) != 1) fail($sformatf("%0d EV_ALIGN_LOST, expected 1", event_count(EV_ALIGN_LOST)));
+  endtask
+
+endclass
+
+// Mode inputs that change while direction 0 is aligned with no ordered set: the rate alone and the
+// reversal alone between flits, and the rate alone inside a flit. Each change loses alignment, is
+// reported and counted, and the next marker acquires in the new mode, which STATUS then shows.
+class blm_test_mode_pins extends blm_test_model_base;
+
+  localparam int CutBeat = 2;
+  localparam logic [11:0] AlignLost = 12'h010;
+
+  bit cut_request;
+  rate_e cut_rate;
+  longint cut_at = -1;
+  int changes;
+  logic [31:0] status_lost[3];
+  logic [31:0] status_back[3];
+  longint lost_counts[3];
+  longint events_before[3];
+  longint events_after[3];
+  string what[3] = '{"rate between flits", "reversal between flits", "rate inside a flit"};
+
+  function new(virtual blm_tb_if vif);
+    super.new("mode_pins", vif);
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    cfg.new_flits = 800;
+    max_cycles = 200_000;
+  endfunction
+
+  // Cut the flit in progress after CutBeat beats and change the rate pin in the next cycle
+  virtual function void on_cycle();
+    blm_flit_rec rec = env.drivers[0].current;
+    super.on_cycle();
+    if (cut_request && rec != null && env.drivers[0].beat == CutBeat) begin
+      rec.aborted = 1;
+      env.drivers[0].aborted++;
+      env.flit_aborted(rec, env.now);
+      env.drivers[0].current = null;
+      env.drivers[0].paused = 1;
+      env.drivers[0].rate = cut_rate;
+      cut_request = 0;
+      cut_at = env.now;
+    end
+  endfunction
+
+  task settle();
+    wait_cycles(3000);
+    while (env.partners[0].rx_state != RX_NORMAL || env.partners[1].rx_state != RX_NORMAL) @(stepped);
+  endtask
+
+  // Read the results of one change, then resume at a marker and read STATUS again
+  task finish_change(int index);
+    wait_cycles(50);
+    blm_config_reads::register(this, RegStatus, status_lost[index]);
+    blm_config_reads::counter(this, 0, AlignLost, lost_counts[index]);
+    env.drivers[0].sod_next = 1;
+    env.drivers[0].paused = 0;
+    wait_cycles(400);
+    blm_config_reads::register(this, RegStatus, status_back[index]);
+    events_after[index] = event_count(EV_ALIGN_LOST);
+    $display("[%0d] %s: %s: STATUS %02h after the change, %02h after the marker, ALIGN_LOST %0d, EV_ALIGN_LOST %0d", env.now,
+             name, what[index], status_lost[index][7:0], status_back[index][7:0], lost_counts[index],
+             events_after[index] - events_before[index]);
+    changes++;
+    settle();
+  endtask
+
+  virtual task body();
+    int next;
+    start_steps();
+    env.traffic_on = 1;
+    run_until_sent(100, next);
+
+    // Change the rate pin alone between flits
+    while (!env.model.confirmed[0]) @(stepped);
+    events_before[0] = event_count(EV_ALIGN_LOST);
+    pause_direction(0);
+    wait_cycles(50);
+    env.drivers[0].rate = RATE_16G;
+    finish_change(0);
+
+    // Change the reversal pin alone between flits
+    while (!env.model.confirmed[0]) @(stepped);
+    events_before[1] = event_count(EV_ALIGN_LOST);
+    pause_direction(0);
+    wait_cycles(50);
+    env.drivers[0].reverse = 1;
+    finish_change(1);
+
+    // Change the rate pin alone inside a flit
+    while (!env.model.confirmed[0]) @(stepped);
+    events_before[2] = event_count(EV_ALIGN_LOST);
+    cut_rate = RATE_24G;
+    cut_request = 1;
+    while (cut_request) @(stepped);
+    finish_change(2);
+    finish_traffic();
+  endtask
+
+  virtual task check();
+    logic [4:0] modes[3] = '{{2'(RATE_16G), 1'b0, 2'(WIDTH_X4)}, {2'(RATE_16G), 1'b1, 2'(WIDTH_X4)},
+                             {2'(RATE_24G), 1'b1, 2'(WIDTH_X4)}};
+    print_events();
+    if (changes != 3) fail($sformatf("%0d of 3 mode changes made", changes));
+    if (cut_at < 0) fail("no flit was cut for the change inside a flit");
+    for (int k = 0; k < 3; k++) begin
+      if (status_lost[k][0] !== 1'b0) fail($sformatf("%s: STATUS reads %02h, dir 0 must be unaligned", what[k], status_lost[k][7:0]));
+      if (lost_counts[k] != k + 1) fail($sformatf("%s: ALIGN_LOST reads %0d, expected %0d", what[k], lost_counts[k], k + 1));
+      if (events_after[k] - events_before[k] != 1) begin
+        fail($sformatf("%s: %0d EV_ALIGN_LOST, expected 1", what[k], events_after[k] - events_before[k]));
+      end
+      if (status_back[k][0] !== 1'b1 || status_back[k][6:2] !== modes[k]) begin
+        fail($sformatf("%s: STATUS reads %02h after the marker, expected aligned in mode %05b", what[k], status_back[k][7:0], modes[k]));
+      end
+    end
+  endtask
+
+endclass
+
+// A new NAK_TIMEOUT applies only to timers that start after the write. The first NAK is left
+// unanswered with 3,000 cycles, NAK_TIMEOUT is raised to 6,000 while its timer runs, and a second
+// unanswered NAK follows. Each EV_NAK_NO_REPLAY must carry its own NAK's arrival plus its timeout.
+class blm_test_nak_timeout_change extends blm_test_match_base;
+
+  localparam int FirstTimeout = 3000;
+  localparam int SecondTimeout = 6000;
+  localparam int Held = 5;
+
+  int lost[2];
+  longint written_at;
+
+  function new(virtual blm_tb_if vif);
+    super.new("nak_timeout_change", vif);
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    cfg.replay_timer = 2 * SecondTimeout;
+    max_cycles = 300_000;
+  endfunction
+
+  // Lose a flit before the far end and drop the selective resend that its NAK asks for
+  task unanswered_nak(int index, int after, bit raise_timeout);
+    blm_partner tx = env.partners[0];
+    int next;
+    run_until_sent(after, next);
+    lost[index] = next + 4;
+    env.channels[0].force_error(SEG_TX_RETIMER, ERR_TWO, lost[index]);
+    stop_and_wait_replay(lost[index] + Held);
+    if (raise_timeout) begin
+      set_nak_timeout(SecondTimeout);
+      written_at = env.apb.last_ts;
+    end
+    tx.replay_queue.delete();
+    $display("[%0d] %s: the transmitter drops the selective resend of %0d", env.now, name, lost[index] % SeqMod);
+    while (tx.replay_queue.size() == 0) @(stepped);
+    env.drivers[0].paused = 0;
+  endtask
+
+  virtual task body();
+    start_steps();
+    set_nak_timeout(FirstTimeout);
+    env.traffic_on = 1;
+    unanswered_nak(0, 100, 1);
+    unanswered_nak(1, 400, 0);
+    finish_traffic();
+  endtask
+
+  virtual task check();
+    int timeouts[2] = '{FirstTimeout, SecondTimeout};
+    for (int k = 0; k < 2; k++) begin
+      blm_flit_rec nak = nak_flit(1, NAK_SELECTIVE, lost[k]);
+      longint expired = -1;
+      int found = 0;
+      if (nak == null) begin
+        fail($sformatf("no selective NAK for %0d reached the monitor", lost[k] % SeqMod));
+        continue;
+      end
+      foreach (seen_events[j]) begin
+        if (seen_events[j].ev.code == EV_NAK_NO_REPLAY && seen_events[j].ev.seq == lost[k] % SeqMod
+            && longint'(seen_events[j].ev.ts) > nak.arrival_ts) begin
+          expired = seen_events[j].ev.ts;
+          found++;
+        end
+      end
+      $display("%s: NAK %0d for %0d arrived at %0d%s, no-replay event at %0d, expected %0d", name, k, lost[k] % SeqMod,
+               nak.arrival_ts, k == 0 ? $sformatf(", NAK_TIMEOUT written at %0d", written_at) : "", expired,
+               nak.arrival_ts + timeouts[k]);
+      if (k == 0 && written_at <= nak.arrival_ts + 24) fail("NAK_TIMEOUT was written before the first NAK reached the matcher");
+      if (found != 1) fail($sformatf("%0d EV_NAK_NO_REPLAY for %0d, expected 1", found, lost[k] % SeqMod));
+      else if (expired != nak.arrival_ts + timeouts[k]) begin
+        fail($sformatf("the timer of the NAK for %0d ran out at %0d, expected %0d (NAK_TIMEOUT %0d)", lost[k] % SeqMod, expired,
+                       nak.arrival_ts + timeouts[k], timeouts[k]));
+      end
+    end
+    if (event_count(EV_NAK_NO_REPLAY) != 2) fail($sformatf("%0d EV_NAK_NO_REPLAY, expected 2", event_count(EV_NAK_NO_REPLAY)));
+    expect_no_gaps(0);
+    expect_complete(0);
+  endtask
+
+endclass
+
+// CPL_TICK of 300 cycles ages in periods of 512. Reads that are never answered time out with due
+// times that are multiples of 512, three to four periods after the read.
+class blm_test_cpl_tick_round extends blm_test_txn_break;
+
+  localparam int TickCycles = 300;
+  localparam int Period = 512;
+
+  function new(virtual blm_tb_if vif);
+    super.new("cpl_tick_round", vif, BREAK_NO_ANSWER, EV_COMPLETION_TIMEOUT);
+  endfunction
+
+  virtual task traffic();
+    set_cpl_tick(TickCycles);
+    for (int round = 1; round <= times; round++) begin
+      wait_sent(0, 350 * round);
+      for (int d = 0; d < NumDir; d++) engine(d).break_rule(BREAK_NO_ANSWER, 2);
+      $display("[%0d] %s: both partners leave two reads unanswered", env.now, name);
+    end
+  endtask
+
+  virtual task check();
+    int found = 0;
+    super.check();
+    if (env.txn_sb.model.period() != Period) fail($sformatf("the model ages in periods of %0d, expected %0d", env.txn_sb.model.period(), Period));
+    foreach (env.txn_sb.seen[k]) begin
+      event_t ev = env.txn_sb.seen[k].ev;
+      if (ev.code != EV_COMPLETION_TIMEOUT) continue;
+      found++;
+      if (ev.ts[31:0] % Period != 0) fail($sformatf("EV_COMPLETION_TIMEOUT of dir %0d seq %0d has due time %0d, not a multiple of %0d",
+                                                    ev.dir, ev.seq, ev.ts[31:0], Period));
+    end
+    $display("%s: %0d completion timeouts presented, each due on a multiple of %0d cycles", name, found, Period);
+    if (found < 2 * times) fail($sformatf("%0d completion timeouts presented, at least %0d expected", found, 2 * times));
+  endtask
+
+endclass
+
+// CPL_TICK of 0 stops aging. Reads that are never answered never time out, however long they wait.
+class blm_test_cpl_tick_zero extends blm_test_txn_base;
+
+  localparam int Rounds = 3;
+  localparam int WaitCycles = 40_000;
+
+  function new(virtual blm_tb_if vif);
+    super.new("cpl_tick_zero", vif);
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    cfg.new_flits = 1200;
+    cfg.weight_read = 40;
+    cfg.weight_write = 30;
+    cfg.initial_credit[CLASS_NONPOSTED] = 128;
+  endfunction
+
+  virtual task traffic();
+    set_cpl_tick(0);
+    for (int round = 1; round <= Rounds; round++) begin
+      wait_sent(0, 350 * round);
+      for (int d = 0; d < NumDir; d++) engine(d).break_rule(BREAK_NO_ANSWER, 2);
+      $display("[%0d] %s: both partners leave two reads unanswered", env.now, name);
+    end
+  endtask
+
+  virtual task body();
+    super.body();
+    $display("[%0d] %s: waiting %0d cycles, far beyond four periods of the longest tick", env.now, name, WaitCycles);
+    env.run_cycles(WaitCycles);
+  endtask
+
+  virtual task check();
+    longint timeouts;
+    super.check();
+    for (int d = 0; d < NumDir; d++) begin
+      $display("%s: dir %0d left %0d reads unanswered, %0d EV_COMPLETION_TIMEOUT presented", name, d,
+               engine(d).breaks_made[BREAK_NO_ANSWER], presented(EV_COMPLETION_TIMEOUT, d));
+      if (engine(d).breaks_made[BREAK_NO_ANSWER] == 0) fail($sformatf("dir %0d answered every read", d));
+      if (presented(EV_COMPLETION_TIMEOUT, d) != 0) fail($sformatf("dir %0d reported %0d completion timeouts with aging stopped", d,
+                                                                   presented(EV_COMPLETION_TIMEOUT, d)));
+    end
+    if (predicted(EV_COMPLETION_TIMEOUT) != 0) fail($sformatf("the model predicts %0d completion timeouts with aging stopped",
+                                                              predicted(EV_COMPLETION_TIMEOUT)));
+  endtask
+
+endclass
+
+function automatic blm_test_base make_config_test(string name, virtual blm_tb_if vif);
+  case (name)
+    "seq_en_off": begin
+      blm_test_seq_en_off test = new(vif);
+      return test;
+    end
+    "check_en_off": begin
+      blm_test_check_en_off test = new(vif);
+      return test;
+    end
+    "reseed_cfg": begin
+      blm_test_reseed_cfg test = new(vif);
+      return test;
+    end
+    "uncorr_limit": begin
+      blm_test_uncorr_limit test = new(vif);
+      return test;
+    end
+    "mode_pins": begin
+      blm_test_mode_pins test = new(vif);
+      return test;
+    end
+    "nak_timeout_change": begin
+      blm_test_nak_timeout_change test = new(vif);
+      return test;
+    end
+    "cpl_tick_round": begin
+      blm_test_cpl_tick_round test = new(vif);
+      return test;
+    end
+    "cpl_tick_zero": begin
+      blm_test_cpl_tick_zero test = new(vif);
+      return test;
+    end
+    default: return null;
+  endcase
+endfunction
