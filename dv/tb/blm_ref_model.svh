@@ -477,15 +477,16 @@ class blm_ref_model;
     deferred.push_back(item);
   endfunction
 
-  // Feed the verdict back to the aligner
-  function void align_verdict(int d, flit_status_e status, longint now);
+  // Feed the verdict back to the aligner. A bad verdict of the current acquisition before it is
+  // confirmed loses alignment, which a test follows only with the direction paused after that flit,
+  // because the aligner acts on the verdict some cycles later than this.
+  function void align_verdict(int d, flit_status_e status, longint now, int flit_epoch);
     if (!confirmed[d]) begin
       if (is_good(status)) begin
         good_run[d]++;
         if (good_run[d] == 2) confirmed[d] = 1;
-      end else begin
-        $error("model: dir %0d bad flit at %0d before alignment is confirmed, which the stimulus must avoid",
-               d, now);
+      end else if (aligned[d] && flit_epoch == epoch[d]) begin
+        lose(d, now);
       end
       return;
     end
@@ -513,7 +514,7 @@ class blm_ref_model;
 
     status = code.flit_status(decoded.result, decoded.flit);
     hdr = code.get_header(decoded.flit);
-    align_verdict(d, status, now);
+    align_verdict(d, status, now, flit_epoch);
 
     // Retire the NAKs of this direction once its carrier has been unseen for 256 verdicts
     if (since_carrier[d] >= 256) retire_naks(d, now);

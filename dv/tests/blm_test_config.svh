@@ -684,6 +684,251 @@ class blm_test_cpl_tick_zero extends blm_test_txn_base;
 
 endclass
 
+// Write-1 action bits with their byte lane off, STOP on a ring that is not recording, CLEAR_STATS
+// against the shadows, a window read after a flush, and the interrupt pin for bits 8 and 9
+class blm_test_regs_actions extends blm_test_capture_base;
+
+  localparam logic [11:0] AlignFlit = 12'h000;
+  localparam int IrqTrigger = 8;
+  localparam int IrqCapture = 9;
+
+  function new(virtual blm_tb_if vif);
+    super.new("regs_actions", vif);
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    cfg.new_flits = 500;
+  endfunction
+
+  task expect_pin(bit value, string what);
+    wait_cycles(1);
+    if (vif.lmon_host_irq !== value) fail($sformatf("%s: lmon_host_irq is %b, expected %b", what, vif.lmon_host_irq, value));
+  endtask
+
+  // Read the window, which returns 0 unless the ring has stopped
+  task expect_window(bit stopped, string what);
+    logic [31:0] data;
+    bit slverr;
+    expect_write(RegCapWindowRow, 32'h5);
+    read_reg(RegCapWindow0 + 12'h8, data, slverr);
+    if (slverr !== 1'b0 || (!stopped && data !== 32'h0)) fail($sformatf("%s: window read returns %08h pslverr %b", what, data, slverr));
+  endtask
+
+  task trigger_phase();
+    clear_trigger();
+    set_state(0, 8'h00, 1, 0, 1, 1);
+
+    // ARM with its byte lane off does nothing
+    expect_write(RegTrigCtrl, 32'(1 << TrigArm), 4'hE);
+    wait_cycles(100);
+    expect_trig_status("TRIG_STATUS after ARM with byte lane 0 off");
+    if (pulses.size() != 0) fail("the trigger fired after an ARM with its byte lane off");
+
+    // An empty ALL condition with a count of 1 fires at once
+    expect_write(RegIrqEnable, 32'(1 << IrqTrigger));
+    arm_trigger();
+    wait_pulse(50);
+    if (pulses.size() != 1) fail($sformatf("%0d trigger pulses after ARM with an empty ALL condition, expected 1", pulses.size()));
+    trig.armed = 0;
+    trig.fired = 1;
+    wait_cycles(4);
+    expect_trig_status("TRIG_STATUS after the trigger fired");
+    expect_pin(1, "TRIGGER_FIRED enabled and set");
+    expect_write(RegIrqStatus, 32'(1 << IrqTrigger));
+    expect_pin(0, "TRIGGER_FIRED cleared");
+    expect_write(RegIrqEnable, 32'h0);
+    $display("[%0d] %s: ARM with its lane off ignored, ARM fired at %0d", env.now, name, pulses.size() > 0 ? pulses[0] : -1);
+  endtask
+
+  task capture_phase();
+    logic [31:0] status_before;
+    logic [31:0] after;
+    logic [31:0] irq;
+    bit slverr;
+
+    // After reset the ring is idle, STOP does nothing and the window answers without an error
+    expect_read(RegCapStatus, 32'h0, "CAP_STATUS after reset");
+    expect_window(0, "idle ring after reset");
+    expect_write(RegCapCtrl, 32'(1 << CapStop));
+    wait_cycles(20);
+    expect_read(RegCapStatus, 32'h0, "CAP_STATUS after STOP of an idle ring");
+    expect_write(RegCapCtrl, 32'(1 << CapArm), 4'hE);
+    wait_cycles(20);
+    expect_read(RegCapStatus, 32'h0, "CAP_STATUS after ARM with byte lane 0 off");
+    read_reg(RegIrqStatus, irq, slverr);
+    if (irq[IrqCapture] !== 1'b0) fail($sformatf("IRQ_STATUS reads %03h after STOP of an idle ring", irq));
+
+    // STOP with its lane off leaves an armed ring recording
+    arm_capture(FilterAll, 256, 255);
+    resume_all();
+    run_flits(0, 20);
+    expect_write(RegCapCtrl, 32'(1 << CapStop), 4'hE);
+    wait_cycles(20);
+    expect_armed("after STOP with byte lane 0 off", 0);
+    expect_window_refused("armed ring");
+    expect_write(RegIrqEnable, 32'(1 << IrqCapture));
+    expect_write(RegCapCtrl, 32'(1 << CapStop));
+    wait_stopped("STOP", 1000);
+    pause_all();
+    expect_pin(1, "CAPTURE_STOPPED enabled and set");
+    expect_window(1, "stopped ring");
+
+    // STOP of a stopped ring changes nothing and raises no new interrupt
+    expect_write(RegIrqStatus, 32'(1 << IrqCapture));
+    read_reg(RegCapStatus, status_before, slverr);
+    expect_write(RegCapCtrl, 32'(1 << CapStop));
+    wait_cycles(20);
+    read_reg(RegCapStatus, after, slverr);
+    read_reg(RegIrqStatus, irq, slverr);
+    if (after !== status_before) fail($sformatf("CAP_STATUS moved from %08h to %08h at STOP of a stopped ring", status_before, after));
+    if (irq[IrqCapture] !== 1'b0) fail($sformatf("IRQ_STATUS reads %03h after STOP of a stopped ring", irq));
+    expect_pin(0, "CAPTURE_STOPPED cleared");
+    expect_write(RegIrqEnable, 32'h0);
+    $display("[%0d] %s: stopped ring reads CAP_STATUS %08h", env.now, name, after);
+  endtask
+
+  task flush_phase();
+    logic [31:0] status;
+    logic [31:0] kept;
+    logic [31:0] again;
+    bit slverr;
+
+    // FLUSH and CLEAR_STATS with byte lane 0 off do nothing
+    blm_config_reads::counter(this, 0, AlignFlit, flits_kept);
+    expect_write(RegCtrl, (1 << CtrlEnable) | (1 << CtrlFlush) | (1 << CtrlClearStats), 4'hE);
+    wait_cycles(10);
+    read_reg(RegStatus, status, slverr);
+    if (status[0] !== 1'b1 || status[8] !== 1'b1) fail($sformatf("STATUS reads %04h after FLUSH with byte lane 0 off", status[15:0]));
+    blm_config_reads::counter(this, 0, AlignFlit, flits_after_lane_off);
+
+    // CLEAR_STATS clears the live counters but not the shadows
+    expect_write(RegCtrl, (1 << CtrlEnable) | (1 << CtrlClearStats));
+    read_reg(RegStatsDir + AlignFlit, kept, slverr);
+    blm_config_reads::counter(this, 0, AlignFlit, flits_after_clear);
+    $display("[%0d] %s: ALIGN_FLIT dir 0 %0d, %0d after CLEAR_STATS and FLUSH with lane 0 off, shadow %0d after CLEAR_STATS, %0d after the next snapshot",
+             env.now, name, flits_kept, flits_after_lane_off, kept, flits_after_clear);
+    if (flits_after_lane_off != flits_kept) fail("ALIGN_FLIT moved with the link paused or was cleared with lane 0 off");
+    if (kept !== 32'(flits_kept)) fail($sformatf("the ALIGN_FLIT shadow reads %0d after CLEAR_STATS, the last snapshot held %0d", kept, flits_kept));
+    if (flits_after_clear != 0) fail($sformatf("ALIGN_FLIT reads %0d after CLEAR_STATS with the link paused", flits_after_clear));
+
+    // A flush with the ring stopped makes it idle, and the window answers 0 without an error
+    expect_write(RegCtrl, (1 << CtrlEnable) | (1 << CtrlFlush));
+    trig.flush();
+    wait_cycles(10);
+    read_reg(RegStatus, status, slverr);
+    if (status[0] !== 1'b0 || status[8] !== 1'b0) fail($sformatf("STATUS reads %04h after a flush with the link paused", status[15:0]));
+    read_reg(RegCapStatus, again, slverr);
+    if (again[2:0] !== 3'b000) fail($sformatf("CAP_STATUS reads %08h after a flush", again));
+    expect_window(0, "ring after a flush");
+    restart_reporting();
+
+    // Send ordered sets, so that both directions acquire at their first data beat
+    for (int d = 0; d < NumDir; d++) env.drivers[d].os_while_paused = 2;
+    while (env.drivers[0].os_while_paused > 0 || env.drivers[1].os_while_paused > 0) @(stepped);
+  endtask
+
+  longint flits_kept;
+  longint flits_after_lane_off;
+  longint flits_after_clear;
+
+  virtual task body();
+    env.model.keep_flit_log = 1;
+    start_steps();
+    env.traffic_on = 1;
+    run_flits(0, 60);
+    pause_all();
+    capture_phase();
+    trigger_phase();
+    flush_phase();
+    resume_all();
+    while (!env.link_quiet()) @(stepped);
+    stop_steps();
+  endtask
+
+endclass
+
+// A verdict other than good before confirmation loses alignment. Direction 0 cuts a flit with the
+// marker of the next one, which loses alignment and acquires again at once. The first flit of that
+// acquisition fails its CRC at the tap, and in a second round the second flit carries three symbol
+// errors in one interleave. Each bad verdict loses alignment again and is reported, and STATUS
+// shows the confirmation only after two good flits.
+class blm_test_unconfirmed_loss extends blm_test_model_base;
+
+  localparam int CutBeat = 3;
+
+  longint lost[2];
+  logic [31:0] status_lost[2];
+  logic [31:0] status_confirmed;
+  int bad_index[2];
+
+  function new(virtual blm_tb_if vif);
+    super.new("unconfirmed_loss", vif);
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    cfg.new_flits = 600;
+    max_cycles = 200_000;
+  endfunction
+
+  // Cut the next flit with a marker and make flit `which` of the new acquisition bad at the tap
+  task acquisition(int index, int which, error_kind_e kind);
+    blm_partner tx = env.partners[0];
+    longint lost_before = env.model.stat(0, "align_lost");
+    longint events_before = event_count(EV_ALIGN_LOST);
+
+    while (!env.model.confirmed[0]) @(stepped);
+    pause_direction(0);
+    wait_cycles(100);
+    bad_index[index] = tx.tx_count + 1 + which;
+    env.channels[0].force_error(SEG_TAP, kind, 0, 0, bad_index[index]);
+    env.drivers[0].marker_cut_beat = CutBeat;
+    env.drivers[0].paused = 0;
+    while (env.drivers[0].current == null || env.drivers[0].current.tx_index != bad_index[index]) @(stepped);
+    env.drivers[0].paused = 1;
+    while (env.drivers[0].current != null) @(stepped);
+    wait_cycles(100);
+    blm_config_reads::register(this, RegStatus, status_lost[index]);
+    blm_config_reads::counter(this, 0, 12'h010, lost[index]);
+    $display("[%0d] %s: flit %0d of the acquisition has %s at the tap: STATUS %02h, ALIGN_LOST %0d, %0d more EV_ALIGN_LOST", env.now,
+             name, which + 1, kind.name(), status_lost[index][7:0], lost[index], event_count(EV_ALIGN_LOST) - events_before);
+    if (env.drivers[0].marker_cut_beat >= 0) fail($sformatf("round %0d: no flit was cut by a marker", index));
+    if (env.model.stat(0, "align_lost") != lost_before + 2) fail($sformatf("the model counts %0d losses in round %0d, expected 2",
+                                                                      env.model.stat(0, "align_lost") - lost_before, index));
+    env.drivers[0].sod_next = 1;
+    env.drivers[0].paused = 0;
+    wait_cycles(3000);
+  endtask
+
+  virtual task body();
+    int next;
+    start_steps();
+    env.traffic_on = 1;
+    run_until_sent(100, next);
+    acquisition(0, 0, ERR_CODEWORD);
+    acquisition(1, 1, ERR_THREE);
+
+    // Two good flits confirm
+    while (!env.model.confirmed[0]) @(stepped);
+    wait_cycles(10);
+    blm_config_reads::register(this, RegStatus, status_confirmed);
+    finish_traffic();
+  endtask
+
+  virtual task check();
+    print_events();
+    for (int k = 0; k < 2; k++) begin
+      if (status_lost[k][1:0] !== 2'b00) fail($sformatf("round %0d: STATUS reads %02h after a bad flit before confirmation", k,
+                                                        status_lost[k][7:0]));
+      if (lost[k] != 2 * (k + 1)) fail($sformatf("round %0d: ALIGN_LOST reads %0d, expected %0d", k, lost[k], 2 * (k + 1)));
+    end
+    if (status_confirmed[1:0] !== 2'b11) fail($sformatf("STATUS reads %02h after two good flits", status_confirmed[7:0]));
+    if (event_count(EV_ALIGN_LOST) != 4) fail($sformatf("%0d EV_ALIGN_LOST, expected 4", event_count(EV_ALIGN_LOST)));
+  endtask
+
+endclass
+
 function automatic blm_test_base make_config_test(string name, virtual blm_tb_if vif);
   case (name)
     "seq_en_off": begin
@@ -716,6 +961,14 @@ function automatic blm_test_base make_config_test(string name, virtual blm_tb_if
     end
     "cpl_tick_zero": begin
       blm_test_cpl_tick_zero test = new(vif);
+      return test;
+    end
+    "regs_actions": begin
+      blm_test_regs_actions test = new(vif);
+      return test;
+    end
+    "unconfirmed_loss": begin
+      blm_test_unconfirmed_loss test = new(vif);
       return test;
     end
     default: return null;
