@@ -929,6 +929,343 @@ class blm_test_unconfirmed_loss extends blm_test_model_base;
 
 endclass
 
+// The late-replay window. A flit lost at the tap alone is declared a gap, direction 0 sends new
+// flits until P lies 64 or 65 positions beyond it and pauses, and a timer replay of the lost flit
+// then arrives alone. At 64 positions the copy is a late replay, at 65 a duplicate.
+class blm_test_late_window extends blm_test_match_base;
+
+  localparam logic [11:0] RebuildDuplicate = 12'h078;
+  localparam logic [11:0] RebuildLateReplay = 12'h084;
+
+  int distances[2] = '{64, 65};
+  int lost[2];
+  longint late_added[2];
+  longint duplicates_added[2];
+  int events_for[2];
+
+  function new(virtual blm_tb_if vif);
+    super.new("late_window", vif);
+  endfunction
+
+  // Return the far end's acknowledgements to the transmitter of direction 0 only after 3,000
+  // cycles, so that it can still replay a flit that the monitor has long declared a gap
+  virtual function void configure();
+    super.configure();
+    cfg.new_flits = 500;
+    cfg.far_delay[1] = 3000;
+    cfg.replay_timer = 100_000;
+  endfunction
+
+  task trial(int index);
+    blm_partner tx = env.partners[0];
+    longint late_before;
+    longint duplicates_before;
+    longint late_after;
+    longint duplicates_after;
+
+    // Lose flit G at the tap and send new flits up to G + distance - 1
+    pause_direction(0);
+    wait_cycles(300);
+    lost[index] = tx.tx_next_abs;
+    env.channels[0].force_error(SEG_TAP, ERR_TWO, lost[index]);
+    env.drivers[0].paused = 0;
+    while (tx.tx_next_abs < lost[index] + distances[index]) @(stepped);
+    pause_direction(0);
+    wait_cycles(600);
+    blm_config_reads::counter(this, 0, RebuildLateReplay, late_before);
+    blm_config_reads::counter(this, 0, RebuildDuplicate, duplicates_before);
+
+    // Send one timer replay of G alone
+    queue_replays(0, lost[index], lost[index]);
+    env.drivers[0].paused = 0;
+    while (!is_sending(0, lost[index], 1)) @(stepped);
+    pause_direction(0);
+    wait_cycles(300);
+    blm_config_reads::counter(this, 0, RebuildLateReplay, late_after);
+    blm_config_reads::counter(this, 0, RebuildDuplicate, duplicates_after);
+    late_added[index] = late_after - late_before;
+    duplicates_added[index] = duplicates_after - duplicates_before;
+    foreach (seen_events[k]) begin
+      if (seen_events[k].ev.code == EV_LATE_REPLAY && seen_events[k].ev.seq == lost[index] % SeqMod) events_for[index]++;
+    end
+    $display("[%0d] %s: copy of %0d with P %0d positions beyond it: %0d late replays, %0d duplicates, %0d EV_LATE_REPLAY",
+             env.now, name, lost[index] % SeqMod, distances[index], late_added[index], duplicates_added[index], events_for[index]);
+    env.drivers[0].paused = 0;
+    wait_cycles(500);
+  endtask
+
+  virtual task body();
+    int next;
+    start_steps();
+    env.traffic_on = 1;
+    run_until_sent(60, next);
+    trial(0);
+    trial(1);
+    finish_traffic();
+  endtask
+
+  virtual task check();
+    print_events();
+    for (int k = 0; k < 2; k++) begin
+      if (!has_gap_marker(EV_GAP_LOST, 0, lost[k]) && !has_gap_marker(EV_GAP_OVERFLOW, 0, lost[k])) begin
+        fail($sformatf("no gap was declared for %0d", lost[k] % SeqMod));
+      end
+      if (copies_of(0, lost[k]) != 2) fail($sformatf("flit %0d was sent %0d times, expected twice", lost[k] % SeqMod, copies_of(0, lost[k])));
+    end
+    if (late_added[0] != 1 || duplicates_added[0] != 0 || events_for[0] != 1) begin
+      fail($sformatf("a copy 64 positions behind P gave %0d late replays, %0d duplicates and %0d events, expected one late replay",
+                     late_added[0], duplicates_added[0], events_for[0]));
+    end
+    if (late_added[1] != 0 || duplicates_added[1] != 1 || events_for[1] != 0) begin
+      fail($sformatf("a copy 65 positions behind P gave %0d late replays, %0d duplicates and %0d events, expected one duplicate",
+                     late_added[1], duplicates_added[1], events_for[1]));
+    end
+  endtask
+
+endclass
+
+// Width code 3 is reserved and never acquires, neither at a marker nor after ordered sets. The
+// change to it loses alignment, and the direction acquires again once the width is x4.
+class blm_test_width_reserved extends blm_test_model_base;
+
+  localparam int HiddenFlits = 6;
+
+  logic [31:0] status_reserved;
+  logic [31:0] status_back;
+  longint acquired_before;
+  longint acquired_during;
+  longint acquired_after;
+  longint lost_count;
+  longint hidden_from;
+  longint hidden_to;
+
+  function new(virtual blm_tb_if vif);
+    super.new("width_reserved", vif);
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    cfg.new_flits = 600;
+    max_cycles = 200_000;
+  endfunction
+
+  virtual task body();
+    int next;
+    longint flits_before;
+    start_steps();
+    env.traffic_on = 1;
+    run_until_sent(100, next);
+    while (!env.model.confirmed[0]) @(stepped);
+
+    // Change the width pin to the reserved code between flits
+    pause_direction(0);
+    wait_cycles(50);
+    blm_config_reads::counter(this, 0, 12'h00C, acquired_before);
+    env.drivers[0].width = WIDTH_RSVD;
+    wait_cycles(20);
+
+    // Send ordered sets, then flits whose first beat carries a marker
+    env.drivers[0].os_while_paused = 2;
+    while (env.drivers[0].os_while_paused > 0) @(stepped);
+    hidden_from = env.now;
+    flits_before = env.drivers[0].flits;
+    env.drivers[0].sod_next = 1;
+    env.drivers[0].paused = 0;
+    while (env.drivers[0].flits < flits_before + HiddenFlits) @(stepped);
+    pause_direction(0);
+    hidden_to = env.now;
+    env.sb.note_lost_window(0, hidden_from, hidden_to);
+    wait_cycles(50);
+    blm_config_reads::register(this, RegStatus, status_reserved);
+    blm_config_reads::counter(this, 0, 12'h00C, acquired_during);
+    blm_config_reads::counter(this, 0, 12'h010, lost_count);
+    $display("[%0d] %s: %0d flits sent at width code 3: STATUS %02h, ALIGN_ACQUIRED %0d then %0d, ALIGN_LOST %0d", env.now, name,
+             HiddenFlits, status_reserved[7:0], acquired_before, acquired_during, lost_count);
+
+    // Back to x4 at a marker
+    env.drivers[0].width = WIDTH_X4;
+    env.drivers[0].sod_next = 1;
+    env.drivers[0].paused = 0;
+    wait_cycles(300);
+    blm_config_reads::register(this, RegStatus, status_back);
+    blm_config_reads::counter(this, 0, 12'h00C, acquired_after);
+    $display("[%0d] %s: back at x4: STATUS %02h, ALIGN_ACQUIRED %0d", env.now, name, status_back[7:0], acquired_after);
+    finish_traffic();
+  endtask
+
+  virtual task check();
+    print_events();
+    if (status_reserved[0] !== 1'b0) fail($sformatf("STATUS reads %02h with width code 3, dir 0 must be unaligned", status_reserved[7:0]));
+    if (acquired_during != acquired_before) fail($sformatf("ALIGN_ACQUIRED went from %0d to %0d with width code 3", acquired_before, acquired_during));
+    if (lost_count != 1) fail($sformatf("ALIGN_LOST reads %0d, expected 1 for the change to width code 3", lost_count));
+    if (status_back[0] !== 1'b1 || status_back[3:2] !== 2'(WIDTH_X4)) fail($sformatf("STATUS reads %02h back at x4", status_back[7:0]));
+    if (acquired_after != acquired_before + 1) fail($sformatf("ALIGN_ACQUIRED reads %0d back at x4, expected %0d", acquired_after, acquired_before + 1));
+  endtask
+
+endclass
+
+// An APB access whose setup phase starts while rst_n is low waits and completes at the fourth
+// clock edge after rst_n rises, a write with its effect and a read with the reset value
+class blm_test_reset_access extends blm_test_directed_base;
+
+  int completed_edge[2];
+  logic [31:0] read_value;
+  logic [31:0] written_value;
+
+  function new(virtual blm_tb_if vif);
+    super.new("reset_access", vif);
+  endfunction
+
+  virtual function void configure();
+    cfg.new_flits = 800;
+    cfg.density = 100;
+    for (int d = 0; d < NumDir; d++) cfg.os_interval[d] = 40;
+    max_cycles = 200_000;
+  endfunction
+
+  // Assert rst_n, start an access two cycles before it rises, and count the edges after the rise
+  task reset_with_access(int index, bit write);
+    logic [31:0] data;
+    bit slverr;
+    bit done = 0;
+    int edges = 0;
+
+    expect_write(RegIrqEnable, 32'h81);
+    @(posedge vif.clk);
+    #0.4;
+    vif.rst_n = 0;
+    repeat (4) @(negedge vif.clk);
+    fork
+      begin
+        if (write) write_reg(RegIrqEnable, 32'h5A, slverr, 4'hF, 1);
+        else read_reg(RegIrqEnable, data, slverr, 1);
+        done = 1;
+      end
+      begin
+        repeat (2) @(negedge vif.clk);
+        vif.rst_n = 1;
+        while (!done) begin
+          @(posedge vif.clk);
+          edges++;
+          if (vif.psel === 1'b1 && vif.penable === 1'b1 && vif.pready === 1'b1 && completed_edge[index] == 0) completed_edge[index] = edges;
+        end
+      end
+    join
+    if (slverr !== 1'b0) fail($sformatf("the access started in reset completes with pslverr"));
+    if (!write) read_value = data;
+    $display("[%0d] %s: %s started in reset completed at edge %0d after rst_n rose%s", vif.ts, name, write ? "write" : "read",
+             completed_edge[index], write ? "" : $sformatf(", IRQ_ENABLE read %08h", data));
+    if (write) begin
+      read_reg(RegIrqEnable, written_value, slverr);
+      expect_write(RegIrqEnable, 32'h0);
+    end
+    wait_cycles(2000);
+  endtask
+
+  virtual task body();
+    start_steps();
+    env.traffic_on = 1;
+    wait_cycles(3000);
+    reset_with_access(0, 0);
+    reset_with_access(1, 1);
+    while (!env.link_quiet()) @(stepped);
+    stop_steps();
+  endtask
+
+  virtual task check();
+    for (int k = 0; k < 2; k++) begin
+      if (completed_edge[k] != 4) fail($sformatf("the %s started in reset completed at edge %0d, expected edge 4", k == 0 ? "read" : "write",
+                                                 completed_edge[k]));
+    end
+    if (read_value !== 32'h0) fail($sformatf("IRQ_ENABLE read in reset returns %08h, expected the reset value 0", read_value));
+    if (written_value !== 32'h5A) fail($sformatf("IRQ_ENABLE reads %08h after the write started in reset, expected 0000005a", written_value));
+  endtask
+
+endclass
+
+// A flush keeps the event log, IRQ_STATUS, the shadows and the timestamp
+class blm_test_flush_keeps extends blm_test_directed_base;
+
+  logic [31:0] before_words[$];
+  logic [31:0] after_words[$];
+  logic [11:0] kept_regs[8] = '{RegEvlogStatus, RegEvlogEvent, RegEvlogTsLo, RegEvlogTsHi, RegIrqStatus, RegSnapshotTimeLo,
+                                RegSnapshotTimeHi, RegStatsDir + 12'h020};
+  string kept_names[8] = '{"EVLOG_STATUS", "EVLOG_EVENT", "EVLOG_TS_LO", "EVLOG_TS_HI", "IRQ_STATUS", "SNAPSHOT_TIME_LO",
+                           "SNAPSHOT_TIME_HI", "CRC_CLEAN_LO shadow"};
+  longint snapshot_after;
+  logic [31:0] time_after[2];
+  logic [31:0] status_after;
+
+  function new(virtual blm_tb_if vif);
+    super.new("flush_keeps", vif);
+  endfunction
+
+  virtual function void configure();
+    cfg.new_flits = 1500;
+    cfg.density = 100;
+    for (int d = 0; d < NumDir; d++) begin
+      cfg.error_ppm[d][SEG_TAP] = 20_000;
+      cfg.os_interval[d] = 40;
+    end
+    max_cycles = 200_000;
+  endfunction
+
+  task read_kept(ref logic [31:0] words[$]);
+    logic [31:0] data;
+    words.delete();
+    foreach (kept_regs[k]) begin
+      blm_config_reads::register(this, kept_regs[k], data);
+      words.push_back(data);
+    end
+  endtask
+
+  virtual task body();
+    bit slverr;
+    start_steps();
+    env.traffic_on = 1;
+    wait_cycles(4000);
+    pause_direction(0);
+    pause_direction(1);
+    wait_cycles(300);
+    expect_write(RegCtrl, (1 << CtrlEnable) | (1 << CtrlSnapshot));
+    wait_cycles(50);
+    read_kept(before_words);
+    expect_write(RegCtrl, (1 << CtrlEnable) | (1 << CtrlFlush));
+    wait_cycles(20);
+    read_kept(after_words);
+    blm_config_reads::register(this, RegStatus, status_after);
+
+    // A snapshot after the flush takes the timestamp, which the flush left running
+    expect_write(RegCtrl, (1 << CtrlEnable) | (1 << CtrlSnapshot));
+    snapshot_after = env.apb.last_ts;
+    blm_config_reads::register(this, RegSnapshotTimeLo, time_after[0]);
+    blm_config_reads::register(this, RegSnapshotTimeHi, time_after[1]);
+    foreach (kept_regs[k]) $display("%s: %s reads %08h before the flush and %08h after", name, kept_names[k], before_words[k], after_words[k]);
+    $display("[%0d] %s: snapshot after the flush at %0d reads %0d", env.now, name, snapshot_after, {time_after[1], time_after[0]});
+
+    // Send ordered sets, so that both directions acquire at their first data beat
+    for (int d = 0; d < NumDir; d++) env.drivers[d].os_while_paused = 2;
+    while (env.drivers[0].os_while_paused > 0 || env.drivers[1].os_while_paused > 0) @(stepped);
+    env.drivers[0].paused = 0;
+    env.drivers[1].paused = 0;
+    while (!env.link_quiet()) @(stepped);
+    stop_steps();
+  endtask
+
+  virtual task check();
+    if (before_words[0] == 0 || before_words[4][0] !== 1'b1) fail("no event was logged before the flush, so the case is not made");
+    foreach (kept_regs[k]) begin
+      if (after_words[k] !== before_words[k]) fail($sformatf("%s reads %08h after the flush, %08h before", kept_names[k], after_words[k],
+                                                             before_words[k]));
+    end
+    if (status_after[0] !== 1'b0 || status_after[8] !== 1'b0) fail($sformatf("STATUS reads %04h after the flush", status_after[15:0]));
+    if ({time_after[1], time_after[0]} !== 64'(snapshot_after)) begin
+      fail($sformatf("SNAPSHOT_TIME reads %0d after the flush, the snapshot completed at %0d", {time_after[1], time_after[0]}, snapshot_after));
+    end
+  endtask
+
+endclass
+
 function automatic blm_test_base make_config_test(string name, virtual blm_tb_if vif);
   case (name)
     "seq_en_off": begin
@@ -969,6 +1306,22 @@ function automatic blm_test_base make_config_test(string name, virtual blm_tb_if
     end
     "unconfirmed_loss": begin
       blm_test_unconfirmed_loss test = new(vif);
+      return test;
+    end
+    "late_window": begin
+      blm_test_late_window test = new(vif);
+      return test;
+    end
+    "width_reserved": begin
+      blm_test_width_reserved test = new(vif);
+      return test;
+    end
+    "reset_access": begin
+      blm_test_reset_access test = new(vif);
+      return test;
+    end
+    "flush_keeps": begin
+      blm_test_flush_keeps test = new(vif);
       return test;
     end
     default: return null;
