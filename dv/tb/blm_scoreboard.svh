@@ -287,7 +287,12 @@ class blm_scoreboard;
     foreach (copies[t]) begin
       blm_flit_rec rec = copies[t];
       if (!rec.arrived || !rec.tap_good) continue;
-      if (data[8*CrcFirst-1:0] != rec.sent[8*CrcFirst-1:0]) continue;
+
+      // A copy that a test forged at the tap is compared with what the monitor saw
+      if (data[8*CrcFirst-1:0] != rec.sent[8*CrcFirst-1:0]
+          && !(forged_tx[d].exists(rec.tx_index) && data[8*CrcFirst-1:0] == rec.tap_view[8*CrcFirst-1:0])) begin
+        continue;
+      end
       header_match = 1;
       if (stamp == rec.arrival_ts && ts == rec.arrival_ts && status == rec.tap_status
           && data[8*FecFirst+:8] == 8'(rec.tap_status)) begin

@@ -47,6 +47,11 @@ class blm_tb_cfg;
   // Program CREDIT_POOL with the far ends' pools before traffic
   bit program_pools = 1;
 
+  // Percentage of transactions with a NOP dword placed ahead of them, and the value of bits 27:16
+  // of every credit update, which the monitor ignores
+  int unsigned nop_percent = 0;
+  int unsigned credit_reserved = 0;
+
   // Replay timer, in cycles without ACK progress
   int unsigned replay_timer = 1200;
 

@@ -355,7 +355,7 @@ class blm_txn_engine;
         update_sent[c] = 1;
         advertise_due[c] = 0;
         advertised[c] = granted[c];
-        dwords.push_back({2'(TXN_CREDIT), 2'(c), 12'd0, 16'(granted[c])});
+        dwords.push_back({2'(TXN_CREDIT), 2'(c), 12'(cfg.credit_reserved), 16'(granted[c])});
         sent_count[TXN_CREDIT]++;
         return;
       end
@@ -415,6 +415,7 @@ class blm_txn_engine;
       next_txn(first, txn);
       if (txn.size() == 0) break;
       first = 0;
+      if (cfg.nop_percent != 0 && pos + 1 < PayloadDwords && $urandom_range(99) < cfg.nop_percent) dwords[pos++] = NopDwordInt;
       foreach (txn[k]) begin
         if (pos < PayloadDwords) dwords[pos++] = txn[k];
         else carry.push_back(txn[k]);

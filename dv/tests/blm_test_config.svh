@@ -1266,6 +1266,218 @@ class blm_test_flush_keeps extends blm_test_directed_base;
 
 endclass
 
+// A long outage of both directions with CTRL.ENABLE clear while the link runs on. Each far end is
+// 800 flits ahead when the monitor sees the link again, which reads as behind the highest sequence,
+// so only the rule that a long outage always takes the far end's acknowledgement places the
+// streams. Both must deliver again after one realign gap each.
+class blm_test_long_outage extends blm_test_model_base;
+
+  localparam int OutageFlits = 800;
+
+  int outage_start[NumDir];
+  int outage_end[NumDir];
+  longint delivered_at_enable[NumDir];
+  longint delivered_after[NumDir];
+  longint realign_events[NumDir];
+
+  function new(virtual blm_tb_if vif);
+    super.new("long_outage", vif);
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    cfg.new_flits = 1500;
+    max_cycles = 300_000;
+  endfunction
+
+  virtual task body();
+    int next;
+    start_steps();
+    env.traffic_on = 1;
+    run_until_sent(150, next);
+    while (!env.model.confirmed[0] || !env.model.confirmed[1]) @(stepped);
+
+    // Clear the enable with the link paused, then let both directions run on unseen
+    pause_direction(0);
+    pause_direction(1);
+    wait_cycles(300);
+    expect_write(RegCtrl, 32'h0);
+    for (int d = 0; d < NumDir; d++) begin
+      outage_start[d] = env.partners[d].tx_next_abs;
+      env.drivers[d].paused = 0;
+    end
+    while (env.partners[0].tx_next_abs < outage_start[0] + OutageFlits || env.partners[1].tx_next_abs < outage_start[1] + OutageFlits) begin
+      @(stepped);
+    end
+    pause_direction(0);
+    pause_direction(1);
+    for (int d = 0; d < NumDir; d++) outage_end[d] = env.partners[d].tx_next_abs;
+    wait_cycles(300);
+
+    // Set it again and resume at a marker
+    expect_write(RegCtrl, 32'h1 << CtrlEnable);
+    for (int d = 0; d < NumDir; d++) begin
+      delivered_at_enable[d] = env.sb.delivered[d];
+      env.drivers[d].sod_next = 1;
+      env.drivers[d].paused = 0;
+    end
+    $display("[%0d] %s: CTRL.ENABLE set again after dir 0 sent %0d to %0d and dir 1 sent %0d to %0d unseen", env.now, name,
+             outage_start[0] % SeqMod, (outage_end[0] - 1) % SeqMod, outage_start[1] % SeqMod, (outage_end[1] - 1) % SeqMod);
+    run_until_sent(outage_end[0] - env.partners[0].tx_next_abs + env.partners[0].new_payload_count + 200, next);
+    for (int d = 0; d < NumDir; d++) delivered_after[d] = env.sb.delivered[d] - delivered_at_enable[d];
+    finish_traffic();
+  endtask
+
+  virtual task check();
+    print_events();
+    for (int d = 0; d < NumDir; d++) begin
+      realign_events[d] = 0;
+      foreach (seen_events[k]) if (seen_events[k].ev.code == EV_GAP_REALIGN && seen_events[k].ev.dir == d) realign_events[d]++;
+      $display("%s: dir %0d delivered %0d flits in the 200 after the outage, %0d EV_GAP_REALIGN", name, d, delivered_after[d],
+               realign_events[d]);
+      if (outage_end[d] - outage_start[d] < OutageFlits) fail($sformatf("dir %0d sent only %0d flits unseen", d, outage_end[d] - outage_start[d]));
+      if (delivered_after[d] < 150) fail($sformatf("dir %0d delivered %0d flits in the 200 after the outage", d, delivered_after[d]));
+      if (realign_events[d] != 1) fail($sformatf("dir %0d reported %0d EV_GAP_REALIGN, expected 1", d, realign_events[d]));
+    end
+  endtask
+
+endclass
+
+// NOP dwords between transactions and credit updates with bits 27:16 set. The framer skips every
+// NOP, and every update sets its limit whatever bits 27:16 hold, so the legal traffic leaves no
+// check unverifiable and the overdrawn posted credits are reported.
+class blm_test_txn_fill extends blm_test_txn_base;
+
+  localparam int NopPercent = 30;
+  localparam int CreditReserved = 'hA5C;
+
+  function new(virtual blm_tb_if vif);
+    super.new("txn_fill", vif);
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    cfg.new_flits = 1200;
+    cfg.nop_percent = NopPercent;
+    cfg.credit_reserved = CreditReserved;
+    cfg.initial_credit[CLASS_POSTED] = 80;
+    cfg.credit_step = 8;
+  endfunction
+
+  virtual task traffic();
+    set_cpl_tick(65536);
+    wait_sent(0, 700);
+    for (int d = 0; d < NumDir; d++) engine(d).overdraw(CLASS_POSTED, 200);
+    $display("[%0d] %s: both partners overdraw their posted credits", env.now, name);
+  endtask
+
+  virtual task check();
+    super.check();
+    $display("%s: %0d%% of the transactions follow a NOP, credit updates carry %03h in bits 27:16", name, NopPercent, CreditReserved);
+    for (int d = 0; d < NumDir; d++) begin
+      $display("%s: dir %0d presented %0d EV_CREDIT_OVERFLOW, %0d headers framed by the model", name, d,
+               presented(EV_CREDIT_OVERFLOW, d), env.txn_sb.model.counters[d][TXC_HEADERS]);
+      if (engine(d).sent_count[TXN_CREDIT] == 0) fail($sformatf("dir %0d sent no credit update", d));
+      if (presented(EV_CREDIT_OVERFLOW, d) == 0) fail($sformatf("dir %0d reported none of its credit overflows", d));
+    end
+  endtask
+
+endclass
+
+// The unsent rule at its boundary. Three new flits are bad at the tap only, so the missed count is
+// three. A timer replay three ahead of the highest sequence is then a legal replay, and in a
+// second round the next new flit, given the replay flag at the tap, lies four ahead and is a
+// replay of a flit never sent.
+class blm_test_unsent_boundary extends blm_test_match_base;
+
+  localparam int Missed = 3;
+
+  int highest[2];
+  int replayed;
+  int forged;
+  int unsent_events[2];
+  int unsent_seq = -1;
+
+  function new(virtual blm_tb_if vif);
+    super.new("unsent_boundary", vif);
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    cfg.new_flits = 500;
+  endfunction
+
+  // Set the replay flag of one copy at the tap, sealed so that the flit stays good
+  function blm_ref_code_pkg::flit_t replay_flag_mask();
+    blm_ref_code_pkg::flit_t mask = '0;
+    link_hdr_t delta = '0;
+    delta.replay = 1'b1;
+    env.code.set_header(mask, delta);
+    return env.code.seal(mask);
+  endfunction
+
+  // Pause and make the next Missed new flits bad at the tap only
+  task bad_run(int round);
+    blm_partner tx = env.partners[0];
+    pause_direction(0);
+    wait_cycles(200);
+    highest[round] = tx.tx_next_abs - 1;
+    for (int k = 1; k <= Missed; k++) env.channels[0].force_error(SEG_TAP, ERR_TWO, highest[round] + k);
+  endtask
+
+  virtual task body();
+    blm_partner tx = env.partners[0];
+    int next;
+    int events_before;
+    start_steps();
+    env.traffic_on = 1;
+    run_until_sent(100, next);
+
+    // A timer replay of the last bad flit, exactly Missed ahead
+    bad_run(0);
+    replayed = highest[0] + Missed;
+    env.drivers[0].paused = 0;
+    while (tx.tx_next_abs <= replayed) @(stepped);
+    queue_replays(0, replayed, replayed);
+    events_before = event_count(EV_REPLAY_UNSENT);
+    while (!is_sending(0, replayed, 1)) @(stepped);
+    wait_cycles(300);
+    unsent_events[0] = event_count(EV_REPLAY_UNSENT) - events_before;
+    $display("[%0d] %s: replay of %0d, %0d ahead of %0d after %0d bad flits: %0d EV_REPLAY_UNSENT", env.now, name,
+             replayed % SeqMod, Missed, highest[0] % SeqMod, Missed, unsent_events[0]);
+    run_until_sent(tx.new_payload_count + 100, next);
+
+    // The next new flit with the replay flag set, Missed + 1 ahead
+    bad_run(1);
+    forged = highest[1] + Missed + 1;
+    env.channels[0].force_mask(SEG_TAP, replay_flag_mask(), forged, 0);
+    events_before = event_count(EV_REPLAY_UNSENT);
+    env.drivers[0].paused = 0;
+    while (!is_sending(0, forged, 0)) @(stepped);
+    env.sb.forged_tx[0][env.drivers[0].current.tx_index] = 1;
+    env.sb.shadow.forged_tx[0][env.drivers[0].current.tx_index] = 1;
+    wait_cycles(300);
+    unsent_events[1] = event_count(EV_REPLAY_UNSENT) - events_before;
+    foreach (seen_events[k]) if (seen_events[k].ev.code == EV_REPLAY_UNSENT) unsent_seq = seen_events[k].ev.seq;
+    $display("[%0d] %s: new flit %0d with the replay flag, %0d ahead of %0d after %0d bad flits: %0d EV_REPLAY_UNSENT", env.now,
+             name, forged % SeqMod, Missed + 1, highest[1] % SeqMod, Missed, unsent_events[1]);
+    finish_traffic();
+  endtask
+
+  virtual task check();
+    print_events();
+    if (env.channels[0].forged_count != 1) fail($sformatf("%0d flits forged at the tap, expected 1", env.channels[0].forged_count));
+    if (copies_of(0, replayed) != 2) fail($sformatf("flit %0d was sent %0d times, expected twice", replayed % SeqMod, copies_of(0, replayed)));
+    if (unsent_events[0] != 0) fail($sformatf("a replay %0d ahead after %0d bad flits gave %0d EV_REPLAY_UNSENT, expected none", Missed,
+                                              Missed, unsent_events[0]));
+    if (unsent_events[1] != 1 || unsent_seq != forged % SeqMod) begin
+      fail($sformatf("a replay %0d ahead after %0d bad flits gave %0d EV_REPLAY_UNSENT (last for %0d), expected one for %0d", Missed + 1,
+                     Missed, unsent_events[1], unsent_seq, forged % SeqMod));
+    end
+  endtask
+
+endclass
+
 function automatic blm_test_base make_config_test(string name, virtual blm_tb_if vif);
   case (name)
     "seq_en_off": begin
@@ -1322,6 +1534,18 @@ function automatic blm_test_base make_config_test(string name, virtual blm_tb_if
     end
     "flush_keeps": begin
       blm_test_flush_keeps test = new(vif);
+      return test;
+    end
+    "long_outage": begin
+      blm_test_long_outage test = new(vif);
+      return test;
+    end
+    "txn_fill": begin
+      blm_test_txn_fill test = new(vif);
+      return test;
+    end
+    "unsent_boundary": begin
+      blm_test_unsent_boundary test = new(vif);
       return test;
     end
     default: return null;
