@@ -1478,6 +1478,103 @@ class blm_test_unsent_boundary extends blm_test_match_base;
 
 endclass
 
+// A start field changed at the tap to another offset from 0 to 58 in new flits of both directions.
+// Each gives one EV_FRAMING_ERROR, the headers that the wrong start locates are counted unchecked
+// and not framed, and the next flit is taken up from its own start with no second error.
+class blm_test_framing_skip extends blm_test_txn_base;
+
+  localparam int Rounds = 3;
+  localparam int Shift = 7;
+  localparam logic [11:0] CheckUnchecked = 12'h0AC;
+
+  int forged_seq[NumDir][Rounds];
+  int forged_start[NumDir][Rounds];
+  int true_start[NumDir][Rounds];
+  longint unchecked[NumDir];
+
+  function new(virtual blm_tb_if vif);
+    super.new("framing_skip", vif);
+  endfunction
+
+  // A framing error is a cause of doubt
+  virtual function void configure();
+    super.configure();
+    certain = 0;
+    cfg.new_flits = 1400;
+  endfunction
+
+  function blm_ref_code_pkg::flit_t start_mask(int from, int to);
+    blm_ref_code_pkg::flit_t mask = '0;
+    link_hdr_t delta = '0;
+    delta.start = 6'(from ^ to);
+    env.code.set_header(mask, delta);
+    return env.code.seal(mask);
+  endfunction
+
+  // Pause at a flit boundary, where the next new flit's start is the data still owed
+  task forge_round(int round);
+    pause_direction(0);
+    pause_direction(1);
+    for (int d = 0; d < NumDir; d++) begin
+      blm_partner tx = env.partners[d];
+      true_start[d][round] = engine(d).carry.size();
+      if (true_start[d][round] >= PayloadDwords) begin
+        forged_seq[d][round] = -1;
+        continue;
+      end
+      forged_start[d][round] = (true_start[d][round] + Shift) % PayloadDwords;
+      forged_seq[d][round] = tx.tx_next_abs;
+      env.channels[d].force_mask(SEG_TAP, start_mask(true_start[d][round], forged_start[d][round]), tx.tx_next_abs, 0);
+    end
+    env.drivers[0].paused = 0;
+    env.drivers[1].paused = 0;
+    for (int d = 0; d < NumDir; d++) begin
+      if (forged_seq[d][round] < 0) continue;
+      while (env.drivers[d].current == null || env.drivers[d].current.abs_seq != forged_seq[d][round]) @(stepped);
+      env.sb.forged_tx[d][env.drivers[d].current.tx_index] = 1;
+      env.sb.shadow.forged_tx[d][env.drivers[d].current.tx_index] = 1;
+      $display("[%0d] %s: flit %0d of dir %0d shows start %0d at the tap instead of %0d", env.now, name, forged_seq[d][round] % SeqMod, d,
+               forged_start[d][round], true_start[d][round]);
+    end
+  endtask
+
+  virtual task traffic();
+    for (int round = 0; round < Rounds; round++) begin
+      wait_sent(0, 300 * (round + 1));
+      forge_round(round);
+    end
+  endtask
+
+  virtual task check();
+    int rounds_made = 0;
+    super.check();
+    for (int d = 0; d < NumDir; d++) begin
+      int expected_events = 0;
+      for (int round = 0; round < Rounds; round++) begin
+        if (forged_seq[d][round] < 0) continue;
+        rounds_made++;
+        expected_events++;
+      end
+      $display("%s: dir %0d presented %0d EV_FRAMING_ERROR for %0d forged starts; the model counts %0d framing errors, %0d unchecked headers",
+               name, d, presented(EV_FRAMING_ERROR, d), expected_events, env.txn_sb.model.counters[d][TXC_FRAMING],
+               env.txn_sb.model.counters[d][TXC_UNCHECKED]);
+      if (presented(EV_FRAMING_ERROR, d) != expected_events) begin
+        fail($sformatf("dir %0d presented %0d EV_FRAMING_ERROR, expected %0d", d, presented(EV_FRAMING_ERROR, d), expected_events));
+      end
+      foreach (env.txn_sb.seen[k]) begin
+        event_t ev = env.txn_sb.seen[k].ev;
+        bit known = 0;
+        if (ev.code != EV_FRAMING_ERROR || ev.dir != d) continue;
+        for (int round = 0; round < Rounds; round++) if (forged_seq[d][round] >= 0 && ev.seq == forged_seq[d][round] % SeqMod) known = 1;
+        if (!known || ev.count != 1) fail($sformatf("EV_FRAMING_ERROR of dir %0d names flit %0d with count %0d", d, ev.seq, ev.count));
+      end
+      if (env.txn_sb.model.counters[d][TXC_UNCHECKED] == 0) fail($sformatf("no header of dir %0d was counted unchecked", d));
+    end
+    if (rounds_made < 4) fail($sformatf("only %0d starts were forged", rounds_made));
+  endtask
+
+endclass
+
 function automatic blm_test_base make_config_test(string name, virtual blm_tb_if vif);
   case (name)
     "seq_en_off": begin
@@ -1546,6 +1643,10 @@ function automatic blm_test_base make_config_test(string name, virtual blm_tb_if
     end
     "unsent_boundary": begin
       blm_test_unsent_boundary test = new(vif);
+      return test;
+    end
+    "framing_skip": begin
+      blm_test_framing_skip test = new(vif);
       return test;
     end
     default: return null;
