@@ -1575,6 +1575,90 @@ class blm_test_framing_skip extends blm_test_txn_base;
 
 endclass
 
+// Idle flits whose seq field is changed at the tap on a quiet link, to values around the last
+// flit sent and far from it. The field of an idle flit is ignored, so the new flits that follow
+// are tracked, matched and delivered as if nothing had happened.
+class blm_test_idle_seq extends blm_test_model_base;
+
+  localparam int Targets = 10;
+
+  int offsets[Targets] = '{1, 2, 37, 200, 511, 512, 900, -5, 0, -300};
+  int forged[NumDir];
+  longint delivered_before[NumDir];
+
+  function new(virtual blm_tb_if vif);
+    super.new("idle_seq", vif);
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    cfg.new_flits = 300;
+    max_cycles = 200_000;
+  endfunction
+
+  function blm_ref_code_pkg::flit_t seq_mask(int from, int to);
+    blm_ref_code_pkg::flit_t mask = '0;
+    link_hdr_t delta = '0;
+    delta.seq = WireSeqW'(from ^ to);
+    env.code.set_header(mask, delta);
+    return env.code.seal(mask);
+  endfunction
+
+  virtual task body();
+    start_steps();
+    env.traffic_on = 1;
+    while (!env.link_quiet()) @(stepped);
+    wait_cycles(200);
+
+    // Give every second idle transmission another sequence number
+    for (int d = 0; d < NumDir; d++) begin
+      blm_partner tx = env.partners[d];
+      int first = tx.tx_count + 2;
+      int idle_seq = tx.tx_next_abs % SeqMod;
+      for (int k = 0; k < Targets; k++) begin
+        int target = (tx.tx_next_abs - 1 + offsets[k] + SeqMod) % SeqMod;
+        if (target == idle_seq) continue;
+        env.sb.forged_tx[d][first + 2 * k] = 1;
+        env.sb.shadow.forged_tx[d][first + 2 * k] = 1;
+        env.channels[d].force_mask(SEG_TAP, seq_mask(idle_seq, target), 0, 0, first + 2 * k);
+        forged[d]++;
+      end
+      $display("[%0d] %s: dir %0d changes the seq field of %0d idle flits at the tap, last flit sent %0d", env.now, name, d,
+               forged[d], (tx.tx_next_abs - 1) % SeqMod);
+    end
+    while (env.channels[0].forced_masks.size() != 0 || env.channels[1].forced_masks.size() != 0) @(stepped);
+    wait_cycles(300);
+
+    // Send new flits again
+    for (int d = 0; d < NumDir; d++) delivered_before[d] = env.sb.delivered[d];
+    cfg.new_flits += 300;
+    for (int d = 0; d < NumDir; d++) env.partners[d].txn.generate_new = 1;
+    $display("[%0d] %s: new traffic after the forged idle flits", env.now, name);
+    wait_cycles(100);
+    while (!env.link_quiet()) @(stepped);
+    stop_steps();
+  endtask
+
+  virtual task check();
+    print_events();
+    if (env.channels[0].forged_count + env.channels[1].forged_count != forged[0] + forged[1]) begin
+      fail($sformatf("%0d idle flits forged, %0d planned", env.channels[0].forged_count + env.channels[1].forged_count, forged[0] + forged[1]));
+    end
+    for (int d = 0; d < NumDir; d++) begin
+      $display("%s: dir %0d delivered %0d flits after the forged idle flits", name, d, env.sb.delivered[d] - delivered_before[d]);
+      if (env.sb.delivered[d] - delivered_before[d] < 250) fail($sformatf("dir %0d delivered only %0d new flits after the forged idle flits", d,
+                                                                          env.sb.delivered[d] - delivered_before[d]));
+      if (env.model.stat(d, "track_repeat") != 0) fail($sformatf("dir %0d counts %0d repeated flits", d, env.model.stat(d, "track_repeat")));
+      expect_no_gaps(d);
+      expect_complete(d);
+    end
+    foreach (env.sb.events_seen[code]) begin
+      if (code != EV_ALIGN_ACQUIRED) fail($sformatf("%0d %s events on a clean link", env.sb.events_seen[code], code.name()));
+    end
+  endtask
+
+endclass
+
 function automatic blm_test_base make_config_test(string name, virtual blm_tb_if vif);
   case (name)
     "seq_en_off": begin
@@ -1647,6 +1731,10 @@ function automatic blm_test_base make_config_test(string name, virtual blm_tb_if
     end
     "framing_skip": begin
       blm_test_framing_skip test = new(vif);
+      return test;
+    end
+    "idle_seq": begin
+      blm_test_idle_seq test = new(vif);
       return test;
     end
     default: return null;
