@@ -30,7 +30,8 @@ Environment
        credit flow and a transaction generator that can be told to break one
        rule: overdraw credits, reuse a tag, send an unexpected, short, long or
        misaddressed completion, never answer a read, or send a wrong
-       ``start``
+       ``start``. It can also place NOP dwords between transactions and set
+       bits 27:16 of its credit updates
    * - Channel
      - Symbol errors on the transmitter-to-retimer segment, on the monitor tap
        only, and on the retimer-to-receiver segment, so that the monitor's
@@ -49,7 +50,8 @@ Environment
        by field with the model, and its pairing with the NAKs really on the
        link: a selective NAK pairs with one copy at most, and a copy sent for
        a NAK that the monitor saw pairs with a timeout only when the far end
-       filled the NAKed flit from another copy
+       filled the NAKed flit from another copy. A copy that a test changes
+       at the tap is compared with what the monitor saw
    * - Transaction model and scoreboard
      - Frames the rebuilt streams and checks their transactions from the
        specification's rules, and compares the framer's and checker's events
@@ -421,6 +423,110 @@ Tests
      - Flush and reset in mid-capture with the sequencer armed, an access in
        the first cycle after each, the fields each one keeps or clears, and a
        new capture after each
+
+Registers, configuration and modes under traffic
+------------------------------------------------
+
+These tests take rules that software sees (configuration fields written under
+traffic, action bits, the capture and trigger controls) and the aligner's and
+tracker's limits at their boundaries. Each one checks its own figures over APB
+or on the event port, and the reference model checks the rest as in every
+other test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it shows
+   * - ``tb_seq_en_off``
+     - A replay whose content is changed at the tap, first with
+       ``CHECK_CTRL.SEQ_EN`` clear and then set. MATCH_MISMATCH reads 1 and
+       then 2, but only the second mismatch presents ``EV_REPLAY_MISMATCH``
+       and sets IRQ_STATUS.SEQUENCE
+   * - ``tb_check_en_off``
+     - Tag reuses, unexpected and short completions and overdrawn posted
+       credits in both directions with ``TAG_EN`` and ``CREDIT_EN`` clear.
+       No event, no CHECK counter and no IRQ_STATUS.PROTOCOL. The link is
+       paused and flushed, the bits are set, and the same violations are
+       reported again. The flush is there because the transaction model
+       holds one setting per epoch
+   * - ``tb_reseed_cfg``
+     - RESEED_CFG at 512 data beats and two outages of direction 0 with
+       ``CTRL.ENABLE`` clear, of 240 and 800 data beats. Only the second one
+       ends in a realign gap
+   * - ``tb_uncorr_limit``
+     - ALIGN_CFG.UNCORR_LIMIT at 3: a run of two uncorrectable flits keeps
+       a confirmed alignment and a run of three loses it. At 0 a run of ten
+       keeps it. ALIGN_LOST, STATUS and ``EV_ALIGN_LOST`` after each run
+   * - ``tb_unconfirmed_loss``
+     - A flit with a CRC error as the first flit of an acquisition, and a
+       flit with three symbol errors in one interleave as the second. Each
+       loses alignment before confirmation, and STATUS shows the
+       confirmation after two good flits
+   * - ``tb_mode_pins``
+     - The rate pin alone and the reversal pin alone changed between flits,
+       and the rate pin alone changed inside a flit. Each change loses
+       alignment and is reported, and STATUS shows the new mode after the
+       next marker
+   * - ``tb_width_reserved``
+     - Width code 3 on the pins. Neither ordered sets nor markers acquire,
+       and the direction acquires again once the width is x4
+   * - ``tb_long_outage``
+     - ``CTRL.ENABLE`` clear while both directions send 800 flits, so that
+       each far end's acknowledgement reads as behind the highest sequence.
+       The long-outage rule places both streams behind one realign gap each,
+       and both deliver again
+   * - ``tb_nak_timeout_change``
+     - NAK_TIMEOUT raised from 3,000 to 6,000 while the timer of an
+       unanswered NAK runs, then a second unanswered NAK. Each
+       ``EV_NAK_NO_REPLAY`` carries its NAK's arrival plus its own timeout
+   * - ``tb_cpl_tick_round``, ``tb_cpl_tick_zero``
+     - CPL_TICK of 300 ages in periods of 512, and every
+       ``EV_COMPLETION_TIMEOUT`` is due on a multiple of 512. CPL_TICK of 0
+       stops aging, and unanswered reads never time out within 40,000 cycles
+   * - ``tb_late_window``
+     - A copy of a flit declared a gap arrives alone when P lies 64
+       positions beyond it, and in a second round 65. The first is a late
+       replay with ``EV_LATE_REPLAY``, the second a duplicate
+   * - ``tb_unsent_boundary``
+     - After three flits bad at the tap, a timer replay three ahead of the
+       highest sequence is legal, and a new flit given the replay flag at
+       the tap four ahead is reported as ``EV_REPLAY_UNSENT``
+   * - ``tb_idle_seq``
+     - Idle flits whose seq field is changed at the tap to values near and
+       far from the last flit sent. Nothing is reported, and the new flits
+       that follow are all delivered
+   * - ``tb_framing_skip``
+     - A start field changed at the tap to another offset from 0 to 58 in
+       three new flits of each direction. One ``EV_FRAMING_ERROR`` each,
+       with the headers that the wrong start locates counted as unchecked
+   * - ``tb_txn_fill``
+     - NOP dwords ahead of 30% of the transactions and credit updates with
+       bits 27:16 set. No check is unverifiable on the legal traffic, and
+       overdrawn posted credits are reported in both directions
+   * - ``tb_regs_actions``
+     - ARM of TRIG_CTRL and CAP_CTRL, STOP, FLUSH and CLEAR_STATS with byte
+       lane 0 off do nothing. STOP of an idle or stopped ring changes nothing
+       and raises no interrupt. CLEAR_STATS leaves the shadows until the
+       next snapshot, a flush makes a stopped ring idle with a window that
+       reads 0 without an error, and ``lmon_host_irq`` follows bits 8 and 9
+   * - ``tb_reset_access``
+     - An APB read and a write whose setup phases start while ``rst_n`` is
+       low complete at the fourth edge after it rises, the read with the
+       reset value and the write with its effect
+   * - ``tb_flush_keeps``
+     - A flush with the event log full keeps EVLOG_STATUS, the oldest entry,
+       IRQ_STATUS, the shadows and SNAPSHOT_TIME, STATUS shows both
+       directions unaligned, and a snapshot after it takes the running
+       timestamp
+   * - ``tb_capture_filter_change``
+     - FILTER written during a header-only capture. The direction and class
+       bits act from the next record, FULL only from the next ARM, which
+       then records full records
+   * - ``tb_trigger_never``
+     - Comparators with DIR 3, SOURCE 3 and field codes outside the table,
+       each with a mask of 0, never fire in 2,000 cycles of traffic with
+       events, and a comparator on every flit record fires at once
 
 Coverage
 --------
