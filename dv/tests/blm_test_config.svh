@@ -1808,6 +1808,78 @@ class blm_test_trigger_never extends blm_test_trigger_base;
 
 endclass
 
+// Beat 0 of a flit, with its start-of-data marker, driven in the flush cycle. PCS beats in the
+// flush cycle are ignored, so the marker does not acquire and the flit is not seen. Direction 0
+// acquires at its next ordered set instead.
+class blm_test_flush_sod_beat extends blm_test_model_base;
+
+  longint sod_in_flush;
+  int cut_seq = -1;
+  int acquired_near[$];
+  longint first_acquired = -1;
+
+  function new(virtual blm_tb_if vif);
+    super.new("flush_sod_beat", vif);
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    cfg.new_flits = 300;
+    for (int d = 0; d < NumDir; d++) cfg.os_interval[d] = 8;
+    max_cycles = 60_000;
+  endfunction
+
+  virtual function void on_cycle();
+    super.on_cycle();
+    if (env.now == env.flush_at && vif.pcs_lmon_valid[0] === 1'b1 && vif.pcs_lmon_sod[0] === 1'b1) begin
+      sod_in_flush++;
+      if (env.drivers[0].current != null) cut_seq = env.drivers[0].current.abs_seq;
+    end
+  endfunction
+
+  virtual task body();
+    bit slverr;
+    int next;
+    start_steps();
+    env.traffic_on = 1;
+    run_until_sent(100, next);
+    pause_direction(1);
+    pause_direction(0);
+    wait_cycles(300);
+
+    // The write's setup phase starts in this cycle, so the flush falls two cycles later, where the
+    // full credit puts beat 0 of the next flit
+    fork
+      begin
+        @(stepped);
+        env.drivers[0].sod_next = 1;
+        env.drivers[0].credit = 17;
+        env.drivers[0].paused = 0;
+      end
+    join_none
+    write_reg(RegCtrl, (1 << CtrlEnable) | (1 << CtrlFlush), slverr, 4'hF, 1);
+    if (slverr) fail("the flush write completes with pslverr");
+    wait_cycles(400);
+    foreach (seen_events[k]) begin
+      if (seen_events[k].ev.code != EV_ALIGN_ACQUIRED || seen_events[k].ev.dir != 0 || longint'(seen_events[k].ev.ts) < env.flush_at) continue;
+      if (first_acquired < 0) first_acquired = seen_events[k].ev.ts;
+    end
+    $display("[%0d] %s: flush at %0d with %0d marker beats of dir 0 (flit %0d); first EV_ALIGN_ACQUIRED of dir 0 after it at %0d", env.now,
+             name, env.flush_at, sod_in_flush, cut_seq % SeqMod, first_acquired);
+    env.drivers[1].paused = 0;
+    finish_traffic();
+  endtask
+
+  virtual task check();
+    print_events();
+    if (sod_in_flush != 1) fail($sformatf("%0d marker beats of dir 0 in the flush cycle, expected 1", sod_in_flush));
+    if (first_acquired >= 0 && first_acquired <= env.flush_at + 2) begin
+      fail($sformatf("dir 0 acquired at %0d on the marker of the flush cycle %0d", first_acquired, env.flush_at));
+    end
+  endtask
+
+endclass
+
 function automatic blm_test_base make_config_test(string name, virtual blm_tb_if vif);
   case (name)
     "seq_en_off": begin
@@ -1892,6 +1964,10 @@ function automatic blm_test_base make_config_test(string name, virtual blm_tb_if
     end
     "trigger_never": begin
       blm_test_trigger_never test = new(vif);
+      return test;
+    end
+    "flush_sod_beat": begin
+      blm_test_flush_sod_beat test = new(vif);
       return test;
     end
     default: return null;
