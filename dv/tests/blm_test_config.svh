@@ -1880,6 +1880,66 @@ class blm_test_flush_sod_beat extends blm_test_model_base;
 
 endclass
 
+// Start-of-data markers and ordered sets at flit boundaries while direction 0 is aligned and
+// confirmed. Neither is inside a flit, so alignment is kept and no acquisition is counted.
+class blm_test_sod_aligned extends blm_test_model_base;
+
+  localparam int Rounds = 4;
+
+  longint acquired[2];
+  longint lost[2];
+  logic [31:0] status_after[Rounds];
+
+  function new(virtual blm_tb_if vif);
+    super.new("sod_aligned", vif);
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    cfg.new_flits = 500;
+    max_cycles = 100_000;
+  endfunction
+
+  virtual task body();
+    int next;
+    start_steps();
+    env.traffic_on = 1;
+    run_until_sent(100, next);
+    while (!env.model.confirmed[0]) @(stepped);
+    blm_config_reads::counter(this, 0, 12'h00C, acquired[0]);
+    blm_config_reads::counter(this, 0, 12'h010, lost[0]);
+
+    // Resume after each pause at a marker, every second time behind ordered sets
+    for (int round = 0; round < Rounds; round++) begin
+      pause_direction(0);
+      wait_cycles(20);
+      if (round % 2 == 1) begin
+        env.drivers[0].os_while_paused = 2;
+        while (env.drivers[0].os_while_paused > 0) @(stepped);
+      end
+      env.drivers[0].sod_next = 1;
+      env.drivers[0].paused = 0;
+      wait_cycles(200);
+      blm_config_reads::register(this, RegStatus, status_after[round]);
+    end
+    blm_config_reads::counter(this, 0, 12'h00C, acquired[1]);
+    blm_config_reads::counter(this, 0, 12'h010, lost[1]);
+    $display("[%0d] %s: %0d markers at flit boundaries: ALIGN_ACQUIRED %0d to %0d, ALIGN_LOST %0d to %0d", env.now, name, Rounds,
+             acquired[0], acquired[1], lost[0], lost[1]);
+    finish_traffic();
+  endtask
+
+  virtual task check();
+    print_events();
+    if (acquired[1] != acquired[0]) fail($sformatf("ALIGN_ACQUIRED went from %0d to %0d at markers between flits", acquired[0], acquired[1]));
+    if (lost[1] != lost[0]) fail($sformatf("ALIGN_LOST went from %0d to %0d at markers between flits", lost[0], lost[1]));
+    foreach (status_after[k]) begin
+      if (status_after[k][1:0] !== 2'b11) fail($sformatf("STATUS reads %02h after marker %0d between flits", status_after[k][7:0], k));
+    end
+  endtask
+
+endclass
+
 function automatic blm_test_base make_config_test(string name, virtual blm_tb_if vif);
   case (name)
     "seq_en_off": begin
@@ -1968,6 +2028,10 @@ function automatic blm_test_base make_config_test(string name, virtual blm_tb_if
     end
     "flush_sod_beat": begin
       blm_test_flush_sod_beat test = new(vif);
+      return test;
+    end
+    "sod_aligned": begin
+      blm_test_sod_aligned test = new(vif);
       return test;
     end
     default: return null;
