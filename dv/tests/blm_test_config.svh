@@ -733,13 +733,20 @@ class blm_test_regs_actions extends blm_test_capture_base;
     trig.armed = 0;
     trig.fired = 1;
     wait_cycles(4);
+    if (pulses.size() > 0) begin
+      trigger_to_pin = irq_high_at - pulses[0];
+      if (trigger_to_pin != 2) fail($sformatf("lmon_host_irq rose %0d cycles after the trigger pulse, expected 2", trigger_to_pin));
+    end
     expect_trig_status("TRIG_STATUS after the trigger fired");
     expect_pin(1, "TRIGGER_FIRED enabled and set");
     expect_write(RegIrqStatus, 32'(1 << IrqTrigger));
     expect_pin(0, "TRIGGER_FIRED cleared");
     expect_write(RegIrqEnable, 32'h0);
-    $display("[%0d] %s: ARM with its lane off ignored, ARM fired at %0d", env.now, name, pulses.size() > 0 ? pulses[0] : -1);
+    $display("[%0d] %s: ARM with its lane off ignored, ARM fired at %0d, lmon_host_irq rose %0d cycles later", env.now, name,
+             pulses.size() > 0 ? pulses[0] : -1, trigger_to_pin);
   endtask
+
+  longint trigger_to_pin = -1;
 
   task capture_phase();
     logic [31:0] status_before;
