@@ -120,11 +120,14 @@ class blm_scoreboard;
     if (rec.payload) transmissions[rec.dir][rec.abs_seq].push_back(rec);
   endfunction
 
+  // Note the NAKs on the link, as the monitor saw them where a test forged the header at the tap
   function void record_arrival(blm_flit_rec rec);
+    link_hdr_t hdr = rec.hdr;
+    if (forged_tx[rec.dir].exists(rec.tx_index)) hdr = partners[rec.dir].code.get_header(rec.tap_view);
     if (rec.payload && rec.tap_good) good_arrivals[rec.dir].push_back(rec);
-    if (rec.tap_good && rec.hdr.nak != NAK_NONE) begin
-      nak_kind_at[rec.dir][rec.arrival_ts] = nak_kind_e'(rec.hdr.nak);
-      nak_seq_at[rec.dir][rec.arrival_ts] = seq_dist(rec.hdr.ack, -1);
+    if (rec.tap_good && hdr.nak != NAK_NONE) begin
+      nak_kind_at[rec.dir][rec.arrival_ts] = nak_kind_e'(hdr.nak);
+      nak_seq_at[rec.dir][rec.arrival_ts] = seq_dist(hdr.ack, -1);
     end
   endfunction
 

@@ -1947,6 +1947,97 @@ class blm_test_sod_aligned extends blm_test_model_base;
 
 endclass
 
+// A selective NAK repeated while the first one is pending. The far end NAKs flit N, the
+// transmitter drops the resend, and 1,000 cycles later a flit of direction 1 is given the same
+// selective NAK at the tap. The second NAK replaces the first, so the one EV_NAK_NO_REPLAY comes
+// NAK_TIMEOUT after the second NAK, and the timer replay of N pairs with the second NAK.
+class blm_test_nak_repeat extends blm_test_match_base;
+
+  localparam int NakTimeout = 3000;
+  localparam int Held = 5;
+  localparam int RepeatAfter = 1000;
+
+  int lost;
+  int repeat_index = -1;
+  longint first_at = -1;
+  longint repeat_at = -1;
+  longint expired_at[$];
+
+  function new(virtual blm_tb_if vif);
+    super.new("nak_repeat", vif);
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    cfg.replay_timer = 3 * NakTimeout;
+    max_cycles = 200_000;
+  endfunction
+
+  function blm_ref_code_pkg::flit_t nak_mask();
+    blm_ref_code_pkg::flit_t mask = '0;
+    link_hdr_t delta = '0;
+    delta.nak = 2'(NAK_SELECTIVE);
+    env.code.set_header(mask, delta);
+    return env.code.seal(mask);
+  endfunction
+
+  virtual task body();
+    blm_partner tx = env.partners[0];
+    blm_flit_rec nak;
+    int next;
+
+    start_steps();
+    set_nak_timeout(NakTimeout);
+    env.traffic_on = 1;
+    run_until_sent(100, next);
+    lost = next + 4;
+    env.channels[0].force_error(SEG_TX_RETIMER, ERR_TWO, lost);
+    stop_and_wait_replay(lost + Held);
+    tx.replay_queue.delete();
+    nak = nak_flit(1, NAK_SELECTIVE, lost);
+    if (nak != null) first_at = nak.arrival_ts;
+    $display("[%0d] %s: the transmitter drops the selective resend of %0d, NAKed at %0d", env.now, name, lost % SeqMod, first_at);
+
+    // Repeat the NAK on a flit of direction 1, whose ACK still names the flit before N
+    wait_cycles(RepeatAfter);
+    repeat_index = env.partners[1].tx_count + 1;
+    env.sb.forged_tx[1][repeat_index] = 1;
+    env.sb.shadow.forged_tx[1][repeat_index] = 1;
+    env.channels[1].force_mask(SEG_TAP, nak_mask(), 0, 0, repeat_index);
+    while (env.channels[1].forced_masks.size() != 0) @(stepped);
+    wait_cycles(50);
+    foreach (sent_recs[1][k]) if (sent_recs[1][k].tx_index == repeat_index) repeat_at = sent_recs[1][k].arrival_ts;
+    $display("[%0d] %s: selective NAK repeated on transmission %0d of dir 1, arrived at %0d", env.now, name, repeat_index, repeat_at);
+
+    while (tx.replay_queue.size() == 0) @(stepped);
+    env.drivers[0].paused = 0;
+    finish_traffic();
+  endtask
+
+  virtual task check();
+    replay_t found[$];
+    blm_flit_rec repeated = null;
+    foreach (sent_recs[1][k]) if (sent_recs[1][k].tx_index == repeat_index) repeated = sent_recs[1][k];
+    foreach (seen_events[k]) if (seen_events[k].ev.code == EV_NAK_NO_REPLAY) expired_at.push_back(seen_events[k].ev.ts);
+    $display("%s: NAK for %0d at %0d, repeated at %0d; EV_NAK_NO_REPLAY at %s, expected %0d", name, lost % SeqMod, first_at, repeat_at,
+             expired_at.size() > 0 ? $sformatf("%0d", expired_at[0]) : "never", repeat_at + NakTimeout);
+    if (first_at < 0 || repeated == null || repeat_at < 0) begin
+      fail("the first NAK or its repeat did not reach the monitor");
+      return;
+    end
+    if (repeated.hdr.ack != (lost - 1) % SeqMod || !repeated.tap_good) fail("the repeated NAK does not name the lost flit");
+    if (expired_at.size() != 1) fail($sformatf("%0d EV_NAK_NO_REPLAY, expected 1", expired_at.size()));
+    else if (expired_at[0] != repeat_at + NakTimeout) begin
+      fail($sformatf("the NAK timer ran out at %0d, expected %0d from the repeated NAK", expired_at[0], repeat_at + NakTimeout));
+    end
+    records_of(0, lost, lost, first_at, found);
+    expect_pairing("replay of the NAKed flit", found, 1, REPLAY_SELECTIVE, lost, repeat_at);
+    expect_no_gaps(0);
+    expect_complete(0);
+  endtask
+
+endclass
+
 function automatic blm_test_base make_config_test(string name, virtual blm_tb_if vif);
   case (name)
     "seq_en_off": begin
@@ -2039,6 +2130,10 @@ function automatic blm_test_base make_config_test(string name, virtual blm_tb_if
     end
     "sod_aligned": begin
       blm_test_sod_aligned test = new(vif);
+      return test;
+    end
+    "nak_repeat": begin
+      blm_test_nak_repeat test = new(vif);
       return test;
     end
     default: return null;
