@@ -527,6 +527,19 @@ other test.
      - Comparators with DIR 3, SOURCE 3 and field codes outside the table,
        each with a mask of 0, never fire in 2,000 cycles of traffic with
        events, and a comparator on every flit record fires at once
+   * - ``tb_flush_sod_beat``
+     - Beat 0 of a flit with its start-of-data marker in the flush cycle.
+       The beat is ignored, so direction 0 acquires only at its next ordered
+       set
+   * - ``tb_sod_aligned``
+     - Start-of-data markers at flit boundaries while direction 0 is
+       confirmed, two of them behind ordered sets. Alignment and confirmation
+       are kept and no acquisition is counted
+   * - ``tb_nak_repeat``
+     - A selective NAK given again at the tap 1,000 cycles after the first,
+       while its resend is dropped. The second NAK replaces the first, so the
+       one ``EV_NAK_NO_REPLAY`` comes NAK_TIMEOUT after it and the timer
+       replay pairs with it
 
 Coverage
 --------
