@@ -2038,6 +2038,132 @@ class blm_test_nak_repeat extends blm_test_match_base;
 
 endclass
 
+// A flush while the timer of an unanswered NAK runs clears the NAK, so its timer never runs out
+class blm_test_flush_nak_timer extends blm_test_match_base;
+
+  localparam int NakTimeout = 3000;
+  localparam int Held = 5;
+
+  int lost;
+  longint nak_at = -1;
+  longint flushed_at = -1;
+
+  function new(virtual blm_tb_if vif);
+    super.new("flush_nak_timer", vif);
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    cfg.replay_timer = 3 * NakTimeout;
+    for (int d = 0; d < NumDir; d++) cfg.os_interval[d] = 20;
+    max_cycles = 200_000;
+  endfunction
+
+  virtual task body();
+    blm_partner tx = env.partners[0];
+    blm_flit_rec nak;
+    int next;
+
+    start_steps();
+    set_nak_timeout(NakTimeout);
+    env.traffic_on = 1;
+    run_until_sent(100, next);
+    lost = next + 4;
+    env.channels[0].force_error(SEG_TX_RETIMER, ERR_TWO, lost);
+    stop_and_wait_replay(lost + Held);
+    tx.replay_queue.delete();
+    nak = nak_flit(1, NAK_SELECTIVE, lost);
+    if (nak != null) nak_at = nak.arrival_ts;
+
+    // Flush with the link paused half way through the NAK's timer
+    wait_cycles(NakTimeout / 2 - 300);
+    pause_direction(1);
+    wait_cycles(300);
+    expect_write(RegCtrl, (1 << CtrlEnable) | (1 << CtrlFlush));
+    flushed_at = env.apb.last_ts + 1;
+    $display("[%0d] %s: NAK for %0d at %0d, flushed at %0d, its timer would run out at %0d", env.now, name, lost % SeqMod, nak_at,
+             flushed_at, nak_at + NakTimeout);
+    for (int d = 0; d < NumDir; d++) env.drivers[d].os_while_paused = 2;
+    while (env.drivers[0].os_while_paused > 0 || env.drivers[1].os_while_paused > 0) @(stepped);
+    env.drivers[1].paused = 0;
+    while (tx.replay_queue.size() == 0) @(stepped);
+    env.drivers[0].paused = 0;
+    finish_traffic();
+  endtask
+
+  virtual task check();
+    print_events();
+    if (nak_at < 0) fail("no selective NAK reached the monitor");
+    if (flushed_at < 0 || flushed_at >= nak_at + NakTimeout) fail("the flush did not come while the NAK's timer ran");
+    if (env.now < nak_at + 2 * NakTimeout) fail("the test ended before the NAK's timer could have run out");
+    if (event_count(EV_NAK_NO_REPLAY) != 0) fail($sformatf("%0d EV_NAK_NO_REPLAY after the flush cleared the NAK", event_count(EV_NAK_NO_REPLAY)));
+  endtask
+
+endclass
+
+// A flush clears the reads outstanding in the tables, so reads that are never answered and
+// were applied before it never time out
+class blm_test_flush_read_timer extends blm_test_txn_base;
+
+  localparam int TickCycles = 1024;
+
+  longint flushed_at = -1;
+  longint abandoned_before[NumDir];
+
+  function new(virtual blm_tb_if vif);
+    super.new("flush_read_timer", vif);
+  endfunction
+
+  // The flush is a cause of doubt
+  virtual function void configure();
+    super.configure();
+    certain = 0;
+    cfg.new_flits = 900;
+    cfg.weight_read = 40;
+    cfg.weight_write = 30;
+    cfg.initial_credit[CLASS_NONPOSTED] = 128;
+    for (int d = 0; d < NumDir; d++) cfg.os_interval[d] = 20;
+  endfunction
+
+  virtual task traffic();
+    set_cpl_tick(TickCycles);
+    wait_sent(0, 300);
+    for (int d = 0; d < NumDir; d++) engine(d).break_rule(BREAK_NO_ANSWER, 3);
+    wait_sent(0, 400);
+
+    // Flush about a period after the reads, well before they are due
+    pause_direction(0);
+    pause_direction(1);
+    wait_cycles(300);
+    expect_write(RegCtrl, (1 << CtrlEnable) | (1 << CtrlFlush));
+    flushed_at = env.apb.last_ts + 1;
+    for (int d = 0; d < NumDir; d++) abandoned_before[d] = engine(d).breaks_made[BREAK_NO_ANSWER];
+    $display("[%0d] %s: flushed at %0d with %0d and %0d reads left unanswered", env.now, name, flushed_at, abandoned_before[0],
+             abandoned_before[1]);
+    for (int d = 0; d < NumDir; d++) env.drivers[d].os_while_paused = 2;
+    while (env.drivers[0].os_while_paused > 0 || env.drivers[1].os_while_paused > 0) @(stepped);
+    env.drivers[0].paused = 0;
+    env.drivers[1].paused = 0;
+  endtask
+
+  virtual task body();
+    super.body();
+    env.run_cycles(8 * TickCycles);
+  endtask
+
+  virtual task check();
+    super.check();
+    for (int d = 0; d < NumDir; d++) begin
+      $display("%s: dir %0d left %0d reads unanswered before the flush, %0d EV_COMPLETION_TIMEOUT presented", name, d,
+               abandoned_before[d], presented(EV_COMPLETION_TIMEOUT, d));
+      if (abandoned_before[d] == 0) fail($sformatf("dir %0d answered every read before the flush", d));
+      if (presented(EV_COMPLETION_TIMEOUT, d) != 0) fail($sformatf("dir %0d reported %0d completion timeouts of reads cleared by the flush", d,
+                                                                   presented(EV_COMPLETION_TIMEOUT, d)));
+    end
+  endtask
+
+endclass
+
 function automatic blm_test_base make_config_test(string name, virtual blm_tb_if vif);
   case (name)
     "seq_en_off": begin
@@ -2134,6 +2260,14 @@ function automatic blm_test_base make_config_test(string name, virtual blm_tb_if
     end
     "nak_repeat": begin
       blm_test_nak_repeat test = new(vif);
+      return test;
+    end
+    "flush_nak_timer": begin
+      blm_test_flush_nak_timer test = new(vif);
+      return test;
+    end
+    "flush_read_timer": begin
+      blm_test_flush_read_timer test = new(vif);
       return test;
     end
     default: return null;
