@@ -535,6 +535,15 @@ other test.
      - Start-of-data markers at flit boundaries while direction 0 is
        confirmed, two of them behind ordered sets. Alignment and confirmation
        are kept and no acquisition is counted
+   * - ``tb_nak_retire``
+     - Direction 1 stops after its selective NAK while direction 0 sends
+       300 flits with its resend dropped. The verdict after the 256th
+       retires the NAK as answered but unseen (MATCH_NAK_UNSEEN), and no
+       ``EV_NAK_NO_REPLAY`` follows at NAK_TIMEOUT
+   * - ``tb_flush_nak_timer``, ``tb_flush_read_timer``
+     - A flush half way through the timer of an unanswered NAK, and a flush
+       while unanswered reads wait in the tables before they are due.
+       Neither the NAK nor the reads are ever reported
    * - ``tb_nak_repeat``
      - A selective NAK given again at the tap 1,000 cycles after the first,
        while its resend is dropped. The second NAK replaces the first, so the

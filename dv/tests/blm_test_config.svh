@@ -2164,6 +2164,87 @@ class blm_test_flush_read_timer extends blm_test_txn_base;
 
 endclass
 
+// Pending NAKs retired when the other direction goes unseen. The far end NAKs flit N of direction
+// 0 and then sends nothing while direction 0 sends 300 more flits and its resend of N is dropped.
+// The verdict after the 256th retires the NAK as answered but unseen, so its timer of 6,000 cycles
+// never reports.
+class blm_test_nak_retire extends blm_test_match_base;
+
+  localparam int NakTimeout = 6000;
+  localparam int Held = 5;
+  localparam int UnseenFlits = 300;
+  localparam logic [11:0] MatchNakUnseen = 12'h0A0;
+
+  int lost;
+  longint nak_at = -1;
+  longint unseen_before;
+  longint unseen_after;
+  int flits_unseen;
+
+  function new(virtual blm_tb_if vif);
+    super.new("nak_retire", vif);
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    cfg.replay_timer = 100_000;
+    cfg.new_flits = 800;
+    max_cycles = 300_000;
+  endfunction
+
+  virtual task body();
+    blm_partner tx = env.partners[0];
+    blm_flit_rec nak;
+    longint flits_before;
+    int next;
+
+    start_steps();
+    set_nak_timeout(NakTimeout);
+    env.traffic_on = 1;
+    run_until_sent(100, next);
+    blm_config_reads::counter(this, 0, MatchNakUnseen, unseen_before);
+    lost = next + 4;
+    env.channels[0].force_error(SEG_TX_RETIMER, ERR_TWO, lost);
+
+    // Stop direction 1 once its NAK for N has passed the monitor
+    while (nak_flit(1, NAK_SELECTIVE, lost) == null) @(stepped);
+    pause_direction(1);
+    nak = nak_flit(1, NAK_SELECTIVE, lost);
+    nak_at = nak.arrival_ts;
+    while (tx.replay_queue.size() == 0 && env.now < nak_at + 1000) @(stepped);
+    tx.replay_queue.delete();
+
+    // Direction 0 sends on alone
+    flits_before = env.drivers[0].flits;
+    while (env.drivers[0].flits < flits_before + UnseenFlits) @(stepped);
+    flits_unseen = env.drivers[0].flits - flits_before;
+    wait_cycles(100);
+    blm_config_reads::counter(this, 0, MatchNakUnseen, unseen_after);
+    $display("[%0d] %s: NAK for %0d at %0d, then %0d flits of dir 0 with dir 1 stopped: MATCH_NAK_UNSEEN %0d to %0d", env.now,
+             name, lost % SeqMod, nak_at, flits_unseen, unseen_before, unseen_after);
+
+    // Resume direction 1 once the NAK's timer would have run out
+    while (env.now < nak_at + NakTimeout + 500) @(stepped);
+    env.drivers[1].paused = 0;
+    finish_traffic();
+  endtask
+
+  virtual task check();
+    print_events();
+    if (nak_at < 0) fail("no selective NAK reached the monitor");
+    if (flits_unseen < UnseenFlits) fail($sformatf("direction 0 sent %0d flits alone, expected %0d", flits_unseen, UnseenFlits));
+    if (unseen_after - unseen_before != 1) fail($sformatf("MATCH_NAK_UNSEEN went up by %0d with dir 1 unseen, expected 1",
+                                                          unseen_after - unseen_before));
+    foreach (seen_events[k]) begin
+      if (seen_events[k].ev.code == EV_NAK_NO_REPLAY && seen_events[k].ev.seq == lost % SeqMod && seen_events[k].ev.dir == 0
+          && longint'(seen_events[k].ev.ts) <= nak_at + NakTimeout + 1) begin
+        fail($sformatf("EV_NAK_NO_REPLAY for %0d at %0d after the NAK was retired", lost % SeqMod, seen_events[k].ev.ts));
+      end
+    end
+  endtask
+
+endclass
+
 function automatic blm_test_base make_config_test(string name, virtual blm_tb_if vif);
   case (name)
     "seq_en_off": begin
@@ -2268,6 +2349,10 @@ function automatic blm_test_base make_config_test(string name, virtual blm_tb_if
     end
     "flush_read_timer": begin
       blm_test_flush_read_timer test = new(vif);
+      return test;
+    end
+    "nak_retire": begin
+      blm_test_nak_retire test = new(vif);
       return test;
     end
     default: return null;
