@@ -30,8 +30,9 @@ Environment
        credit flow and a transaction generator that can be told to break one
        rule: overdraw credits, reuse a tag, send an unexpected, short, long or
        misaddressed completion, never answer a read, or send a wrong
-       ``start``. It can also place NOP dwords between transactions and set
-       bits 27:16 of its credit updates
+       ``start``. It can also place NOP dwords between transactions, set
+       bits 27:16 of its credit updates and choose the requester bits that a
+       misaddressed completion flips
    * - Channel
      - Symbol errors on the transmitter-to-retimer segment, on the monitor tap
        only, and on the retimer-to-receiver segment, so that the monitor's
@@ -544,6 +545,11 @@ other test.
      - A flush half way through the timer of an unanswered NAK, and a flush
        while unanswered reads wait in the tables before they are due.
        Neither the NAK nor the reads are ever reported
+   * - ``tb_requester_fold``
+     - Completions whose requester differs from the read's in bit 15 only,
+       which the 12-bit fold tells apart, then in bits 12 and 0 together,
+       which it cannot. One ``EV_LENGTH_ERROR`` for each of the first kind
+       and none for the second
    * - ``tb_nak_repeat``
      - A selective NAK given again at the tap 1,000 cycles after the first,
        while its resend is dropped. The second NAK replaces the first, so the

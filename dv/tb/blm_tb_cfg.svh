@@ -52,6 +52,9 @@ class blm_tb_cfg;
   int unsigned nop_percent = 0;
   int unsigned credit_reserved = 0;
 
+  // Bits of the requester ID that a misaddressed completion flips
+  int unsigned requester_flip = 1;
+
   // Replay timer, in cycles without ACK progress
   int unsigned replay_timer = 1200;
 

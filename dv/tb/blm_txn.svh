@@ -300,7 +300,7 @@ class blm_txn_engine;
     end else if (pending_break[BREAK_REQUESTER] > 0) begin
       pending_break[BREAK_REQUESTER]--;
       breaks_made[BREAK_REQUESTER]++;
-      requester = requester ^ 16'h0001;
+      requester = requester ^ 16'(cfg.requester_flip);
       if (peer != null) peer.mismatch_ok[tag]++;
     end
     take(CLASS_COMPLETION, 1 + len);

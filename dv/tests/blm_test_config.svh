@@ -2245,6 +2245,64 @@ class blm_test_nak_retire extends blm_test_match_base;
 
 endclass
 
+// Completions whose requester ID differs from their read's only in bits 15:12, which the 12-bit
+// fold of the tables still tells apart, and then in bits 12 and 0 together, which the fold
+// cannot see. Only the first kind is a length error.
+class blm_test_requester_fold extends blm_test_txn_base;
+
+  localparam int Rounds = 3;
+
+  int errors_first[NumDir];
+  int breaks_first[NumDir];
+
+  function new(virtual blm_tb_if vif);
+    super.new("requester_fold", vif);
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    cfg.new_flits = 1400;
+    cfg.weight_read = 40;
+    cfg.weight_write = 30;
+    cfg.initial_credit[CLASS_NONPOSTED] = 128;
+  endfunction
+
+  virtual task traffic();
+    cfg.requester_flip = 'h8000;
+    for (int round = 1; round <= Rounds; round++) begin
+      wait_sent(0, 200 * round);
+      for (int d = 0; d < NumDir; d++) engine(d).break_rule(BREAK_REQUESTER);
+    end
+    wait_sent(0, 200 * Rounds + 150);
+    for (int d = 0; d < NumDir; d++) begin
+      errors_first[d] = presented(EV_LENGTH_ERROR, d);
+      breaks_first[d] = engine(d).breaks_made[BREAK_REQUESTER];
+    end
+    $display("[%0d] %s: requester bit 15 flipped in %0d and %0d completions, %0d and %0d EV_LENGTH_ERROR", env.now, name,
+             breaks_first[0], breaks_first[1], errors_first[0], errors_first[1]);
+    cfg.requester_flip = 'h1001;
+    for (int round = 1; round <= Rounds; round++) begin
+      wait_sent(0, 200 * (Rounds + round) + 150);
+      for (int d = 0; d < NumDir; d++) engine(d).break_rule(BREAK_REQUESTER);
+    end
+  endtask
+
+  virtual task check();
+    super.check();
+    for (int d = 0; d < NumDir; d++) begin
+      int later = engine(d).breaks_made[BREAK_REQUESTER] - breaks_first[d];
+      $display("%s: dir %0d sent %0d completions with bit 15 flipped and %0d with bits 12 and 0 flipped; %0d EV_LENGTH_ERROR in all",
+               name, d, breaks_first[d], later, presented(EV_LENGTH_ERROR, d));
+      if (breaks_first[d] == 0 || later == 0) fail($sformatf("dir %0d did not flip both kinds of requester", d));
+      if (presented(EV_LENGTH_ERROR, d) != breaks_first[d]) begin
+        fail($sformatf("dir %0d presented %0d EV_LENGTH_ERROR for %0d completions that the fold tells apart", d,
+                       presented(EV_LENGTH_ERROR, d), breaks_first[d]));
+      end
+    end
+  endtask
+
+endclass
+
 function automatic blm_test_base make_config_test(string name, virtual blm_tb_if vif);
   case (name)
     "seq_en_off": begin
@@ -2353,6 +2411,10 @@ function automatic blm_test_base make_config_test(string name, virtual blm_tb_if
     end
     "nak_retire": begin
       blm_test_nak_retire test = new(vif);
+      return test;
+    end
+    "requester_fold": begin
+      blm_test_requester_fold test = new(vif);
       return test;
     end
     default: return null;
