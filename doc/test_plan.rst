@@ -550,6 +550,10 @@ other test.
        which the 12-bit fold tells apart, then in bits 12 and 0 together,
        which it cannot. One ``EV_LENGTH_ERROR`` for each of the first kind
        and none for the second
+   * - ``tb_trigger_on_trigger``
+     - The sequencer fires on one flit record and is armed again in the
+       cycle of the pulse. The EV_TRIGGER of the first pulse then fires it
+       again, two cycles after that event is presented
    * - ``tb_nak_repeat``
      - A selective NAK given again at the tap 1,000 cycles after the first,
        while its resend is dropped. The second NAK replaces the first, so the

@@ -2303,6 +2303,72 @@ class blm_test_requester_fold extends blm_test_txn_base;
 
 endclass
 
+// The trigger's own EV_TRIGGER matching an event comparator after a later ARM. The sequencer
+// fires on one flit record, is armed again in the cycle of the pulse, and then fires on the
+// EV_TRIGGER of the first pulse, two cycles after that event is presented.
+class blm_test_trigger_on_trigger extends blm_test_trigger_base;
+
+  longint first_pulse = -1;
+  longint second_pulse = -1;
+  longint trigger_event_at = -1;
+
+  function new(virtual blm_tb_if vif);
+    super.new("trigger_on_trigger", vif);
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    cfg.new_flits = 400;
+  endfunction
+
+  virtual task body();
+    bit slverr;
+    int seq;
+    longint waited = 0;
+
+    start_steps();
+    env.traffic_on = 1;
+    run_flits(0, 50);
+    pause_all();
+    seq = env.partners[0].tx_next_abs + 30;
+    clear_trigger();
+    set_comparator(0, TRIG_EVENT, 0, 0, 32'(EV_TRIGGER), 32'h3F);
+    set_comparator(1, TRIG_FLIT, 0, 1, 32'(seq % SeqMod), 32'h3FF);
+    set_state(0, 8'h03, 0, 0, 1, 1);
+    arm_trigger();
+    resume_all();
+
+    // Arm again in the cycle of the first pulse
+    while (pulses.size() == 0 && waited++ < 5000) @(stepped);
+    if (pulses.size() == 0) begin
+      fail($sformatf("no pulse on the record of flit %0d", seq % SeqMod));
+      return;
+    end
+    first_pulse = pulses[0];
+    write_reg(RegTrigCtrl, 32'(1 << TrigArm), slverr, 4'hF, 1);
+    waited = 0;
+    while (pulses.size() < 2 && waited++ < 100) @(stepped);
+    if (pulses.size() > 1) second_pulse = pulses[1];
+    foreach (seen_events[k]) begin
+      if (seen_events[k].ev.code == EV_TRIGGER && seen_events[k].at >= first_pulse && trigger_event_at < 0) trigger_event_at = seen_events[k].at;
+    end
+    $display("[%0d] %s: first pulse at %0d on flit %0d, its EV_TRIGGER presented at %0d, second pulse at %0d", env.now, name, first_pulse,
+             seq % SeqMod, trigger_event_at, second_pulse);
+    expect_write(RegIrqStatus, 32'h100);
+    while (!env.link_quiet()) @(stepped);
+    stop_steps();
+  endtask
+
+  virtual task check();
+    if (trigger_event_at < 0) fail("the first pulse presented no EV_TRIGGER");
+    if (second_pulse < 0) fail("the EV_TRIGGER of the first pulse did not fire the sequencer armed again");
+    else if (second_pulse != trigger_event_at + 2) begin
+      fail($sformatf("the second pulse came at %0d, expected two cycles after the EV_TRIGGER at %0d", second_pulse, trigger_event_at));
+    end
+  endtask
+
+endclass
+
 function automatic blm_test_base make_config_test(string name, virtual blm_tb_if vif);
   case (name)
     "seq_en_off": begin
@@ -2415,6 +2481,10 @@ function automatic blm_test_base make_config_test(string name, virtual blm_tb_if
     end
     "requester_fold": begin
       blm_test_requester_fold test = new(vif);
+      return test;
+    end
+    "trigger_on_trigger": begin
+      blm_test_trigger_on_trigger test = new(vif);
       return test;
     end
     default: return null;
