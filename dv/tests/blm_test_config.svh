@@ -2369,6 +2369,75 @@ class blm_test_trigger_on_trigger extends blm_test_trigger_base;
 
 endclass
 
+// Acknowledgements of flits never sent with CHECK_CTRL.SEQ_EN clear, then set. TRACK_ACK_UNSENT
+// counts both under the carrying direction, but only the second one is reported, and only the
+// second one sets IRQ_STATUS.ACK_UNSENT, because a disabled check sets no interrupt bit. Neither
+// sets SEQUENCE.
+class blm_test_ack_unsent_seq_off extends blm_test_model_base;
+
+  localparam logic [11:0] TrackAckUnsent = 12'h064;
+  localparam int IrqAckUnsent = 7;
+  localparam int IrqSequence = 10;
+
+  longint counts[2];
+  int events[2];
+  logic [31:0] irq_status[2];
+  int forged_ack[2];
+
+  function new(virtual blm_tb_if vif);
+    super.new("ack_unsent_seq_off", vif);
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    cfg.new_flits = 300;
+  endfunction
+
+  task forge(int round, int ahead);
+    int events_before = event_count(EV_ACK_UNSENT);
+    forged_ack[round] = (env.partners[1].rx_expected_abs - 1 + ahead) % SeqMod;
+    env.partners[1].forge_ack_ahead = ahead;
+    wait_cycles(300);
+    blm_config_reads::counter(this, 1, TrackAckUnsent, counts[round]);
+    blm_config_reads::register(this, RegIrqStatus, irq_status[round]);
+    events[round] = event_count(EV_ACK_UNSENT) - events_before;
+    $display("[%0d] %s: dir 1 acknowledges %0d, %0d ahead, with SEQ_EN %0d: TRACK_ACK_UNSENT %0d, EV_ACK_UNSENT %0d, IRQ_STATUS %03h",
+             env.now, name, forged_ack[round], ahead, round, counts[round], events[round], irq_status[round]);
+  endtask
+
+  virtual task body();
+    start_steps();
+    env.traffic_on = 1;
+    while (!env.link_quiet()) @(stepped);
+    wait_cycles(500);
+    env.sb.stop_truth(0, "direction 1 acknowledges unsent flits on purpose");
+    env.sb.shadow.stop_truth(0, "direction 1 acknowledges unsent flits on purpose");
+    expect_write(RegIrqStatus, 32'hFFF);
+    expect_write(RegCheckCtrl, (1 << CheckCreditEn) | (1 << CheckTagEn));
+    forge(0, 20);
+    expect_write(RegCheckCtrl, (1 << CheckCreditEn) | (1 << CheckTagEn) | (1 << CheckSeqEn));
+    forge(1, 40);
+    stop_steps();
+  endtask
+
+  virtual task check();
+    print_events();
+    if (counts[0] != 1 || counts[1] != 2) fail($sformatf("TRACK_ACK_UNSENT of dir 1 reads %0d and %0d, expected 1 and 2", counts[0], counts[1]));
+    if (events[0] != 0) fail($sformatf("%0d EV_ACK_UNSENT with SEQ_EN clear", events[0]));
+    if (events[1] != 1) fail($sformatf("%0d EV_ACK_UNSENT with SEQ_EN set, expected 1", events[1]));
+    foreach (seen_events[k]) begin
+      if (seen_events[k].ev.code == EV_ACK_UNSENT && (seen_events[k].ev.dir != 1 || seen_events[k].ev.seq != forged_ack[1])) begin
+        fail($sformatf("EV_ACK_UNSENT names dir %0d seq %0d, expected dir 1 seq %0d", seen_events[k].ev.dir, seen_events[k].ev.seq,
+                       forged_ack[1]));
+      end
+    end
+    if (irq_status[0][IrqAckUnsent] !== 1'b0) fail($sformatf("IRQ_STATUS reads %03h after an unsent acknowledgement with SEQ_EN clear", irq_status[0]));
+    if (irq_status[1][IrqAckUnsent] !== 1'b1) fail($sformatf("IRQ_STATUS reads %03h after an unsent acknowledgement with SEQ_EN set", irq_status[1]));
+    if (irq_status[0][IrqSequence] !== 1'b0 || irq_status[1][IrqSequence] !== 1'b0) fail("an unsent acknowledgement set IRQ_STATUS.SEQUENCE");
+  endtask
+
+endclass
+
 function automatic blm_test_base make_config_test(string name, virtual blm_tb_if vif);
   case (name)
     "seq_en_off": begin
@@ -2485,6 +2554,10 @@ function automatic blm_test_base make_config_test(string name, virtual blm_tb_if
     end
     "trigger_on_trigger": begin
       blm_test_trigger_on_trigger test = new(vif);
+      return test;
+    end
+    "ack_unsent_seq_off": begin
+      blm_test_ack_unsent_seq_off test = new(vif);
       return test;
     end
     default: return null;
