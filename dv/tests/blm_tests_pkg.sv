@@ -35,6 +35,11 @@ package blm_tests_pkg;
   `include "blm_test_review_order.svh"
   `include "blm_test_soak_cases.svh"
   `include "blm_test_config.svh"
+  `include "blm_test_align_cases.svh"
+  `include "blm_test_link_limits.svh"
+  `include "blm_test_txn_cases.svh"
+  `include "blm_test_trigcap_cases.svh"
+  `include "blm_test_config_list.svh"
 
   function automatic blm_test_base make_test(string name, virtual blm_tb_if vif);
     case (name)
