@@ -501,6 +501,11 @@ other test.
      - A start field changed at the tap to another offset from 0 to 58 in
        three new flits of each direction. One ``EV_FRAMING_ERROR`` each,
        with the headers that the wrong start locates counted as unchecked
+   * - ``tb_doubt_edge``
+     - CPL_TICK of 256 and a flit of direction 0 lost at the tap only, then
+       an unexpected completion of direction 1 every 100 cycles for 3,000
+       cycles. Those inside the doubt after the gap are counted unverifiable
+       and the later ones reported, each as the model places it
    * - ``tb_txn_fill``
      - NOP dwords ahead of 30% of the transactions and credit updates with
        bits 27:16 set. No check is unverifiable on the legal traffic, and

@@ -258,3 +258,61 @@ class blm_test_requester_fold extends blm_test_txn_base;
   endtask
 
 endclass
+
+// The end of the doubt after a gap. A flit of direction 0 is lost at the tap only, which puts both
+// tables in doubt up to the end of the seventh tick of 256 cycles after the gap. Direction 1
+// sends an unexpected completion every 100 cycles from the loss on, so the completions before the
+// end of the doubt are counted unverifiable and those after it are reported, each as the model
+// places it against the common order.
+class blm_test_doubt_edge extends blm_test_txn_base;
+
+  localparam int TickCycles = 256;
+  localparam int Completions = 30;
+  localparam int Spacing = 100;
+
+  int lost;
+  longint lost_at = -1;
+  int made;
+
+  function new(virtual blm_tb_if vif);
+    super.new("doubt_edge", vif);
+  endfunction
+
+  // The gap is a cause of doubt
+  virtual function void configure();
+    super.configure();
+    certain = 0;
+    cfg.new_flits = 900;
+    cfg.weight_read = 40;
+    cfg.weight_write = 30;
+    cfg.initial_credit[CLASS_NONPOSTED] = 128;
+  endfunction
+
+  virtual task traffic();
+    set_cpl_tick(TickCycles);
+    wait_sent(0, 300);
+    lost = env.partners[0].tx_next_abs + 2;
+    env.channels[0].force_error(SEG_TAP, ERR_TWO, lost);
+    while (env.partners[0].tx_next_abs <= lost + 1) @(stepped);
+    lost_at = env.now;
+    for (int k = 0; k < Completions; k++) begin
+      engine(1).break_rule(BREAK_UNEXPECTED);
+      wait_cycles(Spacing);
+    end
+    made = engine(1).breaks_made[BREAK_UNEXPECTED];
+    $display("[%0d] %s: flit %0d of dir 0 lost at the tap at %0d, dir 1 sent %0d unexpected completions since", env.now, name,
+             lost % SeqMod, lost_at, made);
+  endtask
+
+  virtual task check();
+    longint unverifiable = env.txn_sb.model.counters[1][TXC_UNVERIFIABLE];
+    longint reported = env.txn_sb.model.counters[1][TXC_UNEXPECTED];
+    super.check();
+    $display("%s: dir 1 sent %0d unexpected completions; the model counts %0d unexpected and %0d unverifiable checks of dir 1, %0d presented",
+             name, made, reported, unverifiable, presented(EV_UNEXPECTED_COMPLETION, 1));
+    if (env.sb.gap_seqs[0][GAP_LOST] == 0) fail("no lost gap in dir 0");
+    if (made < Completions / 2) fail($sformatf("dir 1 sent only %0d unexpected completions", made));
+    if (unverifiable == 0 || reported == 0) fail("the completions did not straddle the end of the doubt");
+  endtask
+
+endclass
