@@ -95,8 +95,8 @@ class blm_test_seq_en_off extends blm_test_match_base;
 endclass
 
 // Tag and credit violations with CHECK_CTRL.TAG_EN and CREDIT_EN clear, then set. Disabled checks
-// report and count nothing and set no PROTOCOL interrupt, and the tables and counts behind them
-// stay up to date, so the same violations are found once the bits are set again.
+// report and count nothing and set no PROTOCOL interrupt. After a flush with the bits set again,
+// the same violations are reported.
 class blm_test_check_en_off extends blm_test_txn_base;
 
   localparam logic [11:0] CheckCreditOverflow = 12'h0B0;
