@@ -110,6 +110,10 @@ function automatic blm_test_base make_config_test(string name, virtual blm_tb_if
       blm_test_nak_retire test = new(vif);
       return test;
     end
+    "miscorrected_seq": begin
+      blm_test_miscorrected_seq test = new(vif);
+      return test;
+    end
     "doubt_edge": begin
       blm_test_doubt_edge test = new(vif);
       return test;

@@ -214,3 +214,116 @@ class blm_test_trigger_on_trigger extends blm_test_trigger_base;
   endtask
 
 endclass
+
+// A miscorrection into the link header. Two symbol errors in the payload of interleave 1 are
+// chosen so that the decoder takes them for one error in flit byte 1, which holds bits 7:0 of
+// seq, and changes that byte. The header as received is intact, so EV_FLIT_MISCORRECTED must
+// carry the received sequence number, and a header-only capture of the bad flits must hold the
+// header bytes as on the wire.
+class blm_test_miscorrected_seq extends blm_test_capture_base;
+
+  localparam int HeaderByte = 1;
+  localparam int FirstByte = 100;
+  localparam int SecondByte = 160;
+  localparam int Rounds = 3;
+
+  int target[Rounds];
+  int corrected_seq[Rounds];
+  int reported_seq[Rounds];
+  logic [7:0] wire_header[Rounds][6];
+  logic [7:0] recorded_header[Rounds][6];
+
+  function new(virtual blm_tb_if vif);
+    super.new("miscorrected_seq", vif);
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    cfg.new_flits = 500;
+  endfunction
+
+  // Solve e1 + e2 = v and e1 a^j1 + e2 a^j2 = v a^j0, so the syndromes show one error v at byte 1
+  function blm_ref_code_pkg::flit_t header_mask(byte unsigned v, output byte unsigned applied);
+    blm_ref_code_pkg::flit_t mask = '0;
+    byte unsigned p0 = env.code.alpha_power(env.channels[0].degree_of(HeaderByte));
+    byte unsigned p1 = env.code.alpha_power(env.channels[0].degree_of(FirstByte));
+    byte unsigned p2 = env.code.alpha_power(env.channels[0].degree_of(SecondByte));
+    byte unsigned e1 = env.code.gf_div(env.code.gf_mul(v, p0 ^ p2), p1 ^ p2);
+    byte unsigned e2 = e1 ^ v;
+    blm_ref_code_pkg::fec_decode_t decoded;
+    mask[8*FirstByte+:8] = e1;
+    mask[8*SecondByte+:8] = e2;
+    decoded = env.code.fec_decode(mask);
+    applied = decoded.flit[8*HeaderByte+:8];
+    if (decoded.result != FEC_CORRECTED || e1 == 0 || e2 == 0) $fatal(1, "%s: the pattern for %02h is not one wrong correction", name, v);
+    return mask;
+  endfunction
+
+  virtual task body();
+    logic [7:0] row_bytes[64];
+    int next;
+
+    env.model.keep_flit_log = 1;
+    start_steps();
+    env.traffic_on = 1;
+    run_flits(0, 100);
+    pause_all();
+    clear_trigger();
+    arm_capture((1 << FilterDir0) | (1 << FilterBad), 256, 255);
+    for (int k = 0; k < Rounds; k++) begin
+      byte unsigned v = 8'(1 << k);
+      byte unsigned applied;
+      int events_before = seen_events.size();
+      pause_direction(0);
+      target[k] = env.partners[0].tx_next_abs;
+      env.channels[0].force_mask(SEG_TAP, header_mask(v, applied), target[k], 0);
+      corrected_seq[k] = (target[k] ^ applied) % SeqMod;
+      resume_all();
+      while (env.partners[0].tx_next_abs <= target[k]) @(stepped);
+      wait_cycles(200);
+      reported_seq[k] = -1;
+      for (int j = events_before; j < seen_events.size(); j++) begin
+        if (seen_events[j].ev.code == EV_FLIT_MISCORRECTED && seen_events[j].ev.dir == 0) reported_seq[k] = seen_events[j].ev.seq;
+      end
+      for (int b = 0; b < 6; b++) wire_header[k][b] = env.sb.transmissions[0][target[k]][0].sent[8*b+:8];
+      $display("[%0d] %s: flit %0d miscorrected into seq %0d, EV_FLIT_MISCORRECTED names %0d", env.now, name, target[k] % SeqMod,
+               corrected_seq[k], reported_seq[k]);
+      wait_cycles(300);
+    end
+
+    // Read the three header-only records of the bad flits
+    pause_all();
+    expect_write(RegCapCtrl, 32'(1 << CapStop));
+    wait_stopped("capture of the miscorrected flits", 1000);
+    for (int r = 0; r < 2; r++) begin
+      row_bytes = '{default: '0};
+      read_row(r, row_bytes);
+      for (int half = 0; half < 2; half++) begin
+        if (2 * r + half >= Rounds) continue;
+        for (int b = 0; b < 6; b++) recorded_header[2*r+half][b] = row_bytes[32*half+b];
+      end
+    end
+    cap.collect(env.model.flit_log, cap_first);
+    check_ring("capture of the miscorrected flits", cap.selected.size(), 0);
+    expect_irq("capture of the miscorrected flits", 0, 1);
+    resume_all();
+    while (!env.link_quiet()) @(stepped);
+    stop_steps();
+  endtask
+
+  virtual task check();
+    for (int k = 0; k < Rounds; k++) begin
+      if (corrected_seq[k] == target[k] % SeqMod) fail($sformatf("round %0d: the wrong correction left seq %0d as it was", k, target[k] % SeqMod));
+      if (reported_seq[k] != target[k] % SeqMod) begin
+        fail($sformatf("round %0d: EV_FLIT_MISCORRECTED names %0d, the received seq is %0d and the miscorrected one %0d", k,
+                       reported_seq[k], target[k] % SeqMod, corrected_seq[k]));
+      end
+      for (int b = 0; b < 6; b++) begin
+        if (recorded_header[k][b] !== wire_header[k][b]) begin
+          fail($sformatf("round %0d: header-only record byte %0d reads %02h, %02h on the wire", k, b, recorded_header[k][b], wire_header[k][b]));
+        end
+      end
+    end
+  endtask
+
+endclass
