@@ -525,6 +525,10 @@ other test.
        IRQ_STATUS, the shadows and SNAPSHOT_TIME, STATUS shows both
        directions unaligned, and a snapshot after it takes the running
        timestamp
+   * - ``tb_flush_status_mode``
+     - The same flush, where STATUS must keep the width, reversal and rate
+       of each direction's last acquisition. The design clears them, and the
+       test is a known failure until the specification says which is meant
    * - ``tb_capture_filter_change``
      - FILTER written during a header-only capture. The direction and class
        bits act from the next record, FULL only from the next ARM, which

@@ -747,10 +747,12 @@ class blm_test_flush_keeps extends blm_test_directed_base;
                            "SNAPSHOT_TIME_HI", "CRC_CLEAN_LO shadow"};
   longint snapshot_after;
   logic [31:0] time_after[2];
+  logic [31:0] status_before;
   logic [31:0] status_after;
+  bit check_mode;
 
-  function new(virtual blm_tb_if vif);
-    super.new("flush_keeps", vif);
+  function new(virtual blm_tb_if vif, string name = "flush_keeps");
+    super.new(name, vif);
   endfunction
 
   virtual function void configure();
@@ -783,6 +785,7 @@ class blm_test_flush_keeps extends blm_test_directed_base;
     expect_write(RegCtrl, (1 << CtrlEnable) | (1 << CtrlSnapshot));
     wait_cycles(50);
     read_kept(before_words);
+    blm_config_reads::register(this, RegStatus, status_before);
     expect_write(RegCtrl, (1 << CtrlEnable) | (1 << CtrlFlush));
     wait_cycles(20);
     read_kept(after_words);
@@ -811,11 +814,31 @@ class blm_test_flush_keeps extends blm_test_directed_base;
       if (after_words[k] !== before_words[k]) fail($sformatf("%s reads %08h after the flush, %08h before", kept_names[k], after_words[k],
                                                              before_words[k]));
     end
+    $display("%s: STATUS reads %04h before the flush and %04h after", name, status_before[15:0], status_after[15:0]);
     if (status_after[0] !== 1'b0 || status_after[8] !== 1'b0) fail($sformatf("STATUS reads %04h after the flush", status_after[15:0]));
+
+    // The mode fields keep the mode of the last acquisition
+    for (int d = 0; d < NumDir && check_mode; d++) begin
+      if (status_after[8*d+2+:5] !== status_before[8*d+2+:5]) begin
+        fail($sformatf("STATUS mode of dir %0d reads %05b after the flush, %05b as last acquired", d, status_after[8*d+2+:5],
+                       status_before[8*d+2+:5]));
+      end
+    end
     if ({time_after[1], time_after[0]} !== 64'(snapshot_after)) begin
       fail($sformatf("SNAPSHOT_TIME reads %0d after the flush, the snapshot completed at %0d", {time_after[1], time_after[0]}, snapshot_after));
     end
   endtask
+
+endclass
+
+// The same flush, where STATUS must keep the width, reversal and rate of each direction's last
+// acquisition while showing both directions unaligned
+class blm_test_flush_status_mode extends blm_test_flush_keeps;
+
+  function new(virtual blm_tb_if vif);
+    super.new(vif, "flush_status_mode");
+    check_mode = 1;
+  endfunction
 
 endclass
 
