@@ -525,6 +525,9 @@ other test.
        IRQ_STATUS, the shadows and SNAPSHOT_TIME, STATUS shows both
        directions unaligned, and a snapshot after it takes the running
        timestamp
+   * - ``tb_flush_config``
+     - Every configuration register written with the link paused, then a
+       flush: all 45 read the same after it
    * - ``tb_flush_status_mode``
      - The same flush, where STATUS must keep the width, reversal and rate
        of each direction's last acquisition. The design clears them, and the

@@ -910,3 +910,105 @@ class blm_test_ack_unsent_seq_off extends blm_test_model_base;
   endtask
 
 endclass
+
+// A flush keeps every configuration register: alignment, matcher and checker settings, the
+// interrupt enables, the comparators, sequencer states and filter, and the capture settings. Each
+// is written with the link paused, read, read again after a flush, and set back.
+class blm_test_flush_config extends blm_test_directed_base;
+
+  logic [11:0] offsets[$];
+  logic [31:0] values[$];
+  logic [31:0] original[$];
+  logic [31:0] before_flush[$];
+  logic [31:0] after_flush[$];
+
+  function new(virtual blm_tb_if vif);
+    super.new("flush_config", vif);
+  endfunction
+
+  virtual function void configure();
+    cfg.new_flits = 600;
+    cfg.density = 100;
+    for (int d = 0; d < NumDir; d++) cfg.os_interval[d] = 20;
+    max_cycles = 100_000;
+  endfunction
+
+  function void add(logic [11:0] offset, logic [31:0] value);
+    offsets.push_back(offset);
+    values.push_back(value);
+  endfunction
+
+  virtual task body();
+    logic [31:0] data;
+    int kept = 0;
+
+    // Values that differ from the reset values in every field
+    add(RegAlignCfg, 32'h0000_0005);
+    add(RegReseedCfg, 32'h0000_0C00);
+    add(RegIrqEnable, 32'h0000_0000);
+    add(12'h040, 32'h0000_5A5A);
+    add(RegCplTick, 32'h0000_3000);
+    add(RegCheckCtrl, 32'h0000_0005);
+    add(RegCreditPoolPosted, 32'h1234_4321);
+    add(RegCreditPoolNonposted, 32'h2345_5432);
+    add(RegCreditPoolCompletion, 32'h3456_6543);
+    for (int k = 0; k < NumComparators; k++) begin
+      add(RegCmpSel0 + 12'(16 * k), blm_trig_model::select(trig_source_e'(k % 3), k % 3, k % 3));
+      add(RegCmpSel0 + 12'(16 * k) + 12'h4, 32'hA5A5_A5A5 ^ 32'(k));
+      add(RegCmpSel0 + 12'(16 * k) + 12'h8, 32'h0F0F_0F0F << k);
+    end
+    for (int st = 0; st < NumTrigStates; st++) begin
+      add(RegStateCond0 + 12'(8 * st), blm_trig_model::condition(8'h11 << st, st % 2, (st + 1) % 4, 0));
+      add(RegStateCond0 + 12'(8 * st) + 12'h4, 32'(100 + st));
+    end
+    add(RegFilter, 32'h0000_0115);
+    add(RegCapPre, 32'h0000_0123);
+    add(RegCapPost, 32'h0000_0045);
+    add(RegCapWindowRow, 32'h0000_0077);
+
+    start_steps();
+    env.traffic_on = 1;
+    wait_cycles(2000);
+    pause_direction(0);
+    pause_direction(1);
+    wait_cycles(300);
+
+    // Write, read, flush and read again
+    foreach (offsets[k]) begin
+      blm_config_reads::register(this, offsets[k], data);
+      original.push_back(data);
+      expect_write(offsets[k], values[k]);
+    end
+    foreach (offsets[k]) begin
+      blm_config_reads::register(this, offsets[k], data);
+      before_flush.push_back(data);
+    end
+    expect_write(RegCtrl, (1 << CtrlEnable) | (1 << CtrlFlush));
+    wait_cycles(10);
+    foreach (offsets[k]) begin
+      blm_config_reads::register(this, offsets[k], data);
+      after_flush.push_back(data);
+      if (data === before_flush[k]) kept++;
+      else fail($sformatf("register 0x%03h reads %08h after the flush, %08h before", offsets[k], data, before_flush[k]));
+    end
+    $display("[%0d] %s: %0d of %0d configuration registers kept across the flush", env.now, name, kept, offsets.size());
+
+    // Set them back, then resume behind ordered sets
+    foreach (offsets[k]) expect_write(offsets[k], original[k]);
+    for (int d = 0; d < NumDir; d++) env.drivers[d].os_while_paused = 2;
+    while (env.drivers[0].os_while_paused > 0 || env.drivers[1].os_while_paused > 0) @(stepped);
+    env.drivers[0].paused = 0;
+    env.drivers[1].paused = 0;
+    while (!env.link_quiet()) @(stepped);
+    stop_steps();
+  endtask
+
+  virtual task check();
+    int changed = 0;
+    foreach (before_flush[k]) if (before_flush[k] !== original[k]) changed++;
+    $display("%s: %0d of %0d registers differ from their reset values before the flush", name, changed, offsets.size());
+    if (changed < 30) fail("too few registers were changed before the flush");
+    if (after_flush.size() != offsets.size()) fail("not every register was read after the flush");
+  endtask
+
+endclass
