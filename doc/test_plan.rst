@@ -525,6 +525,10 @@ other test.
        IRQ_STATUS, the shadows and SNAPSHOT_TIME, STATUS shows both
        directions unaligned, and a snapshot after it takes the running
        timestamp
+   * - ``tb_disable_status_mode``
+     - With ``CTRL.ENABLE`` clear, STATUS shows both directions unaligned
+       and keeps the mode of their last acquisition (x2 reversed at 16 Gb/s
+       and x1 at 24 Gb/s)
    * - ``tb_flush_config``
      - Every configuration register written with the link paused, then a
        flush: all 45 read the same after it

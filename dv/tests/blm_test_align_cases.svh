@@ -567,3 +567,58 @@ class blm_test_sod_aligned extends blm_test_model_base;
   endtask
 
 endclass
+
+// STATUS with CTRL.ENABLE clear: both directions unaligned, with the width, reversal and rate of
+// their last acquisition kept, as after any other loss of alignment
+class blm_test_disable_status_mode extends blm_test_model_base;
+
+  logic [31:0] status_before;
+  logic [31:0] status_disabled;
+
+  function new(virtual blm_tb_if vif);
+    super.new("disable_status_mode", vif);
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    cfg.new_flits = 400;
+    cfg.set_mode(0, WIDTH_X2, 1, RATE_16G);
+    cfg.set_mode(1, WIDTH_X1, 0, RATE_24G);
+    max_cycles = 200_000;
+  endfunction
+
+  virtual task body();
+    int next;
+    start_steps();
+    env.traffic_on = 1;
+    run_until_sent(50, next);
+    while (!env.model.confirmed[0] || !env.model.confirmed[1]) @(stepped);
+    pause_direction(0);
+    pause_direction(1);
+    wait_cycles(100);
+    blm_config_reads::register(this, RegStatus, status_before);
+    expect_write(RegCtrl, 32'h0);
+    wait_cycles(10);
+    blm_config_reads::register(this, RegStatus, status_disabled);
+    expect_write(RegCtrl, 32'h1 << CtrlEnable);
+    $display("[%0d] %s: STATUS reads %04h before CTRL.ENABLE is cleared and %04h after", env.now, name, status_before[15:0],
+             status_disabled[15:0]);
+    for (int d = 0; d < NumDir; d++) begin
+      env.drivers[d].sod_next = 1;
+      env.drivers[d].paused = 0;
+    end
+    finish_traffic();
+  endtask
+
+  virtual task check();
+    for (int d = 0; d < NumDir; d++) begin
+      if (status_before[8*d+:2] !== 2'b11) fail($sformatf("dir %0d was not confirmed before CTRL.ENABLE was cleared", d));
+      if (status_disabled[8*d+:2] !== 2'b00) fail($sformatf("STATUS shows dir %0d aligned with CTRL.ENABLE clear", d));
+      if (status_disabled[8*d+2+:5] !== status_before[8*d+2+:5]) begin
+        fail($sformatf("STATUS mode of dir %0d reads %05b with CTRL.ENABLE clear, %05b as last acquired", d, status_disabled[8*d+2+:5],
+                       status_before[8*d+2+:5]));
+      end
+    end
+  endtask
+
+endclass
