@@ -515,11 +515,15 @@ other test.
        lane 0 off do nothing. STOP of an idle or stopped ring changes nothing
        and raises no interrupt. CLEAR_STATS leaves the shadows until the
        next snapshot, a flush makes a stopped ring idle with a window that
-       reads 0 without an error, and ``lmon_host_irq`` follows bits 8 and 9
+       reads 0 without an error, an emptied event log reads 0 in every word,
+       and ``lmon_host_irq`` follows bits 8 and 9, rising two cycles after
+       the trigger pulse
    * - ``tb_reset_access``
      - An APB read and a write whose setup phases start while ``rst_n`` is
        low complete at the fourth edge after it rises, the read with the
-       reset value and the write with its effect
+       reset value and the write with its effect. The shadows, SNAPSHOT_TIME
+       and the event log read 0 after each reset, although a snapshot came
+       just before it
    * - ``tb_flush_keeps``
      - A flush with the event log full keeps EVLOG_STATUS, the oldest entry,
        IRQ_STATUS, the shadows and SNAPSHOT_TIME, STATUS shows both

@@ -632,6 +632,11 @@ class blm_test_regs_actions extends blm_test_capture_base;
     expect_window(0, "ring after a flush");
     restart_reporting();
 
+    // An empty log reads 0 in every word, also after entries were popped
+    expect_read(RegEvlogEvent, 32'h0, "EVLOG_EVENT of the emptied log");
+    expect_read(RegEvlogTsLo, 32'h0, "EVLOG_TS_LO of the emptied log");
+    expect_read(RegEvlogTsHi, 32'h0, "EVLOG_TS_HI of the emptied log");
+
     // Send ordered sets, so that both directions acquire at their first data beat
     for (int d = 0; d < NumDir; d++) env.drivers[d].os_while_paused = 2;
     while (env.drivers[0].os_while_paused > 0 || env.drivers[1].os_while_paused > 0) @(stepped);
@@ -662,6 +667,8 @@ endclass
 class blm_test_reset_access extends blm_test_directed_base;
 
   int completed_edge[2];
+  logic [31:0] after_reset[2][4];
+  string after_names[4] = '{"ALIGN_FLIT_LO shadow", "SNAPSHOT_TIME_LO", "EVLOG_STATUS", "EVLOG_TS_LO"};
   logic [31:0] read_value;
   logic [31:0] written_value;
 
@@ -684,6 +691,7 @@ class blm_test_reset_access extends blm_test_directed_base;
     int edges = 0;
 
     expect_write(RegIrqEnable, 32'h81);
+    expect_write(RegCtrl, (1 << CtrlEnable) | (1 << CtrlSnapshot));
     @(posedge vif.clk);
     #0.4;
     vif.rst_n = 0;
@@ -712,6 +720,12 @@ class blm_test_reset_access extends blm_test_directed_base;
       read_reg(RegIrqEnable, written_value, slverr);
       expect_write(RegIrqEnable, 32'h0);
     end
+
+    // The shadows, the log and the interrupt causes read 0 until they are set again
+    read_reg(RegStatsDir, after_reset[index][0], slverr);
+    read_reg(RegSnapshotTimeLo, after_reset[index][1], slverr);
+    read_reg(RegEvlogStatus, after_reset[index][2], slverr);
+    read_reg(RegEvlogTsLo, after_reset[index][3], slverr);
     wait_cycles(2000);
   endtask
 
@@ -731,6 +745,11 @@ class blm_test_reset_access extends blm_test_directed_base;
                                                  completed_edge[k]));
     end
     if (read_value !== 32'h0) fail($sformatf("IRQ_ENABLE read in reset returns %08h, expected the reset value 0", read_value));
+    for (int k = 0; k < 2; k++) begin
+      foreach (after_names[j]) begin
+        if (after_reset[k][j] !== 32'h0) fail($sformatf("%s reads %08h after reset %0d, a snapshot before it", after_names[j], after_reset[k][j], k));
+      end
+    end
     if (written_value !== 32'h5A) fail($sformatf("IRQ_ENABLE reads %08h after the write started in reset, expected 0000005a", written_value));
   endtask
 
