@@ -142,13 +142,14 @@ class blm_test_check_en_off extends blm_test_txn_base;
     $display("[%0d] %s: CHECK_CTRL set to %0h with the link paused", env.now, name, value);
   endtask
 
-  // Break the tag and credit rules in both directions
+  // Break the tag and credit rules in both directions. After the flush a count has only a lower
+  // base, which trails the true count by up to the pool, so the second overdraft is far larger.
   task break_rules(int count);
     for (int d = 0; d < NumDir; d++) begin
       engine(d).break_rule(BREAK_TAG_REUSE);
       engine(d).break_rule(BREAK_UNEXPECTED);
       engine(d).break_rule(BREAK_SHORT);
-      engine(d).overdraw(CLASS_POSTED, 200);
+      engine(d).overdraw(CLASS_POSTED, count == 1 ? 200 : 1000);
     end
     $display("[%0d] %s: both partners reuse a tag, send an unexpected and a short completion and overdraw posted credits (%0d)",
              env.now, name, count);
