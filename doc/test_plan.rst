@@ -39,7 +39,8 @@ Environment
        view and the far receiver's differ
    * - PCS drivers
      - Lane striping at x1, x2 and x4, lane reversal, the three rates as beat
-       spacing, ordered sets, start-of-data markers and mode changes
+       spacing, ordered sets, start-of-data markers and mode changes, and on
+       request random flags in cycles with valid low
    * - Reference model
      - Predicts each rebuilt stream, the gap markers, the statistics counters
        and the events from the specification's rules
@@ -529,6 +530,11 @@ other test.
        IRQ_STATUS, the shadows and SNAPSHOT_TIME, STATUS shows both
        directions unaligned, and a snapshot after it takes the running
        timestamp
+   * - ``tb_invalid_flags``
+     - Random ordered-set and start-of-data flags in every cycle with valid
+       low, at x4 8 Gb/s and x2 reversed 16 Gb/s with symbol errors on every
+       segment. The flags are ignored, each direction acquires once and
+       never loses alignment, and everything else is as the model predicts
    * - ``tb_disable_status_mode``
      - With ``CTRL.ENABLE`` clear, STATUS shows both directions unaligned
        and keeps the mode of their last acquisition (x2 reversed at 16 Gb/s

@@ -165,7 +165,7 @@ class blm_pcs_driver;
     if (valid) credit -= 17;
 
     if (!valid) begin
-      drive(0, 0, 0, vif.pcs_lmon_data[dir]);
+      drive(0, cfg.invalid_noise && $urandom_range(1), cfg.invalid_noise && $urandom_range(1), vif.pcs_lmon_data[dir]);
       return;
     end
     valid_cycles++;
@@ -197,7 +197,7 @@ class blm_pcs_driver;
         send_os();
         return;
       end
-      drive(0, 0, 0, noise());
+      drive(0, cfg.invalid_noise && $urandom_range(1), cfg.invalid_noise && $urandom_range(1), noise());
       return;
     end
 

@@ -55,6 +55,9 @@ class blm_tb_cfg;
   // Bits of the requester ID that a misaddressed completion flips
   int unsigned requester_flip = 1;
 
+  // Drive random ordered-set and start-of-data flags in cycles with valid low
+  bit invalid_noise = 0;
+
   // Replay timer, in cycles without ACK progress
   int unsigned replay_timer = 1200;
 

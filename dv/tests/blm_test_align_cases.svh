@@ -622,3 +622,56 @@ class blm_test_disable_status_mode extends blm_test_model_base;
   endtask
 
 endclass
+
+// Random ordered-set and start-of-data flags in every cycle with valid low, at 8 and 16 Gb/s with
+// symbol errors on every segment. Those flags belong to no beat, so the link is tracked and
+// rebuilt exactly as the model predicts without them, with one acquisition per direction.
+class blm_test_invalid_flags extends blm_test_model_base;
+
+  longint flagged[NumDir];
+
+  function new(virtual blm_tb_if vif);
+    super.new("invalid_flags", vif);
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    cfg.new_flits = 600;
+    cfg.invalid_noise = 1;
+    cfg.set_mode(0, WIDTH_X4, 0, RATE_8G);
+    cfg.set_mode(1, WIDTH_X2, 1, RATE_16G);
+    for (int d = 0; d < NumDir; d++) begin
+      cfg.error_ppm[d][SEG_TX_RETIMER] = 5000;
+      cfg.error_ppm[d][SEG_TAP] = 5000;
+      cfg.error_ppm[d][SEG_RETIMER_RX] = 5000;
+    end
+    max_cycles = 300_000;
+  endfunction
+
+  virtual function void on_cycle();
+    super.on_cycle();
+    for (int d = 0; d < NumDir; d++) begin
+      if (vif.pcs_lmon_valid[d] === 1'b0 && (vif.pcs_lmon_os[d] === 1'b1 || vif.pcs_lmon_sod[d] === 1'b1)) flagged[d]++;
+    end
+  endfunction
+
+  virtual task body();
+    start_steps();
+    env.traffic_on = 1;
+    finish_traffic();
+  endtask
+
+  virtual task check();
+    print_events();
+    for (int d = 0; d < NumDir; d++) begin
+      $display("%s: dir %0d drove %0d cycles with a flag and valid low, acquired %0d times, lost alignment %0d times", name, d,
+               flagged[d], env.model.stat(d, "align_acquired"), env.model.stat(d, "align_lost"));
+      if (flagged[d] < 1000) fail($sformatf("dir %0d drove only %0d flagged cycles with valid low", d, flagged[d]));
+      if (env.model.stat(d, "align_acquired") != 1 || env.model.stat(d, "align_lost") != 0) begin
+        fail($sformatf("dir %0d acquired %0d times and lost alignment %0d times, expected once and never", d,
+                       env.model.stat(d, "align_acquired"), env.model.stat(d, "align_lost")));
+      end
+    end
+  endtask
+
+endclass

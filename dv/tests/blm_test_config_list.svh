@@ -58,6 +58,10 @@ function automatic blm_test_base make_config_test(string name, virtual blm_tb_if
       blm_test_flush_keeps test = new(vif);
       return test;
     end
+    "invalid_flags": begin
+      blm_test_invalid_flags test = new(vif);
+      return test;
+    end
     "disable_status_mode": begin
       blm_test_disable_status_mode test = new(vif);
       return test;
