@@ -460,6 +460,11 @@ other test.
      - ALIGN_CFG.UNCORR_LIMIT at 3: a run of two uncorrectable flits keeps
        a confirmed alignment and a run of three loses it. At 0 a run of ten
        keeps it. ALIGN_LOST, STATUS and ``EV_ALIGN_LOST`` after each run
+   * - ``tb_uncorr_run_break``
+     - UNCORR_LIMIT at 3 and pairs of uncorrectable flits broken by a flit
+       with a CRC error and by a miscorrected flit keep alignment, because
+       only consecutive uncorrectable verdicts count. Three in a row then
+       lose it
    * - ``tb_unconfirmed_loss``
      - A flit with a CRC error as the first flit of an acquisition, and a
        flit with three symbol errors in one interleave as the second. Each

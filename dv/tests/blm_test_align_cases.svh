@@ -675,3 +675,93 @@ class blm_test_invalid_flags extends blm_test_model_base;
   endtask
 
 endclass
+
+// The run of uncorrectable flits that loses a confirmed alignment counts consecutive
+// FLIT_UNCORRECTABLE verdicts only. With UNCORR_LIMIT at 3, two uncorrectable flits, a flit with
+// a CRC error, two more uncorrectable flits, a miscorrected flit and two more keep alignment,
+// and three in a row then lose it.
+class blm_test_uncorr_run_break extends blm_test_align_loss;
+
+  localparam int Limit = 3;
+
+  // Verdicts of the run in order: 0 uncorrectable, 1 CRC error, 2 miscorrected
+  int pattern[9] = '{0, 0, 1, 0, 0, 2, 0, 0, 1};
+  logic [31:0] status_mixed;
+  logic [31:0] status_three;
+  longint lost_mixed;
+  longint lost_three;
+
+  function new(virtual blm_tb_if vif);
+    super.new(vif);
+    name = "uncorr_run_break";
+  endfunction
+
+  // Two errors in interleave 1 that the decoder takes for one error in byte 40
+  function blm_ref_code_pkg::flit_t miscorrection_mask();
+    blm_ref_code_pkg::flit_t mask = '0;
+    byte unsigned v = 8'h5A;
+    byte unsigned p0 = env.code.alpha_power(env.channels[0].degree_of(40));
+    byte unsigned p1 = env.code.alpha_power(env.channels[0].degree_of(100));
+    byte unsigned p2 = env.code.alpha_power(env.channels[0].degree_of(160));
+    byte unsigned e1 = env.code.gf_div(env.code.gf_mul(v, p0 ^ p2), p1 ^ p2);
+    mask[8*100+:8] = e1;
+    mask[8*160+:8] = e1 ^ v;
+    return mask;
+  endfunction
+
+  // Lay the verdicts of a pattern on the next transmissions, pause after the last and read
+  task run_pattern(int kinds[$], output longint lost, output logic [31:0] status);
+    blm_partner tx = env.partners[0];
+    int first;
+    while (!env.model.confirmed[0]) @(stepped);
+    first = tx.tx_count + 1;
+    foreach (kinds[k]) begin
+      case (kinds[k])
+        0: env.channels[0].force_mask(SEG_TAP, uncorrectable_mask(), 0, 0, first + k);
+        1: env.channels[0].force_error(SEG_TAP, ERR_CODEWORD, 0, 0, first + k);
+        default: env.channels[0].force_mask(SEG_TAP, miscorrection_mask(), 0, 0, first + k);
+      endcase
+    end
+    while (env.drivers[0].current == null || env.drivers[0].current.tx_index != first + kinds.size() - 1) @(stepped);
+    env.drivers[0].paused = 1;
+    while (env.drivers[0].current != null) @(stepped);
+    wait_cycles(200);
+    blm_config_reads::counter(this, 0, 12'h010, lost);
+    blm_config_reads::register(this, RegStatus, status);
+    env.drivers[0].sod_next = status[0] === 1'b0;
+    env.drivers[0].paused = 0;
+    settle();
+  endtask
+
+  virtual task body();
+    int mixed[$];
+    int three[$] = '{0, 0, 0};
+    int next;
+    foreach (pattern[k]) mixed.push_back(pattern[k]);
+    start_steps();
+    env.traffic_on = 1;
+    run_until_sent(100, next);
+    expect_write(RegAlignCfg, Limit);
+    cfg.uncorrectable_limit = Limit;
+    run_pattern(mixed, lost_mixed, status_mixed);
+    $display("[%0d] %s: runs of two uncorrectable flits broken by other bad verdicts: ALIGN_LOST %0d, STATUS %02h", env.now, name,
+             lost_mixed, status_mixed[7:0]);
+    run_pattern(three, lost_three, status_three);
+    $display("[%0d] %s: three uncorrectable flits in a row: ALIGN_LOST %0d, STATUS %02h", env.now, name, lost_three, status_three[7:0]);
+    expect_write(RegAlignCfg, 8);
+    cfg.uncorrectable_limit = 8;
+    finish_traffic();
+  endtask
+
+  virtual task check();
+    print_events();
+    if (env.model.stat(0, "crc_miscorrected") == 0 || env.model.stat(0, "crc_error") == 0) fail("the run held no miscorrected or CRC error verdict");
+    if (lost_mixed != 0 || status_mixed[1:0] !== 2'b11) begin
+      fail($sformatf("runs broken by other bad verdicts lost alignment: ALIGN_LOST %0d, STATUS %02h", lost_mixed, status_mixed[7:0]));
+    end
+    if (lost_three != 1 || status_three[0] !== 1'b0) begin
+      fail($sformatf("three uncorrectable flits in a row: ALIGN_LOST %0d, STATUS %02h, expected a loss", lost_three, status_three[7:0]));
+    end
+  endtask
+
+endclass

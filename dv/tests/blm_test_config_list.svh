@@ -58,6 +58,10 @@ function automatic blm_test_base make_config_test(string name, virtual blm_tb_if
       blm_test_flush_keeps test = new(vif);
       return test;
     end
+    "uncorr_run_break": begin
+      blm_test_uncorr_run_break test = new(vif);
+      return test;
+    end
     "invalid_flags": begin
       blm_test_invalid_flags test = new(vif);
       return test;
