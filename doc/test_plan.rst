@@ -713,8 +713,7 @@ arrays of the RAM wrapper.
        deliver every new flit from the next one on with no gap
    * - ``tb_coverage_flush_os``
      - The same with the first ordered set of each direction driven in the
-       flush cycle. ALIGN_OS_BEAT must not count it. The design counts it in
-       both directions, so the test is a known failure
+       flush cycle. ALIGN_OS_BEAT must not count it
 
 ``make coverage JOBS=3`` gave the figures below, before and after the park,
 seeding and unit tests above were added, and passed the target both times.
