@@ -30,14 +30,17 @@ Environment
        credit flow and a transaction generator that can be told to break one
        rule: overdraw credits, reuse a tag, send an unexpected, short, long or
        misaddressed completion, never answer a read, or send a wrong
-       ``start``
+       ``start``. It can also place NOP dwords between transactions, set
+       bits 27:16 of its credit updates and choose the requester bits that a
+       misaddressed completion flips
    * - Channel
      - Symbol errors on the transmitter-to-retimer segment, on the monitor tap
        only, and on the retimer-to-receiver segment, so that the monitor's
        view and the far receiver's differ
    * - PCS drivers
      - Lane striping at x1, x2 and x4, lane reversal, the three rates as beat
-       spacing, ordered sets, start-of-data markers and mode changes
+       spacing, ordered sets, start-of-data markers and mode changes, and on
+       request random flags in cycles with valid low
    * - Reference model
      - Predicts each rebuilt stream, the gap markers, the statistics counters
        and the events from the specification's rules
@@ -49,7 +52,8 @@ Environment
        by field with the model, and its pairing with the NAKs really on the
        link: a selective NAK pairs with one copy at most, and a copy sent for
        a NAK that the monitor saw pairs with a timeout only when the far end
-       filled the NAKed flit from another copy
+       filled the NAKed flit from another copy. A copy that a test changes
+       at the tap is compared with what the monitor saw
    * - Transaction model and scoreboard
      - Frames the rebuilt streams and checks their transactions from the
        specification's rules, and compares the framer's and checker's events
@@ -422,6 +426,187 @@ Tests
        the first cycle after each, the fields each one keeps or clears, and a
        new capture after each
 
+Registers, configuration and modes under traffic
+------------------------------------------------
+
+These tests take rules that software sees (configuration fields written under
+traffic, action bits, the capture and trigger controls) and the aligner's and
+tracker's limits at their boundaries. Each one checks its own figures over APB
+or on the event port, and the reference model checks the rest as in every
+other test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it shows
+   * - ``tb_seq_en_off``
+     - A replay whose content is changed at the tap, first with
+       ``CHECK_CTRL.SEQ_EN`` clear and then set. MATCH_MISMATCH reads 1 and
+       then 2, but only the second mismatch presents ``EV_REPLAY_MISMATCH``
+       and sets IRQ_STATUS.SEQUENCE
+   * - ``tb_check_en_off``
+     - Tag reuses, unexpected and short completions and overdrawn posted
+       credits in both directions with ``TAG_EN`` and ``CREDIT_EN`` clear.
+       No event, no CHECK counter and no IRQ_STATUS.PROTOCOL. The link is
+       paused and flushed, the bits are set, and the same violations are
+       reported again. The flush is there because the transaction model
+       holds one setting per epoch
+   * - ``tb_reseed_cfg``
+     - RESEED_CFG at 512 data beats and two outages of direction 0 with
+       ``CTRL.ENABLE`` clear, of 240 and 800 data beats. Only the second one
+       ends in a realign gap
+   * - ``tb_uncorr_limit``
+     - ALIGN_CFG.UNCORR_LIMIT at 3: a run of two uncorrectable flits keeps
+       a confirmed alignment and a run of three loses it. At 0 a run of ten
+       keeps it. ALIGN_LOST, STATUS and ``EV_ALIGN_LOST`` after each run
+   * - ``tb_uncorr_run_break``
+     - UNCORR_LIMIT at 3 and pairs of uncorrectable flits broken by a flit
+       with a CRC error and by a miscorrected flit keep alignment, because
+       only consecutive uncorrectable verdicts count. Three in a row then
+       lose it
+   * - ``tb_unconfirmed_loss``
+     - A flit with a CRC error as the first flit of an acquisition, and a
+       flit with three symbol errors in one interleave as the second. Each
+       loses alignment before confirmation, and STATUS shows the
+       confirmation after two good flits
+   * - ``tb_mode_pins``
+     - The rate pin alone and the reversal pin alone changed between flits,
+       and the rate pin alone changed inside a flit. Each change loses
+       alignment and is reported, and STATUS shows the new mode after the
+       next marker
+   * - ``tb_width_reserved``
+     - Width code 3 on the pins. Neither ordered sets nor markers acquire,
+       and the direction acquires again once the width is x4
+   * - ``tb_long_outage``
+     - ``CTRL.ENABLE`` clear while both directions send 800 flits, so that
+       each far end's acknowledgement reads as behind the highest sequence.
+       The long-outage rule places both streams behind one realign gap each,
+       and both deliver again
+   * - ``tb_nak_timeout_change``
+     - NAK_TIMEOUT raised from 3,000 to 6,000 while the timer of an
+       unanswered NAK runs, then a second unanswered NAK. Each
+       ``EV_NAK_NO_REPLAY`` carries its NAK's arrival plus its own timeout
+   * - ``tb_cpl_tick_round``, ``tb_cpl_tick_zero``
+     - CPL_TICK of 300 ages in periods of 512, and every
+       ``EV_COMPLETION_TIMEOUT`` is due on a multiple of 512. CPL_TICK of 0
+       stops aging, and unanswered reads never time out within 40,000 cycles
+   * - ``tb_late_window``
+     - A copy of a flit declared a gap arrives alone when P lies 64
+       positions beyond it, and in a second round 65. The first is a late
+       replay with ``EV_LATE_REPLAY``, the second a duplicate
+   * - ``tb_unsent_boundary``
+     - After three flits bad at the tap, a timer replay three ahead of the
+       highest sequence is legal, and a new flit given the replay flag at
+       the tap four ahead is reported as ``EV_REPLAY_UNSENT``
+   * - ``tb_idle_seq``
+     - Idle flits whose seq field is changed at the tap to values near and
+       far from the last flit sent. Nothing is reported, and the new flits
+       that follow are all delivered
+   * - ``tb_framing_skip``
+     - A start field changed at the tap to another offset from 0 to 58 in
+       three new flits of each direction. One ``EV_FRAMING_ERROR`` each,
+       with the headers that the wrong start locates counted as unchecked
+   * - ``tb_doubt_edge``
+     - CPL_TICK of 256 and a flit of direction 0 lost at the tap only, then
+       an unexpected completion of direction 1 every 100 cycles for 3,000
+       cycles. Those inside the doubt after the gap are counted unverifiable
+       and the later ones reported, each as the model places it
+   * - ``tb_txn_fill``
+     - NOP dwords ahead of 30% of the transactions and credit updates with
+       bits 27:16 set. No check is unverifiable on the legal traffic, and
+       overdrawn posted credits are reported in both directions
+   * - ``tb_regs_actions``
+     - ARM of TRIG_CTRL and CAP_CTRL, STOP, FLUSH and CLEAR_STATS with byte
+       lane 0 off do nothing. STOP of an idle or stopped ring changes nothing
+       and raises no interrupt. CLEAR_STATS leaves the shadows until the
+       next snapshot, a flush makes a stopped ring idle with a window that
+       reads 0 without an error, an emptied event log reads 0 in every word,
+       and ``lmon_host_irq`` follows bits 8 and 9, rising two cycles after
+       the trigger pulse
+   * - ``tb_reset_access``
+     - An APB read and a write whose setup phases start while ``rst_n`` is
+       low complete at the fourth edge after it rises, the read with the
+       reset value and the write with its effect. The shadows, SNAPSHOT_TIME
+       and the event log read 0 after each reset, although a snapshot came
+       just before it
+   * - ``tb_flush_keeps``
+     - A flush with the event log full keeps EVLOG_STATUS, the oldest entry,
+       IRQ_STATUS, the shadows and SNAPSHOT_TIME, STATUS shows both
+       directions unaligned, and a snapshot after it takes the running
+       timestamp
+   * - ``tb_invalid_flags``
+     - Random ordered-set and start-of-data flags in every cycle with valid
+       low, at x4 8 Gb/s and x2 reversed 16 Gb/s with symbol errors on every
+       segment. The flags are ignored, each direction acquires once and
+       never loses alignment, and everything else is as the model predicts
+   * - ``tb_disable_status_mode``
+     - With ``CTRL.ENABLE`` clear, STATUS shows both directions unaligned
+       and keeps the mode of their last acquisition (x2 reversed at 16 Gb/s
+       and x1 at 24 Gb/s)
+   * - ``tb_flush_config``
+     - Every configuration register written with the link paused, then a
+       flush: all 45 read the same after it
+   * - ``tb_flush_status_mode``
+     - The same flush, where STATUS must keep the width, reversal and rate
+       of each direction's last acquisition. The design clears them, and the
+       test is a known failure until the specification says which is meant
+   * - ``tb_capture_filter_change``
+     - FILTER written during a header-only capture. The direction and class
+       bits act from the next record, FULL only from the next ARM, which
+       then records full records
+   * - ``tb_trigger_never``
+     - Comparators with DIR 3, SOURCE 3 and field codes outside the table,
+       each with a mask of 0, never fire in 2,000 cycles of traffic with
+       events, and a comparator on every flit record fires at once
+   * - ``tb_flush_sod_beat``
+     - Beat 0 of a flit with its start-of-data marker in the flush cycle.
+       The beat is ignored, so direction 0 acquires only at its next ordered
+       set
+   * - ``tb_sod_aligned``
+     - Start-of-data markers at flit boundaries while direction 0 is
+       confirmed, two of them behind ordered sets. Alignment and confirmation
+       are kept and no acquisition is counted
+   * - ``tb_nak_retire``
+     - Direction 1 stops after its selective NAK while direction 0 sends
+       300 flits with its resend dropped. The verdict after the 256th
+       retires the NAK as answered but unseen (MATCH_NAK_UNSEEN), and no
+       ``EV_NAK_NO_REPLAY`` follows at NAK_TIMEOUT
+   * - ``tb_flush_nak_timer``, ``tb_flush_read_timer``
+     - A flush half way through the timer of an unanswered NAK, and a flush
+       while unanswered reads wait in the tables before they are due.
+       Neither the NAK nor the reads are ever reported
+   * - ``tb_requester_fold``
+     - Completions whose requester differs from the read's in bit 15 only,
+       which the 12-bit fold tells apart, then in bits 12 and 0 together,
+       which it cannot. One ``EV_LENGTH_ERROR`` for each of the first kind
+       and none for the second
+   * - ``tb_miscorrected_seq``
+     - Two symbol errors in the payload of interleave 1 that the decoder
+       takes for one error in flit byte 1, three times. The header as
+       received is intact, so ``EV_FLIT_MISCORRECTED`` must name the
+       received sequence number, and a header-only capture of the bad flits
+       must hold the header bytes as on the wire. The design reports and
+       records the bytes after the wrong correction, and the test is a known
+       failure until the specification says which is meant
+   * - ``tb_trigger_on_trigger``
+     - The sequencer fires on one flit record and is armed again in the
+       cycle of the pulse. The EV_TRIGGER of the first pulse then fires it
+       again, two cycles after that event is presented
+   * - ``tb_ack_unsent_seq_off``
+     - Direction 1 acknowledges flits of direction 0 that were never sent,
+       first with ``CHECK_CTRL.SEQ_EN`` clear and then set. TRACK_ACK_UNSENT
+       of direction 1 counts both, only the second presents
+       ``EV_ACK_UNSENT``, and only the second may set IRQ_STATUS.ACK_UNSENT,
+       because a disabled group sets no interrupt bit. Neither sets SEQUENCE.
+       The design sets ACK_UNSENT for the first as well, and the test is a
+       known failure until the specification says which is meant
+   * - ``tb_nak_repeat``
+     - A selective NAK given again at the tap 1,000 cycles after the first,
+       while its resend is dropped. The second NAK replaces the first, so the
+       one ``EV_NAK_NO_REPLAY`` comes NAK_TIMEOUT after it and the timer
+       replay pairs with it
+
 Coverage
 --------
 
@@ -528,8 +713,7 @@ arrays of the RAM wrapper.
        deliver every new flit from the next one on with no gap
    * - ``tb_coverage_flush_os``
      - The same with the first ordered set of each direction driven in the
-       flush cycle. ALIGN_OS_BEAT must not count it. The design counts it in
-       both directions, so the test is a known failure
+       flush cycle. ALIGN_OS_BEAT must not count it
 
 ``make coverage JOBS=3`` gave the figures below, before and after the park,
 seeding and unit tests above were added, and passed the target both times.

@@ -120,11 +120,14 @@ class blm_scoreboard;
     if (rec.payload) transmissions[rec.dir][rec.abs_seq].push_back(rec);
   endfunction
 
+  // Note the NAKs on the link, as the monitor saw them where a test forged the header at the tap
   function void record_arrival(blm_flit_rec rec);
+    link_hdr_t hdr = rec.hdr;
+    if (forged_tx[rec.dir].exists(rec.tx_index)) hdr = partners[rec.dir].code.get_header(rec.tap_view);
     if (rec.payload && rec.tap_good) good_arrivals[rec.dir].push_back(rec);
-    if (rec.tap_good && rec.hdr.nak != NAK_NONE) begin
-      nak_kind_at[rec.dir][rec.arrival_ts] = nak_kind_e'(rec.hdr.nak);
-      nak_seq_at[rec.dir][rec.arrival_ts] = seq_dist(rec.hdr.ack, -1);
+    if (rec.tap_good && hdr.nak != NAK_NONE) begin
+      nak_kind_at[rec.dir][rec.arrival_ts] = nak_kind_e'(hdr.nak);
+      nak_seq_at[rec.dir][rec.arrival_ts] = seq_dist(hdr.ack, -1);
     end
   endfunction
 
@@ -287,7 +290,12 @@ class blm_scoreboard;
     foreach (copies[t]) begin
       blm_flit_rec rec = copies[t];
       if (!rec.arrived || !rec.tap_good) continue;
-      if (data[8*CrcFirst-1:0] != rec.sent[8*CrcFirst-1:0]) continue;
+
+      // A copy that a test forged at the tap is compared with what the monitor saw
+      if (data[8*CrcFirst-1:0] != rec.sent[8*CrcFirst-1:0]
+          && !(forged_tx[d].exists(rec.tx_index) && data[8*CrcFirst-1:0] == rec.tap_view[8*CrcFirst-1:0])) begin
+        continue;
+      end
       header_match = 1;
       if (stamp == rec.arrival_ts && ts == rec.arrival_ts && status == rec.tap_status
           && data[8*FecFirst+:8] == 8'(rec.tap_status)) begin

@@ -47,6 +47,17 @@ class blm_tb_cfg;
   // Program CREDIT_POOL with the far ends' pools before traffic
   bit program_pools = 1;
 
+  // Percentage of transactions with a NOP dword placed ahead of them, and the value of bits 27:16
+  // of every credit update, which the monitor ignores
+  int unsigned nop_percent = 0;
+  int unsigned credit_reserved = 0;
+
+  // Bits of the requester ID that a misaddressed completion flips
+  int unsigned requester_flip = 1;
+
+  // Drive random ordered-set and start-of-data flags in cycles with valid low
+  bit invalid_noise = 0;
+
   // Replay timer, in cycles without ACK progress
   int unsigned replay_timer = 1200;
 

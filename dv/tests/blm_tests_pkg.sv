@@ -34,6 +34,12 @@ package blm_tests_pkg;
   `include "blm_test_order.svh"
   `include "blm_test_review_order.svh"
   `include "blm_test_soak_cases.svh"
+  `include "blm_test_config.svh"
+  `include "blm_test_align_cases.svh"
+  `include "blm_test_link_limits.svh"
+  `include "blm_test_txn_cases.svh"
+  `include "blm_test_trigcap_cases.svh"
+  `include "blm_test_config_list.svh"
 
   function automatic blm_test_base make_test(string name, virtual blm_tb_if vif);
     case (name)
@@ -72,6 +78,7 @@ package blm_tests_pkg;
         if (test == null) test = make_order_test(name, vif);
         if (test == null) test = make_review_order_test(name, vif);
         if (test == null) test = make_soak_test(name, vif);
+        if (test == null) test = make_config_test(name, vif);
         return test != null ? test : make_directed_test(name, vif);
       end
     endcase
