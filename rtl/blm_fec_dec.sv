@@ -204,15 +204,11 @@ module blm_fec_dec
   assign tail_s0   = line_valid_q[0] && (line_idx_q[0] == LastBeat);
   assign head_last = line_valid_q[LastStage] && (last_idx == '0);
 
-  // Syndrome accumulation over the reads, complete when the last beat is in s0
+  // Syndrome terms of the read beat, registered beside line stage 0
   symbol_set_t beat_parity;
   symbol_set_t beat_weighted;
-  symbol_set_t scaled_short;
-  symbol_set_t scaled_long;
-  symbol_set_t parity_next;
-  symbol_set_t weighted_next;
-  symbol_set_t parity_s0;
-  symbol_set_t weighted_s0;
+  symbol_set_t beat_parity_s0;
+  symbol_set_t beat_weighted_s0;
 
   blm_fec_syndrome u_syndrome (
       .data    (read_data),
@@ -220,12 +216,37 @@ module blm_fec_dec
       .weighted(beat_weighted)
   );
 
+  // Decode the beat's phases with its terms, so the fold's selects come straight from flops
+  logic                                    sum_first_s0;
+  logic [Interleaves-1:0][Interleaves-1:0] sum_phase_s0;
+
+  always_ff @(posedge clk) begin
+    beat_parity_s0   <= beat_parity;
+    beat_weighted_s0 <= beat_weighted;
+    sum_first_s0     <= (read_idx == '0);
+    for (int unsigned interleave = 0; interleave < Interleaves; interleave++) begin
+      for (int unsigned phase = 0; phase < Interleaves; phase++) begin
+        sum_phase_s0[interleave][phase] <= (phase_of(interleave, read_idx) == phase);
+      end
+    end
+  end
+
+  // Fold the stage 0 beat into the sums of the beats before it. The register on the terms keeps
+  // the fold out of the cycle of the read select and the syndrome tree, and the sums are still
+  // complete when the last beat is in stage 0.
+  symbol_set_t scaled_short;
+  symbol_set_t scaled_long;
+  symbol_set_t parity_sum;
+  symbol_set_t weighted_sum;
+  symbol_set_t parity_before;
+  symbol_set_t weighted_before;
+
   // Scale the running S1 by the symbols this beat adds to the interleave
   for (genvar interleave = 0; interleave < Interleaves; interleave++) begin : g_scale
     blm_gf_const_mul #(
         .EXPONENT(PhaseShortBytes)
     ) u_short (
-        .value  (weighted_s0[interleave]),
+        .value  (weighted_before[interleave]),
         .product(scaled_short[interleave])
     );
 
@@ -240,25 +261,31 @@ module blm_fec_dec
   // Restart at beat 0, otherwise fold the beat's phase into its interleave
   always_comb begin
     for (int unsigned interleave = 0; interleave < Interleaves; interleave++) begin
-      int unsigned phase;
-      phase = phase_of(interleave, read_idx);
-      if (read_idx == '0) begin
-        parity_next[interleave]   = beat_parity[phase];
-        weighted_next[interleave] = beat_weighted[phase];
+      symbol_t phase_parity;
+      symbol_t phase_weighted;
+      phase_parity   = '0;
+      phase_weighted = '0;
+      for (int unsigned phase = 0; phase < Interleaves; phase++) begin
+        phase_parity   |= beat_parity_s0[phase] & {SymbolW{sum_phase_s0[interleave][phase]}};
+        phase_weighted |= beat_weighted_s0[phase] & {SymbolW{sum_phase_s0[interleave][phase]}};
+      end
+      if (sum_first_s0) begin
+        parity_sum[interleave]   = phase_parity;
+        weighted_sum[interleave] = phase_weighted;
       end else begin
-        parity_next[interleave] = parity_s0[interleave] ^ beat_parity[phase];
-        if (phase == 0) begin
-          weighted_next[interleave] = scaled_long[interleave] ^ beat_weighted[phase];
+        parity_sum[interleave] = parity_before[interleave] ^ phase_parity;
+        if (sum_phase_s0[interleave][0]) begin
+          weighted_sum[interleave] = scaled_long[interleave] ^ phase_weighted;
         end else begin
-          weighted_next[interleave] = scaled_short[interleave] ^ beat_weighted[phase];
+          weighted_sum[interleave] = scaled_short[interleave] ^ phase_weighted;
         end
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    parity_s0   <= parity_next;
-    weighted_s0 <= weighted_next;
+    parity_before   <= parity_sum;
+    weighted_before <= weighted_sum;
   end
 
   // Error degree from the syndrome ratio, held while the flit's beats are corrected
@@ -274,30 +301,29 @@ module blm_fec_dec
 
   for (genvar interleave = 0; interleave < Interleaves; interleave++) begin : g_log
     blm_gf_log_rom u_parity_log (
-        .value    (parity_s0[interleave]),
+        .value    (parity_sum[interleave]),
         .log_value(parity_log[interleave])
     );
 
     blm_gf_log_rom u_weighted_log (
-        .value    (weighted_s0[interleave]),
+        .value    (weighted_sum[interleave]),
         .log_value(weighted_log[interleave])
     );
   end
 
-  // Subtract logs modulo 255; a borrow wraps by adding 255, which is one less modulo 256
+  // Subtract logs modulo 255. A borrow wraps by adding 255, which is one less modulo 256, so the
+  // wrapped value is formed beside the difference as w + ~p rather than by a second subtraction.
   always_comb begin
     for (int unsigned interleave = 0; interleave < Interleaves; interleave++) begin
       logic [SymbolW:0] difference;
+      symbol_t wrapped;
       logic parity_zero;
       logic weighted_zero;
       difference = {1'b0, weighted_log[interleave]} - {1'b0, parity_log[interleave]};
-      if (difference[SymbolW]) begin
-        degree_next[interleave] = difference[SymbolW-1:0] - symbol_t'(1);
-      end else begin
-        degree_next[interleave] = difference[SymbolW-1:0];
-      end
-      parity_zero                = (parity_s0[interleave] == '0);
-      weighted_zero              = (weighted_s0[interleave] == '0);
+      wrapped = weighted_log[interleave] + ~parity_log[interleave];
+      degree_next[interleave] = difference[SymbolW] ? wrapped : difference[SymbolW-1:0];
+      parity_zero                = (parity_sum[interleave] == '0);
+      weighted_zero              = (weighted_sum[interleave] == '0);
       candidate_next[interleave] = !parity_zero && !weighted_zero;
       failed_next[interleave]    = parity_zero != weighted_zero;
     end
@@ -318,7 +344,7 @@ module blm_fec_dec
     candidate_s1 <= candidate_next;
     failed_s1    <= failed_next;
     degree_s1    <= degree_next;
-    value_s1     <= parity_s0;
+    value_s1     <= parity_sum;
     ts_s1        <= ts_s0;
   end
 
