@@ -4621,11 +4621,15 @@ made because a concrete case failed under the plan's rule.
        Framing in the arrival cycle holds one item at full rate, so three
        places keep the ready high while the checker takes every beat, and the
        release can drain a hold at one beat per cycle. The header chains of
-       both halves and the selection by position then fit one cycle, with
-       50.8 ps of setup slack in synthesis of the framer alone. That synthesis
-       (``make synth SYNTH_TOP=blm_txn_frame SYNTH_HIERARCHY=in_place``) took
-       6,846 cells with four places and no order time, and takes 5,039 with
-       three. Each place holds 639 bits
+       both halves and the selection by position then fit one cycle. The
+       position after the beat is kept as the chain's exit and the slots that
+       the beat passed, and their difference is formed in the next cycle,
+       because the subtraction after the selection missed 425 MHz by 59 ps
+       behind the rebuilder's bank selection in the in-place synthesis of the
+       whole block. In synthesis of the framer alone (``make synth
+       SYNTH_TOP=blm_txn_frame SYNTH_HIERARCHY=in_place``) the framer has
+       346.0 ps of setup slack. That synthesis took 6,846 cells with four
+       places and no order time, and takes 5,012 with three. Each place holds 639 bits
        (the beat's 16 dwords, the header mask, sequence number, arrival time,
        order time and flags), and the places with the selection of the head
        take about 3,200 of those cells.

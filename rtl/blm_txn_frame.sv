@@ -95,7 +95,10 @@ module blm_txn_frame
   frame_mode_e                                  mode_q;
   logic                                         error_q;
   pos_t                                         remain_q;
-  pos_t                                         remain_next;
+  pos_t                                         exit_q;
+  pos_t                                         passed_q;
+  pos_t                                         exit_next;
+  pos_t                                         passed_next;
   pos_t                                         remain_entry;
   pos_t                                         slots_here;
   logic                                         start_ok;
@@ -256,7 +259,11 @@ module blm_txn_frame
     end
   end
 
-  assign remain_next = entry_here ? chain_exit - beat_limit : remain_entry - slots_here;
+  // Register the exit and the slots passed apart, and subtract them in the next cycle, because the
+  // subtraction after the chain selection does not fit the arrival cycle
+  assign exit_next = entry_here ? chain_exit : remain_entry;
+  assign passed_next = entry_here ? beat_limit : slots_here;
+  assign remain_q = exit_q - passed_q;
 
   // Leave out NOPs
   always_comb begin
@@ -270,12 +277,14 @@ module blm_txn_frame
     if (!rst_local_n) begin
       mode_q       <= FRAME_BLIND;
       error_q      <= 1'b0;
-      remain_q     <= '0;
+      exit_q       <= '0;
+      passed_q     <= '0;
       lead_bytes_q <= '0;
     end else if (flush) begin
       mode_q       <= FRAME_BLIND;
       error_q      <= 1'b0;
-      remain_q     <= '0;
+      exit_q       <= '0;
+      passed_q     <= '0;
       lead_bytes_q <= '0;
     end else if (arrive) begin
       // Keep the tail of the beat for the dword that straddles into the next
@@ -284,7 +293,8 @@ module blm_txn_frame
         mode_q  <= FRAME_BLIND;
         error_q <= 1'b0;
       end else begin
-        remain_q <= remain_next;
+        exit_q   <= exit_next;
+        passed_q <= passed_next;
         if (item_first) begin
           mode_q  <= mode;
           error_q <= mismatch;
