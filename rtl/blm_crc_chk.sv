@@ -181,9 +181,9 @@ module blm_crc_chk
   logic               valid_s2;
   dir_t               dir_s2;
   flit_status_e       status_s2;
-  signature_t         signature_s2;
-  link_hdr_t          hdr_s2;
-  ts_t                ts_s2;
+  signature_t         signature_n_s2;
+  link_hdr_t          hdr_n_s2;
+  ts_t                ts_n_s2;
   logic         [1:0] symbols_s2;
   verdict_t           verdict_s2;
 
@@ -195,22 +195,25 @@ module blm_crc_chk
     end
   end
 
+  // Keep the wide fields as their complement, because the library's flops have only an inverted
+  // output. Each copy then takes the inverted output of the stage before it, and neither side of
+  // the register needs an inverter per bit.
   always_ff @(posedge clk) begin
-    dir_s2       <= flit_dir_q;
-    status_s2    <= status;
-    signature_s2 <= signature_s1;
-    hdr_s2       <= flit_hdr_q;
-    ts_s2        <= flit_ts_q;
-    symbols_s2   <= flit_symbols_q;
+    dir_s2         <= flit_dir_q;
+    status_s2      <= status;
+    signature_n_s2 <= ~signature_s1;
+    hdr_n_s2       <= ~flit_hdr_q;
+    ts_n_s2        <= ~flit_ts_q;
+    symbols_s2     <= flit_symbols_q;
   end
 
   assign verdict_s2 = '{
           valid: valid_s2,
           dir: dir_s2,
           status: status_s2,
-          signature: signature_s2,
-          hdr: hdr_s2,
-          ts: ts_s2
+          signature: ~signature_n_s2,
+          hdr: ~hdr_n_s2,
+          ts: ~ts_n_s2
       };
   assign crc_down_verdict = verdict_s2;
 
