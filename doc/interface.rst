@@ -4628,8 +4628,11 @@ made because a concrete case failed under the plan's rule.
        behind the rebuilder's bank selection in the in-place synthesis of the
        whole block. In synthesis of the framer alone (``make synth
        SYNTH_TOP=blm_txn_frame SYNTH_HIERARCHY=in_place``) the framer has
-       346.0 ps of setup slack. That synthesis took 6,846 cells with four
-       places and no order time, and takes 5,012 with three. Each place holds 639 bits
+       210.8 ps of setup slack. That synthesis took 6,846 cells with four
+       places and no order time, and takes 4,859 with three. The chains are
+       a function of the framer rather than a module of their own, because
+       the border of each chain held 28 buffers where its outputs repeat one
+       another. Each place holds 639 bits
        (the beat's 16 dwords, the header mask, sequence number, arrival time,
        order time and flags), and the places with the selection of the head
        take about 3,200 of those cells.

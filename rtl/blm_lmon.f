@@ -20,7 +20,6 @@ rtl/blm_rebuild_scan.sv
 rtl/blm_rebuild_point.sv
 rtl/blm_rebuild_release.sv
 rtl/blm_stream_rebuild.sv
-rtl/blm_txn_frame_chain.sv
 rtl/blm_txn_frame.sv
 rtl/blm_check_pkg.sv
 rtl/blm_check_take.sv

@@ -72,6 +72,49 @@ module blm_txn_frame
     return dwords;
   endfunction
 
+  // Header chains of half a beat, from every entry slot of the half
+  typedef struct packed {
+    logic [HalfSlots-1:0][HalfSlots-1:0] found;
+    pos_t [HalfSlots-1:0]                exit;
+  } chain_t;
+
+  function automatic chain_t follow_chain(input pos_t [HalfSlots-1:0] next, input pos_t limit,
+                                          input int unsigned base);
+    chain_t                              chain;
+    logic   [HalfSlots-1:0][HalfSlots-1:0] hop;
+    logic   [HalfSlots-1:0]                in_half;
+    logic   [HalfSlots-1:0]                leaves;
+
+    // Decode where each header's successor lands
+    for (int slot = 0; slot < HalfSlots; slot++) begin
+      in_half[slot] = pos_t'(base + slot) < limit;
+      leaves[slot]  = next[slot] >= limit;
+      for (int target = 0; target < HalfSlots; target++) begin
+        hop[slot][target] = (target > slot) && (next[slot] == pos_t'(base + target));
+      end
+    end
+
+    // Follow the chain from every entry slot. Exactly one header of a chain has its successor
+    // outside the half.
+    chain = '0;
+    for (int entry = 0; entry < HalfSlots; entry++) begin
+      for (int slot = entry; slot < HalfSlots; slot++) begin
+        if (slot == entry) begin
+          chain.found[entry][slot] = in_half[slot];
+        end else begin
+          for (int from = entry; from < slot; from++) begin
+            chain.found[entry][slot] |= chain.found[entry][from] && hop[from][slot];
+          end
+          chain.found[entry][slot] &= in_half[slot];
+        end
+      end
+      for (int slot = entry; slot < HalfSlots; slot++) begin
+        chain.exit[entry] |= {PosW{chain.found[entry][slot] && leaves[slot]}} & next[slot];
+      end
+    end
+    return chain;
+  endfunction
+
   // Reset
   logic                                         rst_local_n;
 
@@ -81,6 +124,8 @@ module blm_txn_frame
   dword_t      [ FrameSlots-1:0]                slot_word;
   pos_t        [ FrameSlots-1:0]                slot_next;
   pos_t                                         beat_limit;
+  chain_t                                       low_chain;
+  chain_t                                       high_chain;
   logic        [  HalfSlots-1:0][HalfSlots-1:0] low_found;
   pos_t        [  HalfSlots-1:0]                low_exit;
   logic        [  HalfSlots-1:0][HalfSlots-1:0] high_found;
@@ -169,27 +214,12 @@ module blm_txn_frame
   assign beat_limit = (rebuild_frame_stream.idx == 2'(BeatsPerFlit - 1)) ? pos_t'(LastSlots) :
       pos_t'(FrameSlots);
 
-  blm_txn_frame_chain #(
-      .Slots(HalfSlots),
-      .Base (0),
-      .PosW (PosW)
-  ) u_low_chain (
-      .slot_next  (slot_next[HalfSlots-1:0]),
-      .limit      (pos_t'(HalfSlots)),
-      .entry_found(low_found),
-      .entry_exit (low_exit)
-  );
-
-  blm_txn_frame_chain #(
-      .Slots(HalfSlots),
-      .Base (HalfSlots),
-      .PosW (PosW)
-  ) u_high_chain (
-      .slot_next  (slot_next[FrameSlots-1:HalfSlots]),
-      .limit      (beat_limit),
-      .entry_found(high_found),
-      .entry_exit (high_exit)
-  );
+  assign low_chain  = follow_chain(slot_next[HalfSlots-1:0], pos_t'(HalfSlots), 0);
+  assign high_chain = follow_chain(slot_next[FrameSlots-1:HalfSlots], beat_limit, HalfSlots);
+  assign low_found  = low_chain.found;
+  assign low_exit   = low_chain.exit;
+  assign high_found = high_chain.found;
+  assign high_exit  = high_chain.exit;
 
   //--------------------------------------------------------------------------------------------
   // Position
