@@ -203,7 +203,8 @@ gls:
 FORMAL_DIR := $(BUILD_DIR)/formal
 FORMAL_TIMEOUT ?= 3600
 FORMAL_PROOFS := \
-  dv/formal/blm_stream_rebuild_owner.sby:bmc \
+  dv/formal/blm_stream_rebuild_owner.sby:prove \
+  dv/formal/blm_stream_rebuild_owner.sby:point \
   dv/formal/blm_stream_rebuild_owner.sby:cover \
   dv/formal/blm_stream_rebuild_order.sby:bmc \
   dv/formal/blm_stream_rebuild_order.sby:cover \
@@ -223,9 +224,9 @@ FORMAL_LONG := dv/formal/blm_stream_rebuild_unique.sby:bmc
 FORMAL_CI_PROOFS := $(filter-out $(FORMAL_LONG),$(FORMAL_PROOFS))
 
 # Proofs that are listed as known issues in the README still run and print their verdict, but
-# do not fail the target. The owner proof's bmc has not reached its depth within an hour since the
-# decision pointer was added, so it gets half an hour, enough to show how far it gets.
-FORMAL_KNOWN := dv/formal/blm_stream_rebuild_owner.sby:bmc
+# do not fail the target. The bounded proof of the decision pointer's reach has not reached its
+# depth within an hour, so it gets half an hour, enough to show how far it gets.
+FORMAL_KNOWN := dv/formal/blm_stream_rebuild_owner.sby:point
 FORMAL_KNOWN_TIMEOUT ?= 1800
 
 # Run every proof at once and fail unless each one passed. ABC hangs with a long TMPDIR, so the

@@ -1,20 +1,27 @@
 [tasks]
-bmc
+prove
+point
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 30
+prove: mode prove
+prove: depth 1
+point: mode bmc
+point: depth 30
 cover: mode cover
 cover: depth 40
 
 [engines]
-bmc: abc bmc3
+prove: smtbmc bitwuzla
+point: abc bmc3
 cover: smtbmc yices
 
 [script]
 read_slang -D FORMAL -D BLM_FORMAL --top blm_stream_rebuild_owner_fv blm_pkg.sv blm_ram_sp.sv blm_hold_banks.sv blm_hold_slots.sv blm_rebuild_arrival.sv blm_rebuild_decide.sv blm_rebuild_scan.sv blm_rebuild_point.sv blm_rebuild_release.sv blm_stream_rebuild.sv blm_fv_pkg.sv blm_stream_rebuild_stim.sv blm_stream_rebuild_bench.sv blm_stream_rebuild_owner_fv.sv
 prep -top blm_stream_rebuild_owner_fv
+prove: chformal -remove */a_point_reach
+point: chformal -assert2assume
+point: chformal -assume2assert */a_point_reach
 
 [files]
 rtl/blm_pkg.sv

@@ -41,6 +41,157 @@ module blm_stream_rebuild_owner_fv
       .rebuild_host_stream()
   );
 
+  // Helper invariants for the induction
+  localparam int unsigned QueueDepth = 2;
+
+  slot_id_t [HoldSlots-1:0] ids;
+  logic                     arriving_here;
+  logic     [          2:0] stim_flits;
+  logic                     stim_steps;
+  logic                     queue_flits;
+  logic                     newest_slot;
+  logic                     spare_ready;
+  logic                     slot_ids;
+  logic                     park_tags;
+  logic                     release_bound;
+  logic                     next_bound;
+  logic                     look_bound;
+  logic                     unseeded_empty;
+  logic                     newest_index;
+  slot_id_t                 newest_id;
+  slot_id_t                 spare_id;
+  slot_id_t                 look_id;
+  slot_id_t                 next_id;
+  seq_t                     look_seq;
+
+  function automatic logic slot_valid(input slot_id_t slot);
+    return slot[2:0] < 3'(HoldBanks) && 32'(slot[SlotW-1:3]) < SlotGroups;
+  endfunction
+
+  always_comb begin
+    for (int unsigned index = 0; index < HoldSlots; index++) begin
+      ids[index] = slot_id(index);
+    end
+  end
+
+  assign arriving_here = u_bench.u_stim.active_q && u_bench.u_stim.arriving_q.dir == 1'b0;
+
+  // Count the flits of the direction between beat 0 and their decision
+  always_comb begin
+    stim_flits = 3'(arriving_here) + 3'(u_bench.u_dut.record_s1_q) + 3'(u_bench.u_dut.record_s2_q);
+    for (int unsigned stage = 0; stage < 3; stage++) begin
+      stim_flits = stim_flits + 3'(u_bench.u_stim.delay_q[stage].valid &&
+                                   u_bench.u_stim.delay_q[stage].dir == 1'b0);
+    end
+  end
+
+  // Keep flits of both directions four cycles apart through the stimulus and the record stages
+  always_comb begin
+    stim_steps = 1'b1;
+    if (u_bench.u_stim.active_q == (u_bench.u_stim.idx_q == '0) ||
+        (u_bench.u_stim.active_q && !u_bench.u_stim.arriving_q.valid)) begin
+      stim_steps = 1'b0;
+    end
+    if (u_bench.u_stim.delay_q[0].valid && u_bench.u_stim.active_q) begin
+      stim_steps = 1'b0;
+    end
+    if (u_bench.u_stim.delay_q[1].valid && u_bench.u_stim.active_q && u_bench.u_stim.idx_q > 2'd1) begin
+      stim_steps = 1'b0;
+    end
+    if (u_bench.u_stim.delay_q[2].valid && u_bench.u_stim.active_q && u_bench.u_stim.idx_q > 2'd2) begin
+      stim_steps = 1'b0;
+    end
+    if (3'(u_bench.u_stim.delay_q[0].valid) + 3'(u_bench.u_stim.delay_q[1].valid) +
+        3'(u_bench.u_stim.delay_q[2].valid) + 3'(u_bench.u_dut.record_s1_q) > 3'd1) begin
+      stim_steps = 1'b0;
+    end
+    if (u_bench.u_dut.record_s2_q && (u_bench.u_stim.delay_q[1].valid ||
+        u_bench.u_stim.delay_q[2].valid || u_bench.u_dut.record_s1_q)) begin
+      stim_steps = 1'b0;
+    end
+  end
+
+  assign queue_flits = stim_flits <= 3'(QueueDepth) && u_bench.u_dut.queue_count_q == stim_flits[1:0];
+
+  // Write beats 1 to 3 into the slot of the newest queue entry
+  assign newest_index = u_bench.u_dut.queue_count_q == 2'd2;
+  assign newest_id = u_bench.u_dut.u_arrival.queue_slot_q[newest_index];
+  assign newest_slot = !arriving_here ||
+      (u_bench.u_dut.u_arrival.write_ok_q == u_bench.u_dut.queue_has_slot_q[newest_index] &&
+       (!u_bench.u_dut.u_arrival.write_ok_q || u_bench.u_dut.u_arrival.write_slot_q == newest_id));
+
+  // Offer a free slot, or the one that the beat 0 of the last cycle took
+  assign spare_id = u_bench.u_dut.u_slots.spare_slot_q;
+
+  always_comb begin
+    spare_ready = !u_bench.u_dut.u_slots.spare_valid_q;
+    for (int unsigned index = 0; index < HoldSlots; index++) begin
+      if (spare_id == ids[index] && (free[index] || (arriving_here && u_bench.u_stim.idx_q == 2'd1 &&
+          u_bench.u_dut.u_arrival.write_ok_q && u_bench.u_dut.u_arrival.write_slot_q == spare_id))) begin
+        spare_ready = 1'b1;
+      end
+    end
+  end
+
+  // Hold only slot numbers that exist
+  always_comb begin
+    slot_ids = u_bench.u_dut.park_count_q <= 2'(QueueDepth) &&
+        (!u_bench.u_dut.release_active_q || slot_valid(u_bench.u_dut.release_slot_q)) &&
+        (!arriving_here || !u_bench.u_dut.u_arrival.write_ok_q ||
+         slot_valid(u_bench.u_dut.u_arrival.write_slot_q));
+    for (int unsigned entry = 0; entry < QueueDepth; entry++) begin
+      if (entry < u_bench.u_dut.queue_count_q && u_bench.u_dut.queue_has_slot_q[entry] &&
+          !slot_valid(u_bench.u_dut.u_arrival.queue_slot_q[entry])) begin
+        slot_ids = 1'b0;
+      end
+      if (entry < u_bench.u_dut.park_count_q && !slot_valid(u_bench.u_dut.park_slot_q[entry])) begin
+        slot_ids = 1'b0;
+      end
+    end
+  end
+
+  // Give every parked slot the tag of its flit
+  always_comb begin
+    park_tags = 1'b1;
+    for (int unsigned entry = 0; entry < QueueDepth; entry++) begin
+      for (int unsigned index = 0; index < HoldSlots; index++) begin
+        if (entry < u_bench.u_dut.park_count_q && u_bench.u_dut.park_slot_q[entry] == ids[index] &&
+            tag[index] != u_bench.u_dut.u_decide.park_seq_q[entry][TagW-1:0]) begin
+          park_tags = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Release, read ahead and look up only bound slots of E and E+1
+  assign look_id = u_bench.u_dut.u_release.look_slot_q;
+  assign next_id = u_bench.u_dut.u_release.next_slot_q;
+  assign look_seq = u_bench.u_dut.u_release.look_next_q ? u_bench.u_dut.expect_q + 1'b1 :
+      u_bench.u_dut.expect_q;
+
+  always_comb begin
+    release_bound = !u_bench.u_dut.release_active_q;
+    next_bound = !u_bench.u_dut.u_release.next_valid_q;
+    look_bound = !u_bench.u_dut.u_release.look_valid_q || u_bench.u_dut.u_release.look_stale_q;
+    for (int unsigned index = 0; index < HoldSlots; index++) begin
+      if (u_bench.u_dut.release_slot_q == ids[index] && (u_bench.u_dut.release_orphan_q ? !bound[index] :
+          bound[index] && tag[index] == u_bench.u_dut.expect_q[TagW-1:0])) begin
+        release_bound = 1'b1;
+      end
+      if (next_id == ids[index] && u_bench.u_dut.release_active_q && !u_bench.u_dut.release_orphan_q &&
+          bound[index] && tag[index] == TagW'(u_bench.u_dut.expect_q + 1'b1)) begin
+        next_bound = 1'b1;
+      end
+      if (look_id == ids[index] && bound[index] && tag[index] == look_seq[TagW-1:0]) begin
+        look_bound = 1'b1;
+      end
+    end
+  end
+
+  // Bind nothing before the first seed
+  assign unseeded_empty = u_bench.u_dut.seeded_q || (bound == '0 && u_bench.u_dut.park_count_q == '0 &&
+      !u_bench.u_dut.release_active_q);
+
   // Collect the owners of every slot
   always_comb begin
     for (int unsigned index = 0; index < HoldSlots; index++) begin
@@ -144,6 +295,16 @@ module blm_stream_rebuild_owner_fv
       a_tags_unique : assert (tags_unique);
       a_map_bound : assert (map_bound);
       a_point_reach : assert (point_reach);
+      h_stim_steps : assert (stim_steps);
+      h_queue_flits : assert (queue_flits);
+      h_newest_slot : assert (newest_slot);
+      h_spare_ready : assert (spare_ready);
+      h_slot_ids : assert (slot_ids);
+      h_park_tags : assert (park_tags);
+      h_release_bound : assert (release_bound);
+      h_next_bound : assert (next_bound);
+      h_look_bound : assert (look_bound);
+      h_unseeded_empty : assert (unseeded_empty);
     end
   end
 
@@ -175,6 +336,26 @@ module blm_stream_rebuild_owner_fv
   assert property (map_bound);
   a_point_reach :
   assert property (point_reach);
+  h_stim_steps :
+  assert property (stim_steps);
+  h_queue_flits :
+  assert property (queue_flits);
+  h_newest_slot :
+  assert property (newest_slot);
+  h_spare_ready :
+  assert property (spare_ready);
+  h_slot_ids :
+  assert property (slot_ids);
+  h_park_tags :
+  assert property (park_tags);
+  h_release_bound :
+  assert property (release_bound);
+  h_next_bound :
+  assert property (next_bound);
+  h_look_bound :
+  assert property (look_bound);
+  h_unseeded_empty :
+  assert property (unseeded_empty);
 `endif
 
 endmodule
