@@ -254,6 +254,7 @@ formal:
 	  bound=$$(sed -n 's/^depth *//p' $$dir/config.sby 2>/dev/null || true); \
 	  case "$$mode" in \
 	    cover) depth="covers within depth $$bound" ;; \
+	    prove) depth="every depth, k-induction with k = $$bound" ;; \
 	    *) depth="bounded, depth $$bound" ;; \
 	  esac; \
 	  echo "formal: $$name: $${verdict:-ERROR} ($$engine, $$depth)"; \
