@@ -43,6 +43,7 @@ module blm_stream_rebuild_owner_fv
 
   // Helper invariants for the induction
   localparam int unsigned QueueDepth = 2;
+  localparam int unsigned ParkDepth = 2;
 
   slot_id_t [HoldSlots-1:0] ids;
   logic                     arriving_here;
@@ -135,7 +136,7 @@ module blm_stream_rebuild_owner_fv
 
   // Hold only slot numbers that exist
   always_comb begin
-    slot_ids = u_bench.u_dut.park_count_q <= 2'(QueueDepth) &&
+    slot_ids = u_bench.u_dut.park_count_q <= 2'(ParkDepth) &&
         (!u_bench.u_dut.release_active_q || slot_valid(u_bench.u_dut.release_slot_q)) &&
         (!arriving_here || !u_bench.u_dut.u_arrival.write_ok_q ||
          slot_valid(u_bench.u_dut.u_arrival.write_slot_q));
@@ -144,6 +145,8 @@ module blm_stream_rebuild_owner_fv
           !slot_valid(u_bench.u_dut.u_arrival.queue_slot_q[entry])) begin
         slot_ids = 1'b0;
       end
+    end
+    for (int unsigned entry = 0; entry < ParkDepth; entry++) begin
       if (entry < u_bench.u_dut.park_count_q && !slot_valid(u_bench.u_dut.park_slot_q[entry])) begin
         slot_ids = 1'b0;
       end
@@ -153,7 +156,7 @@ module blm_stream_rebuild_owner_fv
   // Give every parked slot the tag of its flit
   always_comb begin
     park_tags = 1'b1;
-    for (int unsigned entry = 0; entry < QueueDepth; entry++) begin
+    for (int unsigned entry = 0; entry < ParkDepth; entry++) begin
       for (int unsigned index = 0; index < HoldSlots; index++) begin
         if (entry < u_bench.u_dut.park_count_q && u_bench.u_dut.park_slot_q[entry] == ids[index] &&
             tag[index] != u_bench.u_dut.u_decide.park_seq_q[entry][TagW-1:0]) begin
