@@ -104,7 +104,8 @@ multiply driven nets, line and branch coverage in Verilator, every proof but
 the longest, and the planted-fault table. A test marked `known:` in the test
 list, and a proof listed in `FORMAL_KNOWN` of the Makefile, still runs and
 its failure is printed, but it does not fail the run. It took 41 minutes
-on eight cores, 30 of them in the owner proof that is a known issue.
+on eight cores, 30 of them in the owner proof's bounded task that is a known
+issue.
 
 | Target | What it does |
 | --- | --- |
@@ -146,7 +147,7 @@ from the ASAP7 slow corner at 425 MHz (a 2,353 ps clock), before placement.
 | Layout of twelve units at the reduced sizes | `make pnr` | every net routed and no router DRC violation in all twelve, and setup and hold slack positive at both corners in all twelve, on the RTL of the commits in the layout table |
 | Equivalence of the routed netlists | `make pnr-equiv` | twelve of twelve equivalent, the framer's with its reset stage included |
 | Gate-level test of the full-size netlist | `make gls` | `smoke` passes on the RTL of commit 9a49f1c, 6,052 cycles checked after reset with no unknown control output |
-| Rebuilder proofs at 8-flit buffers and 6-bit sequence numbers | `make formal` | 11 of 12 pass on commit 9a49f1c, every one bounded (depths 23 to 48): the order, unique, data and progress `bmc` tasks and every cover task. The owner `bmc` is a known issue (step 26 of 30 in an hour) |
+| Rebuilder proofs at 8-flit buffers and 6-bit sequence numbers | `make formal` | 11 of 12 pass on commit 9a49f1c, bounded at depths 23 to 48: the order, unique, data and progress `bmc` tasks and every cover task. Since then the owner slot properties are proved for every depth by induction (`prove`, 11 to 67 seconds on commit e500d9b), and the reach of the decision pointer (`point`, depth 30) is a known issue |
 | Matcher proofs at 8 entries and 6-bit sequence numbers | `make formal` | the bounded proof passes at depth 28 and the cover task reaches its cover points |
 | Line and branch coverage of the RTL | `make coverage` | 99.0% of lines and 97.0% of branches from 73 tests on commit c5c0d13, and 52 of 52 cover-point bins. Every module has 90% of its branches or more |
 | Protocol models | `make model` | 5 of 5 configurations pass, and each rejected rule fails with its expected check |
@@ -294,13 +295,12 @@ Each line gives the issue and its reason.
   decisions, which the reference model does not follow (it has no park
   queue), so it expects the dropped flit to be delivered. It takes an outage
   of 88 or more flits of one direction.
-- The owner proof's `bmc` (slot ownership, at depth 30) has not finished
-  since the decision pointer was added: it reached step 26 in an hour, and
-  `make formal` now runs it for half an hour as a listed known issue and
-  prints the last step it reached. ABC `pdr`, SMT BMC with Yices and with
-  Bitwuzla did not do better, and the owner properties without the
-  pointer's two new ones were no faster. The same properties hold in every
-  top-level test through the rebuilder's bound checker.
+- The owner proof's `point` task (the decision pointer's reach, at depth 30)
+  has not finished: it reached step 26 in half an hour with the slot
+  properties assumed, and `make formal` runs it for half an hour as a listed
+  known issue and prints the last step it reached. The slot properties
+  themselves are proved by induction in the `prove` task. The reach holds in
+  every top-level test through the rebuilder's bound checker.
 - `blm_stat_counters` has 89.2% of its lines covered (58 of 65) and 90.0% of
   its branches, below 90% of lines since its counters were regrouped by
   width. No test was added for the missed lines.
