@@ -420,8 +420,9 @@ state is known and ``ack`` is ahead of its highest sequence by more than its
 missed count, the flit acknowledges a flit that was never sent. While
 ``CHECK_CTRL.SEQ_EN`` is set, ``EV_ACK_UNSENT`` is then reported with the
 direction of the flit that carries the acknowledgement and the ``ack`` value
-as its sequence. The acknowledgement, NAK and unsent-acknowledgement counters
-count under the direction of the carrying flit, whatever ``SEQ_EN`` holds.
+as its sequence, and IRQ_STATUS.ACK_UNSENT is set. The acknowledgement, NAK
+and unsent-acknowledgement counters count under the direction of the carrying
+flit, whatever ``SEQ_EN`` holds.
 
 The missed count can miss the flit that a loss of alignment cuts short. From
 the loss of alignment until the direction's next good payload flit whose last
@@ -2510,8 +2511,8 @@ Matcher and checker configuration
      - 2
      - RW
      - 1
-     - Enables the replay mismatch, unsent replay and NAK-with-no-replay
-       checks
+     - Enables the replay mismatch, unsent replay, NAK-with-no-replay and
+       unsent acknowledgement checks
 
 These fields also reach the units in the cycle after the write completes.
 While a group is disabled, its checks set no interrupt bit.
@@ -2749,7 +2750,8 @@ clears it, the bit stays set.
      - 7
      - W1C
      - 0
-     - Either direction acknowledged a flit that was never sent
+     - A pulse of TRACK_ACK_UNSENT of either direction while
+       CHECK_CTRL.SEQ_EN is 1
    * -
      -
      - TRIGGER_FIRED

@@ -597,10 +597,8 @@ other test.
      - Direction 1 acknowledges flits of direction 0 that were never sent,
        first with ``CHECK_CTRL.SEQ_EN`` clear and then set. TRACK_ACK_UNSENT
        of direction 1 counts both, only the second presents
-       ``EV_ACK_UNSENT``, and only the second may set IRQ_STATUS.ACK_UNSENT,
-       because a disabled group sets no interrupt bit. Neither sets SEQUENCE.
-       The design sets ACK_UNSENT for the first as well, and the test is a
-       known failure until the specification says which is meant
+       ``EV_ACK_UNSENT``, and only the second sets IRQ_STATUS.ACK_UNSENT,
+       because a disabled group sets no interrupt bit. Neither sets SEQUENCE
    * - ``tb_nak_repeat``
      - A selective NAK given again at the tap 1,000 cycles after the first,
        while its resend is dropped. The second NAK replaces the first, so the

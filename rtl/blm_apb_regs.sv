@@ -469,7 +469,8 @@ module blm_apb_regs
       irq_set[IrqGap+d] = rebuild_stat_s1[d].gap;
       irq_set[IrqFlitError] = irq_set[IrqFlitError] || crc_stat_s1[d].uncorrectable
           || crc_stat_s1[d].miscorrected;
-      irq_set[IrqAckUnsent] = irq_set[IrqAckUnsent] || track_stat_s1[d].ack_unsent;
+      irq_set[IrqAckUnsent] = irq_set[IrqAckUnsent] || (check_ctrl_q[CheckSeqEn]
+          && track_stat_s1[d].ack_unsent);
       irq_set[IrqSequence] = irq_set[IrqSequence] || (check_ctrl_q[CheckSeqEn]
           && (match_stat_s1[d].mismatch || match_stat_s1[d].unsent
           || match_stat_s1[d].nak_no_replay));

@@ -529,8 +529,8 @@ class blm_env;
       expected[2+d] = model.stat(d, "align_lost") > 0;
       expected[4+d] = sb.gap_marker_count[d] > 0;
       expected[6] |= model.stat(d, "crc_uncorrectable") + model.stat(d, "crc_miscorrected") > 0;
-      expected[7] |= model.stat(d, "track_ack_unsent") > 0;
-      either[7] |= model.ack_unsent_optional[d] > 0;
+      expected[7] |= model.ack_unsent_irq[d] > 0;
+      either[7] |= model.ack_unsent_irq_optional[d] > 0;
     end
     either[7] &= !expected[7];
 

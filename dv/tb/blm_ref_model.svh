@@ -126,6 +126,10 @@ class blm_ref_model;
   exempt_e ack_exempt[NumDir];
   longint ack_unsent_optional[NumDir];
 
+  // Unsent acknowledgements seen while SEQ_EN was set, which set IRQ_STATUS.ACK_UNSENT
+  longint ack_unsent_irq[NumDir];
+  longint ack_unsent_irq_optional[NumDir];
+
   // Matcher
   bit table_valid[NumDir][256];
   int table_high[NumDir][256];
@@ -263,6 +267,8 @@ class blm_ref_model;
       clear_direction(d);
       stats[d].delete();
       stat_slack[d].delete();
+      ack_unsent_irq[d] = 0;
+      ack_unsent_irq_optional[d] = 0;
     end
     nak_timers.delete();
     deferred.delete();
@@ -627,9 +633,11 @@ class blm_ref_model;
         && ack_exempt[o] != EXEMPT_FULL) begin
       if (ack_exempt[o] == EXEMPT_MAYBE) begin
         ack_unsent_optional[d]++;
+        if (cfg.seq_en) ack_unsent_irq_optional[d]++;
         emit_optional(EV_ACK_UNSENT, d, hdr.ack);
       end else begin
         count(d, "track_ack_unsent");
+        if (cfg.seq_en) ack_unsent_irq[d]++;
         emit(EV_ACK_UNSENT, d, hdr.ack, now);
       end
       if (cfg.verbose) begin
