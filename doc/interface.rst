@@ -2586,6 +2586,8 @@ Status
 
 Each direction's alignment status occupies one byte. The mode fields hold the
 width, reversal and rate sampled when the direction last acquired alignment.
+They keep that mode after a loss of alignment, a flush or a write of 0 to
+CTRL.ENABLE, and read 0 only until the first acquisition after reset.
 
 .. list-table:: STATUS
    :header-rows: 1

@@ -549,8 +549,7 @@ other test.
        flush: all 45 read the same after it
    * - ``tb_flush_status_mode``
      - The same flush, where STATUS must keep the width, reversal and rate
-       of each direction's last acquisition. The design clears them, and the
-       test is a known failure until the specification says which is meant
+       of each direction's last acquisition
    * - ``tb_capture_filter_change``
      - FILTER written during a header-only capture. The direction and class
        bits act from the next record, FULL only from the next ARM, which

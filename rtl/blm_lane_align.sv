@@ -227,7 +227,6 @@ module blm_lane_align
       confirmed         <= 1'b0;
       good_seen         <= 1'b0;
       os_seen           <= 1'b0;
-      mode_held         <= '0;
       flit_position     <= '0;
       uncorrectable_run <= '0;
       in_flight         <= '0;
