@@ -1728,8 +1728,8 @@ Every event is an ``event_t`` record.
    * - ``dir``
      - Direction of the flit or transaction that shows it
    * - ``seq``
-     - Sequence number of that flit (the received value for a bad flit), or
-       of the NAK, acknowledgement or gap named
+     - Sequence number of that flit as the FEC decoder passed it on, or of
+       the NAK, acknowledgement or gap named
    * - ``count``
      - Number of coalesced repeats, 1 to 255. For a gap event, the number of
        missing sequence numbers (saturating at 255), and 1 for a realign gap
@@ -1812,6 +1812,12 @@ Every event is an ``event_t`` record.
    * - 0x20
      - ``EV_TRIGGER``
      - trigger
+
+The monitor keeps no copy of a flit as it arrived, so the ``seq`` of every
+flit event, like every byte of a capture record, is taken after the FEC
+decoder. For a miscorrected flit the wrong correction can change the link
+header, and the reported sequence and the recorded header bytes then differ
+from those on the wire.
 
 The timestamp is one free-running 64-bit counter. It reads 0 in the first
 cycle in which the synchronized reset is released and increments by one every
@@ -2109,7 +2115,7 @@ bit 6 and 0 in bit 7. The replay byte holds the replay class
    * - Bytes
      - Content
    * - 0 to 5
-     - Link header bytes 0 to 5, as on the wire
+     - Link header bytes 0 to 5, as corrected by the FEC decoder
    * - 6
      - Flags
    * - 7

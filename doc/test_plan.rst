@@ -582,12 +582,10 @@ other test.
        and none for the second
    * - ``tb_miscorrected_seq``
      - Two symbol errors in the payload of interleave 1 that the decoder
-       takes for one error in flit byte 1, three times. The header as
-       received is intact, so ``EV_FLIT_MISCORRECTED`` must name the
-       received sequence number, and a header-only capture of the bad flits
-       must hold the header bytes as on the wire. The design reports and
-       records the bytes after the wrong correction, and the test is a known
-       failure until the specification says which is meant
+       takes for one error in flit byte 1, three times. The header arrives
+       intact, but ``EV_FLIT_MISCORRECTED`` must name the sequence number
+       after the wrong correction, and a header-only capture of the bad
+       flits must hold the corrected header bytes
    * - ``tb_trigger_on_trigger``
      - The sequencer fires on one flit record and is armed again in the
        cycle of the pulse. The EV_TRIGGER of the first pulse then fires it

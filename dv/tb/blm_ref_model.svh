@@ -547,11 +547,9 @@ class blm_ref_model;
       case (status)
         FLIT_UNCORRECTABLE: emit(EV_FLIT_UNCORRECTABLE, d, hdr.seq, now);
         FLIT_MISCORRECTED: begin
-          // Accept the sequence from before or after the wrong correction, because the
-          // specification does not say which one is reported.
+          // Report the sequence after the wrong correction, which can differ from the received one
           emit(EV_FLIT_MISCORRECTED, d, hdr.seq, now);
           raw_hdr = code.get_header(flit);
-          if (raw_hdr.seq != hdr.seq) sb.alias_event(EV_FLIT_MISCORRECTED, d, raw_hdr.seq, hdr.seq);
           if (cfg.verbose) $display("[%0d] model: dir %0d miscorrected flit, seq %0d as received, %0d corrected", now, d, raw_hdr.seq, hdr.seq);
         end
         default: emit(EV_FLIT_CRC_ERROR, d, hdr.seq, now);

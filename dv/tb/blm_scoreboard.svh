@@ -180,13 +180,6 @@ class blm_scoreboard;
     return $sformatf("%0s/%0d/%0d", code.name(), dir, seq);
   endfunction
 
-  // Allow a second sequence number for an event
-  string event_aliases[string];
-
-  function void alias_event(event_code_e code, int dir, int seq, int expected_seq);
-    event_aliases[event_key(code, dir, seq)] = event_key(code, dir, expected_seq);
-  endfunction
-
   function void expect_optional_event(event_code_e code, int dir, int seq);
     string key = event_key(code, dir, seq);
     if (!optional_events.exists(key)) optional_events[key] = 0;
@@ -624,9 +617,6 @@ class blm_scoreboard;
       return;
     end
 
-    if ((!expected_events.exists(key) || expected_events[key] < ev.count) && event_aliases.exists(key)) begin
-      key = event_aliases[key];
-    end
     if ((!expected_events.exists(key) || expected_events[key] < ev.count) && optional_events.exists(key)
         && optional_events[key] >= ev.count) begin
       optional_events[key] -= ev.count;

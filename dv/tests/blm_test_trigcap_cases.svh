@@ -217,9 +217,9 @@ endclass
 
 // A miscorrection into the link header. Two symbol errors in the payload of interleave 1 are
 // chosen so that the decoder takes them for one error in flit byte 1, which holds bits 7:0 of
-// seq, and changes that byte. The header as received is intact, so EV_FLIT_MISCORRECTED must
-// carry the received sequence number, and a header-only capture of the bad flits must hold the
-// header bytes as on the wire.
+// seq, and changes that byte. The header arrives intact, but events and records are taken after
+// the decoder, so EV_FLIT_MISCORRECTED must carry the sequence number after the wrong correction,
+// and a header-only capture of the bad flits must hold the corrected header bytes.
 class blm_test_miscorrected_seq extends blm_test_capture_base;
 
   localparam int HeaderByte = 1;
@@ -230,7 +230,7 @@ class blm_test_miscorrected_seq extends blm_test_capture_base;
   int target[Rounds];
   int corrected_seq[Rounds];
   int reported_seq[Rounds];
-  logic [7:0] wire_header[Rounds][6];
+  logic [7:0] corrected_header[Rounds][6];
   logic [7:0] recorded_header[Rounds][6];
 
   function new(virtual blm_tb_if vif);
@@ -285,7 +285,8 @@ class blm_test_miscorrected_seq extends blm_test_capture_base;
       for (int j = events_before; j < seen_events.size(); j++) begin
         if (seen_events[j].ev.code == EV_FLIT_MISCORRECTED && seen_events[j].ev.dir == 0) reported_seq[k] = seen_events[j].ev.seq;
       end
-      for (int b = 0; b < 6; b++) wire_header[k][b] = env.sb.transmissions[0][target[k]][0].sent[8*b+:8];
+      for (int b = 0; b < 6; b++) corrected_header[k][b] = env.sb.transmissions[0][target[k]][0].sent[8*b+:8];
+      corrected_header[k][HeaderByte] ^= applied;
       $display("[%0d] %s: flit %0d miscorrected into seq %0d, EV_FLIT_MISCORRECTED names %0d", env.now, name, target[k] % SeqMod,
                corrected_seq[k], reported_seq[k]);
       wait_cycles(300);
@@ -314,13 +315,14 @@ class blm_test_miscorrected_seq extends blm_test_capture_base;
   virtual task check();
     for (int k = 0; k < Rounds; k++) begin
       if (corrected_seq[k] == target[k] % SeqMod) fail($sformatf("round %0d: the wrong correction left seq %0d as it was", k, target[k] % SeqMod));
-      if (reported_seq[k] != target[k] % SeqMod) begin
-        fail($sformatf("round %0d: EV_FLIT_MISCORRECTED names %0d, the received seq is %0d and the miscorrected one %0d", k,
-                       reported_seq[k], target[k] % SeqMod, corrected_seq[k]));
+      if (reported_seq[k] != corrected_seq[k]) begin
+        fail($sformatf("round %0d: EV_FLIT_MISCORRECTED names %0d, the miscorrected seq is %0d and the received one %0d", k,
+                       reported_seq[k], corrected_seq[k], target[k] % SeqMod));
       end
       for (int b = 0; b < 6; b++) begin
-        if (recorded_header[k][b] !== wire_header[k][b]) begin
-          fail($sformatf("round %0d: header-only record byte %0d reads %02h, %02h on the wire", k, b, recorded_header[k][b], wire_header[k][b]));
+        if (recorded_header[k][b] !== corrected_header[k][b]) begin
+          fail($sformatf("round %0d: header-only record byte %0d reads %02h, %02h after the decoder", k, b, recorded_header[k][b],
+                         corrected_header[k][b]));
         end
       end
     end
