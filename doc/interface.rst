@@ -420,8 +420,9 @@ state is known and ``ack`` is ahead of its highest sequence by more than its
 missed count, the flit acknowledges a flit that was never sent. While
 ``CHECK_CTRL.SEQ_EN`` is set, ``EV_ACK_UNSENT`` is then reported with the
 direction of the flit that carries the acknowledgement and the ``ack`` value
-as its sequence. The acknowledgement, NAK and unsent-acknowledgement counters
-count under the direction of the carrying flit, whatever ``SEQ_EN`` holds.
+as its sequence, and IRQ_STATUS.ACK_UNSENT is set. The acknowledgement, NAK
+and unsent-acknowledgement counters count under the direction of the carrying
+flit, whatever ``SEQ_EN`` holds.
 
 The missed count can miss the flit that a loss of alignment cuts short. From
 the loss of alignment until the direction's next good payload flit whose last
@@ -1727,8 +1728,8 @@ Every event is an ``event_t`` record.
    * - ``dir``
      - Direction of the flit or transaction that shows it
    * - ``seq``
-     - Sequence number of that flit (the received value for a bad flit), or
-       of the NAK, acknowledgement or gap named
+     - Sequence number of that flit as the FEC decoder passed it on, or of
+       the NAK, acknowledgement or gap named
    * - ``count``
      - Number of coalesced repeats, 1 to 255. For a gap event, the number of
        missing sequence numbers (saturating at 255), and 1 for a realign gap
@@ -1811,6 +1812,12 @@ Every event is an ``event_t`` record.
    * - 0x20
      - ``EV_TRIGGER``
      - trigger
+
+The monitor keeps no copy of a flit as it arrived, so the ``seq`` of every
+flit event, like every byte of a capture record, is taken after the FEC
+decoder. For a miscorrected flit the wrong correction can change the link
+header, and the reported sequence and the recorded header bytes then differ
+from those on the wire.
 
 The timestamp is one free-running 64-bit counter. It reads 0 in the first
 cycle in which the synchronized reset is released and increments by one every
@@ -2108,7 +2115,7 @@ bit 6 and 0 in bit 7. The replay byte holds the replay class
    * - Bytes
      - Content
    * - 0 to 5
-     - Link header bytes 0 to 5, as on the wire
+     - Link header bytes 0 to 5, as corrected by the FEC decoder
    * - 6
      - Flags
    * - 7
@@ -2510,8 +2517,8 @@ Matcher and checker configuration
      - 2
      - RW
      - 1
-     - Enables the replay mismatch, unsent replay and NAK-with-no-replay
-       checks
+     - Enables the replay mismatch, unsent replay, NAK-with-no-replay and
+       unsent acknowledgement checks
 
 These fields also reach the units in the cycle after the write completes.
 While a group is disabled, its checks set no interrupt bit.
@@ -2585,6 +2592,8 @@ Status
 
 Each direction's alignment status occupies one byte. The mode fields hold the
 width, reversal and rate sampled when the direction last acquired alignment.
+They keep that mode after a loss of alignment, a flush or a write of 0 to
+CTRL.ENABLE, and read 0 only until the first acquisition after reset.
 
 .. list-table:: STATUS
    :header-rows: 1
@@ -2749,7 +2758,8 @@ clears it, the bit stays set.
      - 7
      - W1C
      - 0
-     - Either direction acknowledged a flit that was never sent
+     - A pulse of TRACK_ACK_UNSENT of either direction while
+       CHECK_CTRL.SEQ_EN is 1
    * -
      -
      - TRIGGER_FIRED

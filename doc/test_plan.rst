@@ -549,8 +549,7 @@ other test.
        flush: all 45 read the same after it
    * - ``tb_flush_status_mode``
      - The same flush, where STATUS must keep the width, reversal and rate
-       of each direction's last acquisition. The design clears them, and the
-       test is a known failure until the specification says which is meant
+       of each direction's last acquisition
    * - ``tb_capture_filter_change``
      - FILTER written during a header-only capture. The direction and class
        bits act from the next record, FULL only from the next ARM, which
@@ -583,12 +582,10 @@ other test.
        and none for the second
    * - ``tb_miscorrected_seq``
      - Two symbol errors in the payload of interleave 1 that the decoder
-       takes for one error in flit byte 1, three times. The header as
-       received is intact, so ``EV_FLIT_MISCORRECTED`` must name the
-       received sequence number, and a header-only capture of the bad flits
-       must hold the header bytes as on the wire. The design reports and
-       records the bytes after the wrong correction, and the test is a known
-       failure until the specification says which is meant
+       takes for one error in flit byte 1, three times. The header arrives
+       intact, but ``EV_FLIT_MISCORRECTED`` must name the sequence number
+       after the wrong correction, and a header-only capture of the bad
+       flits must hold the corrected header bytes
    * - ``tb_trigger_on_trigger``
      - The sequencer fires on one flit record and is armed again in the
        cycle of the pulse. The EV_TRIGGER of the first pulse then fires it
@@ -597,10 +594,8 @@ other test.
      - Direction 1 acknowledges flits of direction 0 that were never sent,
        first with ``CHECK_CTRL.SEQ_EN`` clear and then set. TRACK_ACK_UNSENT
        of direction 1 counts both, only the second presents
-       ``EV_ACK_UNSENT``, and only the second may set IRQ_STATUS.ACK_UNSENT,
-       because a disabled group sets no interrupt bit. Neither sets SEQUENCE.
-       The design sets ACK_UNSENT for the first as well, and the test is a
-       known failure until the specification says which is meant
+       ``EV_ACK_UNSENT``, and only the second sets IRQ_STATUS.ACK_UNSENT,
+       because a disabled group sets no interrupt bit. Neither sets SEQUENCE
    * - ``tb_nak_repeat``
      - A selective NAK given again at the tap 1,000 cycles after the first,
        while its resend is dropped. The second NAK replaces the first, so the
