@@ -397,10 +397,11 @@ specification.
        is raised to it, so the direction stalls for about 25,000 cycles and
        then forces every flit out unchecked.
      - high
-     - Order times are formed at the timestamp's width in the rebuilder and
-       restart from the clock at reset, flush and every seeding of the
-       sequence. The checker compares 16 bits only between values a few
-       hundred cycles apart.
+     - Order times are formed on 32 bits in the rebuilder, and the last one
+       follows ``now`` minus ``OrderLag`` while the rebuilder is idle and
+       restarts from it at a flush, so no comparison of the raise spans
+       2^31 cycles after any quiet period. The checker compares 16 bits
+       only between values a few hundred cycles apart.
      - ``tb_order_idle``, ``tb_order_unaligned``
    * - O4
      - The monitor loses flit n, which the far end accepts. The far end

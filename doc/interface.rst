@@ -776,7 +776,8 @@ position after it.
      - Arrival time of the flit (the cycle of its last lane beat) on every
        beat of the flit, or the time a gap marker is shown
    * - ``ot``
-     - Order time of the beat or marker (see "Order times")
+     - Order time of the beat or marker (see "Order times") in bits 31:0.
+       Bits 63:32 are 0
    * - ``data``
      - Flit bytes, byte j of beat b at ``[8j +: 8]`` for flit byte 64b+j.
        Zero for a gap marker
@@ -807,8 +808,9 @@ direction through these ports:
    * - ``rebuild_frame_bound``
      - out
      - ``ts_t``
-     - Lower bound on ``ot`` of every item shown in this cycle or later.
-       Driven from a flop, 0 after reset and after a flush
+     - Lower bound on ``ot`` of every item shown in this cycle or later, in
+       bits 31:0 and compared in the modular order of "Order times". Bits
+       63:32 are 0. Driven from a flop, 0 after reset and after a flush
    * - ``frame_rebuild_ready``
      - in
      - 1
@@ -1212,8 +1214,14 @@ Order times
 
 Every item of the rebuilt stream carries an order time (``ot``), and the
 checker applies the transactions of both directions in the order of these
-times. The order time is formed by the rebuilder of the direction, at the
-width of the timestamp.
+times. The order time is formed by the rebuilder of the direction as a
+32-bit value: the order time that stands for time t is t modulo 2^32, and
+every base time below is taken modulo 2^32. Of two order times a and b, a
+is above b when (a - b) modulo 2^32 lies from 1 to 2^31 - 1, and the
+rebuilder makes every comparison of order times in this modular order. The
+rules below ("Raising on 32 bits") keep the two times of each comparison
+less than 2^31 cycles apart, so every order time is the low 32 bits of the
+one a comparison of whole times would give.
 
 .. list-table::
    :header-rows: 1
@@ -1250,6 +1258,25 @@ marker nor its base time. An earlier base time can only move a gap ahead of
 the transactions of a flit that acknowledges it. A base time below 0, which
 only the first cycles after reset can give, counts as 0.
 
+Raising on 32 bits. While the rebuilder is idle (see "Watermarks"), every
+item it can still show has a base time no lower than ``now`` minus
+``OrderLag``, so the rebuilder replaces the order time of the last item
+shown by ``now`` minus ``OrderLag`` in every idle cycle in which that is
+higher, and after a flush it starts from ``now`` minus ``OrderLag`` (0 in
+the first 28 cycles after reset) in place of 0. Neither changes any order
+time, and the next item of a direction that was idle or unaligned for any
+length of time is compared with a time at most ``OrderLag`` cycles old. A
+beat of a flit that arrived long before its release takes the order time of
+the item before it without a comparison: exactly when bits 63:30 of
+``now`` in the cycle after the flit's metadata row is read exceed bits
+63:30 of the flit's arrival time by 2 or more, which takes more than 2^30
+cycles (about 2.5 s) in the hold behind a missing flit. Every other beat's
+arrival time is then less than 2^31 cycles before ``now``. A rebuilder that
+is not idle shows its items as the framer's ready allows, and the framer's
+ready never waits longer than the other direction's watermark, which follows
+the clock, so the order time of the last item shown lies within a few
+hundred cycles of ``now`` whenever it is compared.
+
 The common order of the two directions sorts the checker's groups of
 headers by their group order times, which the checker derives from these
 order times as "Applying the headers" states. Items of one direction keep
@@ -1278,8 +1305,9 @@ has not yet reached the checker.
 
 The rebuilder drives ``rebuild_frame_bound``, a registered lower bound on the
 order time of every item that it shows on the stream in the same cycle or
-later. It never decreases, except that reset and a flush set it to 0, and
-from the cycle after an item is shown it is at least that item's order time.
+later. It never decreases in the modular order of "Order times", except that
+reset and a flush set it to 0, and from the cycle after an item is shown it
+is at least that item's order time.
 
 The rebuilder is idle when no flit at E is held or being released and nothing
 waits to be shown: no ``ack`` ahead of E, no flit beyond the window, no parked
@@ -4694,10 +4722,24 @@ made because a concrete case failed under the plan's rule.
        direction's headers waited behind it. Raising each time to the one
        before it keeps the stream's own order, and a held flit takes the time
        of the replay that frees it.
-   * - The rebuilder forms order times at the width of the timestamp
-     - A direction idle for more than 2^16 cycles would otherwise show its
-       next beat as older than the last one, and raising it to that time
-       would stall the direction for tens of thousands of cycles.
+   * - The rebuilder forms order times of 32 bits, and the last one follows
+       ``now`` minus ``OrderLag`` while the rebuilder is idle
+     - The checker compares 16 bits and the framer keeps 32, but the raise
+       to the item before needs a comparison that stays right after any quiet
+       period: a direction idle for more than 2^16 cycles showed its next
+       beat as older than the last one when compared on 16 bits, and
+       raising it to that time stalled the direction for tens of thousands
+       of cycles. At the width of the timestamp the order times, the marker
+       times, the bound and its counter took about 2,100 cells of each
+       rebuilder. On 32 bits the last order time follows the bound's floor
+       while the rebuilder is idle, which changes no order time, because
+       every later item's base time is at least the floor, and a flit held
+       for more than 2^30 cycles keeps the time of the item before it, so
+       no comparison spans 2^31 cycles. ``tb_order_idle`` and
+       ``tb_order_unaligned`` keep one direction quiet for 70,000 cycles,
+       beyond 2^16, and no test can reach 2^31 cycles, so the rule is kept
+       exact by construction and checked by the bound assertions, which
+       compare in the same modular order.
    * - Ticks are periods of order time of a power of two
      - The tick of any order time is then a slice of its bits, so a timeout
        is decided the same whether the sweep or a read or completion of the

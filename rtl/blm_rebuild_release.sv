@@ -37,8 +37,10 @@ module blm_rebuild_release
     input seq_t rebuild_release_run_length,
     input gap_reason_e rebuild_release_run_reason,
     input seq_t rebuild_release_realign_seq,
-    input ts_t rebuild_release_gap_time,
+    input order_t rebuild_release_gap_time,
     input logic rebuild_release_run_open,
+    input logic rebuild_release_floor_take,
+    input order_t rebuild_release_floor,
     input logic rebuild_release_expect_move,
     input logic rebuild_release_bind,
     output logic [TagW-1:0] release_rebuild_look_tag,
@@ -55,7 +57,7 @@ module blm_rebuild_release
     output logic release_rebuild_grant,
     output ts_t release_rebuild_record_ts,
     output stream_t rebuild_host_stream,
-    output ts_t release_rebuild_ot,
+    output order_t release_rebuild_ot,
     output logic release_rebuild_gap_shown,
     output seq_t release_rebuild_out_seq,
     output logic [RunW-1:0] release_rebuild_out_count,
@@ -67,6 +69,10 @@ module blm_rebuild_release
 
   // A gap marker lies one cycle before beat 0 of the flit that decided it
   localparam int unsigned GapLead = 7;
+
+  // A flit counts as ancient when bits 63:30 of now exceed those of its arrival time by two or
+  // more as its metadata is loaded, so that it arrived more than 2^30 cycles before
+  localparam int unsigned AncientShift = 30;
 
   tag_t look_tag;
   logic look_hit;
@@ -102,19 +108,24 @@ module blm_rebuild_release
   slot_id_t next_slot_q;
   ts_t next_ts_q;
   logic next_corrected_q;
+  logic next_ancient_q;
   logic switch_q;
   logic ts_load_q;
   logic ts_ahead_q;
   ts_t read_ts;
   flit_status_e read_status;
   ts_t release_ts_q;
-  ts_t beat_ts;
-  ts_t item_time;
+  logic release_ancient_q;
+  logic read_ancient;
+  logic [TsW-1:AncientShift] read_periods;
+  order_t beat_ts;
+  logic beat_ancient;
+  order_t item_time;
   logic [2:0] item_lead;
-  logic [TsW:0] item_ahead;
+  order_t item_ahead;
   logic item_kept;
-  ts_t item_base;
-  ts_t ot_q;
+  order_t item_base;
+  order_t ot_q;
   logic out_valid_q;
   stream_kind_e out_kind_q;
   beat_idx_t out_idx_q;
@@ -255,18 +266,25 @@ module blm_rebuild_release
     end
   end
 
+  // Flag an arrival time that lies too far behind now for a 32-bit comparison of order times
+  assign read_periods = now[TsW-1:AncientShift] - read_ts[TsW-1:AncientShift];
+  assign read_ancient = read_periods > (TsW - AncientShift)'(1);
+
   // The flit's time moves over only after the previous flit's beat 3 has been shown with its own
   always_ff @(posedge clk) begin
     if (ts_load_q && ts_ahead_q) begin
       next_ts_q <= read_ts;
       next_corrected_q <= read_status == FLIT_CORRECTED;
+      next_ancient_q <= read_ancient;
     end
     if (ts_load_q && !ts_ahead_q) begin
       release_ts_q <= read_ts;
       release_corrected_q <= read_status == FLIT_CORRECTED;
+      release_ancient_q <= read_ancient;
     end else if (switch_q) begin
       release_ts_q <= next_ts_q;
       release_corrected_q <= next_corrected_q;
+      release_ancient_q <= next_ancient_q;
     end
   end
 
@@ -301,32 +319,42 @@ module blm_rebuild_release
   // keep the late grant off the subtraction.
   always_comb begin
     if (ts_load_q && !ts_ahead_q) begin
-      beat_ts = read_ts;
+      beat_ts = read_ts[OrderW-1:0];
+      beat_ancient = read_ancient;
     end else if (switch_q) begin
-      beat_ts = next_ts_q;
+      beat_ts = next_ts_q[OrderW-1:0];
+      beat_ancient = next_ancient_q;
     end else begin
-      beat_ts = release_ts_q;
+      beat_ts = release_ts_q[OrderW-1:0];
+      beat_ancient = release_ancient_q;
     end
   end
 
   assign item_time = release_active_q ? beat_ts : rebuild_release_gap_time;
   assign item_lead = release_active_q ? 3'(6) - {release_idx_q, 1'b0} : 3'(GapLead);
 
-  // Keep the previous order time unless the item's time passes it by more than the lead. The one
-  // subtraction then decides, and the base is formed beside it. A kept order time also covers a
-  // time below the lead near reset.
-  assign item_ahead = {1'b0, item_time} - {1'b0, ot_q};
-  assign item_kept = item_ahead[TsW] || (item_ahead[TsW-1:3] == '0 && item_ahead[2:0] <= item_lead);
-  assign item_base = item_time - TsW'(item_lead);
+  // Keep the previous order time unless the item's time passes it by more than the lead. Order
+  // times are 32 bits and compared in modular order, which is exact while the two lie less than
+  // 2^31 cycles apart: the previous one follows now minus OrderLag while the rebuilder is idle, and
+  // an ancient flit always keeps it. The one subtraction then decides, and the base is formed beside
+  // it. A kept order time also covers a time below the lead near reset.
+  assign item_ahead = item_time - ot_q;
+  assign item_kept = item_ahead[OrderW-1] || (item_ahead[OrderW-2:3] == '0 && item_ahead[2:0] <= item_lead) ||
+      (release_active_q && beat_ancient);
+  assign item_base = item_time - OrderW'(item_lead);
 
+  // Restart from now minus OrderLag at a flush, and follow it while the rebuilder is idle. Every
+  // later item's base time is at least that, so the raise is unchanged.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ot_q <= '0;
     end else if (flush) begin
-      ot_q <= '0;
+      ot_q <= rebuild_release_floor;
     end else if ((beat_grant || rebuild_release_run_open ||
                   (rebuild_release_gap_emit && !rebuild_release_emit_run)) && !item_kept) begin
       ot_q <= item_base;
+    end else if (rebuild_release_floor_take) begin
+      ot_q <= rebuild_release_floor;
     end
   end
 
@@ -380,7 +408,7 @@ module blm_rebuild_release
           reason: out_reason_q,
           status: (out_valid_q && !gap_shown && release_corrected_q) ? FLIT_CORRECTED : FLIT_CLEAN,
           ts: stream_ts,
-          ot: out_valid_q ? ot_q : '0,
+          ot: out_valid_q ? TsW'(ot_q) : '0,
           data: banks_data
       };
 

@@ -38,7 +38,7 @@ module blm_stream_rebuild
   localparam int unsigned DropW = HeldW + 1;
   localparam int unsigned RunW = SeqW + 1;
   localparam int unsigned CountW = 8;
-  localparam int unsigned FloorHalfW = TsW / 2;
+  localparam int unsigned FloorHalfW = OrderW / 2;
   localparam logic [FloorHalfW-1:0] FloorLowBeforeWrap = {{(FloorHalfW - 1) {1'b1}}, 1'b0};
 
   if (MapEntries > SeqSpace / 2) begin : g_bad_map
@@ -180,18 +180,21 @@ module blm_stream_rebuild
   logic ack_active;
   logic ack_valid_q;
   seq_t ack_seq_q;
-  ts_t ack_base_q;
-  ts_t ovf_base_q;
-  ts_t realign_base_q;
-  ts_t gap_time;
+  order_t ack_base_q;
+  order_t ovf_base_q;
+  order_t realign_base_q;
+  order_t gap_time;
   logic run_open_q;
-  ts_t release_ot;
+  order_t release_ot;
   logic order_idle;
   logic order_floor_run;
   logic order_floor_carry_q;
-  ts_t order_floor_q;
-  ts_t bound_least;
-  ts_t bound_q;
+  order_t order_floor_q;
+  order_t bound_least;
+  order_t bound_ahead;
+  logic ot_above;
+  logic floor_take;
+  order_t bound_q;
   logic park_in_reach;
   logic duplicate;
 
@@ -401,6 +404,8 @@ module blm_stream_rebuild
       .rebuild_release_realign_seq    (realign_seq_q),
       .rebuild_release_gap_time       (gap_time),
       .rebuild_release_run_open       (run_open_q),
+      .rebuild_release_floor_take     (floor_take),
+      .rebuild_release_floor          (order_floor_q),
       .rebuild_release_expect_move    (expect_en),
       .rebuild_release_bind           (bind_en),
       .release_rebuild_look_tag       (look_tag),
@@ -676,7 +681,7 @@ module blm_stream_rebuild
       ack_valid_q <= 1'b1;
       ack_seq_q   <= track_ack.ack;
       if (!ack_active) begin
-        ack_base_q <= track_ack.ts;
+        ack_base_q <= track_ack.ts[OrderW-1:0];
       end
     end else if (!ack_active) begin
       ack_valid_q <= 1'b0;
@@ -693,10 +698,10 @@ module blm_stream_rebuild
       realign_base_q <= '0;
     end else begin
       if (ovf_update && !ovf_active) begin
-        ovf_base_q <= record_ts;
+        ovf_base_q <= record_ts[OrderW-1:0];
       end
       if (realign_now && !realign_pending_q) begin
-        realign_base_q <= track_ack.ts;
+        realign_base_q <= track_ack.ts[OrderW-1:0];
       end
     end
   end
@@ -726,6 +731,13 @@ module blm_stream_rebuild
       !ack_valid_q && !ovf_active && (park_count_q == '0);
   assign bound_least = order_idle ? order_floor_q : bound_q;
 
+  // Order times are 32 bits, compared in modular order. The two compared here lie within a few
+  // hundred cycles of each other, because the last order time follows the floor while the
+  // rebuilder is idle (see the release).
+  assign bound_ahead = release_ot - bound_least;
+  assign ot_above = !bound_ahead[OrderW-1] && (bound_ahead != '0);
+  assign floor_take = order_idle && !ot_above;
+
   // Count now minus OrderLag in a counter of its own that starts once now reaches the lag. The upper
   // half steps on a carry flagged one cycle early, so no full-width adder sits in one cycle. The
   // count equals now minus OrderLag because now steps once every cycle from reset.
@@ -739,7 +751,7 @@ module blm_stream_rebuild
       order_floor_q[FloorHalfW-1:0] <= order_floor_q[FloorHalfW-1:0] + FloorHalfW'(1);
       order_floor_carry_q <= order_floor_q[FloorHalfW-1:0] == FloorLowBeforeWrap;
       if (order_floor_carry_q) begin
-        order_floor_q[TsW-1:FloorHalfW] <= order_floor_q[TsW-1:FloorHalfW] + (TsW - FloorHalfW)'(1);
+        order_floor_q[OrderW-1:FloorHalfW] <= order_floor_q[OrderW-1:FloorHalfW] + (OrderW - FloorHalfW)'(1);
       end
     end
   end
@@ -750,12 +762,12 @@ module blm_stream_rebuild
     end else if (flush) begin
       bound_q <= '0;
     end else begin
-      bound_q <= (release_ot > bound_least) ? release_ot : bound_least;
+      bound_q <= ot_above ? release_ot : bound_least;
     end
   end
 
   // The protocol checker still reads the bound under the name of the mark it replaces
-  assign rebuild_frame_bound = bound_q;
+  assign rebuild_frame_bound = TsW'(bound_q);
 
   // The configuration port keeps every unit on one interface, and the rebuilder uses none of it
   logic unused_inputs;

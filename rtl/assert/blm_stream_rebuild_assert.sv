@@ -119,8 +119,8 @@ module blm_stream_rebuild_assert
   logic      tags_unique;
   logic      bound_owned;
   beat_idx_t stream_last_idx_q;
-  ts_t       bound_most_q;
-  ts_t       bound_most;
+  order_t    bound_most_q;
+  order_t    bound_most;
   logic      stream_seen_q;
   ts_t       stream_ot_q;
   ts_t       beat_base;
@@ -197,8 +197,18 @@ module blm_stream_rebuild_assert
     end
   end
 
+  // Order times and the bound are 32 bits wide, zero-extended on the ports, and compared here in
+  // modular order as the checker compares them
+  function automatic logic ot_at_least(input ts_t later, input ts_t earlier);
+    order_t ahead;
+    ahead = later[OrderW-1:0] - earlier[OrderW-1:0];
+    return !ahead[OrderW-1];
+  endfunction
+
   // Keep the highest bound since the last flush and the order time of the last item shown
-  assign bound_most = (rebuild_frame_bound > bound_most_q) ? rebuild_frame_bound : bound_most_q;
+  assign bound_most = ot_at_least(
+      rebuild_frame_bound, TsW'(bound_most_q)
+  ) ? rebuild_frame_bound[OrderW-1:0] : bound_most_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -469,20 +479,20 @@ module blm_stream_rebuild_assert
   // Order times never fall within the stream, start at the item's base time, and never fall below
   // a bound given in the same cycle or before. The bound never falls and passes the last item.
   a_ot_rises :
-  assert property (rebuild_host_stream.valid && stream_seen_q |-> rebuild_host_stream.ot >= stream_ot_q);
+  assert property (rebuild_host_stream.valid && stream_seen_q |-> ot_at_least(rebuild_host_stream.ot, stream_ot_q));
   a_ot_base :
   assert property (rebuild_host_stream.valid && rebuild_host_stream.kind == STREAM_FLIT |->
-                   rebuild_host_stream.ot >= beat_base);
+                   ot_at_least(rebuild_host_stream.ot, beat_base));
   a_ot_above_bound :
-  assert property (rebuild_host_stream.valid |-> rebuild_host_stream.ot >= bound_most);
+  assert property (rebuild_host_stream.valid |-> ot_at_least(rebuild_host_stream.ot, TsW'(bound_most)));
+  a_ot_width :
+  assert property (rebuild_host_stream.ot[TsW-1:OrderW] == '0 && rebuild_frame_bound[TsW-1:OrderW] == '0);
   a_bound_rises :
   assert property ($past(
       rst_n
   ) && !$past(
       flush
-  ) |-> rebuild_frame_bound >= $past(
-      rebuild_frame_bound
-  ));
+  ) |-> ot_at_least(rebuild_frame_bound, $past(rebuild_frame_bound)));
   a_bound_passes_item :
   assert property ($past(
       rst_n
@@ -490,9 +500,7 @@ module blm_stream_rebuild_assert
       rebuild_host_stream.valid
   ) && !$past(
       flush
-  ) |-> rebuild_frame_bound >= $past(
-      rebuild_host_stream.ot
-  ));
+  ) |-> ot_at_least(rebuild_frame_bound, $past(rebuild_host_stream.ot)));
 
   // Every flit is decided, and every routed ack arrives, early enough for the bound's lag
   a_decide_lag :
