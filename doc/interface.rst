@@ -4630,9 +4630,12 @@ made because a concrete case failed under the plan's rule.
        A busy rebuilder shows those items before any later one, so a held
        bound is never passed and no record per flit is needed. The order
        times, the three marker times, the bound and its counter of ``now``
-       minus ``OrderLag`` take about 2,100 cells of the rebuilder, most of
-       them in 64-bit registers and comparisons, and the rebuilder alone
-       synthesizes to 9,009 cells.
+       minus ``OrderLag`` took about 2,100 cells of the rebuilder at 64 bits,
+       most of them in registers and comparisons, and are now 32 bits wide
+       (see the note on order times of 32 bits). The bound is the floor
+       while the rebuilder is idle and the last order time is below it, and
+       otherwise the last order time of the cycle before, so it needs no
+       comparison of its own.
    * - Gaps that a later ``ack`` adds while an earlier one is ahead of E take
        the earlier ``ack``'s base time
      - An exact base time for each ``ack`` would need a queue of acks and
@@ -4739,7 +4742,17 @@ made because a concrete case failed under the plan's rule.
        ``tb_order_unaligned`` keep one direction quiet for 70,000 cycles,
        beyond 2^16, and no test can reach 2^31 cycles, so the rule is kept
        exact by construction and checked by the bound assertions, which
-       compare in the same modular order.
+       compare in the same modular order. In synthesis of the rebuilder
+       alone (``make synth SYNTH_TOP=blm_stream_rebuild
+       SYNTH_HIERARCHY=in_place``) this took the rebuilder from 11,393 to
+       10,141 cells. Taking the ``ack`` that the gap times follow from the
+       scanner rather than from a copy of its register, and one lookup of
+       the late history for the flit or the parked flit, which are never
+       decided in one cycle, brought it to 9,963 cells: 1,634 in the
+       rebuilder itself (2,575 before), 3,374 in the release with the
+       banks (3,663), 1,998 in the slot table (2,007), 1,790 in the
+       decision pointer (1,905), 515 in the scanner (585), 420 in the
+       decision (427) and 232 in the arrival queue (231).
    * - Ticks are periods of order time of a power of two
      - The tick of any order time is then a slice of its bits, so a timeout
        is decided the same whether the sweep or a read or completion of the

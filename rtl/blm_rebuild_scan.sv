@@ -39,6 +39,9 @@ module blm_rebuild_scan
     output seq_t scan_rebuild_ovf_seq,
     output logic scan_rebuild_ovf_active,
     output logic scan_rebuild_ack_valid,
+    output seq_t scan_rebuild_ack_seq,
+    output logic scan_rebuild_ack_active,
+    output logic scan_rebuild_ack_take,
     output logic scan_rebuild_nak_valid,
     output logic scan_rebuild_nak_goback,
     output seq_t scan_rebuild_nak_seq,
@@ -110,6 +113,7 @@ module blm_rebuild_scan
   seq_t place_behind;
   logic realign;
   logic copy_waits;
+  logic ack_take;
 
   // Ignore an acknowledgement whose flit arrived while the sequence state was unknown, so a long
   // outage declares no lost gaps
@@ -126,18 +130,19 @@ module blm_rebuild_scan
   assign place_behind = seq_diff(rebuild_scan_expect, place_target);
   assign realign = place_here && (track_rebuild_far[Dir] || place_behind > TxWindow);
 
-  // Track the far end's ack
+  // Track the far end's ack. The rebuilder takes the arrival time of an ack taken while none is
+  // active from the same condition.
+  assign ack_take = !flush && !rebuild_scan_seed && !realign && ack_here && rebuild_scan_seeded &&
+      ahead_or_equal(seq_diff(ack_seq, rebuild_scan_expect)) &&
+      (!ack_active || ahead_or_equal(seq_diff(ack_seq, ack_seq_q)));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ack_valid_q <= 1'b0;
       ack_seq_q   <= '0;
     end else if (flush || rebuild_scan_seed || realign) begin
       ack_valid_q <= 1'b0;
-    end else if (ack_here && rebuild_scan_seeded && ahead_or_equal(
-            seq_diff(ack_seq, rebuild_scan_expect)
-        ) && (!ack_active || ahead_or_equal(
-            seq_diff(ack_seq, ack_seq_q)
-        ))) begin
+    end else if (ack_take) begin
       ack_valid_q <= 1'b1;
       ack_seq_q   <= ack_seq;
     end else if (!ack_active) begin
@@ -291,6 +296,9 @@ module blm_rebuild_scan
   assign scan_rebuild_ovf_seq = ovf_seq_q;
   assign scan_rebuild_ovf_active = ovf_active;
   assign scan_rebuild_ack_valid = ack_valid_q;
+  assign scan_rebuild_ack_seq = ack_seq_q;
+  assign scan_rebuild_ack_active = ack_active;
+  assign scan_rebuild_ack_take = ack_take;
   assign scan_rebuild_nak_valid = nak_valid_q;
   assign scan_rebuild_nak_goback = nak_goback_q;
   assign scan_rebuild_nak_seq = nak_seq_q;

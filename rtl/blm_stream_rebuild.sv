@@ -158,6 +158,8 @@ module blm_stream_rebuild
   late_index_t late_index;
   logic [1:0] late_gapped;
   late_index_t [1:0] late_look_index;
+  late_index_t late_read_index;
+  logic late_read;
   logic [LateSpan-1:0] late_gapped_q;
   logic [LateSpan-1:0] late_gapped_d;
   logic late_mark_q;
@@ -172,10 +174,6 @@ module blm_stream_rebuild
   logic [CountW-1:0] gap_count;
   rebuild_stat_t stat_d;
   rebuild_stat_t stat_q;
-  logic ack_here;
-  seq_t ack_ahead;
-  seq_t ack_new_ahead;
-  seq_t ack_new_later;
   logic ack_taken;
   logic ack_active;
   logic ack_valid_q;
@@ -190,7 +188,6 @@ module blm_stream_rebuild
   logic order_floor_run;
   logic order_floor_carry_q;
   order_t order_floor_q;
-  order_t bound_least;
   order_t bound_ahead;
   logic ot_above;
   logic floor_take;
@@ -316,6 +313,9 @@ module blm_stream_rebuild
       .scan_rebuild_ovf_seq        (ovf_seq_q),
       .scan_rebuild_ovf_active     (ovf_active),
       .scan_rebuild_ack_valid      (scan_ack_valid_q),
+      .scan_rebuild_ack_seq        (ack_seq_q),
+      .scan_rebuild_ack_active     (ack_active),
+      .scan_rebuild_ack_take       (ack_taken),
       .scan_rebuild_nak_valid      (nak_valid_q),
       .scan_rebuild_nak_goback     (nak_goback_q),
       .scan_rebuild_nak_seq        (nak_seq_q),
@@ -433,24 +433,28 @@ module blm_stream_rebuild
   assign find_hit   = |port_match;
   assign port_tag   = port_busy ? find_tag : look_tag;
 
-  // Look up the late history for the flit and for the first parked flit. Each lookup sees the
+  // Look up the late history for the flit or for the first parked flit. The lookup sees the
   // update still pending from last cycle.
   assign late_index = late_seq[LateW-1:0];
 
+  // The flit and the parked flit are never decided in one cycle, so one read serves both, as the
+  // decision pointer's map does.
+  assign late_read_index = flit_here ? late_look_index[0] : late_look_index[1];
+
   always_comb begin
-    for (int i = 0; i < 2; i++) begin
-      late_gapped[i] = late_gapped_q[late_look_index[i]];
-      if (late_mark_q && late_mark_index_q == late_look_index[i]) begin
-        late_gapped[i] = late_mark_gap_q;
-      end
-      if (late_clear_q && late_clear_index_q == late_look_index[i]) begin
-        late_gapped[i] = 1'b0;
-      end
-      if (late_wipe_q) begin
-        late_gapped[i] = 1'b0;
-      end
+    late_read = late_gapped_q[late_read_index];
+    if (late_mark_q && late_mark_index_q == late_read_index) begin
+      late_read = late_mark_gap_q;
+    end
+    if (late_clear_q && late_clear_index_q == late_read_index) begin
+      late_read = 1'b0;
+    end
+    if (late_wipe_q) begin
+      late_read = 1'b0;
     end
   end
+
+  assign late_gapped = {2{late_read}};
 
   // Move E
   always_comb begin
@@ -659,32 +663,16 @@ module blm_stream_rebuild
       (track_flit.seq_class inside {SEQ_NEW, SEQ_REPEAT}) && track_flit.hdr.replay && seeded_q &&
       (replay_distance != '0) && !replay_distance[SeqW-1];
 
-  // Follow the far end's ack as the scanner does, and keep the arrival time of the ack that first
-  // passed E. Gaps that later acks add before E reaches it take that earlier time, which never
-  // orders a gap after the transactions of a flit that acknowledges it.
-  assign ack_here = track_ack.valid && (track_ack.dir == Dir) && track_rebuild_known[Dir];
-  assign ack_ahead = seq_diff(ack_seq_q, expect_q);
-  assign ack_new_ahead = seq_diff(track_ack.ack, expect_q);
-  assign ack_new_later = seq_diff(track_ack.ack, ack_seq_q);
-  assign ack_active = ack_valid_q && !ack_ahead[SeqW-1];
-  assign ack_taken = ack_here && seeded_q && !ack_new_ahead[SeqW-1] &&
-      (!ack_active || !ack_new_later[SeqW-1]);
+  // Follow the far end's ack in the scanner, and keep the arrival time of the ack that first passed
+  // E. Gaps that later acks add before E reaches it take that earlier time, which never orders a
+  // gap after the transactions of a flit that acknowledges it.
+  assign ack_valid_q = scan_ack_valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ack_valid_q <= 1'b0;
-      ack_seq_q   <= '0;
-      ack_base_q  <= '0;
-    end else if (flush || seed_now || realign_now) begin
-      ack_valid_q <= 1'b0;
-    end else if (ack_taken) begin
-      ack_valid_q <= 1'b1;
-      ack_seq_q   <= track_ack.ack;
-      if (!ack_active) begin
-        ack_base_q <= track_ack.ts[OrderW-1:0];
-      end
-    end else if (!ack_active) begin
-      ack_valid_q <= 1'b0;
+      ack_base_q <= '0;
+    end else if (ack_taken && !ack_active) begin
+      ack_base_q <= track_ack.ts[OrderW-1:0];
     end
   end
 
@@ -729,12 +717,12 @@ module blm_stream_rebuild
   // follows now minus OrderLag. Otherwise it keeps its value until the stream passes it.
   assign order_idle = !release_waiting && !release_active_q && !scan_active_q && !realign_pending_q &&
       !ack_valid_q && !ovf_active && (park_count_q == '0);
-  assign bound_least = order_idle ? order_floor_q : bound_q;
 
-  // Order times are 32 bits, compared in modular order. The two compared here lie within a few
-  // hundred cycles of each other, because the last order time follows the floor while the
-  // rebuilder is idle (see the release).
-  assign bound_ahead = release_ot - bound_least;
+  // The last order time follows the floor while the rebuilder is idle (see the release), so the
+  // bound is the floor when the last order time falls below it and the rebuilder is idle, and
+  // otherwise the last order time, which the bound never passes. Order times are 32 bits, compared
+  // in modular order. The two compared here lie within a few hundred cycles of each other.
+  assign bound_ahead = release_ot - order_floor_q;
   assign ot_above = !bound_ahead[OrderW-1] && (bound_ahead != '0);
   assign floor_take = order_idle && !ot_above;
 
@@ -762,7 +750,7 @@ module blm_stream_rebuild
     end else if (flush) begin
       bound_q <= '0;
     end else begin
-      bound_q <= ot_above ? release_ot : bound_least;
+      bound_q <= floor_take ? order_floor_q : release_ot;
     end
   end
 
