@@ -1274,8 +1274,9 @@ cycles (about 2.5 s) in the hold behind a missing flit. Every other beat's
 arrival time is then less than 2^31 cycles before ``now``. A rebuilder that
 is not idle shows its items as the framer's ready allows, and the framer's
 ready never waits longer than the other direction's watermark, which follows
-the clock, so the order time of the last item shown lies within a few
-hundred cycles of ``now`` whenever it is compared.
+the clock, so the order time of the last item shown, and the base time of
+every marker, lie far less than 2^31 cycles behind ``now`` whenever they are
+compared.
 
 The common order of the two directions sorts the checker's groups of
 headers by their group order times, which the checker derives from these
