@@ -447,7 +447,7 @@ class blm_env;
     if (data !== expected && !(merger_loss_allowed && data > expected)) begin
       sb.fail($sformatf("EVENT_LOST reads %0d, expected %0d", data, expected));
     end
-    txn_sb.check_counters(apb);
+    txn_sb.check_counters(apb, snapshot_ts);
     check_event_log();
     check_interrupts();
 

@@ -1302,7 +1302,7 @@ class blm_txn_model;
   endfunction
 
   // Apply the streams so far in a copy, which leaves this epoch's inputs as they are
-  function blm_txn_model dry_run();
+  function blm_txn_model dry_run(longint end_at = 0);
     blm_txn_model shadow = new();
     shadow.copy_config(this);
     for (int d = 0; d < NumDir; d++) begin
@@ -1314,8 +1314,28 @@ class blm_txn_model;
       shadow.leave_evict[d] = leave_evict[d];
     end
     shadow.flush_cause = flush_cause;
-    shadow.run(0);
+    shadow.run(end_at);
     return shadow;
+  endfunction
+
+  // Statistics as the snapshot taken in cycle at shows them: the closed epochs, and the open one
+  // applied in a copy up to that cycle. A timeout that the copy cannot place on one side of the
+  // snapshot is not predicted.
+  function void counters_at(longint at, ref longint result[NumDir][NumTxnCounters]);
+    blm_txn_model shadow = dry_run(at);
+    int earlier[string] = shadow.unpredicted_by;
+
+    // Time out the reads due by the snapshot
+    shadow.epoch_cut = 0;
+    shadow.epoch_reset = 0;
+    shadow.sweep(at);
+    shadow.judge_timeouts();
+
+    foreach (shadow.unpredicted_by[why]) begin
+      int added = shadow.unpredicted_by[why] - (earlier.exists(why) ? earlier[why] : 0);
+      repeat (added) not_predicted({why, ", at a snapshot"}, at);
+    end
+    foreach (result[d, k]) result[d][k] = counters[d][k] + shadow.counters[d][k];
   endfunction
 
   function void copy_config(blm_txn_model from);

@@ -26,8 +26,9 @@ class blm_txn_scoreboard;
   //   observe_event(ev, now)            every event of the framer and checker
   //   flit_arrived(rec)                 every flit at the monitor's input, with its arrival time
   //   on_reset(why, now)                "reset" or "flush", closes the epoch
-  //   settle_cycles(now)                cycles to run before final_checks so that no timeout is open
-  //   final_checks(now), check_counters(apb), report()
+  //   settle_cycles(now, reach)         cycles to run so that no timeout due within reach is open,
+  //                                     before final_checks, a snapshot, a clear or a flush
+  //   final_checks(now), check_counters(apb, snapshot_ts), report()
   //   unpredicted()                     checks the model could not predict, which tests require to be 0
 
   blm_tb_cfg cfg;
@@ -309,8 +310,8 @@ class blm_txn_scoreboard;
 
   // Cycles to run before the end checks, so that every read due soon is swept and its timeout has
   // left before the end, however many wait in the timer queue
-  function longint settle_cycles(longint now);
-    longint by = model.settled_by(now + 200_000);
+  function longint settle_cycles(longint now, longint reach = 200_000);
+    longint by = model.settled_by(now + reach);
     if (by < 0 || by + 32 <= now) return 0;
     return by + 32 - now;
   endfunction
@@ -453,9 +454,10 @@ class blm_txn_scoreboard;
 
   localparam logic [11:0] FirstCounter = 12'h0A4;
 
-  task check_counters(blm_apb_driver apb);
+  task check_counters(blm_apb_driver apb, longint snapshot_ts);
     logic [31:0] data;
     bit slverr;
+    longint predicted[NumDir][NumTxnCounters];
     string names[NumTxnCounters] = '{"TXN_HEADERS", "FRAMING_ERRORS", "UNCHECKED", "CREDIT_OVERFLOWS", "TAG_REUSES",
                                      "UNEXPECTED_COMPLETIONS", "LENGTH_ERRORS", "COMPLETION_TIMEOUTS", "UNVERIFIABLE"};
 
@@ -474,12 +476,15 @@ class blm_txn_scoreboard;
       return;
     end
 
+    // Apply the streams so far up to the snapshot
+    model.counters_at(snapshot_ts, predicted);
+
     $display("counter                   dir 0 DUT    model      dir 1 DUT    model");
     for (int k = 0; k < NumTxnCounters; k++) begin
       string line = names[k];
       while (line.len() < 24) line = {line, " "};
       for (int d = 0; d < NumDir; d++) begin
-        longint expected = model.counters[d][k];
+        longint expected = predicted[d][k];
         if (expected > (longint'(1) << widths[k]) - 1) expected = (longint'(1) << widths[k]) - 1;
         apb.transfer(0, RegStatsDir + RegStatsStride * d + FirstCounter + 4 * k, '0, '0, data, slverr);
         if (slverr) fail($sformatf("%s dir %0d read completes with pslverr", names[k], d));
