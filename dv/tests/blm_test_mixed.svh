@@ -8,6 +8,7 @@ class blm_test_mixed extends blm_test_reset_alone;
   int flushes;
   int retrains[NumDir];
   int cuts[NumDir];
+  int breaks[NumDir];
 
   function new(virtual blm_tb_if vif);
     super.new("mixed", vif, 1);
@@ -56,17 +57,62 @@ class blm_test_mixed extends blm_test_reset_alone;
              8 * (rate + 1), pick(cut >= 0, $sformatf(", cutting a flit at beat %0d", cut), ""));
   endfunction
 
+  // Cycles that a checkpoint may take from the snapshot to the clear, and the reads due within them
+  localparam longint CheckpointReach = 3000;
+
+  // Wait until every completion timeout due within reach cycles has been found and shown. A
+  // timeout found near a snapshot, clear or flush may land on either side of it, so the model
+  // could not predict its count.
+  task settle_timeouts(longint reach);
+    longint more;
+    if (!env.txn_sb.enabled) return;
+    for (int round = 0; round < 8; round++) begin
+      more = env.txn_sb.settle_cycles(env.now, reach);
+      if (more == 0) return;
+      $display("[%0d] mixed: %0d cycles until the timeouts due by %0d are shown", env.now, more, env.now + reach);
+      wait_cycles(more);
+    end
+    fail($sformatf("completion timeouts due by %0d are still open after 8 rounds of waiting", env.now + reach));
+  endtask
+
+  // Have one partner break a transaction rule, or overdraw a credit class, so that the checker
+  // has violations to find
+  function void random_break(int d);
+    blm_txn_engine engine = env.partners[d].txn;
+    txn_break_e rule = txn_break_e'($urandom_range(NumBreaks - 1, 0));
+    int times = $urandom_range(3, 1);
+
+    if (rule == BREAK_CREDIT) begin
+      int cls = $urandom_range(2, 0);
+      int amount = $urandom_range(400, 20);
+      engine.overdraw(cls, amount);
+      $display("[%0d] mixed: dir %0d overdraws credit class %0d by %0d", env.now, d, cls, amount);
+    end else begin
+      engine.break_rule(rule, times);
+      $display("[%0d] mixed: dir %0d breaks %s %0d times", env.now, d, rule.name(), times);
+    end
+    breaks[d]++;
+  endfunction
+
   // Pause the link, compare every counter, the event log and the interrupts with the model, and
   // start the counts again from zero
   task checkpoint();
+    longint settled_at;
+
     pause_direction(0);
     pause_direction(1);
     wait_cycles(300);
+    settle_timeouts(CheckpointReach);
+    settled_at = env.now;
     stop_steps();
     $display("[%0d] mixed: checkpoint", env.now);
     env.check_registers();
     start_steps();
     restart_reporting();
+    if (env.txn_sb.enabled && env.now - settled_at > CheckpointReach) begin
+      fail($sformatf("the checkpoint took %0d cycles, more than the %0d its timeouts were settled for", env.now - settled_at,
+                     CheckpointReach));
+    end
     env.drivers[0].paused = 0;
     env.drivers[1].paused = 0;
   endtask
@@ -77,6 +123,7 @@ class blm_test_mixed extends blm_test_reset_alone;
     bit slverr;
     checkpoint();
     wait_cycles($urandom_range(2000, 200));
+    settle_timeouts(100);
     write_reg(RegCtrl, (1 << CtrlEnable) | (1 << CtrlFlush), slverr);
     if (slverr !== 1'b0) fail("the flush write completes with pslverr");
     flushes++;
@@ -85,6 +132,7 @@ class blm_test_mixed extends blm_test_reset_alone;
     pause_direction(0);
     pause_direction(1);
     wait_cycles(300);
+    settle_timeouts(CheckpointReach);
     restart_reporting();
     env.drivers[0].paused = 0;
     env.drivers[1].paused = 0;
@@ -94,15 +142,25 @@ class blm_test_mixed extends blm_test_reset_alone;
     longint begin_cycle;
     longint next_report = 50_000;
     int choice;
+    int unsigned tick;
 
+    // Fail where the checker's counters cannot be read, when they are compared
+    env.txn_sb.required = env.txn_sb.enabled;
+
+    // Age reads in periods of 1,024 to 4,096 cycles unless +cpl_tick is given, set before any traffic
     start_steps();
+    tick = 1024 << $urandom_range(2, 0);
+    void'($value$plusargs("cpl_tick=%d", tick));
+    expect_write(RegCplTick, tick);
+    $display("[%0d] mixed: CPL_TICK set to %0d cycles", env.now, tick);
     env.traffic_on = 1;
     begin_cycle = env.cycle;
     while (env.cycle - begin_cycle < traffic_cycles) begin
       wait_cycles($urandom_range(16_000, 4_000));
-      choice = $urandom_range(9);
+      choice = $urandom_range(13);
       if (choice < 5) random_retrain($urandom_range(NumDir - 1));
       else if (choice < 7) random_flush();
+      else if (choice < 11) random_break($urandom_range(NumDir - 1));
       if (env.cycle - begin_cycle >= next_report) begin
         next_report += 50_000;
         env.progress();
@@ -128,7 +186,20 @@ class blm_test_mixed extends blm_test_reset_alone;
                env.sb.predicted_replays[d][REPLAY_TIMEOUT]);
       for (int k = 0; k < 3; k++) made[k] += env.sb.predicted_replays[d][k];
     end
-    $display("mixed: %0d flushes", flushes);
+    $display("mixed: %0d flushes, %0d and %0d transaction rule breaks asked of dir 0 and 1", flushes, breaks[0], breaks[1]);
+    for (int d = 0; d < NumDir; d++) begin
+      string line = $sformatf("mixed: dir %0d rule breaks made:", d);
+      for (int k = 0; k < NumBreaks; k++) line = {line, $sformatf(" %s %0d", txn_break_e'(k), env.partners[d].txn.breaks_made[k])};
+      $display("%s", line);
+    end
+
+    // Check that the model predicted every check of the framer and checker
+    if (env.txn_sb.enabled) begin
+      int unpredicted = env.txn_sb.unpredicted();
+      $display("mixed: %0d framer and checker events, %0d checks not predicted by the model", env.txn_sb.seen.size(),
+               unpredicted);
+      if (unpredicted != 0) fail($sformatf("the model could not predict %0d checks", unpredicted));
+    end
 
     // Check that the stimulus reached the cases it is meant to mix
     if (made[REPLAY_SELECTIVE] == 0 || made[REPLAY_GOBACK] == 0) fail("the run made no selective or no go-back replay");
