@@ -229,9 +229,18 @@ Tests
    * - ``tb_mixed``
      - Constrained random on four fixed seeds: random widths, reversal and
        rates per direction, error rates per channel segment, retrains that
-       may cut a flit, and flushes, with every counter, the event log and the
-       interrupts compared at each flush and at the end. ``make soak`` runs
-       the same test longer on more seeds
+       may cut a flit, flushes, a ``CPL_TICK`` of 1,024, 2,048 or 4,096
+       cycles, and transaction rule breaks by either partner, with every
+       counter, the event log and the interrupts compared at each flush and
+       at the end. The list runs it with ``+check_txn``. A checkpoint then
+       applies the transaction model to the streams shown so far, up to the
+       cycle of the snapshot, and compares the framer and checker counters
+       with the result. Because a completion timeout found near a snapshot,
+       clear or flush could be counted on either side of it, the test first
+       waits until every timeout due within the next 3,000 cycles (100
+       before a flush) has left. Every event of the framer and checker is
+       matched at the end, and the test requires that the model left no
+       check open. ``make soak`` runs the same test longer on more seeds
    * - ``tb_txn_traffic``
      - Legal traffic of every transaction type, with reads answered by the
        far side, credit updates and transactions spanning flits. No framer

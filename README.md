@@ -288,6 +288,14 @@ Each line gives the issue and its reason.
   when each timeout is found and leaves, later by one cycle for every
   timeout queued ahead of it, and does not predict one whose bound crosses a
   flush or reset.
+- After a flush late in a run the checker does not put the reads and
+  completions that follow in doubt, as the specification's section "Gaps,
+  overruns and doubt" requires up to the end of tick `floor(f / P) + 7`. It
+  reports them as unexpected completions, tag reuses and completion timeouts
+  instead. In `tb_mixed` at a `CPL_TICK` of 1,024 cycles, flushes at ticks 7
+  to 104 keep their doubt and flushes at ticks 127 to 220 do not (seeds 11
+  and 12, listed as known). At a tick of 256 cycles a flush at tick 32
+  keeps it, and flushes at ticks 458 and 467 do not.
 - `tb_coverage_park_full`: a flit 88 or more positions beyond E, beyond the
   reach of the rebuilder's tags, waits in a two-entry park queue until E
   comes within reach. Whether a third such flit finds the queue full depends
