@@ -189,7 +189,10 @@ class blm_test_mixed extends blm_test_reset_alone;
     $display("mixed: %0d flushes, %0d and %0d transaction rule breaks asked of dir 0 and 1", flushes, breaks[0], breaks[1]);
     for (int d = 0; d < NumDir; d++) begin
       string line = $sformatf("mixed: dir %0d rule breaks made:", d);
-      for (int k = 0; k < NumBreaks; k++) line = {line, $sformatf(" %s %0d", txn_break_e'(k), env.partners[d].txn.breaks_made[k])};
+      for (int k = 0; k < NumBreaks; k++) begin
+        txn_break_e rule = txn_break_e'(k);
+        line = {line, $sformatf(" %s %0d", rule.name(), env.partners[d].txn.breaks_made[k])};
+      end
       $display("%s", line);
     end
 
