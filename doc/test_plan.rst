@@ -846,6 +846,17 @@ truth of the link partners.
        From cycle 1,023,112, 13 flits of dir 0 are delivered from a replayed
        copy that arrived about 700 cycles after the copy the model expects
 
+The soak list also gives ``+check_txn``. Seeds 101 to 103 were run again
+with it (200 s, 220 s and 237 s, two at a time), and seeds 104 to 108
+were not. Each seed shows the late-flush doubt of the known issues. Seed 101
+also reports ``EV_CREDIT_OVERFLOW`` in dir 1 from cycle 177,906 on traffic
+that breaks no rule, where the model keeps a lower count within the limit,
+and 122 order times that differ from the model after the dir 1 gap marker
+at sequence 202. Seeds 102 and 103 release items without the framer's ready
+while 22 to 29 flits are held. The model judges such a release by the free
+hold slots alone, not by the other three conditions of the specification,
+so these are not yet decided.
+
 Cover points
 ------------
 

@@ -295,7 +295,13 @@ Each line gives the issue and its reason.
   instead. In `tb_mixed` at a `CPL_TICK` of 1,024 cycles, flushes at ticks 7
   to 104 keep their doubt and flushes at ticks 127 to 220 do not (seeds 11
   and 12, listed as known). At a tick of 256 cycles a flush at tick 32
-  keeps it, and flushes at ticks 458 and 467 do not.
+  keeps it, and flushes at ticks 458 and 467 do not. The soak seeds 101 to
+  103 show the same at ticks 180 to 458.
+- Soak seed 101 reports 17 credit overflows in dir 1 from cycle 177,906 on
+  traffic that breaks no rule, where the model's lower count stays within
+  the limit. Seeds 102 and 103 release items without the framer's ready,
+  which the model cannot yet judge against every condition of the
+  specification. Both are listed as known in `dv/soak.list`.
 - `tb_coverage_park_full`: a flit 88 or more positions beyond E, beyond the
   reach of the rebuilder's tags, waits in a two-entry park queue until E
   comes within reach. Whether a third such flit finds the queue full depends
