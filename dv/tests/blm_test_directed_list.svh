@@ -22,6 +22,10 @@ function automatic blm_test_base make_directed_test(string name, virtual blm_tb_
       blm_test_flush_mid_traffic test = new(vif);
       return test;
     end
+    "mixed_late_flush": begin
+      blm_test_mixed_late_flush test = new(vif);
+      return test;
+    end
     "review_r1_hold32": begin
       blm_test_review_r1_hold32 test = new(vif);
       return test;

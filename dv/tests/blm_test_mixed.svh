@@ -210,3 +210,77 @@ class blm_test_mixed extends blm_test_reset_alone;
   endtask
 
 endclass
+
+// Flushes early and late in the run, with the doubt of each compared with the model
+class blm_test_mixed_late_flush extends blm_test_mixed;
+
+  // Ticks of 1,024 cycles at which the two flushes are written
+  localparam int EarlyTick = 30;
+  localparam int LateTick = 130;
+
+  function new(virtual blm_tb_if vif);
+    super.new(vif);
+    name = "mixed_late_flush";
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    for (int d = 0; d < NumDir; d++) begin
+      cfg.set_mode(d, WIDTH_X4, 0, RATE_24G);
+      set_os_interval(d);
+      cfg.error_ppm[d][SEG_TX_RETIMER] = 0;
+      cfg.error_ppm[d][SEG_TAP] = 0;
+      cfg.error_ppm[d][SEG_RETIMER_RX] = 0;
+    end
+    traffic_cycles = (LateTick + 12) * 1024;
+    max_cycles = traffic_cycles + 300_000;
+  endfunction
+
+  // Flush at the start of the given tick, then clear the counts once the link is paused
+  task flush_at_tick(int tick);
+    bit slverr;
+    checkpoint();
+    while (env.now < longint'(tick) * 1024) @(stepped);
+    settle_timeouts(100);
+    write_reg(RegCtrl, (1 << CtrlEnable) | (1 << CtrlFlush), slverr);
+    if (slverr !== 1'b0) fail("the flush write completes with pslverr");
+    flushes++;
+    $display("[%0d] %s: flush %0d at tick %0d", env.now, name, flushes, env.now / 1024);
+    wait_cycles(1000);
+    pause_direction(0);
+    pause_direction(1);
+    wait_cycles(300);
+    settle_timeouts(CheckpointReach);
+    restart_reporting();
+    env.drivers[0].paused = 0;
+    env.drivers[1].paused = 0;
+  endtask
+
+  virtual task body();
+    env.txn_sb.required = env.txn_sb.enabled;
+
+    // Age reads in periods of 1,024 cycles
+    start_steps();
+    expect_write(RegCplTick, 1024);
+    env.traffic_on = 1;
+
+    flush_at_tick(EarlyTick);
+    flush_at_tick(LateTick);
+    while (env.now < longint'(traffic_cycles)) @(stepped);
+
+    // Stop new flits and let the link drain
+    for (int d = 0; d < NumDir; d++) env.partners[d].txn.generate_new = 0;
+    $display("[%0d] %s: new traffic stops", env.now, name);
+    while (!env.link_quiet()) @(stepped);
+    stop_steps();
+  endtask
+
+  virtual task check();
+    int unpredicted = env.txn_sb.unpredicted();
+    $display("%s: %0d flushes, %0d framer and checker events, %0d checks not predicted by the model", name, flushes,
+             env.txn_sb.seen.size(), unpredicted);
+    if (flushes != 2) fail($sformatf("%0d of 2 flushes done", flushes));
+    if (unpredicted != 0) fail($sformatf("the model could not predict %0d checks", unpredicted));
+  endtask
+
+endclass
