@@ -241,6 +241,11 @@ Tests
        before a flush) has left. Every event of the framer and checker is
        matched at the end, and the test requires that the model left no
        check open. ``make soak`` runs the same test longer on more seeds
+   * - ``tb_mixed_late_flush``
+     - The mixed test on a clean x4 link with a ``CPL_TICK`` of 1,024
+       cycles and no retrain, flushed at the start of ticks 30 and 130.
+       Every completion, tag and timeout check in the doubt of each flush
+       must be counted unverifiable and not reported
    * - ``tb_txn_traffic``
      - Legal traffic of every transaction type, with reads answered by the
        far side, credit updates and transactions spanning flits. No framer

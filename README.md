@@ -294,9 +294,11 @@ Each line gives the issue and its reason.
   reports them as unexpected completions, tag reuses and completion timeouts
   instead. In `tb_mixed` at a `CPL_TICK` of 1,024 cycles, flushes at ticks 7
   to 104 keep their doubt and flushes at ticks 127 to 220 do not (seeds 11
-  and 12, listed as known). At a tick of 256 cycles a flush at tick 32
-  keeps it, and flushes at ticks 458 and 467 do not. The soak seeds 101 to
-  103 show the same at ticks 180 to 458.
+  and 12, listed as known). `tb_mixed_late_flush` shows it on a clean link,
+  with no event after a flush at tick 30 and 96 unexpected completions and
+  43 completion timeouts after one at tick 130. At a tick of 256 cycles a
+  flush at tick 32 keeps it, and flushes at ticks 458 and 467 do not. The
+  soak seeds 101 to 103 show the same at ticks 180 to 458.
 - Soak seed 101 reports 17 credit overflows in dir 1 from cycle 177,906 on
   traffic that breaks no rule, where the model's lower count stays within
   the limit. Seeds 102 and 103 release items without the framer's ready,
