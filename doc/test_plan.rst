@@ -229,9 +229,23 @@ Tests
    * - ``tb_mixed``
      - Constrained random on four fixed seeds: random widths, reversal and
        rates per direction, error rates per channel segment, retrains that
-       may cut a flit, and flushes, with every counter, the event log and the
-       interrupts compared at each flush and at the end. ``make soak`` runs
-       the same test longer on more seeds
+       may cut a flit, flushes, a ``CPL_TICK`` of 1,024, 2,048 or 4,096
+       cycles, and transaction rule breaks by either partner, with every
+       counter, the event log and the interrupts compared at each flush and
+       at the end. The list runs it with ``+check_txn``. A checkpoint then
+       applies the transaction model to the streams shown so far, up to the
+       cycle of the snapshot, and compares the framer and checker counters
+       with the result. Because a completion timeout found near a snapshot,
+       clear or flush could be counted on either side of it, the test first
+       waits until every timeout due within the next 3,000 cycles (100
+       before a flush) has left. Every event of the framer and checker is
+       matched at the end, and the test requires that the model left no
+       check open. ``make soak`` runs the same test longer on more seeds
+   * - ``tb_mixed_late_flush``
+     - The mixed test on a clean x4 link with a ``CPL_TICK`` of 1,024
+       cycles and no retrain, flushed at the start of ticks 30 and 130.
+       Every completion, tag and timeout check in the doubt of each flush
+       must be counted unverifiable and not reported
    * - ``tb_txn_traffic``
      - Legal traffic of every transaction type, with reads answered by the
        far side, credit updates and transactions spanning flits. No framer
@@ -831,6 +845,17 @@ truth of the link partners.
      - Dir 0 window drops, duplicates and late replays 5 below the model.
        From cycle 1,023,112, 13 flits of dir 0 are delivered from a replayed
        copy that arrived about 700 cycles after the copy the model expects
+
+The soak list also gives ``+check_txn``. Seeds 101 to 103 were run again
+with it (200 s, 220 s and 237 s, two at a time), and seeds 104 to 108
+were not. Each seed shows the late-flush doubt of the known issues. Seed 101
+also reports ``EV_CREDIT_OVERFLOW`` in dir 1 from cycle 177,906 on traffic
+that breaks no rule, where the model keeps a lower count within the limit,
+and 122 order times that differ from the model after the dir 1 gap marker
+at sequence 202. Seeds 102 and 103 release items without the framer's ready
+while 22 to 29 flits are held. The model judges such a release by the free
+hold slots alone, not by the other three conditions of the specification,
+so these are not yet decided.
 
 Cover points
 ------------
