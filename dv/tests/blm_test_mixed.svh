@@ -147,20 +147,23 @@ class blm_test_mixed extends blm_test_reset_alone;
     // Fail where the checker's counters cannot be read, when they are compared
     env.txn_sb.required = env.txn_sb.enabled;
 
-    // Age reads in periods of 1,024 to 4,096 cycles unless +cpl_tick is given, set before any traffic
+    // Age reads in periods of 1,024 to 4,096 cycles unless +cpl_tick is given, set before any
+    // traffic. Without the transaction checks the run draws exactly the traffic it always drew.
     start_steps();
-    tick = 1024 << $urandom_range(2, 0);
-    void'($value$plusargs("cpl_tick=%d", tick));
-    expect_write(RegCplTick, tick);
-    $display("[%0d] mixed: CPL_TICK set to %0d cycles", env.now, tick);
+    if (env.txn_sb.enabled) begin
+      tick = 1024 << $urandom_range(2, 0);
+      void'($value$plusargs("cpl_tick=%d", tick));
+      expect_write(RegCplTick, tick);
+      $display("[%0d] mixed: CPL_TICK set to %0d cycles", env.now, tick);
+    end
     env.traffic_on = 1;
     begin_cycle = env.cycle;
     while (env.cycle - begin_cycle < traffic_cycles) begin
       wait_cycles($urandom_range(16_000, 4_000));
-      choice = $urandom_range(13);
+      choice = env.txn_sb.enabled ? $urandom_range(13) : $urandom_range(9);
       if (choice < 5) random_retrain($urandom_range(NumDir - 1));
       else if (choice < 7) random_flush();
-      else if (choice < 11) random_break($urandom_range(NumDir - 1));
+      else if (choice < 11 && env.txn_sb.enabled) random_break($urandom_range(NumDir - 1));
       if (env.cycle - begin_cycle >= next_report) begin
         next_report += 50_000;
         env.progress();
