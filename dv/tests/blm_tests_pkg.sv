@@ -24,6 +24,7 @@ package blm_tests_pkg;
   `include "blm_test_replay_cases.svh"
   `include "blm_test_mixed.svh"
   `include "blm_test_txn.svh"
+  `include "blm_test_flush_doubt.svh"
   `include "blm_test_trigger_base.svh"
   `include "blm_test_capture.svh"
   `include "blm_test_trigger.svh"
@@ -72,6 +73,7 @@ package blm_tests_pkg;
         if (test == null) test = make_order_test(name, vif);
         if (test == null) test = make_review_order_test(name, vif);
         if (test == null) test = make_soak_test(name, vif);
+        if (test == null) test = make_flush_doubt_test(name, vif);
         return test != null ? test : make_directed_test(name, vif);
       end
     endcase
