@@ -1310,6 +1310,15 @@ outstanding-read tables takes the lower of the two watermarks, and no more
 than the group order time of a group whose headers wait for a bank (see
 "Applying the headers").
 
+A flush restarts both watermarks, because the rebuilders' bounds restart at 0
+with it. From the flush cycle until the second cycle after the clear cycle
+(see "Applying the headers"), the sweep keeps the bound that it had before the
+flush, and it then takes the restarted watermarks. That bound lies below the
+order time of every item that arrives after the flush and within a few
+hundred cycles of the flush cycle f, so the doubt of a flush lasts to the end
+of tick ``floor(f / P) + 7`` (see "Gaps, overruns and doubt") whatever the
+value of f.
+
 Applying the headers
 ~~~~~~~~~~~~~~~~~~~~
 

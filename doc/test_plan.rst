@@ -250,6 +250,14 @@ Tests
        ``flush_mid_traffic``, ``replay`` and ``reset`` again, with the framer
        and checker compared with the transaction model across flushes,
        resets, outages and replays
+   * - ``tb_txn_flush_doubt``
+     - Six flushes in mid-traffic with CPL_TICK at 256 cycles, at ticks 0x10
+       to 0xD8 modulo 256 so that both halves of the tick range are hit, each
+       with reads of both directions outstanding and credit checks off. The
+       answers to the reads from before each flush leave within five ticks
+       of it. They must be counted as unverifiable and never reported, and
+       the UNVERIFIABLE and UNEXPECTED_COMPLETIONS counts after each flush
+       must equal the transaction model's
    * - ``tb_txn_credit_*``
      - Each partner overdraws the posted, non-posted or completion class
        while its credits are scarce. ``EV_CREDIT_OVERFLOW`` against the limit

@@ -480,11 +480,10 @@ module blm_proto_check
       access_waiting_q <= access_waiting_d;
       cause_valid_q <= !clear_q && (applied_d[0].cause || applied_d[1].cause);
       cause_ot_q <= applied_d[0].cause ? applied_d[0].ot : applied_d[1].ot;
-      // Keep the bound while the checker settles, because the framers' bounds restart
-      if (clear_q) begin
-        watermark_q   <= '0;
-        sweep_bound_q <= '0;
-      end else if (!settle) begin
+      // Keep the bound from before the flush until two cycles after the clear. The framers' bounds
+      // restart at 0 with the flush and the watermarks show 0 in the cycle after the clear, which
+      // is no time, and a bound that far behind would end the flush's doubt at once.
+      if (!settle && !clear_q && !clear_r_q) begin
         watermark_q <= watermark;
         sweep_bound_q <= order_min(
             order_min(

@@ -17,7 +17,9 @@ module blm_check_ticks_assert
     input order_t      sweep_bound,
     input logic        span_new_valid,
     input logic        span_old_valid,
-    input logic        span_extend
+    input logic        span_extend,
+    input doubt_span_t span_new_q,
+    input tick_t       bound_tick_q
 );
 
   // Largest distance of a cause above the bound, below two of the shortest periods
@@ -38,8 +40,18 @@ module blm_check_ticks_assert
   always_ff @(posedge clk) bound_last_q <= sweep_bound;
   assign bound_step = sweep_bound - bound_last_q;
 
+  // The bound restarts with the watermarks four cycles after the clear, and may fall there
   a_bound_rises :
-  assert property (!clear && !$past(clear) |-> bound_step < 32'h8000_0000);
+  assert property (!$past(clear, 4) |-> bound_step < 32'h8000_0000);
+
+  // A span in force lies a few ticks ahead of the bound, never half the tick range away, or it
+  // would expire at once
+  tick_t finish_ahead;
+  assign finish_ahead = span_new_q.finish - bound_tick_q;
+
+  a_span_near_bound :
+  assert property (span_new_q.valid && !span_new_q.expired |->
+      finish_ahead <= tick_t'(16) || finish_ahead >= tick_t'(253));
 
   a_shift_range :
   assert property (aging_on |-> tick_shift inside {[5'd8 : 5'd24]});
@@ -65,5 +77,7 @@ bind blm_check_ticks blm_check_ticks_assert u_check_ticks_assert (
     .sweep_bound(sweep_bound),
     .span_new_valid(span_new_aged.valid),
     .span_old_valid(span_old_aged.valid),
-    .span_extend(tick_before(cause_tick, span_new_aged.finish))
+    .span_extend(tick_before(cause_tick, span_new_aged.finish)),
+    .span_new_q(span_new_q),
+    .bound_tick_q(bound_tick_q)
 );
