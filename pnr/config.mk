@@ -36,4 +36,5 @@ export PLACE_DENSITY_LB_ADDON = 0.10
 
 # Hooks
 export PRE_CTS_TCL = $(dir $(DESIGN_CONFIG))reset_timing.tcl
+export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))hold_repair.tcl
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))signoff_report.tcl
