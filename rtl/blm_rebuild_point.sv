@@ -72,6 +72,7 @@ module blm_rebuild_point
   logic ovf_passes;
   seq_t ovf_from;
   logic ovf_range_q;
+  logic ovf_range_ahead;
   seq_t ovf_from_q;
   seq_t ovf_to_q;
   logic [2*MapEntries-1:0] map_twice;
@@ -152,8 +153,15 @@ module blm_rebuild_point
 
   // Note the positions that the overflow target passes before the ack does, so that their gaps
   // keep the reason of the decision that passed them. A range that continues the last one extends it.
+  // The range is dropped once E reaches its end, because the modular test would otherwise claim
+  // the same positions again a whole sequence space later.
   assign ovf_passes = rebuild_point_ovf_active && ovf_reach > point_distance && ovf_reach > ack_reach;
   assign ovf_from = rebuild_point_expect + ((ack_reach > point_distance) ? ack_reach : point_distance);
+  assign ovf_range_ahead = ovf_range_q && seq_diff(
+      ovf_to_q, rebuild_point_expect
+  ) != '0 && ahead_or_equal(
+      seq_diff(ovf_to_q, rebuild_point_expect)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -168,6 +176,8 @@ module blm_rebuild_point
       if (!ovf_range_q || ovf_to_q != ovf_from) begin
         ovf_from_q <= ovf_from;
       end
+    end else if (!ovf_range_ahead) begin
+      ovf_range_q <= 1'b0;
     end
   end
 
@@ -222,11 +232,7 @@ module blm_rebuild_point
   assign point_rebuild_look_set = map_q[rebuild_point_look_tag];
   assign point_rebuild_expect_claimed = map_q[expect_tag];
   assign point_rebuild_capped = (ack_applies && ack_capped) || (rebuild_point_ovf_active && ovf_capped);
-  assign point_rebuild_overflow_ahead = ovf_range_q && seq_diff(
-      ovf_to_q, rebuild_point_expect
-  ) != '0 && ahead_or_equal(
-      seq_diff(ovf_to_q, rebuild_point_expect)
-  );
+  assign point_rebuild_overflow_ahead = ovf_range_ahead;
   assign point_rebuild_expect_overflow = ovf_range_q && seq_diff(
       rebuild_point_expect, ovf_from_q
   ) < seq_diff(
