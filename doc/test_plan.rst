@@ -182,6 +182,11 @@ Tests
        The go-back copies beyond S+36 arrive with the go-back NAK pending and
        must be stored, with S the one overflow position, no lost gap, and
        every other flit the far end accepted delivered
+   * - ``tb_soak_overflow_turn``
+     - L is lost at the tap alone while the far end's ACKs are held back, so
+       flits beyond the window make it an overflow gap. L+1024 is then lost
+       at the tap alone with the ACKs flowing. Its gap must be lost, with one
+       overflow and one lost position in all
    * - ``tb_realign_twice``
      - Two runs of 300 bad flits one good flit apart, each losing the
        sequence state and ending in its own realign gap

@@ -622,6 +622,85 @@ class blm_test_soak_nak_answered extends blm_test_review_base;
 
 endclass
 
+// Soak seed 107: an overflow gap at L, and then, a whole turn of the sequence space later, a lost
+// gap at L+1024. The flit L is lost on the monitor tap alone while direction 1 is paused, so first
+// copies beyond the window pass it before the far end's ACK does. L+1024 is lost on the tap alone
+// with the ACKs flowing, so its ACK passes it and the gap must be lost, whatever reason the same
+// position took a turn before.
+class blm_test_soak_overflow_turn extends blm_test_review_base;
+
+  localparam int Beyond = 40;
+
+  int lost;
+  int again;
+
+  function new(virtual blm_tb_if vif);
+    super.new("soak_overflow_turn", vif);
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    for (int d = 0; d < NumDir; d++) cfg.set_mode(d, WIDTH_X4, 0, RATE_24G);
+    cfg.new_flits = 1300;
+  endfunction
+
+  virtual task body();
+    start_steps();
+    env.traffic_on = 1;
+    run_until_sent(100, lost);
+    lost += 4;
+    again = lost + SeqMod;
+    env.channels[0].force_error(SEG_TAP, ERR_TWO, lost);
+    env.channels[0].force_error(SEG_TAP, ERR_TWO, again);
+
+    // Hold back the ACKs of L until first copies beyond the window have passed the monitor
+    pause_direction(1);
+    while (env.partners[0].tx_next_abs < lost + Beyond + 1) @(stepped);
+    wait_cycles(150);
+    $display("[%0d] %s: dir 0 sent up to %0d with %0d bad at the tap, ACKs resume", env.now, name,
+             (lost + Beyond) % SeqMod, lost % SeqMod);
+    env.drivers[1].paused = 0;
+
+    // Run a turn of the sequence space to the second loss at the same position
+    while (env.partners[0].tx_next_abs <= again) @(stepped);
+    $display("[%0d] %s: dir 0 sent %0d again, bad at the tap", env.now, name, again % SeqMod);
+    finish_traffic();
+  endtask
+
+  function bit copy_lost_at_tap(int abs_seq);
+    if (!env.sb.transmissions[0].exists(abs_seq)) return 0;
+    foreach (env.sb.transmissions[0][abs_seq][k]) begin
+      blm_flit_rec rec = env.sb.transmissions[0][abs_seq][k];
+      if (rec.arrived && !rec.tap_good && rec.far_good) return 1;
+    end
+    return 0;
+  endfunction
+
+  function longint marker(event_code_e code, int abs_seq);
+    string key = $sformatf("%0s/%0d/%0d", code.name(), 0, abs_seq % SeqMod);
+    return env.sb.gap_markers.exists(key) ? env.sb.gap_markers[key] : 0;
+  endfunction
+
+  virtual task check();
+    $display("%s: %0d overflow at %0d, %0d lost at %0d a turn later; overflow %0d, lost %0d positions",
+             name, marker(EV_GAP_OVERFLOW, lost), lost % SeqMod, marker(EV_GAP_LOST, again), again % SeqMod,
+             env.sb.gap_seqs[0][GAP_OVERFLOW], env.sb.gap_seqs[0][GAP_LOST]);
+
+    // Check that the stimulus made the case
+    if (!copy_lost_at_tap(lost) || !copy_lost_at_tap(again)) fail("L and L+1024 were not lost on the tap alone");
+    if (env.partners[1].naks_sent[NAK_SELECTIVE] + env.partners[1].naks_sent[NAK_GOBACK] != 0) begin
+      fail("the far receiver sent a NAK");
+    end
+
+    // Check the outcome
+    if (marker(EV_GAP_OVERFLOW, lost) != 1) fail($sformatf("no overflow gap of one position at %0d", lost % SeqMod));
+    if (marker(EV_GAP_LOST, again) != 1) fail($sformatf("no lost gap of one position at %0d", again % SeqMod));
+    if (env.sb.gap_seqs[0][GAP_OVERFLOW] != 1) fail($sformatf("expected 1 overflow position, saw %0d", env.sb.gap_seqs[0][GAP_OVERFLOW]));
+    if (env.sb.gap_seqs[0][GAP_LOST] != 1) fail($sformatf("expected 1 lost position, saw %0d", env.sb.gap_seqs[0][GAP_LOST]));
+  endtask
+
+endclass
+
 function automatic blm_test_base make_soak_test(string name, virtual blm_tb_if vif);
   case (name)
     "soak_goback_end": begin
@@ -646,6 +725,10 @@ function automatic blm_test_base make_soak_test(string name, virtual blm_tb_if v
     end
     "soak_goback_replay": begin
       blm_test_soak_goback_replay test = new(vif);
+      return test;
+    end
+    "soak_overflow_turn": begin
+      blm_test_soak_overflow_turn test = new(vif);
       return test;
     end
     default: return null;
