@@ -63,7 +63,13 @@ module blm_rebuild_point
   seq_t ovf_distance;
   seq_t ack_reach;
   seq_t ovf_reach;
-  seq_t start_distance;
+  seq_t reach_place;
+  seq_t point_place;
+  seq_t ack_place;
+  seq_t ovf_place;
+  logic ack_wins;
+  seq_t lead_distance;
+  seq_t lead_place;
   seq_t start;
   seq_t start_q;
   logic ack_applies;
@@ -123,17 +129,19 @@ module blm_rebuild_point
   assign ack_reach = !ack_applies ? '0 : (ack_capped ? ReachSize : ack_distance);
   assign ovf_reach = !rebuild_point_ovf_active ? '0 : (ovf_capped ? ReachSize : ovf_distance);
 
-  always_comb begin
-    start_distance = point_distance;
-    if (ack_reach > start_distance) begin
-      start_distance = ack_reach;
-    end
-    if (ovf_reach > start_distance) begin
-      start_distance = ovf_reach;
-    end
-  end
-
-  assign start = rebuild_point_expect + start_distance;
+  // Pick the farthest position itself rather than add its distance back to E, which keeps an
+  // adder off the path to the overflow range
+  assign reach_place = rebuild_point_expect + ReachSize;
+  assign point_place = ahead_or_equal(seq_diff(point_q, rebuild_point_expect)) ? point_q :
+      rebuild_point_expect;
+  assign ack_place = !ack_applies ? rebuild_point_expect :
+      (ack_capped ? reach_place : rebuild_point_ack_seq + 1'b1);
+  assign ovf_place = !rebuild_point_ovf_active ? rebuild_point_expect :
+      (ovf_capped ? reach_place : rebuild_point_ovf_seq - WindowLast);
+  assign ack_wins = ack_reach > point_distance;
+  assign lead_distance = ack_wins ? ack_reach : point_distance;
+  assign lead_place = ack_wins ? ack_place : point_place;
+  assign start = (ovf_reach > lead_distance) ? ovf_place : lead_place;
 
   // Register the start to keep the distances off the step over the map. P then follows a binding
   // or an ack two cycles later, well before the next decision of the direction.
@@ -156,7 +164,7 @@ module blm_rebuild_point
   // The range is dropped once E reaches its end, because the modular test would otherwise claim
   // the same positions again a whole sequence space later.
   assign ovf_passes = rebuild_point_ovf_active && ovf_reach > point_distance && ovf_reach > ack_reach;
-  assign ovf_from = rebuild_point_expect + ((ack_reach > point_distance) ? ack_reach : point_distance);
+  assign ovf_from = lead_place;
   assign ovf_range_ahead = ovf_range_q && seq_diff(
       ovf_to_q, rebuild_point_expect
   ) != '0 && ahead_or_equal(
