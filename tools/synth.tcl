@@ -79,6 +79,9 @@ synthesize -stages $out/stages
 report_results
 write_netlist $out/$top.v
 
+# List the worst endpoints, one line each with the start of its worst path
+report_checks -path_count 200 -format end > $out/worst_endpoints.txt
+
 # Count cells by instance, two levels down, and collect the macros
 set instance_depth 2
 set total 0
@@ -108,6 +111,7 @@ dict for {ref count} $macros {
   incr macro_count $count
 }
 set worst [worst_slack -max]
+set total_negative [total_negative_slack -max]
 set clock_period [get_property [get_clocks clk] period]
 
 # Write the summary
@@ -120,6 +124,7 @@ puts $report [format "standard cells: %d" [expr {$total - $macro_count}]]
 puts $report [format "SRAM macros: %d" $macro_count]
 puts $report [format "SRAM (KiB): %.3f" [expr {$sram_bits / 8.0 / 1024.0}]]
 puts $report [format "worst setup slack (ps): %.1f" $worst]
+puts $report [format "total negative slack (ps): %.1f" $total_negative]
 puts $report ""
 puts $report "macros:"
 dict for {ref count} $macros {
