@@ -1652,12 +1652,15 @@ The unchecked headers of a beat come after the headers of that beat that the
 checker applied. A flush clears the tables and counts and is a cause for both
 tables with every order time after it up to the end of tick
 ``floor(f / P) + 7``, where f is the cycle of the flush. The events of a flit
-whose last group was applied before the flush cycle are reported, also when
-they leave after the flush. That group holds no header when beat 3 of the
-flit holds none. The events collected for a flit whose last group was not
-applied, and the timeouts still in the timer queues at the clear cycle, are
-discarded, and
-their violations stay counted in the statistics. A read that has timed out
+are reported, also when they leave after the flush, when beat 3 of the flit
+left the framer's output before the flush cycle (taken by the checker or
+evicted) and every header of the flit that the checker took was applied
+before the flush cycle. A flit whose beat 3 holds no header is therefore
+decided by the cycle in which the checker took that beat, and never by when
+its group without headers would have been applied, because that cycle
+depends on the other direction's watermark. The events collected for every
+other flit, and the timeouts still in the timer queues at the clear cycle,
+are discarded, and their violations stay counted in the statistics. A read that has timed out
 but that neither the sweep nor an access has found when the flush comes is
 cleared with its table and is neither reported nor counted. Reset is no
 cause, because the link is taken to start after the reset. While aging is
@@ -1740,7 +1743,9 @@ the read.
 A flit's events leave the checker one code per cycle, the first no earlier
 than the fifth cycle after its last group is applied and within nine cycles
 after it, plus one cycle for each event of earlier flits of its direction
-that is still waiting. On a link without holds, a beat of direction d waits
+that is still waiting. A flit that a flush ends before its last group is
+applied (see "Gaps, overruns and doubt") has its events leave in the same
+way after the clear cycle. On a link without holds, a beat of direction d waits
 for the watermark of the other direction, which follows ``now`` minus
 ``OrderLag`` while that direction is idle, so a violation is reported within
 ``OrderLag`` plus about 16 cycles of the last lane beat of its flit.

@@ -689,10 +689,10 @@ class blm_txn_model;
     return 0;
   endfunction
 
-  // Whether the last group of a beat was applied before the flush or reset that ended the epoch:
-  // 1 or 0 where the trigger ports decide it, -1 where they do not. The checker applies the groups
-  // of a direction in stream order and both directions in the common order, and a group taken in
-  // the cycle before the flush cannot be applied.
+  // Whether the last group of a beat was applied before the reset that ended the epoch: 1 or 0
+  // where the trigger ports decide it, -1 where they do not. The checker applies the groups of a
+  // direction in stream order and both directions in the common order, and a group taken in the
+  // cycle before the reset cannot be applied.
   function int last_group_applied(blm_txn_beat beat);
     int d = beat.dir;
     if (!epoch_cut) return 1;
@@ -706,6 +706,17 @@ class blm_txn_model;
     end
     if (beat.left_at >= epoch_end - 1) return 0;
     return -1;
+  endfunction
+
+  // Whether a flush keeps the events of the flit that a last beat closes: the beat left the
+  // framer before the flush cycle, and no header of the flit that the checker took was dropped.
+  // When a group without headers would have been applied does not matter.
+  function bit survives_flush(blm_txn_beat last);
+    int d = last.dir;
+    if (!epoch_cut) return 1;
+    if (last.left_at < 0 || last.left_at >= epoch_end) return 0;
+    for (int b = last.index; b >= 0 && beats[d][b].item == last.item; b--) if (beats[d][b].discarded > 0) return 0;
+    return 1;
   endfunction
 
   // Merge evicted beats as the overrun events show. The unchecked headers of beats evicted behind a
@@ -1130,19 +1141,18 @@ class blm_txn_model;
   // Latest cycle in which a header of the open flit of each direction was applied
   longint flit_applied[NumDir];
 
-  // A flush drops the events of a flit whose last group it finds in the group queue, and a reset
-  // also those still on their way to the event port
+  // A flush drops the events of a flit whose last beat had not left the framer or whose taken
+  // headers it drops, and a reset those of a flit whose last group was not applied or whose events
+  // are still on their way to the event port
   function void close_flit(blm_txn_beat last);
     blm_txn_item flit = last.item;
     int d = flit.dir;
     bit any = flit_overruns[d] + flit_overflows[d] + flit_reuses[d] + flit_unexpected[d] + flit_length[d] > 0;
-    int closed = any ? last_group_applied(last) : 1;
+    int closed = !any ? 1 : epoch_reset ? last_group_applied(last) : survives_flush(last);
     if (any && closed == 1 && epoch_reset && flit_applied[d] + EventLag >= epoch_end) closed = -1;
     if (any && closed != 0 && epoch_reset && flit_applied[d] + HostLag >= epoch_end) closed = 0;
     if (closed < 0) begin
-      not_predicted(epoch_reset ? "events of a flit closed just before a reset" :
-                    "events of a flit whose last group the trigger ports do not show applied before a flush",
-                    flit_applied[d]);
+      not_predicted("events of a flit closed just before a reset", flit_applied[d]);
     end
     if (closed != 1) begin
       flit_overruns[d] = 0;

@@ -283,9 +283,8 @@ Each line gives the issue and its reason.
   rebuilder and compares it with E, so it does not decide whether the later
   acknowledgement takes the earlier one's base time. The design gives every
   one of them the later acknowledgement's own base. The model also cannot
-  decide two cases that no test reaches: a flit whose last group holds no
-  header when a flush comes, and an event whose flit's last header was
-  applied 7 or 8 cycles before a reset. Near the end of an epoch it bounds
+  decide an event whose flit's last header was applied 7 or 8 cycles before
+  a reset, which no test reaches. Near the end of an epoch it bounds
   when each timeout is found and leaves, later by one cycle for every
   timeout queued ahead of it, and does not predict one whose bound crosses a
   flush or reset.
