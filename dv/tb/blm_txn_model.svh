@@ -1,5 +1,14 @@
 // Transaction reference model
 
+// Flit that reached the monitor's input, as the testbench sent it
+class blm_txn_arrival;
+  longint ts;
+  int seq;
+  int ack;
+  bit payload;
+  bit good;
+endclass
+
 // Flit or gap marker of a rebuilt stream, as the framer sees it
 class blm_txn_item;
   int dir;
@@ -161,6 +170,8 @@ class blm_txn_model;
   //   applied[d], applied_cycle  headers of check_trig_txn of direction d in order, and their cycles
   //   leave_cycle[d], leave_evict  cycles in which items left the framer of d, and which were evicted
   //   overruns[d]                EV_CHECK_OVERRUN events of d as presented
+  //   arrivals[d]                flits of d at the monitor's input, which the judge of releases
+  //                              without the framer's ready reads
   //   cpl_tick, credit_en, tag_en, credit_pool, overrun_allowed, check_framer
   //   run_epoch(end, flushed, reset)  applies one epoch at a flush, a reset or the end of the
   //                              test and clears the inputs above
@@ -188,6 +199,9 @@ class blm_txn_model;
 
   // EV_CHECK_OVERRUN events of the epoch as presented, which show how evicted beats were merged
   event_t overruns[NumDir][$];
+
+  // Flits of the epoch at the monitor's input, in arrival order
+  blm_txn_arrival arrivals[NumDir][$];
 
   // Cause of doubt left by the last flush, at its cycle
   longint flush_cause = -1;
@@ -548,20 +562,90 @@ class blm_txn_model;
     return 0;
   endfunction
 
-  // Room pressure of a direction at cycle t: the flits that arrived and were not yet shown, or the
-  // distance from E to the highest of them, whichever is larger
-  function int waiting_at(int d, longint t);
-    int found = 0;
-    int farthest = 0;
-    int e = -1;
+  // Room conditions of the release. The specification bounds a flit's verdict at 21 cycles after
+  // its arrival, and does not say when a flit counts as seen or in which cycle the rebuilder
+  // samples its conditions. The judge therefore accepts a release that some condition allows with
+  // any verdict time up to that bound, every good flit counted as seen from its arrival, and a
+  // sampling lag of up to RoomLag cycles.
+  localparam int DecideLast = 21;
+  localparam int RoomLag = 2;
+  localparam int RoomLookBack = 20000;
+
+  // Sequence of the item that the release reads in cycle r (E), or -1 when none is shown after r
+  function int release_seq(int d, longint r);
     foreach (items[d][n]) begin
       blm_txn_item item = items[d][n];
-      if (e < 0 && (item.gap ? item.shown_at : item.beat_shown[3]) > t) e = item.seq;
-      if (item.gap || item.ts >= t || item.beat_shown[3] <= t) continue;
-      found++;
-      if (e >= 0 && (item.seq - e + SeqMod) % SeqMod > farthest) farthest = (item.seq - e + SeqMod) % SeqMod;
+      if ((item.gap ? item.shown_at : item.beat_shown[item.beats-1]) > r) return item.seq;
     end
-    return found > farthest ? found : farthest;
+    return -1;
+  endfunction
+
+  // First arrival of direction d at time t or later
+  function int arrival_from(int d, longint t);
+    int low = 0;
+    int high = arrivals[d].size();
+    while (low < high) begin
+      int middle = (low + high) / 2;
+      if (arrivals[d][middle].ts < t) low = middle + 1;
+      else high = middle;
+    end
+    return low;
+  endfunction
+
+  // The room condition that may have held in cycle r, or "" when none can have: three or fewer
+  // free slots, the highest sequence seen at E+34 or beyond (which also covers a flit beyond the
+  // window), or a lost gap owed more than 51 positions beyond E
+  function string room_condition(int d, longint r, ref string figures);
+    int e = release_seq(d, r);
+    int used = 0;
+    int highest = -1;
+    int owed = -1;
+    if (e < 0) return "no item left to release";
+
+    // Slots: flits bound and not yet read out, and every flit that may still wait for its verdict
+    foreach (items[d][n]) begin
+      blm_txn_item item = items[d][n];
+      if (item.gap || item.ts > r || item.beat_shown[item.beats-1] <= r) continue;
+      used++;
+      if (seq_dist(item.seq, e) < 512 && seq_dist(item.seq, e) > highest) highest = seq_dist(item.seq, e);
+    end
+    for (int k = arrival_from(d, r - DecideLast + 1); k < arrivals[d].size() && arrivals[d][k].ts <= r; k++) begin
+      if (!delivered(d, arrivals[d][k])) used++;
+    end
+
+    // Highest good flit seen, also one that was never delivered. The specification does not say
+    // whether a flit counts as seen before its verdict, so every good flit that has arrived counts.
+    for (int k = arrival_from(d, r + 1) - 1; k >= 0 && arrivals[d][k].ts >= r - RoomLookBack; k--) begin
+      blm_txn_arrival flit = arrivals[d][k];
+      if (!flit.good || !flit.payload) continue;
+      if (seq_dist(flit.seq, e) < 512 && seq_dist(flit.seq, e) > highest) highest = seq_dist(flit.seq, e);
+    end
+
+    // Lost gaps decided and not yet shown
+    foreach (items[d][n]) begin
+      blm_txn_item item = items[d][n];
+      int last_position;
+      if (!item.gap || item.shown_at <= r || item.reason != GAP_LOST || item.decided_ts > r) continue;
+      last_position = seq_dist(item.seq + (item.count > 0 ? item.count - 1 : 0), e);
+      if (last_position < 512 && last_position > owed) owed = last_position;
+    end
+
+    figures = $sformatf("E %0d, at most %0d of %0d slots taken, highest seen E+%0d, farthest owed gap E+%0d", e, used,
+                        HoldSlots, highest, owed);
+    if (used >= HoldSlots - 3) return "free slots";
+    if (highest >= HoldWindow - 3) return "highest sequence";
+    if (owed > 51) return "owed gap";
+    return "";
+  endfunction
+
+  // Whether an arrival is the copy that the stream delivers, whose slot the count of held flits
+  // already holds
+  function bit delivered(int d, blm_txn_arrival flit);
+    foreach (items[d][n]) begin
+      blm_txn_item item = items[d][n];
+      if (!item.gap && item.seq == flit.seq && item.ts == flit.ts) return 1;
+    end
+    return 0;
   endfunction
 
   // Follow the framer's output from the cycles in which items reached it (the stream) and left it
@@ -614,10 +698,12 @@ class blm_txn_model;
 
       // Judge an item released while the ready was low
       if (arrives && !ready_before && !overrun_allowed) begin
-        int waiting = waiting_at(d, t);
-        if (waiting < 30) begin
-          order_error($sformatf("dir %0d: an item released at %0d without the framer's ready with only %0d flits waiting in the hold",
-                                d, t - 1, waiting));
+        string why = "";
+        string figures = "";
+        for (int lag = 0; lag <= RoomLag && why == ""; lag++) why = room_condition(d, t - 1 - lag, figures);
+        if (why == "") begin
+          order_error($sformatf("dir %0d: an item released at %0d without the framer's ready, where no room condition can hold (%s)",
+                                d, t - 1, figures));
         end
       end
 
@@ -1322,6 +1408,7 @@ class blm_txn_model;
       shadow.overruns[d] = overruns[d];
       shadow.leave_cycle[d] = leave_cycle[d];
       shadow.leave_evict[d] = leave_evict[d];
+      shadow.arrivals[d] = arrivals[d];
     end
     shadow.flush_cause = flush_cause;
     shadow.run(end_at);
@@ -1373,6 +1460,7 @@ class blm_txn_model;
       overruns[d].delete();
       leave_cycle[d].delete();
       leave_evict[d].delete();
+      arrivals[d].delete();
     end
     flush_cause = flushed ? end_at : -1;
   endfunction

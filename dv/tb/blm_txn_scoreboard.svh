@@ -1,14 +1,5 @@
 // Framer and checker scoreboard
 
-// Flit that reached the monitor's input, as the testbench sent it
-class blm_txn_arrival;
-  longint ts;
-  int seq;
-  int ack;
-  bit payload;
-  bit good;
-endclass
-
 // Event of the framer or checker as presented
 class blm_txn_seen;
   event_t ev;
@@ -156,6 +147,7 @@ class blm_txn_scoreboard;
     entry.payload = rec.payload;
     entry.good = rec.tap_good && !rec.forged_ack;
     arrivals[rec.dir].push_back(entry);
+    model.arrivals[rec.dir].push_back(entry);
   endfunction
 
   // Arrival of the flit that decided a gap marker, as the link model expects the marker. The link
