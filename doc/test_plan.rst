@@ -854,16 +854,21 @@ truth of the link partners.
        From cycle 1,023,112, 13 flits of dir 0 are delivered from a replayed
        copy that arrived about 700 cycles after the copy the model expects
 
-The soak list also gives ``+check_txn``. Seeds 101 to 103 were run again
-with it (200 s, 220 s and 237 s, two at a time), and seeds 104 to 108
-were not. Each seed shows the late-flush doubt of the known issues. Seed 101
-also reports ``EV_CREDIT_OVERFLOW`` in dir 1 from cycle 177,906 on traffic
-that breaks no rule, where the model keeps a lower count within the limit,
-and 122 order times that differ from the model after the dir 1 gap marker
-at sequence 202. Seeds 102 and 103 release items without the framer's ready
-while 22 to 29 flits are held. The model judges such a release by the free
-hold slots alone, not by the other three conditions of the specification,
-so these are not yet decided.
+The soak list also gives ``+check_txn``. Every seed was run again with it
+after the flush rule of "Gaps, overruns and doubt" and the judge of
+releases without the framer's ready by every room condition were added to
+the model (about 270 s each, two at a time). Seeds 103 to 107 pass.
+Seeds 101, 102 and 108 each show a dir 1 lost gap whose order time comes
+from a later acknowledgement than the one the model finds still ahead of
+E, with order times that differ from the model on the flits behind it
+(263, 37 and 145), and dir 1 credit overflows in the same epoch that the
+model does not predict. Seed 102 also counts 9 more unverifiable checks in
+dir 0 than the model at the checkpoint at cycle 1,192,107. Seeds 101 and
+102 report unexpected completions up to 112 cycles after their flit with no
+hold on the way. A flush at which the model now predicts the events of a
+flit creates their records, which moves the random stimulus of the rest of
+the run, so seeds 107 and 108 carry other traffic after their first such
+flush than before.
 
 Cover points
 ------------

@@ -288,22 +288,26 @@ Each line gives the issue and its reason.
   when each timeout is found and leaves, later by one cycle for every
   timeout queued ahead of it, and does not predict one whose bound crosses a
   flush or reset.
-- After a flush late in a run the checker does not put the reads and
-  completions that follow in doubt, as the specification's section "Gaps,
-  overruns and doubt" requires up to the end of tick `floor(f / P) + 7`. It
-  reports them as unexpected completions, tag reuses and completion timeouts
-  instead. In `tb_mixed` at a `CPL_TICK` of 1,024 cycles, flushes at ticks 7
-  to 104 keep their doubt and flushes at ticks 127 to 220 do not (seeds 11
-  and 12, listed as known). `tb_mixed_late_flush` shows it on a clean link,
-  with no event after a flush at tick 30 and 96 unexpected completions and
-  43 completion timeouts after one at tick 130. At a tick of 256 cycles a
-  flush at tick 32 keeps it, and flushes at ticks 458 and 467 do not. The
-  soak seeds 101 to 103 show the same at ticks 180 to 458.
-- Soak seed 101 reports 17 credit overflows in dir 1 from cycle 177,906 on
-  traffic that breaks no rule, where the model's lower count stays within
-  the limit. Seeds 102 and 103 release items without the framer's ready,
-  which the model cannot yet judge against every condition of the
-  specification. Both are listed as known in `dv/soak.list`.
+- In soak seeds 101, 102 and 108 the rebuilder gives a dir 1 lost gap the
+  base time of a later acknowledgement than the one that decided it. In seed 101
+  the dir 0 flit that arrived at 170,715 carries `ack` 202 and the marker at
+  sequence 202 takes 170,737 from the flit at 170,744, where "Order times"
+  gives 170,708. In the same epochs dir 1 reports credit overflows that the
+  model does not predict (17 and 86 in seed 101, 16 in seed 102 and 369 in
+  seed 108). Seed 102
+  also counts 9 more unverifiable checks in dir 0 at one checkpoint,
+  because the checker finds 131 completion timeouts in doubt one a cycle
+  and the specification does not say whether such a timeout takes a place
+  in the timer queue. Both seeds report some unexpected completions 65 to
+  112 cycles after their flit with no hold on the way. The three seeds are
+  listed as known in `dv/soak.list`.
+- The model judges a release without the framer's ready against every room
+  condition of "Release and the framer's ready", but not exactly, because
+  the specification bounds a flit's verdict only at 21 cycles after its
+  arrival and does not say when a flit counts as seen or in which cycle the
+  conditions are sampled. It accepts a release that a condition allows with
+  any verdict time within the bound, every good flit counted from its
+  arrival, and up to two cycles of sampling lag.
 - `tb_coverage_park_full`: a flit 88 or more positions beyond E, beyond the
   reach of the rebuilder's tags, waits in a two-entry park queue until E
   comes within reach. Whether a third such flit finds the queue full depends
