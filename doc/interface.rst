@@ -551,10 +551,14 @@ timer runs out three cycles after the NAK reaches the matcher instead. A
 replay or acknowledgement stops the timer only if it reaches the matcher
 before the cycle in which the timer runs out, so for a replay or
 acknowledgement whose flit arrives within 24 cycles before that cycle the
-outcome is free. When the selective and the go-back timers of one direction
-run out in the same cycle, the go-back report follows one cycle later. A new
-``NAK_TIMEOUT`` applies to the timers that start after the write, and running
-timers keep their time.
+outcome is free. A timer's report is issued to the event merger in the cycle
+in which the timer runs out. When the selective and the go-back timers of one
+direction run out in the same cycle, the go-back report is issued one cycle
+later and carries the same ``ts``. Both reports name N, so the go-back report
+is added to the selective one while that one still waits in its queue, and is
+otherwise presented one cycle after it as an event of its own (see "Events").
+A new ``NAK_TIMEOUT`` applies to the timers that start after the write, and
+running timers keep their time.
 
 The table is a single-port SRAM read at beat 0 and written at the decision.
 When a read and a write-back fall in one cycle the read wins, the write waits
@@ -1870,12 +1874,15 @@ below gives. An event equal in code, direction and sequence to the newest
 entry of its queue, arriving one to three cycles after the event that opened
 that entry (within one flit time), adds its count to that entry (saturating
 at 255) instead of taking a new one. The entry keeps the first event's
-timestamp. An entry that has left the queue is never merged into. An event
-reaches ``lmon_host_event`` two cycles after its unit issues it when every
-queue is empty. The merger serves the queues round robin, with events shown by
-flits ahead of timer events. An event that finds its queue full is counted in
-``EVENT_LOST`` and raises the event-lost interrupt. No event is dropped
-without being counted.
+timestamp. An entry that has left the queue is never merged into. An entry
+leaves at the clock edge at which the merger takes it, and an event that
+arrives at that edge takes the room the entry frees instead of merging. An
+event reaches ``lmon_host_event`` two cycles after its unit issues it when
+every queue is empty, and repeats issued in consecutive cycles are then
+presented as separate events. The merger serves the queues round robin, with
+events shown by flits ahead of timer events. An event that finds its queue
+full is counted in ``EVENT_LOST`` and raises the event-lost interrupt. No
+event is dropped without being counted.
 
 .. list-table:: Merger queues
    :header-rows: 1

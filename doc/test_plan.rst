@@ -623,6 +623,14 @@ other test.
        while its resend is dropped. The second NAK replaces the first, so the
        one ``EV_NAK_NO_REPLAY`` comes NAK_TIMEOUT after it and the timer
        replay pairs with it
+   * - ``tb_nak_timers_meet``, ``tb_nak_timers_meet_busy``
+     - A selective and a go-back NAK of one flit, both unanswered, with
+       NAK_TIMEOUT rewritten between them so that both timers run out in
+       cycle R. With the merger idle, two ``EV_NAK_NO_REPLAY`` of count 1 and
+       ts R are presented in R+2 and R+3. When a flit of the other direction
+       with a CRC error has its event issued in R as well, that event is
+       presented in R+2 and one ``EV_NAK_NO_REPLAY`` of count 2 and ts R
+       follows in R+3
 
 Coverage
 --------

@@ -1125,7 +1125,7 @@ class blm_ref_model;
       if (now >= run_out && !timer.expected) begin
         timer.expected = 1;
         if (cfg.seq_en) begin
-          sb.expect_event_window(EV_NAK_NO_REPLAY, timer.dir, timer.seq, run_out, run_out + (timer.kind == NAK_GOBACK));
+          sb.expect_event(EV_NAK_NO_REPLAY, timer.dir, timer.seq, run_out);
         end
       end
       if (now < run_out + TimerSettle) continue;

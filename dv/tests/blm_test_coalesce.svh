@@ -1,0 +1,243 @@
+// Event coalescing and timers that meet
+
+// A selective and a go-back NAK of one flit, both unanswered, whose no-replay timers run out in
+// one cycle R. NAK_TIMEOUT is rewritten between the two NAKs so that T1 + X1 = T2 + X2. The
+// selective report is issued in R and the go-back report in R+1, both with ts R.
+//
+// With the merger idle the selective entry leaves as the go-back report arrives, so two events
+// of count 1 are presented in R+2 and R+3. With busy set, a flit of direction 1 with a CRC error
+// has its event issued in R as well. That flit-shown event is presented first, the selective
+// entry waits, and the go-back report is added to it, so one event of count 2 follows in R+3.
+class blm_test_nak_timers_meet extends blm_test_match_base;
+
+  localparam int SelectiveTimeout = 3000;
+  localparam int PausedAfter = 5;
+  localparam int PcsBeatsX4 = 8;
+  localparam int QuietCycles = 200;
+
+  bit busy;
+  int lost;
+  int goback_timeout;
+  longint goback_predicted;
+  longint written_at;
+  longint run_out;
+  blm_flit_rec selective_nak;
+  blm_flit_rec goback_nak;
+
+  // Flits of direction 1 with a CRC error, one to measure the path and one aimed at R
+  int probe_index = -1;
+  int aimed_index = -1;
+  longint probe_latency = -1;
+  longint aimed_arrival = -1;
+
+  function new(virtual blm_tb_if vif, bit busy);
+    super.new(busy ? "nak_timers_meet_busy" : "nak_timers_meet", vif);
+    this.busy = busy;
+  endfunction
+
+  // Keep the transmitter's own replay timer well clear of the NAK timers, and keep ordered sets
+  // out of direction 1 so that a flit starts in the cycle after its driver is released
+  virtual function void configure();
+    super.configure();
+    cfg.replay_timer = 8 * SelectiveTimeout;
+    cfg.os_interval[1] = 1_000_000;
+    max_cycles = 200_000;
+  endfunction
+
+  function blm_flit_rec sent_by_index(int d, int tx_index);
+    foreach (sent_recs[d][k]) if (sent_recs[d][k].tx_index == tx_index) return sent_recs[d][k];
+    return null;
+  endfunction
+
+  function blm_seen_event first_event(event_code_e code, int d, longint ts);
+    foreach (seen_events[k]) begin
+      if (seen_events[k].ev.code == code && seen_events[k].ev.dir == d && longint'(seen_events[k].ev.ts) == ts) begin
+        return seen_events[k];
+      end
+    end
+    return null;
+  endfunction
+
+  // Release direction 1 for one flit whose CRC fails at the tap only, starting in the next cycle
+  task send_bad_flit(output int tx_index);
+    tx_index = env.partners[1].tx_count;
+    env.channels[1].force_error(SEG_TAP, ERR_CODEWORD, 0, 0, tx_index);
+    env.drivers[1].paused = 0;
+    @(stepped);
+    pause_direction(1);
+  endtask
+
+  // Measure the path of such a flit alone, then aim one so its event is issued in R
+  task aim_flit_event();
+    blm_flit_rec probe;
+    blm_seen_event shown = null;
+    longint release_at;
+
+    pause_direction(1);
+    wait_cycles(QuietCycles);
+    send_bad_flit(probe_index);
+    probe = sent_by_index(1, probe_index);
+    while (shown == null && env.now < probe.first_beat_ts + QuietCycles) begin
+      @(stepped);
+      if (probe.arrived) shown = first_event(EV_FLIT_CRC_ERROR, 1, probe.arrival_ts);
+    end
+    if (shown == null) begin
+      fail("the probe flit of dir 1 shows no EV_FLIT_CRC_ERROR");
+      env.drivers[1].paused = 0;
+      return;
+    end
+    probe_latency = shown.at - probe.arrival_ts;
+    aimed_arrival = run_out + 2 - probe_latency;
+    $display("[%0d] %s: flit of dir 1 with a CRC error at %0d shown after %0d cycles, the next one is aimed at %0d",
+             env.now, name, probe.arrival_ts, probe_latency, aimed_arrival);
+
+    // Start the aimed flit so that its last beat arrives in aimed_arrival
+    release_at = aimed_arrival - PcsBeatsX4;
+    if (env.now >= release_at) fail("no time left to aim the flit of dir 1");
+    while (env.now < release_at) @(stepped);
+    send_bad_flit(aimed_index);
+    env.drivers[1].paused = 0;
+  endtask
+
+  virtual task body();
+    blm_partner tx = env.partners[0];
+    int next;
+
+    start_steps();
+    set_full_rate(1, 1);
+    set_nak_timeout(SelectiveTimeout);
+    env.traffic_on = 1;
+    run_until_sent(100, next);
+    lost = next + 4;
+
+    // Lose one flit before the far end and drop its selective resend
+    env.channels[0].force_error(SEG_TX_RETIMER, ERR_TWO, lost);
+    stop_and_wait_replay(lost + PausedAfter);
+    if (tx.replay_queue.size() == 0 || tx.replay_queue[0].cause != CAUSE_SELECTIVE) fail("no selective resend was queued");
+    tx.replay_queue.delete();
+    selective_nak = nak_flit(1, NAK_SELECTIVE, lost);
+    if (selective_nak == null) begin
+      fail($sformatf("no selective NAK for %0d reached the monitor", lost % SeqMod));
+      finish_traffic();
+      return;
+    end
+    $display("[%0d] %s: selective NAK for %0d arrived at %0d, its resend is dropped", env.now, name, lost % SeqMod,
+             selective_nak.arrival_ts);
+
+    // Send new flits until the far end's hold overflows and it falls back to go-back
+    env.drivers[0].paused = 0;
+    while (env.drivers[1].current == null || env.drivers[1].current.hdr.nak != NAK_GOBACK) @(stepped);
+    goback_predicted = env.drivers[1].current.first_beat_ts + PcsBeatsX4 - 1;
+    run_out = selective_nak.arrival_ts + SelectiveTimeout;
+    goback_timeout = int'(run_out - goback_predicted);
+    set_nak_timeout(goback_timeout);
+    written_at = env.apb.last_ts;
+
+    // Hold the go-back train back until both timers have run out
+    pause_direction(0);
+    if (busy) aim_flit_event();
+    while (env.now < run_out + 300) @(stepped);
+    goback_nak = nak_flit(1, NAK_GOBACK, lost);
+    $display("[%0d] %s: go-back NAK for %0d arrived at %0d, NAK_TIMEOUT %0d written at %0d, both timers due at %0d",
+             env.now, name, lost % SeqMod, goback_nak == null ? -1 : goback_nak.arrival_ts, goback_timeout, written_at,
+             run_out);
+    set_nak_timeout(SelectiveTimeout);
+    env.drivers[0].paused = 0;
+    finish_traffic();
+  endtask
+
+  // Confirm that the setup made both timers meet, and the flit event meet them when busy
+  function bit setup_holds();
+    blm_flit_rec aimed;
+    bit holds = 1;
+    if (goback_nak == null) begin
+      fail($sformatf("no go-back NAK for %0d reached the monitor", lost % SeqMod));
+      return 0;
+    end
+    if (goback_nak.arrival_ts != goback_predicted) begin
+      fail($sformatf("the go-back NAK arrived at %0d, not at %0d as set up", goback_nak.arrival_ts, goback_predicted));
+      holds = 0;
+    end
+    if (written_at >= goback_nak.arrival_ts) begin
+      fail("NAK_TIMEOUT was written after the go-back NAK arrived");
+      holds = 0;
+    end
+    if (goback_nak.arrival_ts + goback_timeout != run_out) begin
+      fail("the two timers do not run out in one cycle");
+      holds = 0;
+    end
+    if (busy) begin
+      aimed = aimed_index >= 0 ? sent_by_index(1, aimed_index) : null;
+      if (aimed == null || !aimed.arrived || aimed.arrival_ts != aimed_arrival || aimed.tap_status != FLIT_CRC_ERROR) begin
+        fail($sformatf("the aimed flit of dir 1 did not arrive with a CRC error at %0d", aimed_arrival));
+        holds = 0;
+      end
+    end
+    return holds;
+  endfunction
+
+  virtual task check();
+    blm_seen_event found[$];
+    blm_seen_event flit_event;
+
+    if (!setup_holds()) return;
+    foreach (seen_events[k]) begin
+      if (seen_events[k].ev.code == EV_NAK_NO_REPLAY && seen_events[k].ev.dir == 0
+          && seen_events[k].ev.seq == lost % SeqMod) begin
+        found.push_back(seen_events[k]);
+        $display("%s: EV_NAK_NO_REPLAY dir 0 seq %0d count %0d ts %0d presented at %0d", name, lost % SeqMod,
+                 seen_events[k].ev.count, seen_events[k].ev.ts, seen_events[k].at);
+      end
+    end
+
+    if (!busy) begin
+      // Expect two events of count 1, both with ts R, presented in R+2 and R+3
+      if (found.size() != 2) begin
+        fail($sformatf("%0d EV_NAK_NO_REPLAY for %0d, expected 2 of count 1 presented at %0d and %0d", found.size(),
+                       lost % SeqMod, run_out + 2, run_out + 3));
+      end
+      foreach (found[k]) begin
+        if (k >= 2) break;
+        if (found[k].ev.count != 1 || longint'(found[k].ev.ts) != run_out || found[k].at != run_out + 2 + k) begin
+          fail($sformatf("event %0d has count %0d, ts %0d, presented at %0d; expected count 1, ts %0d, at %0d", k,
+                         found[k].ev.count, found[k].ev.ts, found[k].at, run_out, run_out + 2 + k));
+        end
+      end
+    end else begin
+      // Expect the flit event in R+2, then one event of count 2 with ts R in R+3
+      flit_event = first_event(EV_FLIT_CRC_ERROR, 1, aimed_arrival);
+      $display("%s: EV_FLIT_CRC_ERROR dir 1 ts %0d presented at %0d, expected at %0d", name, aimed_arrival,
+               flit_event == null ? -1 : flit_event.at, run_out + 2);
+      if (flit_event == null || flit_event.at != run_out + 2) begin
+        fail($sformatf("the flit event of dir 1 was not presented at %0d", run_out + 2));
+      end
+      if (found.size() != 1) begin
+        fail($sformatf("%0d EV_NAK_NO_REPLAY for %0d, expected one of count 2 presented at %0d", found.size(),
+                       lost % SeqMod, run_out + 3));
+      end
+      if (found.size() >= 1 && (found[0].ev.count != 2 || longint'(found[0].ev.ts) != run_out || found[0].at != run_out + 3)) begin
+        fail($sformatf("the event has count %0d, ts %0d, presented at %0d; expected count 2, ts %0d, at %0d",
+                       found[0].ev.count, found[0].ev.ts, found[0].at, run_out, run_out + 3));
+      end
+    end
+
+    if (env.model.stat(0, "match_nak_no_replay") != 2) begin
+      fail($sformatf("the model counts %0d NAKs with no replay, expected 2", env.model.stat(0, "match_nak_no_replay")));
+    end
+  endtask
+
+endclass
+
+function automatic blm_test_base make_coalesce_test(string name, virtual blm_tb_if vif);
+  case (name)
+    "nak_timers_meet": begin
+      blm_test_nak_timers_meet test = new(vif, 0);
+      return test;
+    end
+    "nak_timers_meet_busy": begin
+      blm_test_nak_timers_meet test = new(vif, 1);
+      return test;
+    end
+    default: return null;
+  endcase
+endfunction

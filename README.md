@@ -342,6 +342,11 @@ Each line gives the issue and its reason.
 - The capture ring keeps two tail entries, enough while a flit's record comes
   at most about 10 cycles after its beat 0 (7 at the top level). The bound
   checker `a_tail_free` stops a test that breaks this.
+- When the selective and the go-back NAK timers of one direction run out in
+  the same cycle with the merger idle, the go-back event carries the cycle
+  after the run-out as its timestamp instead of the run-out cycle
+  (`tb_nak_timers_meet`, 4134 against 4133). When the selective report waits
+  in its queue, the go-back report is added to it and the timestamp is right.
 - The event log keeps 4 entries, so a burst overruns it sooner. Every event
   that does not fit is counted in EVENT_LOST and raises its interrupt.
 - After more than 511 consecutive bad flits, or an outage of 4,096 data
