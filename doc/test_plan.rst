@@ -631,6 +631,12 @@ other test.
        with a CRC error has its event issued in R as well, that event is
        presented in R+2 and one ``EV_NAK_NO_REPLAY`` of count 2 and ts R
        follows in R+3
+   * - ``tb_cpl_timeouts_apart``
+     - Eight reads of one flit, on tags of two neighbouring sweep rows, are
+       never answered and time out in one tick while no other event is
+       raised. The timeouts leave back to back, and each is presented as an
+       ``EV_COMPLETION_TIMEOUT`` of its own with a count of 1, because each
+       entry is taken at the edge at which the next timeout arrives
 
 Coverage
 --------

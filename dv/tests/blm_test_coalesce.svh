@@ -228,6 +228,78 @@ class blm_test_nak_timers_meet extends blm_test_match_base;
 
 endclass
 
+// Reads of one flit that are never answered time out in one tick. They leave the timer port one
+// a cycle into an idle merger, where each entry is taken as the next timeout arrives, so every
+// timeout is presented as an event of its own with a count of 1.
+class blm_test_cpl_timeouts_apart extends blm_test_txn_base;
+
+  localparam int Reads = 8;
+  localparam int TickCycles = 300;
+
+  localparam int FirstTag = 16;
+
+  int read_abs = -1;
+
+  function new(virtual blm_tb_if vif);
+    super.new("cpl_timeouts_apart", vif);
+  endfunction
+
+  // Send writes only, so that the planned tags are free and no other event reaches the merger
+  virtual function void configure();
+    super.configure();
+    cfg.weight_read = 0;
+    cfg.weight_write = 100;
+  endfunction
+
+  // Take tags of two neighbouring sweep rows, so that the timeouts leave back to back
+  virtual task traffic();
+    blm_txn_plan plan;
+    set_cpl_tick(TickCycles);
+    wait_sent(0, 200);
+    read_abs = env.partners[0].tx_next_abs + 2;
+    plan = env.partners[0].plan_flit(read_abs);
+    plan.reads = Reads;
+    plan.abandon = 1;
+    for (int k = 0; k < Reads; k++) plan.tags.push_back(FirstTag + k);
+    $display("[%0d] %s: flit %0d of dir 0 carries %0d reads that are never answered", env.now, name,
+             read_abs % SeqMod, Reads);
+  endtask
+
+  virtual task check();
+    int found = 0;
+    int merged = 0;
+    int back_to_back = 0;
+    longint last_at = -10;
+    longint merger_lost = env.event_lost - env.event_lost_at_log;
+
+    // Expect one event of count 1 per read
+    foreach (seen_events[k]) begin
+      event_t ev = seen_events[k].ev;
+      if (ev.code != EV_COMPLETION_TIMEOUT) continue;
+      $display("%s: EV_COMPLETION_TIMEOUT dir %0d seq %0d count %0d ts %0d presented at %0d", name, ev.dir, ev.seq,
+               ev.count, ev.ts, seen_events[k].at);
+      if (ev.dir != 0 || ev.seq != read_abs % SeqMod) begin
+        fail($sformatf("a completion timeout of dir %0d seq %0d, expected only dir 0 seq %0d", ev.dir, ev.seq,
+                       read_abs % SeqMod));
+        continue;
+      end
+      found++;
+      if (ev.count != 1) merged++;
+      if (seen_events[k].at == last_at + 1) back_to_back++;
+      last_at = seen_events[k].at;
+    end
+    $display("%s: %0d timeout events for %0d reads, %0d of them with a count above 1, %0d presented in the cycle after the one before, %0d events lost in the merger",
+             name, found, Reads, merged, back_to_back, merger_lost);
+    if (back_to_back == 0) fail("no two timeouts were presented in consecutive cycles, so no repeat met an entry");
+    if (found != Reads || merged != 0) begin
+      fail($sformatf("%0d EV_COMPLETION_TIMEOUT for the flit, %0d of them merged; expected %0d of count 1", found,
+                     merged, Reads));
+    end
+    if (merger_lost != 0) fail($sformatf("the merger lost %0d events", merger_lost));
+  endtask
+
+endclass
+
 function automatic blm_test_base make_coalesce_test(string name, virtual blm_tb_if vif);
   case (name)
     "nak_timers_meet": begin
@@ -236,6 +308,10 @@ function automatic blm_test_base make_coalesce_test(string name, virtual blm_tb_
     end
     "nak_timers_meet_busy": begin
       blm_test_nak_timers_meet test = new(vif, 1);
+      return test;
+    end
+    "cpl_timeouts_apart": begin
+      blm_test_cpl_timeouts_apart test = new(vif);
       return test;
     end
     default: return null;
