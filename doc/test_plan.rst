@@ -637,6 +637,12 @@ other test.
        raised. The timeouts leave back to back, and each is presented as an
        ``EV_COMPLETION_TIMEOUT`` of its own with a count of 1, because each
        entry is taken at the edge at which the next timeout arrives
+   * - ``tb_nak_timers_cross``
+     - Selective NAKs of a flit of each direction, both unanswered, with
+       NAK_TIMEOUT rewritten between them so that both timers run out in
+       cycle R. Each direction's timer queue presents one
+       ``EV_NAK_NO_REPLAY`` of count 1 and ts R, one in R+2 and the other in
+       R+3, in either order, and none is lost
 
 Coverage
 --------

@@ -300,6 +300,148 @@ class blm_test_cpl_timeouts_apart extends blm_test_txn_base;
 
 endclass
 
+// Selective NAKs of a flit of each direction, both unanswered, whose timers run out in one cycle
+// R. Each direction's matcher has its own timer queue, so neither report merges into or waits
+// for the other. They are presented in R+2 and R+3, in either order.
+class blm_test_nak_timers_cross extends blm_test_match_base;
+
+  localparam int FirstTimeout = 3000;
+  localparam int PausedAfter = 5;
+  localparam int PcsBeatsX4 = 8;
+  localparam int WriteLead = 20;
+
+  int lost[NumDir];
+  int second_timeout;
+  longint second_arrival;
+  longint written_at;
+  longint run_out;
+  blm_flit_rec naks[NumDir];
+
+  function new(virtual blm_tb_if vif);
+    super.new("nak_timers_cross", vif);
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    cfg.replay_timer = 8 * FirstTimeout;
+    for (int d = 0; d < NumDir; d++) cfg.os_interval[d] = 1_000_000;
+    max_cycles = 200_000;
+  endfunction
+
+  // Lose a flit of direction d before the far end and stop d a few flits after it
+  task lose_flit(int d);
+    lost[d] = env.partners[d].tx_next_abs + 4;
+    env.channels[d].force_error(SEG_TX_RETIMER, ERR_CODEWORD, lost[d]);
+    while (env.partners[d].tx_next_abs <= lost[d] + PausedAfter) @(stepped);
+    env.drivers[d].paused = 1;
+  endtask
+
+  // Drop the selective resend that the NAK of direction d's lost flit asks for
+  task drop_resend(int d);
+    blm_partner tx = env.partners[d];
+    longint waited = 0;
+    while (tx.replay_queue.size() == 0 && waited++ < 20_000) @(stepped);
+    if (tx.replay_queue.size() == 0 || tx.replay_queue[0].cause != CAUSE_SELECTIVE) begin
+      fail($sformatf("dir %0d queued no selective resend", d));
+    end
+    tx.replay_queue.delete();
+    $display("[%0d] %s: dir %0d drops the selective resend of %0d", env.now, name, d, lost[d] % SeqMod);
+  endtask
+
+  virtual task body();
+    blm_partner far_of_1 = env.partners[0];
+    longint release_at;
+    int next;
+
+    start_steps();
+    for (int d = 0; d < NumDir; d++) set_full_rate(d, 1);
+    set_nak_timeout(FirstTimeout);
+    env.traffic_on = 1;
+    run_until_sent(100, next);
+
+    // Direction 0 first, with its NAK carried by direction 1 under the first timeout
+    lose_flit(0);
+    drop_resend(0);
+    naks[0] = nak_flit(1, NAK_SELECTIVE, lost[0]);
+    if (naks[0] == null) begin
+      fail($sformatf("no selective NAK for %0d of dir 0 reached the monitor", lost[0] % SeqMod));
+      finish_traffic();
+      return;
+    end
+    run_out = naks[0].arrival_ts + FirstTimeout;
+
+    // Direction 1 next, its NAK held in the far end until direction 0 is released
+    lose_flit(1);
+    while (!(far_of_1.nak_pending && far_of_1.nak_kind == NAK_SELECTIVE && far_of_1.nak_target_abs == lost[1])) @(stepped);
+
+    // Time the second NAK so that both timers run out in R
+    release_at = env.now + WriteLead;
+    second_arrival = release_at + PcsBeatsX4;
+    second_timeout = int'(run_out - second_arrival);
+    set_nak_timeout(second_timeout);
+    written_at = env.apb.last_ts;
+    if (env.now >= release_at) fail("NAK_TIMEOUT took too long to write");
+    while (env.now < release_at) @(stepped);
+    env.drivers[0].paused = 0;
+    @(stepped);
+    pause_direction(0);
+    drop_resend(1);
+
+    // Keep both directions quiet until both timers have run out
+    while (env.now < run_out + 300) @(stepped);
+    naks[1] = nak_flit(0, NAK_SELECTIVE, lost[1]);
+    $display("[%0d] %s: NAKs for %0d of dir 0 at %0d and %0d of dir 1 at %0d, NAK_TIMEOUT %0d written at %0d, both due at %0d",
+             env.now, name, lost[0] % SeqMod, naks[0].arrival_ts, lost[1] % SeqMod,
+             naks[1] == null ? -1 : naks[1].arrival_ts, second_timeout, written_at, run_out);
+    set_nak_timeout(FirstTimeout);
+    for (int d = 0; d < NumDir; d++) env.drivers[d].paused = 0;
+    finish_traffic();
+  endtask
+
+  virtual task check();
+    bit shown_at[longint];
+    int found[NumDir] = '{0, 0};
+    longint merger_lost = env.event_lost - env.event_lost_at_log;
+
+    // Confirm that both timers meet
+    if (naks[1] == null || naks[1].arrival_ts != second_arrival) begin
+      fail($sformatf("the NAK for dir 1 did not arrive at %0d as set up", second_arrival));
+      return;
+    end
+    if (written_at >= second_arrival) fail("NAK_TIMEOUT was written after the second NAK arrived");
+
+    // Expect one event of count 1 and ts R per direction, in R+2 and R+3
+    foreach (seen_events[k]) begin
+      event_t ev = seen_events[k].ev;
+      if (seen_events[k].at == run_out + 2 || seen_events[k].at == run_out + 3) shown_at[seen_events[k].at] = 1;
+      if (ev.code != EV_NAK_NO_REPLAY) continue;
+      $display("%s: EV_NAK_NO_REPLAY dir %0d seq %0d count %0d ts %0d presented at %0d", name, ev.dir, ev.seq, ev.count,
+               ev.ts, seen_events[k].at);
+      if (ev.seq != lost[ev.dir] % SeqMod) begin
+        fail($sformatf("EV_NAK_NO_REPLAY dir %0d names %0d, expected %0d", ev.dir, ev.seq, lost[ev.dir] % SeqMod));
+        continue;
+      end
+      found[ev.dir]++;
+      if (ev.count != 1 || longint'(ev.ts) != run_out || !(seen_events[k].at inside {run_out + 2, run_out + 3})) begin
+        fail($sformatf("dir %0d: count %0d, ts %0d, presented at %0d; expected count 1, ts %0d, at %0d or %0d", ev.dir,
+                       ev.count, ev.ts, seen_events[k].at, run_out, run_out + 2, run_out + 3));
+      end
+    end
+    for (int d = 0; d < NumDir; d++) begin
+      if (found[d] != 1) fail($sformatf("%0d EV_NAK_NO_REPLAY of dir %0d, expected 1", found[d], d));
+    end
+    if (shown_at.num() != 2) fail($sformatf("events were presented in %0d of cycles %0d and %0d", shown_at.num(), run_out + 2,
+                                            run_out + 3));
+    if (merger_lost != 0) fail($sformatf("the merger lost %0d events", merger_lost));
+    for (int d = 0; d < NumDir; d++) begin
+      if (env.model.stat(d, "match_nak_no_replay") != 1) begin
+        fail($sformatf("the model counts %0d NAKs with no replay in dir %0d, expected 1", env.model.stat(d, "match_nak_no_replay"), d));
+      end
+    end
+  endtask
+
+endclass
+
 function automatic blm_test_base make_coalesce_test(string name, virtual blm_tb_if vif);
   case (name)
     "nak_timers_meet": begin
@@ -312,6 +454,10 @@ function automatic blm_test_base make_coalesce_test(string name, virtual blm_tb_
     end
     "cpl_timeouts_apart": begin
       blm_test_cpl_timeouts_apart test = new(vif);
+      return test;
+    end
+    "nak_timers_cross": begin
+      blm_test_nak_timers_cross test = new(vif);
       return test;
     end
     default: return null;
