@@ -643,6 +643,10 @@ other test.
        cycle R. Each direction's timer queue presents one
        ``EV_NAK_NO_REPLAY`` of count 1 and ts R, one in R+2 and the other in
        R+3, in either order, and none is lost
+   * - ``tb_tag_reuse_one_event``
+     - Two neighbouring flits of six reads each on the same tags, neither
+       answered. The checker reports the second flit's six tag reuses as one
+       ``EV_TAG_REUSE`` with a count of 6
 
 Coverage
 --------

@@ -29,8 +29,6 @@ class blm_scoreboard;
   longint expected_events[string];
   longint optional_events[string];
   longint expected_event_ts[string][$];
-  longint window_low[string][$];
-  longint window_high[string][$];
 
   // Transmissions whose header a test forged at the tap, by direction and transmission index
   bit forged_tx[NumDir][int];
@@ -202,15 +200,6 @@ class blm_scoreboard;
     optional_events[key]++;
   endfunction
 
-  // Expect an event whose timestamp lies from low to high
-  function void expect_event_window(event_code_e code, int dir, int seq, longint low, longint high);
-    string key = event_key(code, dir, seq);
-    if (!expected_events.exists(key)) expected_events[key] = 0;
-    expected_events[key]++;
-    window_low[key].push_back(low);
-    window_high[key].push_back(high);
-  endfunction
-
   // Void the predictions not yet seen, because a reset or flush drops what the DUT held
 
   function void on_reset(string why);
@@ -235,8 +224,6 @@ class blm_scoreboard;
     end
     expected_events.delete();
     expected_event_ts.delete();
-    window_low.delete();
-    window_high.delete();
     gap_markers.delete();
     gap_events.delete();
     if (compare_model) $display("scoreboard: %s, predictions not yet seen are dropped", why);
@@ -630,15 +617,6 @@ class blm_scoreboard;
     expected_events[key] -= ev.count;
     if (!(code inside {EV_ALIGN_LOST, EV_ALIGN_ACQUIRED})) begin
       index = expected_event_ts[key].find_first_index(x) with (x == longint'(ev.ts));
-      if (index.size() == 0 && window_low.exists(key)) begin
-        for (int k = 0; k < window_low[key].size(); k++) begin
-          if (longint'(ev.ts) >= window_low[key][k] && longint'(ev.ts) <= window_high[key][k]) begin
-            window_low[key].delete(k);
-            window_high[key].delete(k);
-            return;
-          end
-        end
-      end
       if (index.size() == 0) begin
         fail($sformatf("event %s dir %0d seq %0d has ts %0d, which the model does not expect", code.name(),
                        ev.dir, ev.seq, ev.ts));

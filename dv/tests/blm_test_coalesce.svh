@@ -442,6 +442,72 @@ class blm_test_nak_timers_cross extends blm_test_match_base;
 
 endclass
 
+// A flit of reads on the tags of the flit before it, whose reads are still outstanding. Every
+// read is a tag reuse, and the checker reports the flit's reuses as one EV_TAG_REUSE whose count
+// is the number of reads.
+class blm_test_tag_reuse_one_event extends blm_test_txn_base;
+
+  localparam int Reads = 6;
+  localparam int FirstTag = 40;
+
+  int reuse_abs = -1;
+
+  function new(virtual blm_tb_if vif);
+    super.new("tag_reuse_one_event", vif);
+  endfunction
+
+  // Send writes only, so that the planned tags are free until the first flit takes them
+  virtual function void configure();
+    super.configure();
+    cfg.weight_read = 0;
+    cfg.weight_write = 100;
+  endfunction
+
+  // Plan two neighbouring flits of reads on the same tags, neither answered
+  virtual task traffic();
+    int first;
+    wait_sent(0, 200);
+    first = env.partners[0].tx_next_abs + 2;
+    for (int f = 0; f < 2; f++) begin
+      blm_txn_plan plan = env.partners[0].plan_flit(first + f);
+      plan.reads = Reads;
+      plan.abandon = 1;
+      plan.reuse = f;
+      for (int k = 0; k < Reads; k++) plan.tags.push_back(FirstTag + k);
+    end
+    reuse_abs = first + 1;
+    $display("[%0d] %s: flits %0d and %0d of dir 0 carry %0d reads each on tags %0d to %0d", env.now, name,
+             first % SeqMod, reuse_abs % SeqMod, Reads, FirstTag, FirstTag + Reads - 1);
+  endtask
+
+  virtual task check();
+    int events = 0;
+    int total = 0;
+    int count = -1;
+
+    // Expect exactly one event for the second flit, with every reuse in its count
+    foreach (seen_events[k]) begin
+      event_t ev = seen_events[k].ev;
+      if (ev.code != EV_TAG_REUSE) continue;
+      $display("%s: EV_TAG_REUSE dir %0d seq %0d count %0d ts %0d presented at %0d", name, ev.dir, ev.seq, ev.count,
+               ev.ts, seen_events[k].at);
+      total++;
+      if (ev.dir == 0 && ev.seq == reuse_abs % SeqMod) begin
+        events++;
+        count = ev.count;
+      end
+    end
+    if (events != 1 || count != Reads || total != 1) begin
+      fail($sformatf("%0d EV_TAG_REUSE in all, %0d for flit %0d with count %0d; expected one with count %0d", total,
+                     events, reuse_abs % SeqMod, count, Reads));
+    end
+    if (predicted(EV_TAG_REUSE) != Reads) begin
+      fail($sformatf("the model predicts %0d tag reuses, expected %0d", predicted(EV_TAG_REUSE), Reads));
+    end
+  endtask
+
+endclass
+
 function automatic blm_test_base make_coalesce_test(string name, virtual blm_tb_if vif);
   case (name)
     "nak_timers_meet": begin
@@ -458,6 +524,10 @@ function automatic blm_test_base make_coalesce_test(string name, virtual blm_tb_
     end
     "nak_timers_cross": begin
       blm_test_nak_timers_cross test = new(vif);
+      return test;
+    end
+    "tag_reuse_one_event": begin
+      blm_test_tag_reuse_one_event test = new(vif);
       return test;
     end
     default: return null;
