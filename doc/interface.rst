@@ -193,6 +193,13 @@ ordered-set beat that causes it lets the next data beat acquire. A lane-width
 downshift therefore appears as a loss at the mode change, ordered sets during
 retraining, and acquisition at the first data beat in the new width.
 
+``EV_ALIGN_ACQUIRED`` carries the cycle of the beat that acquires as ``ts``. A
+``sod`` beat inside a flit loses and acquires alignment in the same cycle, and
+both of its events carry that beat's cycle. The aligner issues the
+acquisition one cycle after the loss, so that both fit its one-entry queue,
+and with the merger idle they are presented in consecutive cycles, loss
+first.
+
 A loss of alignment does not clear the direction's sequence state. Only an
 outage longer than ``RESEED_CFG.CYCLES`` data beats (reset value 2,048, which
 is 256 flits at x4) loses it, as described under "Sequence tracking".

@@ -647,6 +647,12 @@ other test.
      - Two neighbouring flits of six reads each on the same tags, neither
        answered. The checker reports the second flit's six tag reuses as one
        ``EV_TAG_REUSE`` with a count of 6
+   * - ``tb_align_cut_events``
+     - A start-of-data marker inside a flit of dir 0 while no other event is
+       raised. ``EV_ALIGN_LOST`` and then ``EV_ALIGN_ACQUIRED`` are presented
+       in consecutive cycles, both with the marker beat's cycle as ts, and
+       the first acquisition of each direction after reset carries the cycle
+       of its first data beat
 
 Coverage
 --------

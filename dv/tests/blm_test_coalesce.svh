@@ -508,6 +508,102 @@ class blm_test_tag_reuse_one_event extends blm_test_txn_base;
 
 endclass
 
+// A start-of-data marker inside a flit of direction 0 loses alignment and acquires again in the
+// same cycle, while no other event is raised. Both events carry the marker beat's cycle, and the
+// acquisition is presented one cycle after the loss. The first acquisitions after reset carry the
+// cycle of each direction's first data beat.
+class blm_test_align_cut_events extends blm_test_model_base;
+
+  localparam int CutBeat = 3;
+  localparam int QuietCycles = 200;
+
+  longint cut_at = -1;
+  longint first_data_at[NumDir] = '{-1, -1};
+
+  function new(virtual blm_tb_if vif);
+    super.new("align_cut_events", vif);
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    cfg.new_flits = 600;
+    for (int d = 0; d < NumDir; d++) cfg.os_interval[d] = 1_000_000;
+    max_cycles = 200_000;
+  endfunction
+
+  // Note the first data beat of each direction, which acquires after the ordered sets of the start
+  virtual function void on_cycle();
+    super.on_cycle();
+    for (int d = 0; d < NumDir; d++) begin
+      if (first_data_at[d] < 0 && vif.released === 1'b1 && vif.pcs_lmon_valid[d] === 1'b1 && vif.pcs_lmon_os[d] === 1'b0) begin
+        first_data_at[d] = env.now;
+      end
+    end
+  endfunction
+
+  virtual task body();
+    int next;
+    start_steps();
+    env.traffic_on = 1;
+    run_until_sent(100, next);
+    while (!env.model.confirmed[0]) @(stepped);
+
+    // Cut the next flit of direction 0 with the marker of the one after it
+    pause_direction(0);
+    wait_cycles(QuietCycles);
+    env.drivers[0].marker_cut_beat = CutBeat;
+    env.drivers[0].paused = 0;
+    while (env.drivers[0].marker_cut_beat >= 0) @(stepped);
+    cut_at = env.now;
+    $display("[%0d] %s: a marker beat cuts a flit of dir 0", env.now, name);
+    finish_traffic();
+  endtask
+
+  virtual task check();
+    blm_seen_event first_acquired[NumDir] = '{null, null};
+    blm_seen_event cut_events[$];
+    longint merger_lost = env.event_lost - env.event_lost_at_log;
+
+    foreach (seen_events[k]) begin
+      event_t ev = seen_events[k].ev;
+      if (!(ev.code inside {EV_ALIGN_LOST, EV_ALIGN_ACQUIRED})) continue;
+      $display("%s: %s dir %0d seq %0d count %0d ts %0d presented at %0d", name, event_code_e'(ev.code).name(), ev.dir,
+               ev.seq, ev.count, ev.ts, seen_events[k].at);
+      if (ev.code == EV_ALIGN_ACQUIRED && first_acquired[ev.dir] == null) first_acquired[ev.dir] = seen_events[k];
+      else if (seen_events[k].at > cut_at) cut_events.push_back(seen_events[k]);
+    end
+
+    // Expect each first acquisition at its first data beat
+    for (int d = 0; d < NumDir; d++) begin
+      if (first_acquired[d] == null || longint'(first_acquired[d].ev.ts) != first_data_at[d]) begin
+        fail($sformatf("dir %0d: the first EV_ALIGN_ACQUIRED has ts %0d, expected its first data beat %0d", d,
+                       first_acquired[d] == null ? -1 : longint'(first_acquired[d].ev.ts), first_data_at[d]));
+      end
+    end
+
+    // Expect the loss, then the acquisition one cycle later, both with the marker beat's cycle
+    if (cut_events.size() != 2) begin
+      fail($sformatf("%0d alignment events after the marker, expected 2", cut_events.size()));
+      return;
+    end
+    if (cut_events[0].ev.code != EV_ALIGN_LOST || cut_events[1].ev.code != EV_ALIGN_ACQUIRED
+        || cut_events[0].ev.dir != 0 || cut_events[1].ev.dir != 0) begin
+      fail("the marker did not give EV_ALIGN_LOST and then EV_ALIGN_ACQUIRED of dir 0");
+    end
+    foreach (cut_events[k]) begin
+      if (cut_events[k].ev.count != 1 || longint'(cut_events[k].ev.ts) != cut_at) begin
+        fail($sformatf("%s has count %0d and ts %0d, expected count 1 and the marker beat's cycle %0d",
+                       event_code_e'(cut_events[k].ev.code).name(), cut_events[k].ev.count, cut_events[k].ev.ts, cut_at));
+      end
+    end
+    if (cut_events[1].at != cut_events[0].at + 1) begin
+      fail($sformatf("the acquisition is presented %0d cycles after the loss, expected 1", cut_events[1].at - cut_events[0].at));
+    end
+    if (merger_lost != 0) fail($sformatf("the merger lost %0d events", merger_lost));
+  endtask
+
+endclass
+
 function automatic blm_test_base make_coalesce_test(string name, virtual blm_tb_if vif);
   case (name)
     "nak_timers_meet": begin
@@ -528,6 +624,10 @@ function automatic blm_test_base make_coalesce_test(string name, virtual blm_tb_
     end
     "tag_reuse_one_event": begin
       blm_test_tag_reuse_one_event test = new(vif);
+      return test;
+    end
+    "align_cut_events": begin
+      blm_test_align_cut_events test = new(vif);
       return test;
     end
     default: return null;
