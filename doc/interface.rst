@@ -4400,7 +4400,10 @@ Concurrent requests
    * - Capture window read while armed
      - Returns zero with ``pslverr``
    * - Two events of one source in one cycle
-     - Both are queued in a fixed order, or coalesced by the rule above
+     - Both are queued in a fixed order, or coalesced by the rule above. The
+       aligner at a ``sod`` beat inside a flit and the NAK timers of one
+       direction issue the second event one cycle later instead, with the
+       first event's ``ts`` (see "Alignment" and "Replay matching")
    * - Events of several sources in one cycle
      - Queued per source; the order between sources is free
    * - A write to the hold buffer and a release read of one bank

@@ -1,13 +1,9 @@
 // Event coalescing and timers that meet
 
-// A selective and a go-back NAK of one flit, both unanswered, whose no-replay timers run out in
-// one cycle R. NAK_TIMEOUT is rewritten between the two NAKs so that T1 + X1 = T2 + X2. The
-// selective report is issued in R and the go-back report in R+1, both with ts R.
-//
-// With the merger idle the selective entry leaves as the go-back report arrives, so two events
-// of count 1 are presented in R+2 and R+3. With busy set, a flit of direction 1 with a CRC error
-// has its event issued in R as well. That flit-shown event is presented first, the selective
-// entry waits, and the go-back report is added to it, so one event of count 2 follows in R+3.
+// A selective and a go-back NAK of one flit, both unanswered, with NAK_TIMEOUT rewritten between
+// them so that both timers run out in cycle R. With busy set, a flit of direction 1 with a CRC
+// error has its event issued in R too, so the selective report waits and the go-back report is
+// added to it.
 class blm_test_nak_timers_meet extends blm_test_match_base;
 
   localparam int SelectiveTimeout = 3000;
@@ -77,6 +73,11 @@ class blm_test_nak_timers_meet extends blm_test_match_base;
     wait_cycles(QuietCycles);
     send_bad_flit(probe_index);
     probe = sent_by_index(1, probe_index);
+    if (probe == null) begin
+      fail("the probe flit of dir 1 was not sent");
+      env.drivers[1].paused = 0;
+      return;
+    end
     while (shown == null && env.now < probe.first_beat_ts + QuietCycles) begin
       @(stepped);
       if (probe.arrived) shown = first_event(EV_FLIT_CRC_ERROR, 1, probe.arrival_ts);
@@ -235,7 +236,6 @@ class blm_test_cpl_timeouts_apart extends blm_test_txn_base;
 
   localparam int Reads = 8;
   localparam int TickCycles = 300;
-
   localparam int FirstTag = 16;
 
   int read_abs = -1;
