@@ -562,8 +562,9 @@ outcome is free. A timer's report is issued to the event merger in the cycle
 in which the timer runs out. When the selective and the go-back timers of one
 direction run out in the same cycle, the go-back report is issued one cycle
 later and carries the same ``ts``. Both reports name N, so the go-back report
-is added to the selective one while that one still waits in its queue, and is
-otherwise presented one cycle after it as an event of its own (see "Events").
+is added to the selective one while that one still waits in its queue, and
+otherwise takes an entry of its own (see "Events"). With the merger idle the
+two are presented in consecutive cycles.
 A new ``NAK_TIMEOUT`` applies to the timers that start after the write, and
 running timers keep their time.
 
