@@ -13,7 +13,7 @@ module blm_lane_align
     /* verilator lint_off UNUSEDSIGNAL */
     input  cfg_link_t      cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  ts_t            now,
+    input  ts_t            now_before,
     input  pcs_beat_t      pcs_align_beat,
     input  mode_t          pcs_align_mode,
     input  align_verdict_t crc_align_verdict,
@@ -126,7 +126,14 @@ module blm_lane_align
   logic           [EventCountW-1:0]             overflow_pending;
   logic           [EventCountW-1:0]             acquired_total;
   logic           [EventCountW-1:0]             overflow_total;
-  event_t                                       event_next;
+  logic                                         event_valid;
+  event_code_e                                  event_code;
+  logic           [EventCountW-1:0]             event_count;
+  logic                                         acquired_late;
+  logic                                         event_valid_q;
+  event_code_e                                  event_code_q;
+  logic           [EventCountW-1:0]             event_count_q;
+  ts_t                                          event_ts_n;
 
   // Register the PCS beat, mode and verdict of one cycle together
   always_ff @(posedge clk or negedge rst_n) begin
@@ -156,8 +163,10 @@ module blm_lane_align
 
   always_ff @(posedge clk) begin
     lanes_s0 <= pcs_align_beat.data;
-    now_s0   <= now;
   end
+
+  // Stamp the registered beat with the cycle in which it was at the port
+  assign now_s0 = now_before;
 
   // Classify the beat
   assign data_beat_s0 = valid_s0 & ~os_s0;
@@ -473,21 +482,20 @@ module blm_lane_align
 
   // Send a loss first, then an acquisition, then an overflow
   always_comb begin
-    event_next       = '0;
-    event_next.dir   = Dir;
-    event_next.ts    = now_s0;
-    event_next.count = EventCountW'(1);
+    event_valid = 1'b0;
+    event_code  = EV_NONE;
+    event_count = EventCountW'(1);
     if (lose) begin
-      event_next.valid = 1'b1;
-      event_next.code  = EV_ALIGN_LOST;
+      event_valid = 1'b1;
+      event_code  = EV_ALIGN_LOST;
     end else if (acquired_total != '0) begin
-      event_next.valid = 1'b1;
-      event_next.code  = EV_ALIGN_ACQUIRED;
-      event_next.count = acquired_total;
+      event_valid = 1'b1;
+      event_code  = EV_ALIGN_ACQUIRED;
+      event_count = acquired_total;
     end else if (overflow_total != '0) begin
-      event_next.valid = 1'b1;
-      event_next.code  = EV_GEARBOX_OVERFLOW;
-      event_next.count = overflow_total;
+      event_valid = 1'b1;
+      event_code  = EV_GEARBOX_OVERFLOW;
+      event_count = overflow_total;
     end
   end
 
@@ -496,17 +504,23 @@ module blm_lane_align
     if (!rst_n) begin
       acquired_pending <= '0;
       overflow_pending <= '0;
-      align_event      <= '0;
+      event_valid_q    <= 1'b0;
+      event_code_q     <= EV_NONE;
+      event_count_q    <= '0;
       align_regs_stat  <= '0;
     end else if (flush) begin
       acquired_pending <= '0;
       overflow_pending <= '0;
-      align_event      <= '0;
+      event_valid_q    <= 1'b0;
+      event_code_q     <= EV_NONE;
+      event_count_q    <= '0;
       align_regs_stat  <= '0;
     end else begin
-      align_event              <= event_next;
-      acquired_pending         <= (event_next.code == EV_ALIGN_ACQUIRED) ? '0 : acquired_total;
-      overflow_pending         <= (event_next.code == EV_GEARBOX_OVERFLOW) ? '0 : overflow_total;
+      event_valid_q            <= event_valid;
+      event_code_q             <= event_code;
+      event_count_q            <= event_count;
+      acquired_pending         <= (event_code == EV_ALIGN_ACQUIRED) ? '0 : acquired_total;
+      overflow_pending         <= (event_code == EV_GEARBOX_OVERFLOW) ? '0 : overflow_total;
 
       align_regs_stat.flit     <= commit;
       align_regs_stat.os_beat  <= os_beat_s0 & enable_s0;
@@ -515,6 +529,32 @@ module blm_lane_align
       align_regs_stat.overflow <= overflow;
     end
   end
+
+  // Hold the ts for an acquisition that waited behind a loss, so that it carries the ts of the
+  // loss issued in the cycle before. The ts is kept inverted for the same reason as the FIFO rows.
+  logic event_ts_clk;
+
+  assign acquired_late = ~lose & (acquired_pending != '0);
+
+  blm_clock_gate u_event_ts_gate (
+      .clk    (clk),
+      .en     (~acquired_late),
+      .test_en(1'b0),
+      .gclk   (event_ts_clk)
+  );
+
+  always_ff @(posedge event_ts_clk) begin
+    event_ts_n <= ~now_s0;
+  end
+
+  assign align_event = '{
+          valid: event_valid_q,
+          code: event_code_q,
+          dir: Dir,
+          seq: '0,
+          count: event_count_q,
+          ts: ~event_ts_n
+      };
 
   assign align_regs_status = '{aligned: aligned, confirmed: confirmed, mode: mode_held};
 

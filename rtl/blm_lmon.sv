@@ -50,6 +50,7 @@ module blm_lmon
 
   logic                              rst_sync_n;
   ts_t                               now_q;
+  ts_t                               now_before_q;
   cfg_link_t                         regs_all_cfg;
   cfg_check_t                        regs_all_cfg_check;
   logic                              regs_all_flush;
@@ -130,9 +131,10 @@ module blm_lmon
 
   // Count the timestamp, which a flush leaves running
   blm_timestamp u_timestamp (
-      .clk  (clk),
-      .rst_n(rst_sync_n),
-      .count(now_q)
+      .clk         (clk),
+      .rst_n       (rst_sync_n),
+      .count       (now_q),
+      .count_before(now_before_q)
   );
 
   // Align each direction
@@ -156,7 +158,7 @@ module blm_lmon
         .rst_n            (rst_sync_n),
         .flush            (regs_all_flush),
         .cfg              (regs_all_cfg),
-        .now              (now_q),
+        .now_before       (now_before_q),
         .pcs_align_beat   (pcs_align_beat[d]),
         .pcs_align_mode   (pcs_align_mode[d]),
         .crc_align_verdict(crc_align_verdict[d]),

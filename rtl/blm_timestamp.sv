@@ -5,7 +5,8 @@ module blm_timestamp #(
 ) (
     input  logic             clk,
     input  logic             rst_n,
-    output logic [Width-1:0] count
+    output logic [Width-1:0] count,
+    output logic [Width-1:0] count_before
 );
 
   localparam int unsigned HalfW = Width / 2;
@@ -27,6 +28,11 @@ module blm_timestamp #(
         count[Width-1:HalfW] <= count[Width-1:HalfW] + (Width - HalfW)'(1);
       end
     end
+  end
+
+  // Keep the count of the cycle before
+  always_ff @(posedge clk) begin
+    count_before <= count;
   end
 
 endmodule

@@ -5,7 +5,8 @@ module blm_timestamp_assert #(
 ) (
     input logic             clk,
     input logic             rst_n,
-    input logic [Width-1:0] count
+    input logic [Width-1:0] count,
+    input logic [Width-1:0] count_before
 );
 
   default clocking cb @(posedge clk);
@@ -19,6 +20,10 @@ module blm_timestamp_assert #(
   a_step :
   assert property ($past(rst_n) |-> count == $past(count) + Width'(1))
   else $error("blm_timestamp: count %0h does not follow %0h", count, $past(count));
+
+  a_before :
+  assert property ($past(rst_n) |-> count_before == $past(count))
+  else $error("blm_timestamp: count_before %0h, expected %0h", count_before, $past(count));
 
 endmodule
 
