@@ -229,6 +229,7 @@ module blm_lmon
         .flush            (regs_all_flush),
         .cfg_check        (regs_all_cfg_check),
         .now              (now_q),
+        .now_before       (now_before_q),
         .crc_down_beat    (crc_down_beat),
         .track_flit       (track_flit),
         .track_ack        (track_ack),

@@ -13,6 +13,7 @@ module blm_replay_match
     input  logic        flush,
     input  cfg_check_t  cfg_check,
     input  ts_t         now,
+    input  ts_t         now_before,
     input  beat_t       crc_down_beat,
     input  track_flit_t track_flit,
     input  ack_t        track_ack,
@@ -159,6 +160,9 @@ module blm_replay_match
   logic                              goback_stop;
   logic                              sel_expires;
   logic                              goback_expires;
+  logic                              goback_due;
+  logic                              goback_held;
+  logic                              goback_held_q;
 
   // Next state
   logic                              sel_pending_d;
@@ -200,6 +204,7 @@ module blm_replay_match
   event_code_e                       event_code_q;
   logic                              timer_valid_q;
   seq_t                              timer_seq_q;
+  logic                              timer_late_q;
   match_stat_t                       stat_d;
   match_stat_t                       stat_q;
   logic                              unseen_carry_q;
@@ -370,8 +375,9 @@ module blm_replay_match
   assign sel_expires = sel_running_q && (sel_remaining_q == TimerW'(1)) && !sel_stop;
 
   // Both timers may run out together, and the go-back one then waits a cycle
-  assign goback_expires = goback_running_q && (goback_remaining_q == TimerW'(1)) && !goback_stop &&
-      !sel_expires;
+  assign goback_due = goback_running_q && (goback_remaining_q == TimerW'(1)) && !goback_stop;
+  assign goback_expires = goback_due && !sel_expires;
+  assign goback_held = goback_due && sel_expires;
 
   // Update the NAK records, the timeout group and the timers
   always_comb begin
@@ -724,15 +730,22 @@ module blm_replay_match
     end
   end
 
-  // Timer event, shown in the cycle the timeout is reached
+  // Timer event, shown in the cycle the timeout is reached. A go-back expiry that waited behind
+  // the selective one takes the time of the cycle before, which is the selective report's ts.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      goback_held_q <= 1'b0;
       timer_valid_q <= 1'b0;
+      timer_late_q  <= 1'b0;
       timer_seq_q   <= '0;
     end else if (flush) begin
+      goback_held_q <= 1'b0;
       timer_valid_q <= 1'b0;
+      timer_late_q  <= 1'b0;
     end else begin
+      goback_held_q <= goback_held;
       timer_valid_q <= (sel_expires || goback_expires) && cfg_check.seq_en;
+      timer_late_q  <= goback_expires && goback_held_q;
       if (sel_expires) begin
         timer_seq_q <= sel_seq_q;
       end else if (goback_expires) begin
@@ -805,7 +818,7 @@ module blm_replay_match
           dir: Dir,
           seq: timer_seq_q,
           count: 8'd1,
-          ts: now
+          ts: timer_late_q ? now_before : now
       };
 
   assign match_regs_stat = stat_q;

@@ -18,6 +18,7 @@ module blm_replay_match_fv
   cfg_check_t                                  cfg_check;
   logic        [              3:0]             timeout_q;
   ts_t                                         now_q;
+  ts_t                                         now_before_q;
 
   // Beats and verdicts of the shared pipeline
   logic        [              1:0]             beats_left_q;
@@ -111,6 +112,10 @@ module blm_replay_match_fv
     end
   end
 
+  always_ff @(posedge clk) begin
+    now_before_q <= now_q;
+  end
+
   // Start a flit when the engine is free, any class the tracker can give
   assign start = choose.start && (beats_left_q == '0) && !flush;
 
@@ -199,6 +204,7 @@ module blm_replay_match_fv
       .flush            (flush),
       .cfg_check        (cfg_check),
       .now              (now_q),
+      .now_before       (now_before_q),
       .crc_down_beat    (crc_down_beat),
       .track_flit       (track_flit),
       .track_ack        (track_ack),

@@ -56,6 +56,7 @@ module blm_replay_match_tb;
     bit          gb_acked;
     bit          gb_running;
     longint      gb_present;
+    bit          gb_held;
     bit          group_open;
     int unsigned group_first;
     int unsigned group_last;
@@ -99,6 +100,7 @@ module blm_replay_match_tb;
   logic                     flush = 1'b0;
   cfg_check_t               cfg_check;
   ts_t                      now;
+  ts_t                      now_before;
   beat_t                    crc_down_beat;
   track_flit_t              track_flit;
   ack_t                     track_ack;
@@ -153,6 +155,7 @@ module blm_replay_match_tb;
 
   // Timestamp as a flop, equal to the cycle count between the edges
   always @(posedge clk) now <= ts_t'(cycle + 1);
+  always @(posedge clk) now_before <= now;
 
   for (genvar dir = 0; dir < NumDir; dir++) begin : g_dut
     blm_replay_match #(
@@ -163,6 +166,7 @@ module blm_replay_match_tb;
         .flush            (flush),
         .cfg_check        (cfg_check),
         .now              (now),
+        .now_before       (now_before),
         .crc_down_beat    (crc_down_beat),
         .track_flit       (track_flit),
         .track_ack        (track_ack),
@@ -239,6 +243,7 @@ module blm_replay_match_tb;
       model[dir].gb_end_known = 0;
       model[dir].gb_acked = 0;
       model[dir].gb_running = 0;
+      model[dir].gb_held = 0;
       model[dir].group_open = 0;
       model[dir].unseen_flits = 0;
       model[dir].unseen_carry = 0;
@@ -478,6 +483,7 @@ module blm_replay_match_tb;
     bit restart;
     bit sel_fires;
     bit gb_fires;
+    bit gb_held;
     int unsigned unseen;
     int unsigned nak;
     replay_class_e pair_class;
@@ -534,9 +540,11 @@ module blm_replay_match_tb;
         !((replay && sel_hit) || outage || sel_passed);
     gb_fires = m.gb_running && cycle >= m.gb_present - 1 &&
         !((replay && !sel_hit && gb_latest_hit) || outage || gb_passed) && !sel_fires;
-    // Count the corner cases the run reaches
-    count_corner[0] += m.gb_running && cycle >= m.gb_present - 1 && sel_fires &&
+    // A go-back timer that runs out with the selective one reports a cycle later with the same ts
+    gb_held = m.gb_running && cycle >= m.gb_present - 1 && sel_fires &&
         !((replay && !sel_hit && gb_latest_hit) || outage || gb_passed);
+    // Count the corner cases the run reaches
+    count_corner[0] += gb_held;
     if (flit_here && payload) begin
       count_corner[1] += cycle - last_payload_cycle[dir] <= 2 * BeatsPerFlit &&
           last_payload_index[dir] == index;
@@ -568,9 +576,10 @@ module blm_replay_match_tb;
           dir: dir,
           seq: seq_t'(m.gb_latest),
           count: 8'd1,
-          ts: ts_t'(cycle + 1)
+          ts: ts_t'(cycle + 1 - m.gb_held)
       };
     end
+    m.gb_held = gb_held;
     e.stat.nak_no_replay = sel_fires || gb_fires;
 
     if (outage) begin
