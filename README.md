@@ -342,14 +342,6 @@ Each line gives the issue and its reason.
 - The capture ring keeps two tail entries, enough while a flit's record comes
   at most about 10 cycles after its beat 0 (7 at the top level). The bound
   checker `a_tail_free` stops a test that breaks this.
-- When the selective and the go-back NAK timers of one direction run out in
-  the same cycle with the merger idle, the go-back event carries the cycle
-  after the run-out as its timestamp instead of the run-out cycle
-  (`tb_nak_timers_meet`, 4134 against 4133). When the selective report waits
-  in its queue, the go-back report is added to it and the timestamp is right.
-  In the same way, the acquisition that follows a loss at a start-of-data
-  marker inside a flit carries the cycle after the marker beat
-  (`tb_align_cut_events`, 1324 against 1323).
 - The event log keeps 4 entries, so a burst overruns it sooner. Every event
   that does not fit is counted in EVENT_LOST and raises its interrupt.
 - After more than 511 consecutive bad flits, or an outage of 4,096 data
