@@ -193,6 +193,17 @@ ordered-set beat that causes it lets the next data beat acquire. A lane-width
 downshift therefore appears as a loss at the mode change, ordered sets during
 retraining, and acquisition at the first data beat in the new width.
 
+``EV_ALIGN_ACQUIRED`` carries the cycle of the beat that acquires as ``ts``. A
+``sod`` beat inside a flit loses and acquires alignment in the same cycle, and
+both of its events carry that beat's cycle. The aligner issues the
+acquisition one cycle after the loss, so that both fit its one-entry queue,
+and with the merger idle they are presented in consecutive cycles, loss
+first. When the beat right after such a ``sod`` beat loses alignment again,
+the acquisition waits behind that loss as well. An acquisition that waits
+behind a loss is issued in the first cycle without one, counts every
+acquisition made until then, and carries the ``ts`` of the loss issued in the
+cycle before it.
+
 A loss of alignment does not clear the direction's sequence state. Only an
 outage longer than ``RESEED_CFG.CYCLES`` data beats (reset value 2,048, which
 is 256 flits at x4) loses it, as described under "Sequence tracking".
@@ -551,10 +562,15 @@ timer runs out three cycles after the NAK reaches the matcher instead. A
 replay or acknowledgement stops the timer only if it reaches the matcher
 before the cycle in which the timer runs out, so for a replay or
 acknowledgement whose flit arrives within 24 cycles before that cycle the
-outcome is free. When the selective and the go-back timers of one direction
-run out in the same cycle, the go-back report follows one cycle later. A new
-``NAK_TIMEOUT`` applies to the timers that start after the write, and running
-timers keep their time.
+outcome is free. A timer's report is issued to the event merger in the cycle
+in which the timer runs out. When the selective and the go-back timers of one
+direction run out in the same cycle, the go-back report is issued one cycle
+later and carries the same ``ts``. Both reports name N, so the go-back report
+is added to the selective one while that one still waits in its queue, and
+otherwise takes an entry of its own (see "Events"). With the merger idle the
+two are presented in consecutive cycles.
+A new ``NAK_TIMEOUT`` applies to the timers that start after the write, and
+running timers keep their time.
 
 The table is a single-port SRAM read at beat 0 and written at the decision.
 When a read and a write-back fall in one cycle the read wins, the write waits
@@ -1875,12 +1891,15 @@ below gives. An event equal in code, direction and sequence to the newest
 entry of its queue, arriving one to three cycles after the event that opened
 that entry (within one flit time), adds its count to that entry (saturating
 at 255) instead of taking a new one. The entry keeps the first event's
-timestamp. An entry that has left the queue is never merged into. An event
-reaches ``lmon_host_event`` two cycles after its unit issues it when every
-queue is empty. The merger serves the queues round robin, with events shown by
-flits ahead of timer events. An event that finds its queue full is counted in
-``EVENT_LOST`` and raises the event-lost interrupt. No event is dropped
-without being counted.
+timestamp. An entry that has left the queue is never merged into. An entry
+leaves at the clock edge at which the merger takes it, and an event that
+arrives at that edge takes the room the entry frees instead of merging. An
+event reaches ``lmon_host_event`` two cycles after its unit issues it when
+every queue is empty, and repeats issued in consecutive cycles are then
+presented as separate events. The merger serves the queues round robin, with
+events shown by flits ahead of timer events. An event that finds its queue
+full is counted in ``EVENT_LOST`` and raises the event-lost interrupt. No
+event is dropped without being counted.
 
 .. list-table:: Merger queues
    :header-rows: 1
@@ -4391,7 +4410,10 @@ Concurrent requests
    * - Capture window read while armed
      - Returns zero with ``pslverr``
    * - Two events of one source in one cycle
-     - Both are queued in a fixed order, or coalesced by the rule above
+     - Both are queued in a fixed order, or coalesced by the rule above. The
+       aligner at a ``sod`` beat inside a flit and the NAK timers of one
+       direction issue the second event one cycle later instead, with the
+       first event's ``ts`` (see "Alignment" and "Replay matching")
    * - Events of several sources in one cycle
      - Queued per source; the order between sources is free
    * - A write to the hold buffer and a release read of one bank

@@ -628,6 +628,36 @@ other test.
        while its resend is dropped. The second NAK replaces the first, so the
        one ``EV_NAK_NO_REPLAY`` comes NAK_TIMEOUT after it and the timer
        replay pairs with it
+   * - ``tb_nak_timers_meet``, ``tb_nak_timers_meet_busy``
+     - A selective and a go-back NAK of one flit, both unanswered, with
+       NAK_TIMEOUT rewritten between them so that both timers run out in
+       cycle R. With the merger idle, two ``EV_NAK_NO_REPLAY`` of count 1 and
+       ts R are presented in R+2 and R+3. When a flit of the other direction
+       with a CRC error has its event issued in R as well, that event is
+       presented in R+2 and one ``EV_NAK_NO_REPLAY`` of count 2 and ts R
+       follows in R+3
+   * - ``tb_cpl_timeouts_apart``
+     - Eight reads of one flit, on tags of two neighbouring sweep rows, are
+       never answered and time out in one tick while no other event is
+       raised. The timeouts leave back to back, and each is presented as an
+       ``EV_COMPLETION_TIMEOUT`` of its own with a count of 1, because each
+       entry is taken at the edge at which the next timeout arrives
+   * - ``tb_nak_timers_cross``
+     - Selective NAKs of a flit of each direction, both unanswered, with
+       NAK_TIMEOUT rewritten between them so that both timers run out in
+       cycle R. Each direction's timer queue presents one
+       ``EV_NAK_NO_REPLAY`` of count 1 and ts R, one in R+2 and the other in
+       R+3, in either order, and none is lost
+   * - ``tb_tag_reuse_one_event``
+     - Two neighbouring flits of six reads each on the same tags, neither
+       answered. The checker reports the second flit's six tag reuses as one
+       ``EV_TAG_REUSE`` with a count of 6
+   * - ``tb_align_cut_events``
+     - A start-of-data marker inside a flit of dir 0 while no other event is
+       raised. ``EV_ALIGN_LOST`` and then ``EV_ALIGN_ACQUIRED`` are presented
+       in consecutive cycles, both with the marker beat's cycle as ts, and
+       the first acquisition of each direction after reset carries the cycle
+       of its first data beat
 
 Coverage
 --------
