@@ -10,6 +10,7 @@ module blm_check_tags_tb;
   localparam int unsigned Tags = 256;
   localparam int unsigned SweepDeadline = 100;
   localparam int unsigned AccessDeadline = 8;
+  localparam int unsigned SpanSpacing = 8;
 
   typedef struct {
     bit cpl;
@@ -985,6 +986,39 @@ module blm_check_tags_tb;
     expect_count("timeouts reported", seen_events, 1);
   endtask
 
+  // A second cause eight ticks after the first, in the tick where the first window has just
+  // ended, opens a new window while the first one still waits to retire. A read issued in tick k
+  // after the first cause is due at the start of tick k + 4, so due ticks 4 to 7 and 9 to 15 are
+  // in doubt and 8 and 16 to 19 are not. The read due in tick 7 is found by the sweep only after
+  // the second cause, when the first window has moved to the older span.
+  task automatic test_spans();
+    longint first_tick;
+    $display("spans: two causes %0d ticks apart, a read due in every tick", SpanSpacing);
+    reset_all(8, 64'h90000);
+    clear_counts();
+    bound_lag = 300;
+    first_tick = (now_ot >> 8) + 1;
+
+    // Place the causes and one read in every tick
+    for (int unsigned k = 0; k < 2 * SpanSpacing; k++) begin
+      while ((now_ot >> 8) < first_tick + k) tick_time();
+      if (k % SpanSpacing == 0) begin
+        cause_at_now();
+        $display("spans: cause at order time 0x%0h", now_ot);
+      end
+      issue(0, 100 + k, 1);
+      drain();
+    end
+
+    // Let the sweep find every read
+    while ((now_ot >> 8) < first_tick + 2 * SpanSpacing + 4) tick_time();
+    bound_lag = 0;
+    tick_time(SweepDeadline);
+    settle();
+    expect_count("unverifiable timeouts", seen_unverifiable, 11);
+    expect_count("timeouts reported", seen_events, 5);
+  endtask
+
   // Random traffic on few tags, with causes, flushes, lag and a slow timer port
   task automatic test_random(longint start_ot, int unsigned cycles);
     int unsigned shift;
@@ -1067,6 +1101,7 @@ module blm_check_tags_tb;
       "random": test_random(64'h100, 60000);
       "long":   test_random(64'h100, 200000);
       "wrap":   test_random(64'hFFFF_C000, 40000);
+      "spans":  test_spans();
       default:  fail($sformatf("unknown test %s", test_name));
     endcase
     if (errors == 0) $display("TEST PASSED");
