@@ -119,6 +119,13 @@ Tests
    * - ``fec_reset``, ``fec_reset_ready``, ``fec_flush``, ``fec_init``
      - Reset and flush in mid-traffic, a flit offered in the first cycle after
        each, and runs from a random initial state
+   * - ``check_tags_spans``
+     - The outstanding-read table alone, with a second cause of doubt eight
+       ticks after the first, in the tick where the first window ends, and a
+       read due in every tick around the two windows. Exactly the 11 reads
+       whose due time a cause before it covers must be counted as
+       unverifiable, and the other 5, one of them due between the windows,
+       must be reported
    * - ``txn_frame_*``
      - The framer alone against a framing model written from the
        specification, with random take from the checker and items driven
@@ -697,7 +704,11 @@ and of its acknowledgements at once. The tests below make that case. The
 carry into the upper half of the timestamp comes only after 2^32 cycles, so
 the 8-bit counter of ``timestamp_s1`` is counted for it. Every memory of the
 full-size design maps to macros, so ``ram_sp_s1`` is counted for the flop
-arrays of the RAM wrapper.
+arrays of the RAM wrapper. No top-level test lets a read find a timed-out
+tag before the sweep does, carries a due tick across a wrap of 256 ticks at
+the timer port, or opens a second window of doubt while the first waits to
+retire, so ``check_tags_directed_s1`` and ``check_tags_spans_s1`` are counted
+for the outstanding-read table and the unit that keeps the windows.
 
 .. list-table::
    :header-rows: 1
@@ -732,13 +743,17 @@ arrays of the RAM wrapper.
      - The same with the first ordered set of each direction driven in the
        flush cycle. ALIGN_OS_BEAT must not count it
 
-``make coverage JOBS=3`` gave the figures below, before and after the park,
-seeding and unit tests above were added, and passed the target both times.
-The throughput and correction tests are left to ``make test``, because
-their 200,000 and 112,000 flits ran 16 minutes and over 30 minutes in
-Verilator. Run times depend mostly on the load of the shared eight-core
-machine: the second run took 15 minutes (509 s to build) at a load average
-of 20 to 55, and the first took 69 minutes at 45 to 110.
+``make coverage JOBS=2`` gave the figures below, before and after the two
+outstanding-read table tests were added to the list, and passed the target
+both times. The throughput and correction tests are left to ``make test``,
+because their 200,000 and 112,000 flits ran 16 minutes and over 30 minutes
+in Verilator. Run times depend mostly on the load of the shared eight-core
+machine, which stood at a load average of 20 to 40. The first run took
+1,133 s, 589 s of it building. The second reused the other builds and took
+2,102 s, of which the table's testbench took 1,560 s to build, so a run
+from a clean build directory now takes about 45 minutes at that load.
+Verilator inlines the testbench's per-cycle task at every call, which leaves
+one C++ file of 19 MB for the compiler.
 
 .. list-table::
    :header-rows: 1
@@ -747,52 +762,78 @@ of 20 to 55, and the first took 69 minutes at 45 to 110.
      - Before
      - After
    * - Tests passed and counted
-     - 62 of 62
-     - 67 of 67
+     - 73 of 73
+     - 75 of 75
    * - Lines
-     - 3,707 of 3,765 (98.5%)
-     - 3,736 of 3,774 (99.0%)
+     - 3,540 of 3,569 (99.2%)
+     - 3,548 of 3,569 (99.4%)
    * - Branches
-     - 1,034 of 1,099 (94.1%)
-     - 1,047 of 1,105 (94.8%)
+     - 1,074 of 1,105 (97.2%)
+     - 1,077 of 1,105 (97.5%)
    * - Cover point bins hit
      - 52 of 52
      - 52 of 52
 
-The branches of the modules that changed, and of those still below 90%,
-are as follows.
+The modules below 95% of their lines or branches in either run are as
+follows.
 
 .. list-table::
    :header-rows: 1
 
    * - Module
-     - Before
-     - After
-   * - ``blm_rebuild_decide``
-     - 25 of 34 (73.5%)
-     - 31 of 34 (91.2%)
-   * - ``blm_timestamp``
-     - 3 of 4 (75.0%)
-     - 4 of 4 (100%)
-   * - ``blm_ram_sp``
-     - not instantiated with flops
-     - 6 of 6 (100%)
-   * - ``blm_txn_frame``
-     - 29 of 35 (82.9%)
-     - 29 of 35 (82.9%)
-   * - ``blm_rebuild_arrival``
-     - 20 of 24 (83.3%)
-     - 20 of 24 (83.3%)
+     - Lines before
+     - Branches before
+     - Lines after
+     - Branches after
+   * - ``blm_check_tags``
+     - 126 of 132 (95.5%)
+     - 23 of 26 (88.5%)
+     - 132 of 132 (100%)
+     - 26 of 26 (100%)
+   * - ``blm_check_ticks``
+     - 59 of 66 (89.4%)
+     - 14 of 14 (100%)
+     - 61 of 66 (92.4%)
+     - 14 of 14 (100%)
    * - ``blm_check_report``
-     - 12 of 14 (85.7%)
-     - 12 of 14 (85.7%)
-   * - ``blm_proto_check``
-     - 51 of 59 (86.4%)
-     - 51 of 59 (86.4%)
-   * - ``blm_check_queue`` (since removed)
-     - 49 of 56 (87.5%)
-     - 49 of 56 (87.5%)
+     - 71 of 73 (97.3%)
+     - 17 of 18 (94.4%)
+     - 71 of 73 (97.3%)
+     - 17 of 18 (94.4%)
+   * - ``blm_event_merge``
+     - 79 of 79 (100%)
+     - 36 of 38 (94.7%)
+     - 79 of 79 (100%)
+     - 36 of 38 (94.7%)
+   * - ``blm_link_track``
+     - 200 of 200 (100%)
+     - 52 of 55 (94.5%)
+     - 200 of 200 (100%)
+     - 52 of 55 (94.5%)
+   * - ``blm_trigger_match``
+     - 61 of 61 (100%)
+     - 29 of 31 (93.5%)
+     - 61 of 61 (100%)
+     - 29 of 31 (93.5%)
+   * - ``blm_rebuild_scan``
+     - 79 of 79 (100%)
+     - 24 of 26 (92.3%)
+     - 79 of 79 (100%)
+     - 24 of 26 (92.3%)
+   * - ``blm_lane_align``
+     - 200 of 204 (98.0%)
+     - 46 of 50 (92.0%)
+     - 200 of 204 (98.0%)
+     - 46 of 50 (92.0%)
+   * - ``blm_rebuild_decide``
+     - 76 of 80 (95.0%)
+     - 29 of 32 (90.6%)
+     - 76 of 80 (95.0%)
+     - 29 of 32 (90.6%)
 
+The five lines of ``blm_check_ticks`` that stay missed merge two spans of
+doubt, which its bound assertion ``a_span_room`` holds is never needed. The
+exclusions list gives the reason that no exclusion is made for them.
 The three branches of ``blm_rebuild_decide`` that no test reaches take a
 parked flit out of the queue after E has passed it, which needs the far
 end's acknowledgement of that flit before it leaves the queue. No test makes
