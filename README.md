@@ -149,7 +149,7 @@ from the ASAP7 slow corner at 425 MHz (a 2,353 ps clock), before placement.
 | Gate-level test of the full-size netlist | `make gls` | `smoke` passes on the RTL of commit 9a49f1c, 6,052 cycles checked after reset with no unknown control output |
 | Rebuilder proofs at 8-flit buffers and 6-bit sequence numbers | `make formal` | 11 of 12 pass on commit 9a49f1c, bounded at depths 23 to 48: the order, unique, data and progress `bmc` tasks and every cover task. Since then the owner slot properties are proved for every depth by induction (`prove`, 11 to 67 seconds on commit e500d9b), and the reach of the decision pointer (`point`, depth 30) is a known issue |
 | Matcher proofs at 8 entries and 6-bit sequence numbers | `make formal` | the bounded proof passes at depth 28 and the cover task reaches its cover points |
-| Line and branch coverage of the RTL | `make coverage` | 99.0% of lines and 97.0% of branches from 73 tests on commit c5c0d13, and 52 of 52 cover-point bins. Every module has 90% of its branches or more |
+| Line and branch coverage of the RTL | `make coverage` | 99.4% of lines and 97.5% of branches from 75 tests on commit 421c2c1, and 52 of 52 cover-point bins. Every module has 90% of its lines and of its branches or more |
 | Protocol models | `make model` | 5 of 5 configurations pass, and each rejected rule fails with its expected check |
 | Planted faults | `make mutants` | 30 rows (15 in control logic): 24 killed, 4 proved equivalent, 2 waived with their reasons |
 | Soak, seeds 101 to 108 | `make soak` | 8 of 8 pass on commit 36cc28d, 3,000,000 cycles of traffic each |
