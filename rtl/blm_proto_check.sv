@@ -59,6 +59,9 @@ module blm_proto_check
   logic          [     NumDir-1:0][   Lanes-1:0] served;
   logic          [     NumDir-1:0]               head_done;
   logic          [     NumDir-1:0][         4:0] evict_unchecked;
+  logic          [     NumDir-1:0]               head_kept;
+  logic          [     NumDir-1:0]               keep_end;
+  logic          [     NumDir-1:0]               keep_end_q;
 
   // Order
   order_t        [     NumDir-1:0]               watermark;
@@ -235,7 +238,9 @@ module blm_proto_check
         .next_index       (next_index[dir]),
         .last_ot          (last_ot[dir]),
         .last_live        (last_live[dir]),
-        .rest_ot          (bound_ot[dir])
+        .rest_ot          (bound_ot[dir]),
+        .head_kept        (head_kept[dir]),
+        .keep_end         (keep_end[dir])
     );
 
     // Bound the group order times of a direction's groups not yet applied
@@ -294,6 +299,11 @@ module blm_proto_check
       if (settle) begin
         allow[dir]  = head[dir].valid && head[dir].credited && room && settle_first;
         follow[dir] = head[dir].valid && head[dir].credited && room;
+      end else if (head_kept != '0) begin
+        // Groups kept through a clear go first, in the order they had, and nothing new passes them
+        allow[dir] = head[dir].valid && head_kept[dir] && room && (!head_kept[1-dir] ||
+            ((dir == 0) ? head0_first : !head0_first));
+        follow[dir] = head[dir].valid && head_kept[dir] && room;
       end else begin
         allow[dir] = head[dir].valid && room &&
             (head_present[1-dir] ? ((dir == 0) ? head0_first : !head0_first) :
@@ -396,7 +406,7 @@ module blm_proto_check
       applied_d[dir].valid = go[dir];
       applied_d[dir].hdr_valid = served[dir];
       applied_d[dir].flit_end = head_done[dir] && head[dir].flit_end;
-      applied_d[dir].cause = head_done[dir] && head[dir].cause;
+      applied_d[dir].cause = head_done[dir] && head[dir].cause && !head_kept[dir];
       applied_d[dir].unchecked = head_done[dir] ? head[dir].unchecked : '0;
       fresh_d[dir] = (go[dir] && !head[dir].credited) ? head[dir].hdr_valid : '0;
     end
@@ -711,13 +721,22 @@ module blm_proto_check
   // Bits 63:16 of the time one period of the arrival stamp ago, for both reports
   assign now_high_before = now[TsW-1:StampW] - 1'b1;
 
+  // Keep the violations collected before a clear for a kept group that ends their flit
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      keep_end_q <= '0;
+    end else if (clear_q) begin
+      keep_end_q <= keep_end;
+    end
+  end
+
   for (genvar dir = 0; dir < NumDir; dir++) begin : g_report
     blm_check_report #(
         .Dir(dir_t'(dir))
     ) u_report (
         .clk(clk),
         .rst_n(rst_n),
-        .clear(clear_r2_q),
+        .clear(clear_r2_q && !keep_end_q[dir]),
         .now(now),
         .now_high_before(now_high_before),
         .flit_end(r2_flit_end_q[dir]),
