@@ -47,6 +47,7 @@ module blm_proto_check_tb;
   applied_s applied[$];
   applied_s accessed[$];
   event_t events[$];
+  longint event_cycles[$];
   int causes;
   longint cycle;
   int errors;
@@ -170,7 +171,10 @@ module blm_proto_check_tb;
         end
       end
       for (int dir = 0; dir < NumDir; dir++) begin
-        if (check_event[dir].valid) events.push_back(check_event[dir]);
+        if (check_event[dir].valid) begin
+          events.push_back(check_event[dir]);
+          event_cycles.push_back(cycle);
+        end
         unchecked_total[dir] += stat[dir].unchecked;
         overflow_total[dir] += stat[dir].credit_overflow;
         reuse_total[dir] += stat[dir].tag_reuse;
@@ -195,6 +199,7 @@ module blm_proto_check_tb;
     applied.delete();
     accessed.delete();
     events.delete();
+    event_cycles.delete();
     for (int dir = 0; dir < NumDir; dir++) begin
       unchecked_total[dir] = 0;
       overflow_total[dir] = 0;
@@ -718,6 +723,141 @@ module blm_proto_check_tb;
   endtask
 
   //------------------------------------------------------------------------------------------
+  // Flits that a flush ends after their last beat was taken
+  //------------------------------------------------------------------------------------------
+
+  // Flush with the framers empty and wait for the clear, noting its cycle
+  task automatic flush_to_clear(output longint clear_cycle);
+    flush = 1'b1;
+    @(negedge clk);
+    flush = 1'b0;
+    while (!dut.clear_q) @(negedge clk);
+    clear_cycle = cycle;
+  endtask
+
+  // The first event must leave five to nine cycles after the clear, as after a last group
+  task automatic check_event_time(string what, longint clear_cycle);
+    if (event_cycles.size() == 0) return;
+    $display("  %s: first event %0d cycles after the clear", what, event_cycles[0] - clear_cycle);
+    if (event_cycles[0] < clear_cycle + 5 || event_cycles[0] > clear_cycle + 9) begin
+      $error("%s: first event %0d cycles after the clear, expected 5 to 9", what,
+             event_cycles[0] - clear_cycle);
+      errors++;
+    end
+  endtask
+
+  task automatic test_flush_close();
+    longint clear_cycle;
+    logic [31:0] none[$];
+    cfg.credit_en = 1'b0;
+    none.delete();
+
+    $display("flush close: a last group without headers waits for the other bound at the flush");
+    idle_bound = '{5000, 25};
+    push_beat(0, 20, '{cpl_hdr(0, 8'h21, 1)}, 1'b0, 5, 64'h100);
+    push_beat(0, 40, none, 1'b1, 5, 64'h100);
+    drain(10);
+    check_int("flush close: headers applied before the flush", applied.size(), 1);
+    check_int("flush close: beat 3 taken", items[0].size(), 0);
+    check_int("flush close: last group waits unapplied",
+              int'(dut.g_take[0].u_take.count_q == 1 && dut.g_take[0].u_take.head.flit_end &&
+                   dut.g_take[0].u_take.head.hdr_valid == '0 &&
+                   !dut.g_take[0].u_take.head.credited), 1);
+    flush_to_clear(clear_cycle);
+    drain(20);
+    check_event_at(0, EV_UNEXPECTED_COMPLETION, 0, 5, 1, 64'h100);
+    check_int("flush close: events", events.size(), 1);
+    check_int("flush close: unexpected counted", unexpected_total[0], 1);
+    check_event_time("flush close", clear_cycle);
+    idle_bound = '{5000, 5000};
+    push_beat(0, 100, '{cpl_hdr(0, 8'h25, 5)}, 1'b1, 11, 64'h700);
+    drain(20);
+    check_event_at(1, EV_UNEXPECTED_COMPLETION, 0, 11, 1, 64'h700);
+    check_int("flush close: events with the flit after the clear", events.size(), 2);
+
+    $display("flush close: the entry of unchecked headers ends the flit at the flush");
+    do_flush();
+    idle_bound = '{5000, 25};
+    push_beat(0, 20, '{cpl_hdr(0, 8'h22, 2)}, 1'b0, 6, 64'h200);
+    push_beat(0, 40, none, 1'b0, 6, 64'h200);
+    push_beat(0, 41, none, 1'b0, 6, 64'h200);
+    push_beat(0, 42, '{write_hdr(0, 3), write_hdr(0, 4)}, 1'b1, 6, 64'h200);
+    wait (dut.g_take[0].u_take.count_q == 2);
+    @(negedge clk);
+    evict_request = 2'b01;
+    @(negedge clk);
+    evict_request = 2'b00;
+    drain(4);
+    check_int("flush close entry: headers applied before the flush", applied.size(), 1);
+    check_int("flush close entry: unchecked counted", unchecked_total[0], 2);
+    check_int("flush close entry: beat 3 evicted", items[0].size(), 0);
+    check_int("flush close entry: groups without headers and the entry wait",
+              int'(dut.g_take[0].u_take.count_q == 2 &&
+                   dut.g_take[0].u_take.ring_q[0].hdr_valid == '0 &&
+                   dut.g_take[0].u_take.ring_q[1].hdr_valid == '0 &&
+                   dut.g_take[0].u_take.evicted_q.valid && dut.g_take[0].u_take.evicted_q.flit_end
+                   && dut.g_take[0].u_take.evicted_q.unchecked == 8'd2), 1);
+    flush_to_clear(clear_cycle);
+    drain(20);
+    check_event_at(0, EV_CHECK_OVERRUN, 0, 6, 2, 64'h200);
+    check_event_at(1, EV_UNEXPECTED_COMPLETION, 0, 6, 1, 64'h200);
+    check_int("flush close entry: events", events.size(), 2);
+    check_event_time("flush close entry", clear_cycle);
+
+    $display("flush close: a flit ended in the group queue and one ended in the entry behind it");
+    do_flush();
+    idle_bound = '{5000, 25};
+    push_beat(0, 20, '{cpl_hdr(0, 8'h23, 3)}, 1'b0, 8, 64'h400);
+    push_beat(0, 40, none, 1'b1, 8, 64'h400);
+    push_beat(0, 41, none, 1'b0, 9, 64'h500);
+    push_beat(0, 42, '{write_hdr(0, 5), write_hdr(0, 6)}, 1'b0, 9, 64'h500);
+    push_beat(0, 43, none, 1'b0, 9, 64'h500);
+    push_beat(0, 44, '{write_hdr(0, 7)}, 1'b1, 9, 64'h500);
+    wait (dut.g_take[0].u_take.count_q == 2);
+    @(negedge clk);
+    evict_request = 2'b01;
+    repeat (3) @(negedge clk);
+    evict_request = 2'b00;
+    drain(4);
+    check_int("flush close two: headers applied before the flush", applied.size(), 1);
+    check_int("flush close two: unchecked counted", unchecked_total[0], 3);
+    check_int("flush close two: every beat left", items[0].size(), 0);
+    check_int("flush close two: both flits end unapplied",
+              int'(dut.g_take[0].u_take.count_q == 2 && dut.g_take[0].u_take.head.flit_end &&
+                   dut.g_take[0].u_take.head.hdr_valid == '0 &&
+                   dut.g_take[0].u_take.ring_q[!dut.g_take[0].u_take.read_q].hdr_valid == '0 &&
+                   dut.g_take[0].u_take.evicted_q.valid && dut.g_take[0].u_take.evicted_q.flit_end),
+              1);
+    flush_to_clear(clear_cycle);
+    drain(20);
+    check_event_at(0, EV_UNEXPECTED_COMPLETION, 0, 8, 1, 64'h400);
+    check_event_at(1, EV_CHECK_OVERRUN, 0, 9, 3, 64'h500);
+    check_int("flush close two: events", events.size(), 2);
+    check_event_time("flush close two", clear_cycle);
+
+    $display("flush close: a taken header of the last beat not yet applied drops the flit");
+    do_flush();
+    idle_bound = '{5000, 25};
+    push_beat(0, 20, '{cpl_hdr(0, 8'h24, 4)}, 1'b0, 10, 64'h600);
+    push_beat(0, 40, '{write_hdr(0, 8)}, 1'b1, 10, 64'h600);
+    drain(10);
+    check_int("flush drop: headers applied before the flush", applied.size(), 1);
+    check_int("flush drop: last group with a header waits",
+              int'(dut.g_take[0].u_take.count_q == 1 && dut.g_take[0].u_take.head.flit_end &&
+                   dut.g_take[0].u_take.head.hdr_valid != '0), 1);
+    flush_to_clear(clear_cycle);
+    drain(20);
+    check_int("flush drop: events", events.size(), 0);
+    check_int("flush drop: unexpected counted", unexpected_total[0], 1);
+    idle_bound = '{5000, 5000};
+    push_beat(0, 100, '{cpl_hdr(0, 8'h26, 6)}, 1'b1, 12, 64'h800);
+    drain(20);
+    check_event_at(0, EV_UNEXPECTED_COMPLETION, 0, 12, 1, 64'h800);
+    check_int("flush drop: events with the flit after the clear", events.size(), 1);
+    cfg.credit_en = 1'b1;
+  endtask
+
+  //------------------------------------------------------------------------------------------
   // Random traffic against a reference of the common order
   //------------------------------------------------------------------------------------------
 
@@ -1114,6 +1254,7 @@ module blm_proto_check_tb;
       "overrun": test_overrun();
       "events": test_events();
       "reset": test_reset();
+      "flush_close": test_flush_close();
       "random": test_random();
       "rate": test_rate();
       default: begin
