@@ -548,10 +548,11 @@ in the known-issues list of the README.
      - A flush after some of a flit's headers were applied left its events
        undefined.
      - medium
-     - The events collected for a flit whose last headers were not applied,
-       and the queued timeouts, are discarded, and their violations stay
-       counted.
-     - ``tb_txn_check_flush_mid``
+     - A flit's events are reported when its beat 3 left the framer before
+       the flush and every header the checker took was applied. The events
+       of other flits, and the queued timeouts, are discarded, and their
+       violations stay counted.
+     - ``tb_txn_check_flush_mid``, ``check_flush_close_s1``
    * - N14
      - A reset under a running link reports completions of reads sent before
        it as unexpected.
