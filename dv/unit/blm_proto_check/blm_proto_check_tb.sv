@@ -725,7 +725,7 @@ module blm_proto_check_tb;
   typedef struct {
     int    dir;
     int    ot;
-    int    index;
+    int    position;
     int    first;
     int    count;
     bit    last;
@@ -835,14 +835,16 @@ module blm_proto_check_tb;
           if (group_ot < last_ot) group_ot = last_ot;
           last_ot = group_ot;
           order.push_back(
-              '{dir: dir, ot: group_ot, index: position, first: 2 + 4 * group,
+              '{dir: dir, ot: group_ot, position: position, first: 2 + 4 * group,
               count: item.gap ? 0 : ((item.count - 4 * group > 4) ? 4 : item.count - 4 * group),
               last: group == groups - 1, item: item});
           position++;
         end
       end
     end
-    order.sort() with (item.ot * 65536 + item.dir * 16384 + item.index);
+    // Break ties on a field named position, because item.index in a with clause is the iterator's
+    // built-in index, which Verilator does not hold to the element's place before the sort
+    order.sort() with (item.ot * 65536 + item.dir * 16384 + item.position);
     for (int dir = 0; dir < NumDir; dir++) begin
       for (int k = 0; k < 3; k++) begin
         ref_base[dir][k] = REF_NONE;
