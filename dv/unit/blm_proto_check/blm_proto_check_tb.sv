@@ -385,6 +385,7 @@ module blm_proto_check_tb;
   endtask
 
   task automatic test_credit();
+    longint stamp;
     cfg.tag_en = 1'b0;
 
     $display("credit: a limit equal to the pool gives an exact count");
@@ -452,6 +453,24 @@ module blm_proto_check_tb;
     check_int("credit gap: overflows of direction 0", overflow_total[0], 1);
     check_int("credit gap: unverifiable of direction 0", unverifiable_total[0], 2);
     check_int("credit gap: unverifiable of direction 1", unverifiable_total[1], 2);
+
+    $display("credit: after a gap, a limit equal to the pool gives only a lower bound");
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+    clear_records();
+    push_gap(0, 10, 1);
+    push_beat(1, 20, '{update_hdr(0, 100)});
+    for (int beat_index = 0; beat_index < 5; beat_index++)
+      push_writes(0, 30 + beat_index, 10, 2 + beat_index, 0);
+    stamp = 64'h1_0000 + cycle;
+    push_writes(0, 40, 1, 9, stamp);
+    drain(60);
+    check_int("credit gap then pool: overflows", overflow_total[0], 1);
+    check_int("credit gap then pool: unverifiable", unverifiable_total[0], 50);
+    check_event_at(0, EV_CREDIT_OVERFLOW, 0, 9, 1, stamp);
 
     $display("credit: a disabled check reports and counts nothing");
     do_flush();
@@ -747,6 +766,7 @@ module blm_proto_check_tb;
   ref_base_e        ref_base       [NumDir][  3];
   int               ref_count      [NumDir][  3];
   bit               ref_consumed   [NumDir][  3];
+  bit               ref_fresh      [NumDir][  3];
   bit               ref_known      [NumDir][  3];
   int               ref_limit      [NumDir][  3];
   bit               ref_outstanding[NumDir][256];
@@ -850,6 +870,7 @@ module blm_proto_check_tb;
         ref_base[dir][k] = REF_NONE;
         ref_count[dir][k] = 0;
         ref_consumed[dir][k] = 0;
+        ref_fresh[dir][k] = 1;
         ref_known[dir][k] = 0;
         ref_limit[dir][k] = 0;
       end
@@ -883,7 +904,8 @@ module blm_proto_check_tb;
           k = hdr[29:28];
           if (k < 3) begin
             if (ref_base[1-dir][k] == REF_NONE) begin
-              if (hdr[15:0] == pools[k][1-dir] && !ref_consumed[1-dir][k]) begin
+              if (ref_fresh[1-dir][k] && hdr[15:0] == pools[k][1-dir] &&
+                  !ref_consumed[1-dir][k]) begin
                 ref_base[1-dir][k]  = REF_EXACT;
                 ref_count[1-dir][k] = 0;
               end else begin
@@ -891,6 +913,7 @@ module blm_proto_check_tb;
                 ref_count[1-dir][k] = (hdr[15:0] - pools[k][1-dir]) & 16'hFFFF;
               end
             end
+            ref_fresh[1-dir][k] = 0;
             ref_known[1-dir][k] = 1;
             ref_limit[1-dir][k] = hdr[15:0];
           end
@@ -940,6 +963,7 @@ module blm_proto_check_tb;
         for (int k = 0; k < 3; k++) begin
           ref_base[dir][k] = REF_NONE;
           ref_consumed[dir][k] = 0;
+          ref_fresh[dir][k] = 0;
           ref_known[1-dir][k] = 0;
         end
       end
