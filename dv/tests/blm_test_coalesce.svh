@@ -566,8 +566,9 @@ class blm_test_align_cut_events extends blm_test_model_base;
 
     foreach (seen_events[k]) begin
       event_t ev = seen_events[k].ev;
+      event_code_e code = event_code_e'(ev.code);
       if (!(ev.code inside {EV_ALIGN_LOST, EV_ALIGN_ACQUIRED})) continue;
-      $display("%s: %s dir %0d seq %0d count %0d ts %0d presented at %0d", name, event_code_e'(ev.code).name(), ev.dir,
+      $display("%s: %s dir %0d seq %0d count %0d ts %0d presented at %0d", name, code.name(), ev.dir,
                ev.seq, ev.count, ev.ts, seen_events[k].at);
       if (ev.code == EV_ALIGN_ACQUIRED && first_acquired[ev.dir] == null) first_acquired[ev.dir] = seen_events[k];
       else if (seen_events[k].at > cut_at) cut_events.push_back(seen_events[k]);
@@ -591,9 +592,10 @@ class blm_test_align_cut_events extends blm_test_model_base;
       fail("the marker did not give EV_ALIGN_LOST and then EV_ALIGN_ACQUIRED of dir 0");
     end
     foreach (cut_events[k]) begin
+      event_code_e code = event_code_e'(cut_events[k].ev.code);
       if (cut_events[k].ev.count != 1 || longint'(cut_events[k].ev.ts) != cut_at) begin
         fail($sformatf("%s has count %0d and ts %0d, expected count 1 and the marker beat's cycle %0d",
-                       event_code_e'(cut_events[k].ev.code).name(), cut_events[k].ev.count, cut_events[k].ev.ts, cut_at));
+                       code.name(), cut_events[k].ev.count, cut_events[k].ev.ts, cut_at));
       end
     end
     if (cut_events[1].at != cut_events[0].at + 1) begin
