@@ -36,6 +36,13 @@ VERILATOR_OPTIONS = [
     "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-MULTIDRIVEN",
 ]
 
+# Compile the outstanding-read table's testbench without C++ optimization. Its per-cycle task is
+# inlined into one function of about 20 MB, which takes some 25 minutes to compile at the default
+# level and 5 without, while its tests run for seconds either way.
+TOP_OPTIONS = {
+    "blm_check_tags_tb": ["-MAKEFLAGS", "OPT_FAST=-O0"],
+}
+
 
 def read_names(path):
     names = []
@@ -99,8 +106,8 @@ def build(key, out_dir, jobs):
     name = top + ("_assert" if with_asserts else "")
     obj_dir = os.path.join(out_dir, "obj", name)
     lists = list(filelists) + ([ASSERT_FILELIST] if with_asserts else []) + [COVER_FILELIST]
-    command = ["verilator"] + VERILATOR_OPTIONS + ["-j", str(jobs), "--top-module", top, "-Mdir", obj_dir,
-                                                   COVER_CONFIG]
+    command = ["verilator"] + VERILATOR_OPTIONS + TOP_OPTIONS.get(top, []) + ["-j", str(jobs), "--top-module", top,
+                                                                            "-Mdir", obj_dir, COVER_CONFIG]
     for filelist in lists:
         command += ["-f", filelist]
     log_path = os.path.join(out_dir, f"build_{name}.log")
