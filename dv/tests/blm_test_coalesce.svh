@@ -422,7 +422,7 @@ class blm_test_nak_timers_cross extends blm_test_match_base;
         continue;
       end
       found[ev.dir]++;
-      if (ev.count != 1 || longint'(ev.ts) != run_out || !(seen_events[k].at inside {run_out + 2, run_out + 3})) begin
+      if (ev.count != 1 || longint'(ev.ts) != run_out || !(seen_events[k].at == run_out + 2 || seen_events[k].at == run_out + 3)) begin
         fail($sformatf("dir %0d: count %0d, ts %0d, presented at %0d; expected count 1, ts %0d, at %0d or %0d", ev.dir,
                        ev.count, ev.ts, seen_events[k].at, run_out, run_out + 2, run_out + 3));
       end
