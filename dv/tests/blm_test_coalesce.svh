@@ -26,8 +26,14 @@ class blm_test_nak_timers_meet extends blm_test_match_base;
   longint probe_latency = -1;
   longint aimed_arrival = -1;
 
+  // Pick the name in a function, because Verilator mistranslates a choice between string literals
+  static function string run_name(bit busy);
+    if (busy) return "nak_timers_meet_busy";
+    return "nak_timers_meet";
+  endfunction
+
   function new(virtual blm_tb_if vif, bit busy);
-    super.new(busy ? "nak_timers_meet_busy" : "nak_timers_meet", vif);
+    super.new(run_name(busy), vif);
     this.busy = busy;
   endfunction
 
