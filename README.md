@@ -103,9 +103,10 @@ elaboration check that refuses latches, combinational loops and undriven or
 multiply driven nets, line and branch coverage in Verilator, every proof but
 the longest, and the planted-fault table. A test marked `known:` in the test
 list, and a proof listed in `FORMAL_KNOWN` of the Makefile, still runs and
-its failure is printed, but it does not fail the run. It took 41 minutes
-on eight cores, 30 of them in the owner proof's bounded task that is a known
-issue.
+its failure is printed, but it does not fail the run. When each was last
+run on eight cores shared with other runs, lint, test and elab took 15
+minutes, coverage 9, formal 30 (all of it waiting on the owner proof's
+bounded task that is a known issue) and mutants 3 with three jobs.
 
 | Target | What it does |
 | --- | --- |
@@ -127,10 +128,11 @@ issue.
 
 Each figure names the make target that measured it. Synthesis figures are
 from the ASAP7 slow corner at 425 MHz (a 2,353 ps clock), before placement.
+Figures without a commit are from commit c76a3a4, or from later commits whose RTL is the same.
 
 | Figure | Target | Result |
 | --- | --- | --- |
-| Tests | `make test` | 191 of 202 pass, and each of the 11 failures is a known issue below |
+| Tests | `make test` | 243 of 254 pass, and each of the 11 failures is a known issue below |
 | Throughput: both directions at x4 and 24 Gb/s, back-to-back flits, one flit in 1,000 in error | `make test` (`tb_throughput`) | 200,182 flits delivered of 200,182 accepted by the far ends, none lost, duplicated or corrupted |
 | Correction: every single-symbol error of every interleave | `make test` (`fec_single`, `tb_correction`) | all corrected, in both directions |
 | Correction: 100,000 flits with two or three errors in one interleave | `make test` (`fec_multi`, `tb_correction`) | none delivered as good (67,227 uncorrectable, 32,773 miscorrected) |
@@ -140,95 +142,102 @@ from the ASAP7 slow corner at 425 MHz (a 2,353 ps clock), before placement.
 | Reporting latency after a direction idle or unaligned for 70,000 cycles | `make test` (`tb_order_idle`, `tb_order_unaligned`) | 44 cycles at most, against 64 |
 | Reporting latency of an unexpected completion after a reset in mid-traffic | `make test` (`tb_txn_check_reset_mid`) | 40 cycles at most, against 64 |
 | Reporting latency of held flits and of flits behind a drain | `make test` (`tb_order_drain_latency`, `tb_txn_review_r5`) | held flits up to 463 cycles after their own last beat, flits behind the drain up to 227 (dir 0) and 228 (dir 1), and held flit E+k up to 224 cycles after the replay's last beat |
-| Cells, whole design | `make synth` | 129,984 cells, against under 120,000 required |
+| Cells, whole design | `make synth` | 123,775 cells, against under 120,000 required |
 | SRAM macros | `make synth` | 55.875 KiB in 24 macros (10 hold-buffer, 2 replay-table, 8 tag-data and 4 capture macros), against under 56 KiB |
-| Worst setup slack, ideal clocks and no buffering | `make synth` | -284.0 ps, on a path from the lane aligner's read selection into the FEC decoder |
-| Timing with the synthesis tool's layout estimate | `make synth` | met with 70 ps to spare |
-| Layout of twelve units at the reduced sizes | `make pnr` | every net routed and no router DRC violation in all twelve, and setup and hold slack positive at both corners in all twelve, on the RTL of the commits in the layout table |
-| Equivalence of the routed netlists | `make pnr-equiv` | twelve of twelve equivalent, the framer's with its reset stage included |
-| Gate-level test of the full-size netlist | `make gls` | `smoke` passes on the RTL of commit 9a49f1c, 6,052 cycles checked after reset with no unknown control output |
-| Rebuilder proofs at 8-flit buffers and 6-bit sequence numbers | `make formal` | 11 of 12 pass on commit 9a49f1c, bounded at depths 23 to 48: the order, unique, data and progress `bmc` tasks and every cover task. Since then the owner slot properties are proved for every depth by induction (`prove`, 11 to 67 seconds on commit e500d9b), and the reach of the decision pointer (`point`, depth 30) is a known issue |
+| Worst setup slack, ideal clocks and no buffering | `make synth` | -179.2 ps (total -44,623 ps), on the rebuilder's release order time, with the checker's credit count loop at -175.7 ps |
+| Timing with the synthesis tool's layout estimate | `make synth` | met with 24 ps to spare |
+| Layout of twelve units at the reduced sizes | `make pnr` | every net routed, no router DRC violation, and setup and hold slack positive at both corners in all twelve, on the current RTL of each unit (commits in the layout table) |
+| Equivalence of the routed netlists | `make pnr-equiv` | twelve of twelve equivalent |
+| Gate-level test of the full-size netlist | `make gls` | `smoke` passes, 6,052 cycles checked after reset with no unknown control output |
+| Rebuilder proofs at 8-flit buffers and 6-bit sequence numbers | `make formal` | 11 of the 12 tasks that `make ci` runs pass: the owner slot properties for every depth by induction (`prove`), the order, data and progress `bmc` tasks, bounded at depths 28, 23 and 48, and every cover task. The reach of the decision pointer (`point`, depth 30) reached step 28 in its 30 minutes and is a known issue. The uniqueness `bmc` task, outside CI, last passed in 78 minutes before the overflow-range fix and was not run again |
 | Matcher proofs at 8 entries and 6-bit sequence numbers | `make formal` | the bounded proof passes at depth 28 and the cover task reaches its cover points |
-| Line and branch coverage of the RTL | `make coverage` | 99.4% of lines and 97.5% of branches from 75 tests on commit 421c2c1, and 52 of 52 cover-point bins. Every module has 90% of its lines and of its branches or more |
-| Protocol models | `make model` | 5 of 5 configurations pass, and each rejected rule fails with its expected check |
-| Planted faults | `make mutants` | 30 rows (15 in control logic): 24 killed, 4 proved equivalent, 2 waived with their reasons |
-| Soak, seeds 101 to 108 | `make soak` | 8 of 8 pass on commit 36cc28d, 3,000,000 cycles of traffic each |
+| Line and branch coverage of the RTL | `make coverage` | 99.4% of lines (3,580 of 3,601) and 97.4% of branches (1,092 of 1,121) from 75 tests, and 52 of 52 cover-point bins. Every module has 90% of its lines and of its branches or more |
+| Protocol models | `make model` | 5 of 5 configurations pass, and each rejected rule fails with its expected check, on an earlier commit; the replay and reconstruction rules it models have not changed since |
+| Planted faults | `make mutants` | 30 rows (15 in control logic): 24 killed, 4 proved equivalent (M001, M007, M014 and M049), 2 waived with their reasons (M008 and M021) |
+| Soak, seeds 101 to 108 | `make soak` | 8 of 8 pass, 3,000,000 cycles of traffic each. With the checker compared, 5 of 8 pass and seeds 101, 102 and 108 are known issues below |
 
 Cells per unit from `make synth SYNTH_HIERARCHY=in_place`, which keeps each
 unit's logic inside its own border, against the budget in the
-specification's design notes. That run totals 138,216 cells with a worst
-slack of -226.3 ps, and the layout estimate meets the clock with 33 ps to
+specification's design notes. That run totals 130,381 cells with a worst
+slack of -218.3 ps, and the layout estimate meets the clock with 18 ps to
 spare. The plain `make synth` lets logic move across unit borders and comes
-out 8,232 cells smaller.
+out 6,606 cells smaller.
 
 | Unit | Cells | Budget |
 | --- | --- | --- |
-| Lane aligners (2) | 8,818 + 8,805 | 18,000 |
-| FEC decoder | 8,595 | 9,000 |
-| CRC checker | 9,175 | 9,000 |
-| Link tracker | 1,784 | 2,000 |
-| Replay matchers (2) | 3,956 + 3,924 | 8,000 |
-| Stream rebuilders (2) | 11,061 + 11,032 | 8,000 |
-| Transaction framers (2) | 5,025 + 5,033 | 8,000 |
-| Protocol checker | 35,480 | 24,000 |
-| Trigger and filter | 4,867 | 5,000 |
-| Capture ring | 4,397 | 5,000 |
-| Register file and event merger | 11,110 + 3,460 | 12,000 |
-| Top level, timestamp and reset synchronizer | 363 | 2,000 |
-| Total | 138,216 | 110,000 planned, under 120,000 required |
+| Lane aligners (2) | 8,657 + 8,680 | 18,000 |
+| FEC decoder | 8,642 | 9,000 |
+| CRC checker | 9,030 | 9,000 |
+| Link tracker | 1,798 | 2,000 |
+| Replay matchers (2) | 3,960 + 3,943 | 8,000 |
+| Stream rebuilders (2) | 10,051 + 10,017 | 8,000 |
+| Transaction framers (2) | 4,896 + 4,851 | 8,000 |
+| Protocol checker | 31,489 | 24,000 |
+| Trigger and filter | 4,927 | 5,000 |
+| Capture ring | 4,430 | 5,000 |
+| Register file and event merger | 11,072 + 3,427 | 12,000 |
+| Top level, timestamp and reset synchronizer | 511 | 2,000 |
+| Total | 130,381 | 110,000 planned, under 120,000 required |
 
 Layout of each unit by `make pnr` at the reduced sizes, with the equivalence
 of its routed netlist by `make pnr-equiv`. Slack is the worst after routing,
 in ps, at the slow (WC) and fast (BC) corners. Layout cells include the
 port, hold and tie buffers of the flow, and the minimum input delay of the
-constraints makes the flow add hold buffers on the input paths. The lane
-aligner, FEC decoder, CRC checker, tracker, matcher, capture and trigger rows
-ran on the RTL of commit 67a1e78, the framer on that of commit f19fdb8, the
-register file, checker and event merger on that of commit 07f6085, and the
-rebuilder on that of commit c5c0d13, which is the current RTL (the register
-file, checker and merger are the same in both).
+constraints makes the flow add hold buffers on the input paths. After the
+clock tree, the flow repairs hold once more with a higher buffer limit
+(`pnr/hold_repair.tcl`), which the event merger needs because nearly all of
+its inputs go straight into gated flops. Each row ran on the RTL of the
+commit given, which is the unit's current RTL: 4b36c61 for the FEC decoder,
+CRC checker, framer, register file, event merger, tracker, capture, trigger
+and rebuilder, 108064d for the lane aligner and matcher, and c76a3a4 for
+the checker.
 
 | Unit | Synthesis cells | Layout cells | Die (um2) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Equivalence |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| Lane aligner | 8,833 | 12,102 | 5,500.6 | 873.9 | 32.4 | 1,492.9 | 12.2 | 0 | equivalent |
-| FEC decoder | 8,584 | 10,988 | 4,507.5 | 1,014.4 | 25.5 | 1,251.2 | 10.2 | 0 | equivalent |
-| CRC checker | 7,593 | 9,754 | 3,272.9 | 937.1 | 59.0 | 1,275.8 | 26.4 | 0 | equivalent |
-| Link tracker | 1,650 | 2,165 | 818.4 | 625.3 | 47.2 | 1,273.2 | 42.3 | 0 | equivalent |
-| Replay matcher | 11,619 | 13,076 | 4,924.4 | 630.7 | 39.4 | 1,274.1 | 42.1 | 0 | equivalent |
+| Lane aligner | 8,698 | 11,956 | 5,420.1 | 953.1 | 41.0 | 1,488.5 | 11.3 | 0 | equivalent |
+| FEC decoder | 8,520 | 10,810 | 4,505.5 | 751.5 | 23.3 | 1,241.3 | 9.8 | 0 | equivalent |
+| CRC checker | 7,410 | 9,395 | 3,252.4 | 844.7 | 49.2 | 1,295.3 | 20.5 | 0 | equivalent |
+| Link tracker | 1,654 | 2,166 | 818.8 | 661.8 | 49.7 | 1,291.5 | 42.4 | 0 | equivalent |
+| Replay matcher | 11,661 | 13,221 | 4,945.3 | 611.9 | 24.8 | 1,268.1 | 32.8 | 0 | equivalent |
 | Capture (2 x 64x256 macros) | 2,764 | 5,118 | 9,528.3 | 1,053.6 | 48.9 | 1,471.4 | 27.0 | 0 | equivalent |
-| Trigger | 5,399 | 6,327 | 2,836.7 | 1,063.5 | 62.4 | 1,411.7 | 43.7 | 0 | equivalent |
-| Register file | 11,445 | 15,582 | 6,795.0 | 465.1 | 49.5 | 1,156.6 | 17.4 | 0 | equivalent |
-| Stream rebuilder (hold memory in flops at the reduced size) | 83,573 | 99,364 | 32,708.5 | 271.1 | 54.8 | 864.4 | 30.0 | 0 | equivalent |
-| Transaction framer | 4,814 | 8,592 | 2,555.6 | 655.3 | 42.9 | 1,142.4 | 26.4 | 0 | equivalent |
-| Protocol checker (8 x 64x28 macros) | 33,343 | 40,888 | 15,828.4 | 424.9 | 35.7 | 926.4 | 13.5 | 0 | equivalent |
-| Event merger (its default queue depths) | 5,191 | 10,023 | 2,930.8 | 644.9 | 17.9 | 1,518.9 | 35.4 | 0 | equivalent |
+| Trigger | 4,918 | 5,869 | 2,314.6 | 1,136.6 | 77.7 | 1,411.8 | 44.7 | 0 | equivalent |
+| Register file | 10,726 | 15,140 | 6,679.3 | 417.8 | 46.6 | 1,028.7 | 16.5 | 0 | equivalent |
+| Stream rebuilder (hold memory in flops at the reduced size) | 83,101 | 96,944 | 32,392.8 | 391.7 | 30.2 | 921.6 | 30.2 | 0 | equivalent |
+| Transaction framer | 4,830 | 8,292 | 2,569.8 | 777.6 | 35.1 | 1,200.7 | 26.6 | 0 | equivalent |
+| Protocol checker (8 x 64x28 macros) | 29,877 | 36,904 | 14,634.0 | 295.6 | 51.1 | 886.8 | 12.0 | 0 | equivalent |
+| Event merger (its default queue depths) | 4,883 | 8,928 | 2,866.1 | 935.1 | 30.3 | 1,575.9 | 34.0 | 0 | equivalent |
+
 
 ## Known issues
 
 Each line gives the issue and its reason.
 
-- The block is over the required 120,000 cells: 129,984 by `make synth`,
-  against 124,011 before the checker's group order and waiting entry and the
-  rebuilder's decision pointer. In place (138,216 cells) the protocol checker
-  takes 35,480 against its line of 24,000 (tag tables of 6,038 and 6,064,
-  header takes of 3,646 and 3,664, credit and report logic of about 6,300,
-  and the order, bank and waiting-entry logic), the two rebuilders 11,061
-  and 11,032 against 8,000 for both (the decision pointer and its map of 128
-  tags take 1,723 and 1,718, and their 64-bit order times about 2,100 each),
-  the register file and event merger 11,110 and 3,460 against 12,000, and
-  the CRC checker 9,175 against 9,000. The register file and merger were
-  narrowed by 2,679 cells in two steps and the tag tables by 719, while the
-  waiting entry added about 2,600 and the decision pointer about 3,500 for
-  both rebuilders.
-  Keeping the rebuilders' order times at 32 bits was measured at 975 cells a
-  rebuilder and has not been done, because the raise to the previous order
-  time would then need a comparison modulo 2^32. These are the second
-  attempts at the checker's line and at the block total.
-- Worst setup slack in synthesis is -284.0 ps, on a path from the lane
-  aligner's read selection into the FEC decoder's syndrome stage (-226.3 ps
-  in place). The synthesis tool's layout estimate meets the clock with 70 ps
-  to spare (33 ps in place). The checker alone met the clock with 15.7 ps
-  before its flush rule was added and was not synthesized alone again.
+- The block is over the required 120,000 cells: 123,775 by `make synth`. In
+  place (130,381 cells) the protocol checker takes 31,489 against its line
+  of 24,000 (tag tables of 5,128 and 5,075, header takes of 3,832 and 3,665,
+  and the credit, report, order, bank and waiting-entry logic), the two
+  rebuilders 10,051 and 10,017 against 8,000 for both (their decision
+  pointers and maps of 128 tags take about 1,700 each), the register file
+  and event merger 11,072 and 3,427 against 12,000, the framers 4,896 and
+  4,851 against 8,000, and the CRC checker 9,030 against 9,000. The
+  rebuilders now form order times on 32 bits, and the register file, merger
+  and checker were narrowed again, which took the block from 129,984 cells
+  to 123,775. These are the third attempts at the checker's line and at the
+  block total.
+- Worst setup slack in synthesis, with ideal clocks and no buffering, is
+  -179.2 ps (-218.3 ps in place). The worst paths are the rebuilder's
+  release order time, from `release_active_q` through the choice of the
+  item's time and a 32-bit subtraction into `ot_q` (-179.2 ps), and the
+  checker's credit count loop, in which a group's valid, order and credit
+  plan fan out to the 16-bit sums that feed the counts back (-175.7 ps).
+  Registering half of that loop would move credit results by a cycle, which
+  the specification's event timing does not allow. The synthesis tool's
+  layout estimate meets the clock with 24 ps to spare. Registering the
+  outstanding-read sweep's next row and the tables' access rows took the
+  ideal-clock figure to -126.1 ps and the estimate to 56 ps for 1,289 more
+  cells, which was not taken because the block is over its cell limit. The
+  ideal-clock figure moves by about 100 ps between runs of the same RTL with
+  other seeds of the synthesis tool.
 - The checker keeps pace with one-dword writes in both directions
   (`tb_txn_dense_writes`) and leaves no header unchecked at 15.25 headers a
   flit with random tags, but not with every mix within the specification's
@@ -284,23 +293,22 @@ Each line gives the issue and its reason.
   acknowledgement takes the earlier one's base time. The design gives every
   one of them the later acknowledgement's own base. The model also cannot
   decide an event whose flit's last header was applied 7 or 8 cycles before
-  a reset, which no test reaches. Near the end of an epoch it bounds
-  when each timeout is found and leaves, later by one cycle for every
-  timeout queued ahead of it, and does not predict one whose bound crosses a
-  flush or reset.
+  a reset, which no test reaches. Near the end of an epoch it bounds when
+  each timeout is found and leaves, later by one cycle for every timeout
+  queued ahead of it, and does not predict one whose bound crosses a flush
+  or reset.
 - In soak seeds 101, 102 and 108 the rebuilder gives a dir 1 lost gap the
-  base time of a later acknowledgement than the one that decided it. In seed 101
-  the dir 0 flit that arrived at 170,715 carries `ack` 202 and the marker at
-  sequence 202 takes 170,737 from the flit at 170,744, where "Order times"
-  gives 170,708. In the same epochs dir 1 reports credit overflows that the
-  model does not predict (17 and 86 in seed 101, 16 in seed 102 and 369 in
-  seed 108). Seed 102
-  also counts 9 more unverifiable checks in dir 0 at one checkpoint,
-  because the checker finds 131 completion timeouts in doubt one a cycle
-  and the specification does not say whether such a timeout takes a place
-  in the timer queue. Both seeds report some unexpected completions 65 to
-  112 cycles after their flit with no hold on the way. The three seeds are
-  listed as known in `dv/soak.list`.
+  base time of a later acknowledgement than the one that decided it. In seed
+  101 the dir 0 flit that arrived at 170,715 carries `ack` 202 and the
+  marker at sequence 202 takes 170,737 from the flit at 170,744, where
+  "Order times" gives 170,708. In the same epochs dir 1 reports credit
+  overflows that the model does not predict (17 and 86 in seed 101, 16 in
+  seed 102 and 369 in seed 108). Seed 102 also counts 9 more unverifiable
+  checks in dir 0 at one checkpoint, because the checker finds 131
+  completion timeouts in doubt one a cycle and the specification does not
+  say whether such a timeout takes a place in the timer queue. Both seeds
+  report some unexpected completions 65 to 112 cycles after their flit with
+  no hold on the way. The three seeds are listed as known in `dv/soak.list`.
 - The model judges a release without the framer's ready against every room
   condition of "Release and the framer's ready", but not exactly, because
   the specification bounds a flit's verdict only at 21 cycles after its
@@ -316,14 +324,33 @@ Each line gives the issue and its reason.
   queue), so it expects the dropped flit to be delivered. It takes an outage
   of 88 or more flits of one direction.
 - The owner proof's `point` task (the decision pointer's reach, at depth 30)
-  has not finished: it reached step 26 in half an hour with the slot
+  has not finished: it reached step 28 in half an hour with the slot
   properties assumed, and `make formal` runs it for half an hour as a listed
   known issue and prints the last step it reached. The slot properties
   themselves are proved by induction in the `prove` task. The reach holds in
   every top-level test through the rebuilder's bound checker.
-- `blm_stat_counters` has 89.2% of its lines covered (58 of 65) and 90.0% of
-  its branches, below 90% of lines since its counters were regrouped by
-  width. No test was added for the missed lines.
+- In `make coverage`, lines 160 to 165 of `blm_check_ticks`, which merge two
+  spans of doubt, are never reached and stay counted as missed. The bound
+  assertions `a_span_room` and `a_cause_near_bound` check in every test that
+  the arm is not taken, and Verilator places that arm's point on a line shared with an
+  arm that tests do reach, so no line exclusion can take it alone. The arm
+  would also put the ticks between the two spans in doubt, which the
+  specification does not.
+- The rebuilder keeps one range of positions that an overflow passed before
+  the far end's acknowledgement covered them. A later overflow run that does
+  not continue that range replaces it, which is only right when E has passed
+  the end of the first one. The release clears a flit in about 5 cycles and
+  a new flit arrives at most every 8, so E is expected to get there first,
+  but no test or proof shows it.
+- The scoreboard checks the timestamps of alignment events only in
+  `tb_align_cut_events`. The specification's rule for an acquisition that
+  waits behind two losses (a start-of-data marker inside a flit followed by
+  an ordered-set beat) has no top-level test, because the PCS driver cannot
+  yet send an ordered-set beat right after a marker cut.
+- At a flush, a flit whose last group without headers, or whose entry of
+  unchecked headers, still waits keeps that group across the clear and
+  reports its events 5 to 9 cycles after it (`check_flush_close_s1`). No
+  test makes such a flit wait for room in the report queue.
 - The requester ID is compared as a 12-bit fold in the completion check,
   because the full 16 bits of 512 tags do not fit the SRAM limit, so
   differences that cancel in the fold are missed.
@@ -334,17 +361,17 @@ Each line gives the issue and its reason.
   add hold buffers on input paths, so layout cell counts are above the
   synthesis counts.
 - The gate-level test runs one test at zero delay with the timing checks
-  off. The netlist keeps none of the four internal nets that the
-  transaction model reads, so a shell declares them unknown and the
-  gate-level run compares no transactions.
+  off. The netlist keeps none of the four internal nets that the transaction
+  model reads, so a shell declares them unknown and the gate-level run
+  compares no transactions.
 - Every proof is bounded, and no proof covers the order times or the bound;
   the simulation assertions do.
 - Verilator simulates two states, so the `$isunknown` checks of the outputs
   cannot fail in `make coverage`, and it draws other random numbers than the
   simulator for the same seed.
-- The capture ring keeps two tail entries, enough while a flit's record comes
-  at most about 10 cycles after its beat 0 (7 at the top level). The bound
-  checker `a_tail_free` stops a test that breaks this.
+- The capture ring keeps two tail entries, enough while a flit's record
+  comes at most about 10 cycles after its beat 0 (7 at the top level). The
+  bound checker `a_tail_free` stops a test that breaks this.
 - The event log keeps 4 entries, so a burst overruns it sooner. Every event
   that does not fit is counted in EVENT_LOST and raises its interrupt.
 - After more than 511 consecutive bad flits, or an outage of 4,096 data
@@ -352,22 +379,23 @@ Each line gives the issue and its reason.
   acknowledgement. A direction whose opposite direction never sends a good
   flit stays lost, and its flits are dropped.
 - A third flit 88 or more positions beyond E is dropped from the full park
-  queue and later gapped. It takes an outage of 88 or more flits, or a run of
-  51 or more missing positions while flits are held.
-- A go-back NAK covers P until a good replay ahead of P arrives, so when every
-  copy of the go-back train beyond P is bad at the monitor, new flits beyond
-  the window after the train are dropped and later declared lost. It takes a
-  bad copy of every replayed flit of the train at the monitor alone, and no
-  test reaches it.
+  queue and later gapped. It takes an outage of 88 or more flits, or a run
+  of 51 or more missing positions while flits are held.
+- A go-back NAK covers P until a good replay ahead of P arrives, so when
+  every copy of the go-back train beyond P is bad at the monitor, new flits
+  beyond the window after the train are dropped and later declared lost. It
+  takes a bad copy of every replayed flit of the train at the monitor alone,
+  and no test reaches it.
 - Two planted faults are waived on their reasons alone. M008 only shows with
   `RESEED_CFG.CYCLES` below the supported minimum of 64. M021 changes the
-  reset value of a capture register that is loaded before every read, and its
-  equivalence proof could not be run with the ring macros as black boxes.
-  Rows whose lines are gone left the table and new rows were drawn in their
-  place (M047, drawn again as M051). M045 and M046 survived their drawn test and
-  are caught by `check_overrun_s1` and `tb_txn_requester_mismatch_s1`, and
-  M049 is proved equivalent. M033 is caught only by `regs_evlog_ts`, a unit
-  test of the event log with timestamps above 2^32.
+  reset value of a capture register that is loaded before every read, and
+  its equivalence proof could not be run with the ring macros as black
+  boxes. Rows whose lines are gone left the table and new rows were drawn in
+  their place (M047, drawn again as M051). M045 and M046 survived their
+  drawn test and are caught by `check_overrun_s1` and
+  `tb_txn_requester_mismatch_s1`, and M049 is proved equivalent. M033 is
+  caught only by `regs_evlog_ts`, a unit test of the event log with
+  timestamps above 2^32.
 - Counter saturation and carries between the halves of a 48-bit counter
   cannot be reached at full width in simulation time. The ring counters are
   checked at narrow widths by their unit tests.
