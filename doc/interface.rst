@@ -166,9 +166,11 @@ appear. The fastest input is one valid beat per cycle.
 Alignment
 ---------
 
-Each direction is unaligned after reset and after a flush. It acquires
-alignment at a data beat (valid, ``os`` low) that has ``sod`` set, or at the
-first data beat after any ordered-set beat. That beat holds byte 0 of a flit.
+Each direction is unaligned after reset and after a flush. An unaligned
+direction acquires alignment at a data beat (valid, ``os`` low) that has
+``sod`` set, or at the first data beat after any ordered-set beat. That beat
+holds byte 0 of a flit. An ordered-set or ``sod`` beat between flits of an
+aligned direction changes nothing.
 The width, reversal and rate inputs are sampled at acquisition and used until
 alignment is lost.
 
@@ -1725,7 +1727,7 @@ which headers were applied.
 Events and statistics
 ~~~~~~~~~~~~~~~~~~~~~
 
-The violations of a flit are collected while its headers are applied and
+The events of a flit are collected while its headers are applied and
 reported after its last headers, one event per code with the number of
 violations as its count, in the order ``EV_CHECK_OVERRUN``,
 ``EV_CREDIT_OVERFLOW``, ``EV_TAG_REUSE``, ``EV_UNEXPECTED_COMPLETION`` and
@@ -1795,6 +1797,10 @@ Every event is an ``event_t`` record.
    * - ``ts``
      - Arrival time of the flit that shows it, or the cycle in which a timer
        expired or a gap was declared
+
+The rebuilder presents one gap event per marker, when the marker is shown, and
+its ``ts`` is the cycle in which the first position of the marker's run was
+declared.
 
 .. list-table::
    :header-rows: 1
@@ -2147,6 +2153,9 @@ Capture ring
 The capture ring records the flits that the filter selects, as the matchers
 classify them, so it shows bad flits, duplicates and replays as well as new
 flits. The ring holds 512 rows of 64 bytes (64 rows in the reduced build).
+In a build with fewer rows, the row fields keep only the bits that the ring
+needs (5:0 at 64 rows), the other bits read as 0, and record positions wrap at
+the ring's size.
 Each flit gives one record, either header-only or full, and records go around
 the ring, so a new record overwrites the oldest one.
 
@@ -3065,7 +3074,8 @@ uncorrectable-flit counter takes more than a second to saturate.
      - 9 us
 
 You never read a live counter. Writing 1 to CTRL.SNAPSHOT copies every live
-counter, and the timestamp of the snapshot cycle, into read-only shadows at
+counter, and the timestamp of the write's access phase, the cycle that ends
+with the completing edge, into read-only shadows at
 the clock edge that completes the write. The shadows then hold a coherent set
 until the next snapshot, so you may read the LO and HI words of a 48-bit
 counter in either order without tearing. Writing 1 to CTRL.CLEAR_STATS clears
@@ -3334,7 +3344,7 @@ are at the same offsets plus 0x100.
      - 15:0
      - RO
      - 0
-     - Gaps declared
+     - Gap markers shown
    * - 0x484
      - REBUILD_LATE_REPLAY
      - COUNT
@@ -4426,7 +4436,8 @@ Reporting latency
 Every violation is reported within 64 cycles of the last lane beat of the flit
 that shows it, with its sequence number and timestamp. The tests measure it
 per event as the cycle in which the event appears on ``lmon_host_event``
-minus the event's ``ts``, and print the maximum.
+minus the event's ``ts``, and print the maximum. ``EV_CHECK_OVERRUN`` reports
+the monitor's own loss of checks and is not bound by the 64 cycles.
 
 A flit held behind a missing flit cannot be checked in order until the replay
 arrives. The release reads the metadata of the next flit while the beats of
