@@ -24,7 +24,8 @@ SYNTH_SCRIPT := tools/synth.tcl
 # Run the synthesis script and add the layout estimate (FLOW-040) to the summary
 synth_command = gatesyn $(SYNTH_SCRIPT) top=$(1) out=$(2) sdc=$(SDC) \
   filelists="$(3)" libs="$(SYNTH_LIBS)" dont_use="$(DONT_USE_CELLS)" \
-  reset=$(SYNTH_RESET) hierarchy=$(SYNTH_HIERARCHY) threads=$(JOBS) 2>&1 | tee $(2)/synth.log \
+  reset=$(SYNTH_RESET) hierarchy=$(SYNTH_HIERARCHY) defines="$(SYNTH_DEFINES)" threads=$(JOBS) \
+  2>&1 | tee $(2)/synth.log \
   && estimate="$$(sed -n 's/.*\[FLOW-040\] [^;]*; *//p' $(2)/synth.log)" \
   && test -n "$$estimate" \
   && sed -i "/^worst setup slack/a layout estimate: $$estimate" $(2)/synth_report.txt
