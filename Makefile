@@ -33,8 +33,10 @@ SYNTH_FILELISTS ?= $(RTL_FILELIST)
 SYNTH_RESET ?= rst_n
 # across (logic may move between units) or in_place (per-unit figures kept apart)
 SYNTH_HIERARCHY ?= across
-SYNTH_DIR := $(BUILD_DIR)/synth
-SDC := syn/blm_lmon.sdc
+# Defines for the RTL, such as BLM_REDUCED to synthesize one unit at the layout's sizes
+SYNTH_DEFINES ?=
+SYNTH_DIR ?= $(BUILD_DIR)/synth
+SDC ?= syn/blm_lmon.sdc
 ASAP7_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYNTH_LIBS = \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
