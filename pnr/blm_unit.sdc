@@ -87,7 +87,11 @@ set_arrival 0.35 {regs_trig_req regs_cap_req trig_regs_rsp cap_regs_rsp}
 # A unit's rst_n comes from the top level's reset synchronizer, so its release is budgeted like a
 # data input and checked for recovery and removal once the layout has buffered the net.
 set_input_delay -clock clk -max [expr {0.2 * $clk_period}] [get_ports rst_n]
-set_input_delay -clock clk -min [expr {0.05 * $clk_period}] [get_ports rst_n]
+
+# Take the top-level flops' changes at the edge
+# The reset synchronizer and the timestamp are never laid out, so no run asks them to hold their
+# old value for 0.05T. Their receivers meet hold and removal without that help instead.
+set_input_delay -clock clk -min 0 [get_ports -quiet {rst_n now now_before}]
 
 # The reset net has no buffers before placement, so recovery and removal checks are off in
 # synthesis and until the layout's clock tree step turns them on.
