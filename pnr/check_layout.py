@@ -16,8 +16,10 @@ SIGNOFF_LINES = {
     "unrouted_nets": re.compile(r"^unrouted_nets (\d+)$"),
     "setup_slack_ps": re.compile(r"^setup_slack_ps (\w+) (-?[\d.]+)$"),
     "hold_slack_ps": re.compile(r"^hold_slack_ps (\w+) (-?[\d.]+)$"),
+    "reset_recovery_slack_ps": re.compile(r"^reset_recovery_slack_ps (\w+) (-?[\d.]+)$"),
+    "reset_removal_slack_ps": re.compile(r"^reset_removal_slack_ps (\w+) (-?[\d.]+)$"),
 }
-PER_CORNER = ("setup_slack_ps", "hold_slack_ps")
+PER_CORNER = ("setup_slack_ps", "hold_slack_ps", "reset_recovery_slack_ps", "reset_removal_slack_ps")
 
 DRC_LINES = (
     re.compile(r"^violation type: .+$"),
@@ -39,7 +41,7 @@ def fail(message):
 
 
 def read_signoff(path, corners):
-    figures = {"setup_slack_ps": {}, "hold_slack_ps": {}}
+    figures = {key: {} for key in PER_CORNER}
     for number, line in enumerate(path.read_text().splitlines(), 1):
         for key, pattern in SIGNOFF_LINES.items():
             match = pattern.match(line)
@@ -113,14 +115,14 @@ def main():
     for key in PER_CORNER:
         for corner, slack in figures[key].items():
             if slack < 0:
-                problems.append(f"{key.split('_')[0]} slack {slack} ps at {corner}")
+                problems.append(f"{key.replace('_slack_ps', '').replace('_', ' ')} slack {slack} ps at {corner}")
     for key, count in counts.items():
         if count > 0:
             problems.append(f"{key.replace('_', ' ')} {count}")
 
     # Write the summary line
     slacks = " ".join(
-        f"{key.split('_')[0]}_{corner}={figures[key][corner]:.1f}"
+        f"{key.replace('_slack_ps', '')}_{corner}={figures[key][corner]:.1f}"
         for corner in args.corners
         for key in PER_CORNER
     )

@@ -55,5 +55,18 @@ foreach corner $::env(CORNERS) {
   puts $report [format "setup_slack_ps %s %.1f" $corner [worst_slack -max -corner $corner]]
   puts $report [format "hold_slack_ps %s %.1f" $corner [worst_slack -min -corner $corner]]
 }
+
+# Take the recovery and removal slack of the release from rst_n
+set reset_pins [all_registers -async_pins]
+foreach corner $::env(CORNERS) {
+  foreach {name delay} {reset_recovery_slack_ps max reset_removal_slack_ps min} {
+    set ends [find_timing_paths -from [get_ports rst_n] -to $reset_pins -path_delay $delay \
+      -corner $corner -group_path_count 1]
+    if {[llength $ends] != 1} {
+      error "signoff: no $delay path from rst_n at $corner"
+    }
+    puts $report [format "%s %s %s" $name $corner [sta::format_time [[lindex $ends 0] slack] 1]]
+  }
+}
 close $report
 puts "signoff: wrote $report_path"
