@@ -114,6 +114,22 @@ set worst [worst_slack -max]
 set total_negative [total_negative_slack -max]
 set clock_period [get_property [get_clocks clk] period]
 
+# Take the worst recovery slack of the asynchronous reset pins. gatesyn times recovery whatever
+# the constraints say and leaves tied pins untimed, which read 1e30.
+set recovery_pins 0
+set recovery_worst 1e30
+foreach pin [all_registers -async_pins] {
+  set slack [get_property $pin slack_max]
+  if {$slack >= 1e29} {
+    continue
+  }
+  incr recovery_pins
+  set recovery_worst [expr {min($recovery_worst, $slack)}]
+}
+if {$recovery_pins == 0} {
+  error "synth.tcl: no asynchronous reset pin is timed"
+}
+
 # Write the summary
 set report [open $out/synth_report.txt w]
 puts $report "Synthesis of $top at the ASAP7 slow corner, module borders [dict get $settings hierarchy]"
@@ -125,6 +141,7 @@ puts $report [format "SRAM macros: %d" $macro_count]
 puts $report [format "SRAM (KiB): %.3f" [expr {$sram_bits / 8.0 / 1024.0}]]
 puts $report [format "worst setup slack (ps): %.1f" $worst]
 puts $report [format "total negative slack (ps): %.1f" $total_negative]
+puts $report [format "worst recovery slack (ps): %.1f over %d reset pins" $recovery_worst $recovery_pins]
 puts $report ""
 puts $report "macros:"
 dict for {ref count} $macros {
