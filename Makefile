@@ -50,7 +50,7 @@ SYNTH_LIBS = \
   $(ASAP7_LIB_DIR)/fakeram7_256x256.lib
 DONT_USE_CELLS := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_SECTIONS := "total cells:" "standard cells:" "SRAM macros:" "SRAM (KiB):" \
-  "worst setup slack (ps):" "layout estimate:" "cells per instance:"
+  "worst setup slack (ps):" "layout estimate:" "worst recovery slack (ps):" "cells per instance:"
 
 include tools/tools.mk
 
