@@ -112,12 +112,12 @@ bounded task that is a known issue) and mutants 3 with three jobs.
 | --- | --- |
 | `make ci` | `lint`, `test`, `elab`, `coverage`, `formal` without the uniqueness proof's `bmc`, and `mutants`, as CI runs them |
 | `make test TESTS=REGEX` | Only the tests whose names match |
-| `make synth` | Full-size synthesis at the ASAP7 slow corner at 425 MHz. `SYNTH_HIERARCHY=in_place` keeps each unit's logic inside its own border for per-unit figures |
+| `make synth` | Full-size synthesis at the ASAP7 slow corner at 425 MHz. `SYNTH_HIERARCHY=in_place` keeps each unit's logic inside its own border for per-unit figures. `SYNTH_TOP=UNIT SYNTH_DEFINES=BLM_REDUCED SDC=pnr/blm_unit.sdc SYNTH_HIERARCHY=flat SYNTH_DIR=build/synth_UNIT` synthesizes one unit as `make pnr` does |
 | `make model` | The Murphi protocol models (outside CI) |
 | `make mutants` | The deliberate test bugs of `dv/mutants/mutants.tsv`, each planted in a copy of `rtl/` and run against its test, and the equivalence proofs of the rows that no port can show |
 | `make formal` | The SymbiYosys proofs of the stream rebuilder and the replay matcher at the proof sizes |
 | `make soak` | The constrained-random mixed test on eight more seeds (101 to 108) with 3,000,000 cycles of new traffic each, from `dv/soak.list` (outside CI) |
-| `make pnr` | Synthesis and place and route of each unit in `PNR_UNITS` (by default all twelve units of the layout table below, each alone) at the reduced sizes (`BLM_REDUCED`: an 8-flit hold window, a 64-entry replay table and a 64-row capture ring) from `pnr/config.mk` and `pnr/blm_unit.sdc`, at the slow and fast corners, failing on an unrouted net, a router DRC violation or negative setup or hold slack (outside CI) |
+| `make pnr` | Synthesis and place and route of each unit in `PNR_UNITS` (by default all twelve units of the layout table below, each alone) at the reduced sizes (`BLM_REDUCED`: an 8-flit hold window, a 64-entry replay table and a 64-row capture ring) from `pnr/config.mk` and `pnr/blm_unit.sdc`, at the slow and fast corners, failing on an unrouted net, a router DRC violation or negative setup, hold, recovery or removal slack (outside CI) |
 | `make pnr-equiv` | Equivalence of each routed netlist of `make pnr` with its RTL (outside CI) |
 | `make gls` | The `smoke` test on the netlist of `make synth`, from unknown register contents, failing on any unknown control output after reset (outside CI) |
 | `make coverage` | Line and branch coverage of the RTL and the test plan's cover points from the tests in `dv/coverage/tests.txt`, built in Verilator |
@@ -146,8 +146,9 @@ Figures without a commit are from commit c76a3a4, or from later commits whose RT
 | SRAM macros | `make synth` | 55.875 KiB in 24 macros (10 hold-buffer, 2 replay-table, 8 tag-data and 4 capture macros), against under 56 KiB |
 | Worst setup slack, ideal clocks and no buffering | `make synth` | -179.2 ps (total -44,623 ps), on the rebuilder's release order time, with the checker's credit count loop at -175.7 ps |
 | Timing with the synthesis tool's layout estimate | `make synth` | met with 24 ps to spare |
-| Layout of twelve units at the reduced sizes | `make pnr` | every net routed, no router DRC violation, and setup and hold slack positive at both corners in all twelve, on the current RTL of each unit (commits in the layout table) |
-| Equivalence of the routed netlists | `make pnr-equiv` | twelve of twelve equivalent |
+| Recovery of the asynchronously reset flops, whole design | `make synth` (e735064) | worst slack +1,760.6 ps over 14,445 reset pins, with ideal clocks and the estimated buffer tree of the reset net. Removal is not timed |
+| Layout of eleven units at the reduced sizes | `make pnr` (e735064) | every net routed, no router DRC violation, and setup, hold, recovery and removal slack positive at both corners in all eleven. The stream rebuilder's layout is from 4b36c61 with the earlier constraints |
+| Equivalence of the routed netlists | `make pnr-equiv` (e735064) | eleven of eleven equivalent, and the rebuilder's netlist of 4b36c61 equivalent |
 | Gate-level test of the full-size netlist | `make gls` | `smoke` passes, 6,052 cycles checked after reset with no unknown control output |
 | Rebuilder proofs at 8-flit buffers and 6-bit sequence numbers | `make formal` | 11 of the 12 tasks that `make ci` runs pass: the owner slot properties for every depth by induction (`prove`), the order, data and progress `bmc` tasks, bounded at depths 28, 23 and 48, and every cover task. The reach of the decision pointer (`point`, depth 30) reached step 28 in its 30 minutes and is a known issue. The uniqueness `bmc` task, outside CI, last passed in 78 minutes before the overflow-range fix and was not run again |
 | Matcher proofs at 8 entries and 6-bit sequence numbers | `make formal` | the bounded proof passes at depth 28 and the cover task reaches its cover points |
@@ -179,33 +180,45 @@ out 6,606 cells smaller.
 | Top level, timestamp and reset synchronizer | 511 | 2,000 |
 | Total | 130,381 | 110,000 planned, under 120,000 required |
 
+Every unit is laid out from `pnr/blm_unit.sdc`, which gives every net
+between two units one arrival time after the clock edge. The receiving
+unit takes it as its input delay and the sending unit gets the rest of the
+period as its output delay, so the two sides of every border add up to
+exactly one period, also along a chain through a unit that passes an input
+to an output through logic (the CRC checker's beat, the checker's take, the
+framer's bound and the rebuilder's gap events). Every sender keeps its old
+value for 0.05T after the edge, and every receiver's hold check counts on
+that. The reset synchronizer and the timestamp are top-level flops, so the
+units meet hold and removal on their changes at the edge instead. Ports
+that are pins of the block keep the block's 0.2T budgets of
+`syn/blm_lmon.sdc`.
+
 Layout of each unit by `make pnr` at the reduced sizes, with the equivalence
 of its routed netlist by `make pnr-equiv`. Slack is the worst after routing,
-in ps, at the slow (WC) and fast (BC) corners. Layout cells include the
-port, hold and tie buffers of the flow, and the minimum input delay of the
-constraints makes the flow add hold buffers on the input paths. After the
-clock tree, the flow repairs hold once more with a higher buffer limit
-(`pnr/hold_repair.tcl`), which the event merger needs because nearly all of
-its inputs go straight into gated flops. Each row ran on the RTL of the
-commit given, which is the unit's current RTL: 4b36c61 for the FEC decoder,
-CRC checker, framer, register file, event merger, tracker, capture, trigger
-and rebuilder, 108064d for the lane aligner and matcher, and c76a3a4 for
-the checker.
+in ps, at the slow (WC) and fast (BC) corners. Recovery and removal are the
+worst slack of the paths from the unit's `rst_n` over both corners. Layout
+cells include the port, hold and tie buffers of the flow, and the hold
+budgets of the constraints make the flow add hold buffers at inputs and
+outputs. After the clock tree, the flow repairs hold once more with a higher
+buffer limit (`pnr/hold_repair.tcl`), which the event merger needs because
+nearly all of its inputs go straight into gated flops. Each row gives the
+commit it ran on, whose RTL is the unit's current RTL. The rebuilder's row
+ran on the earlier constraints, with no recovery or removal figures.
 
-| Unit | Synthesis cells | Layout cells | Die (um2) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Equivalence |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| Lane aligner | 8,698 | 11,956 | 5,420.1 | 953.1 | 41.0 | 1,488.5 | 11.3 | 0 | equivalent |
-| FEC decoder | 8,520 | 10,810 | 4,505.5 | 751.5 | 23.3 | 1,241.3 | 9.8 | 0 | equivalent |
-| CRC checker | 7,410 | 9,395 | 3,252.4 | 844.7 | 49.2 | 1,295.3 | 20.5 | 0 | equivalent |
-| Link tracker | 1,654 | 2,166 | 818.8 | 661.8 | 49.7 | 1,291.5 | 42.4 | 0 | equivalent |
-| Replay matcher | 11,661 | 13,221 | 4,945.3 | 611.9 | 24.8 | 1,268.1 | 32.8 | 0 | equivalent |
-| Capture (2 x 64x256 macros) | 2,764 | 5,118 | 9,528.3 | 1,053.6 | 48.9 | 1,471.4 | 27.0 | 0 | equivalent |
-| Trigger | 4,918 | 5,869 | 2,314.6 | 1,136.6 | 77.7 | 1,411.8 | 44.7 | 0 | equivalent |
-| Register file | 10,726 | 15,140 | 6,679.3 | 417.8 | 46.6 | 1,028.7 | 16.5 | 0 | equivalent |
-| Stream rebuilder (hold memory in flops at the reduced size) | 83,101 | 96,944 | 32,392.8 | 391.7 | 30.2 | 921.6 | 30.2 | 0 | equivalent |
-| Transaction framer | 4,830 | 8,292 | 2,569.8 | 777.6 | 35.1 | 1,200.7 | 26.6 | 0 | equivalent |
-| Protocol checker (8 x 64x28 macros) | 29,877 | 36,904 | 14,634.0 | 295.6 | 51.1 | 886.8 | 12.0 | 0 | equivalent |
-| Event merger (its default queue depths) | 4,883 | 8,928 | 2,866.1 | 935.1 | 30.3 | 1,575.9 | 34.0 | 0 | equivalent |
+| Unit | Synthesis cells | Layout cells | Die (um2) | Setup WC | Hold WC | Setup BC | Hold BC | Recovery | Removal | DRC | Equivalence | Commit |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| Lane aligner | 8,749 | 12,366 | 5,460.9 | 128.7 | 24.4 | 389.3 | 17.3 | 1,706.8 | 33.7 | 0 | equivalent | e735064 |
+| FEC decoder | 8,507 | 10,764 | 4,505.8 | 196.9 | 20.4 | 327.7 | 0.9 | 1,597.7 | 59.4 | 0 | equivalent | e735064 |
+| CRC checker | 7,514 | 10,079 | 3,314.7 | 54.3 | 42.6 | 86.7 | 4.0 | 1,493.8 | 27.9 | 0 | equivalent | e735064 |
+| Link tracker | 1,680 | 2,584 | 824.8 | 171.0 | 34.1 | 327.8 | 7.5 | 1,638.7 | 43.9 | 0 | equivalent | e735064 |
+| Replay matcher | 11,676 | 13,919 | 4,948.4 | 236.2 | 18.9 | 402.7 | 7.9 | 1,588.1 | 39.7 | 0 | equivalent | e735064 |
+| Capture (2 x 64x256 macros) | 2,701 | 5,426 | 9,528.3 | 94.9 | 59.0 | 398.4 | 28.2 | 1,463.0 | 49.6 | 0 | equivalent | e735064 |
+| Trigger | 4,929 | 6,421 | 2,317.9 | 275.2 | 23.9 | 431.0 | 6.5 | 1,445.9 | 68.1 | 0 | equivalent | e735064 |
+| Register file | 10,725 | 14,845 | 6,681.6 | 56.1 | 26.0 | 211.8 | 2.8 | 805.9 | 26.8 | 0 | equivalent | e735064 |
+| Stream rebuilder (hold memory in flops at the reduced size) | 83,101 | 96,944 | 32,392.8 | 391.7 | 30.2 | 921.6 | 30.2 | not run | not run | 0 | equivalent | 4b36c61 |
+| Transaction framer | 4,838 | 8,375 | 2,589.0 | 195.5 | 33.3 | 275.1 | 25.7 | 1,787.8 | 27.3 | 0 | equivalent | e735064 |
+| Protocol checker (8 x 64x28 macros) | 30,128 | 37,506 | 14,620.4 | 67.3 | 36.2 | 361.4 | 13.2 | 1,202.8 | 62.9 | 0 | equivalent | e735064 |
+| Event merger (its default queue depths) | 4,889 | 9,390 | 2,861.2 | 248.1 | 19.3 | 421.0 | 16.7 | 1,621.5 | 27.8 | 0 | equivalent | e735064 |
 
 
 ## Known issues
@@ -357,9 +370,29 @@ Each line gives the issue and its reason.
 - The layout runs each unit alone at the reduced sizes only, so the hold
   memory of the rebuilder is in flops there, the event merger has its
   default queue depths rather than the top level's, and the top level itself
-  is not laid out. The port budgets of the shared constraints make the flow
-  add hold buffers on input paths, so layout cell counts are above the
-  synthesis counts.
+  is not laid out. The hold budgets make the flow add hold buffers at the
+  units' inputs and outputs, so layout cell counts are above the synthesis
+  counts.
+- Timing across unit borders is checked against the budgets of
+  `pnr/blm_unit.sdc`, never on an assembled layout. The budgets add up to
+  one period for setup and meet in the 0.05T hold budget at every border,
+  but the top level's wires between units and the clock skew between the
+  units' clock pins are budgeted nowhere, because the top level is not laid
+  out. Setup across borders is also timed by `make synth` at full size, with
+  ideal clocks, and hold across borders by no run.
+- The stream rebuilder's layout (4b36c61) ran on the earlier budgets of
+  0.2T on each side and an output minimum that asked nothing of the sender,
+  so it says nothing about the rebuilder's borders or its `rst_n` until it
+  runs again on the current constraints.
+- The release of the synchronized reset is timed in parts. `make synth`
+  times recovery at every asynchronously reset flop of the full-size block
+  (+1,760.6 ps worst), but with ideal clocks and its own estimate of the
+  reset net's buffer tree, and it times no removal, because synthesis times
+  no hold. Each unit's layout times recovery with the release at 0.2T after
+  the edge and removal with the release at the edge, from its `rst_n`. The
+  units therefore leave reset on the edges that the specification gives
+  only if the top level's tree brings the release to every unit within 0.2T
+  at the slow corner, which only that estimate checks.
 - The gate-level test runs one test at zero delay with the timing checks
   off. The netlist keeps none of the four internal nets that the transaction
   model reads, so a shell declares them unknown and the gate-level run
