@@ -33,8 +33,10 @@ SYNTH_FILELISTS ?= $(RTL_FILELIST)
 SYNTH_RESET ?= rst_n
 # across (logic may move between units) or in_place (per-unit figures kept apart)
 SYNTH_HIERARCHY ?= across
-SYNTH_DIR := $(BUILD_DIR)/synth
-SDC := syn/blm_lmon.sdc
+# Defines for the RTL, such as BLM_REDUCED to synthesize one unit at the layout's sizes
+SYNTH_DEFINES ?=
+SYNTH_DIR ?= $(BUILD_DIR)/synth
+SDC ?= syn/blm_lmon.sdc
 ASAP7_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYNTH_LIBS = \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
@@ -48,7 +50,7 @@ SYNTH_LIBS = \
   $(ASAP7_LIB_DIR)/fakeram7_256x256.lib
 DONT_USE_CELLS := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_SECTIONS := "total cells:" "standard cells:" "SRAM macros:" "SRAM (KiB):" \
-  "worst setup slack (ps):" "layout estimate:" "cells per instance:"
+  "worst setup slack (ps):" "layout estimate:" "worst recovery slack (ps):" "cells per instance:"
 
 include tools/tools.mk
 
