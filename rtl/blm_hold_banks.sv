@@ -113,6 +113,9 @@ module blm_hold_banks
   ts_t                          pend_ts_q;
   flit_status_e                 pend_status_q;
   logic                         pend_write;
+  logic         [HoldBanks-1:0] pend_bank;
+  logic                         pend_own;
+  logic                         pend_due;
   logic         [     RowW-1:0] pend_row;
 
   // Bank ports
@@ -168,9 +171,15 @@ module blm_hold_banks
   assign read_place = place_beat(rebuild_banks_read_slot[2:0], rebuild_banks_read_idx);
   assign meta_place = place_beat(rebuild_banks_meta_slot[2:0], 2'd3);
 
-  // Write row 7 once its timestamp is latched, in a cycle that writes no high row of a beat
+  // Write row 7 once its timestamp is latched, in a cycle that writes no high row of a beat. It
+  // gives way to a beat read of its bank, because a drain needs every cycle that no beat writes,
+  // but goes at the next beat 3, which reuses the buffer, and before a read of its own row.
   assign write_hi = rebuild_banks_write && (rebuild_banks_write_idx != 2'd3);
-  assign pend_write = pend_valid_q && pend_meta_q && !write_hi;
+  assign pend_bank = bank_onehot(pend_place.hi_bank);
+  assign pend_own = (rebuild_banks_read_slot == pend_slot_q) && (rebuild_banks_read_idx == 2'd3);
+  assign pend_due = (rebuild_banks_write && rebuild_banks_write_idx == 2'd3) || pend_own ||
+      !rebuild_banks_read || ((pend_bank & (read_lo_bank | read_hi_bank)) == '0);
+  assign pend_write = pend_valid_q && pend_meta_q && !write_hi && pend_due;
 
   assign write_lo_bank = rebuild_banks_write ? bank_onehot(write_place.lo_bank) : '0;
   assign write_hi_bank = write_hi ? bank_onehot(

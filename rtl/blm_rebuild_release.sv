@@ -17,7 +17,6 @@ module blm_rebuild_release
     input beat_t crc_down_beat,
     input track_flit_t track_flit,
     input logic rebuild_release_go,
-    input logic rebuild_release_ready,
     input logic rebuild_release_port_busy,
     input logic rebuild_release_find_hit,
     input logic [SlotW-1:0] rebuild_release_port_slot,
@@ -180,13 +179,12 @@ module blm_rebuild_release
   end
 
   // Start a release whatever the ready, because the first read only fetches the metadata. A flit
-  // whose metadata was read during the previous flit follows that flit's beat 3 at once, but only
-  // while the framer is ready. A release that must make room reads the metadata again and runs at
-  // five cycles a flit, which leaves a full framer more time to give its beats to the checker.
+  // whose metadata was read during the previous flit follows that flit's beat 3 at once, also when
+  // the release makes room, so a drain needs four beat reads a flit and outpaces the arrivals.
   assign release_start_ok = !release_active_q && look_valid_q && !look_stale_q && !look_next_q &&
       rebuild_release_seeded && !rebuild_release_scan_active && !rebuild_release_realign_pending &&
       !rebuild_release_seed && !rebuild_release_realign;
-  assign release_switch = release_advance && next_valid_q && rebuild_release_ready;
+  assign release_switch = release_advance && next_valid_q;
   assign release_start = release_start_ok || release_switch;
   assign start_slot = release_switch ? next_slot_q : look_slot_q;
 

@@ -150,6 +150,8 @@ module blm_stream_rebuild
   tag_t port_tag;
   logic [HeldW-1:0] held_count_q;
   logic [HeldW-1:0] held_count;
+  logic [1:0] queued_slots;
+  logic [HeldW-1:0] busy_count;
   seq_t held_span;
   logic hold_room_low;
   logic release_go;
@@ -366,9 +368,13 @@ module blm_stream_rebuild
 
   // Release without the framer's ready once three or fewer hold slots or window positions are
   // left, or while a flit beyond the window or a gap beyond the tags' reach waits, so the ready
-  // never costs a flit
+  // never costs a flit. Busy slots are the held ones, those of flits before their decision and the
+  // one being released.
+  assign queued_slots = 2'(queue_count_q != '0 && queue_has_slot_q[0]) +
+      2'(queue_count_q == 2'd2 && queue_has_slot_q[1]);
+  assign busy_count = held_count + HeldW'(queued_slots) + HeldW'(release_active_q);
   assign held_span = track_rebuild_highest[Dir] - expect_q;
-  assign hold_room_low = (held_count_q >= HeldW'(HoldSlots - 3)) ||
+  assign hold_room_low = (busy_count >= HeldW'(HoldSlots - 3)) ||
       (!held_span[SeqW-1] && held_span >= seq_t'(HoldWindow - 3));
   assign release_go = frame_rebuild_ready || hold_room_low || ovf_active || point_capped ||
       (park_count_q != '0);
@@ -382,7 +388,6 @@ module blm_stream_rebuild
       .crc_down_beat                  (crc_down_beat),
       .track_flit                     (track_flit),
       .rebuild_release_go             (release_go),
-      .rebuild_release_ready          (frame_rebuild_ready),
       .rebuild_release_port_busy      (port_busy),
       .rebuild_release_find_hit       (find_hit),
       .rebuild_release_port_slot      (port_slot),
