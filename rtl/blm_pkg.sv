@@ -42,7 +42,7 @@ package blm_pkg;
   localparam int unsigned CaptureRows = 64;
 `elsif BLM_REDUCED
   localparam int unsigned HoldWindow = 8;
-  localparam int unsigned HoldSlots = 10;
+  localparam int unsigned HoldSlots = 20;
   localparam int unsigned ReplayEntries = 64;
   localparam int unsigned CaptureRows = 64;
 `else
