@@ -114,6 +114,7 @@ module blm_stream_rebuild_assert
   // Follow every slot from the unit's own transfer signals
   shadow_e   shadow_q           [SlotGroups*8];
   int        shadow_free;
+  int        busy_most_q;
   int        shadow_held;
   int        queued_slots;
   logic      tags_unique;
@@ -234,6 +235,15 @@ module blm_stream_rebuild_assert
   assign decide_lag = now - record_ts;
   assign ack_lag = now - track_ack.ts;
 
+  // Keep the most slots busy at once, for the margin of the room rule
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_most_q <= 0;
+    end else if (HoldSlots - shadow_free > busy_most_q) begin
+      busy_most_q <= HoldSlots - shadow_free;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       decide_lag_most_q <= '0;
@@ -265,9 +275,9 @@ module blm_stream_rebuild_assert
 `ifndef SYNTHESIS
   final begin
     $display(
-        "blm_stream_rebuild_assert: direction %0d: decisions %0d to %0d cycles after arrival, acks at most %0d, %0d flits started at the end of the flit before, %0d of %0d flits shown with beat 0 right after beat 3 of the flit before",
+        "blm_stream_rebuild_assert: direction %0d: decisions %0d to %0d cycles after arrival, acks at most %0d, %0d flits started at the end of the flit before, %0d of %0d flits shown with beat 0 right after beat 3 of the flit before, at most %0d of %0d slots busy",
         Dir, decide_lag_least_q, decide_lag_most_q, ack_lag_most_q, drain_flits_q,
-        flits_adjacent_q, flits_shown_q);
+        flits_adjacent_q, flits_shown_q, busy_most_q, HoldSlots);
   end
 `endif
 
@@ -319,9 +329,14 @@ module blm_stream_rebuild_assert
   a_bind_new_position :
   assert property (bind_en && !seed_now |-> !find_hit);
 
-  // Sizing: a slot is always free at beat 0 and the queues never overflow
+  // Sizing: a slot is always free at beat 0 and the queues never overflow. Busy slots stay within
+  // the window, the flit being decided and one arrival, which leaves a slot free in every build.
   a_slot_at_beat0 :
   assert property (beat_first |-> spare_valid);
+  a_busy_bound :
+  assert property (HoldSlots - shadow_free <= HoldWindow + 2);
+  c_busy_bound :
+  cover property (HoldSlots - shadow_free == HoldWindow + 2);
   a_queue_room :
   assert property (beat_first && !flit_here |-> queue_count_q < 2'd2);
   a_queue_record :
