@@ -861,8 +861,11 @@ read in time (the bank was written or read by the beat, or the slot of E+1
 was not yet known) starts with its own metadata read after beat 3 of the flit
 before it, one cycle later. While the flit's last row still waits in the
 bank's write buffer, the arrival time is taken from there. A beat or metadata
-read that meets a bank write waits for the next cycle that allows it, and a
-metadata read that meets the beat read's banks waits as well.
+read that meets the write of an arriving beat waits for the next cycle that
+allows it, and a metadata read that meets the beat read's banks waits as
+well. The last row of a flit is written some cycles after its beat 3, once
+the flit's arrival time is known. That write gives way to a beat read of its
+bank, and is made at the next flit's beat 3 at the latest.
 
 The release goes ahead without the ready, at one read per cycle, while the
 rebuilder must make room for arriving flits:
@@ -872,7 +875,7 @@ rebuilder must make room for arriving flits:
 
    * - Condition
      - Reason
-   * - Three or fewer of the 40 hold slots are free
+   * - Three or fewer hold slots are free at the start of the cycle
      - The next beat 0 must still find a free slot
    * - The highest sequence seen is E+34 or beyond
      - A held run must drain before a second hold can need its slots
@@ -885,10 +888,32 @@ rebuilder must make room for arriving flits:
 Beats and markers released this way may find the framer full. The framer then
 evicts its held output beat, and the checker counts the headers of that beat
 that it has not taken as unchecked (see "Transaction framer" and "Gaps,
-overruns and doubt"). Nothing is lost from the stream itself. A flit whose
-previous flit ended while the ready was low starts with its own metadata read,
-so a release without the ready runs at five cycles a flit, which leaves a full
-framer more time to give its beats to the checker.
+overruns and doubt"). Nothing is lost from the stream itself.
+
+A slot is busy from the beat 0 that takes it until the flit's decision frees
+it or the release has read its beat 3. Busy slots are therefore the held
+flits, the flits between beat 0 and their decision (two at most), and the
+flit being released. The number of busy slots never exceeds the window
+positions plus two (39 of 40 at full size, 10 of 20 in the reduced build), so
+every beat 0 finds a free slot. The bound follows from three facts:
+
+* Held flits beyond P occupy at most W-1 positions (W is the number of window
+  positions), because P itself is never held. With nothing to release, at most
+  W+1 slots are busy.
+* A decision that moves P a whole window past E leaves W flits to release. The
+  release shows the marker, reads the first flit's metadata and its four beats
+  before the next two flits of the direction have both taken a slot, so at
+  most W+2 slots are busy.
+* An arriving flit writes the banks on four consecutive cycles, and the
+  release reads a beat in every other cycle, because the last-row write gives
+  way to it and the next flit's metadata is read beside the beats of the flit
+  before. A released flit therefore needs four free cycles. At 24 Gb/s on
+  four lanes a direction's flits come at least 9.07 cycles apart on average,
+  which leaves at least 5.07 free cycles a flit, so a drain frees slots faster
+  than the arrivals take them.
+
+A release without the ready runs at four cycles a flit when no beat is
+written, as a release with the ready does.
 
 ``lmon_host_stream`` is the stream between the rebuilder and the framer, so
 you see the beats at the pace of the release. While the release waits for the
@@ -4426,9 +4451,12 @@ Concurrent requests
        first event's ``ts`` (see "Alignment" and "Replay matching")
    * - Events of several sources in one cycle
      - Queued per source; the order between sources is free
-   * - A write to the hold buffer and a release read of one bank
-     - The write wins and the release waits a cycle; the stream order is
+   * - The write of an arriving beat and a release read of one bank
+     - The write wins and the release waits a cycle. The stream order is
        unchanged
+   * - The write of a flit's last row and a beat read of one bank
+     - The read wins and the write waits, but never past the next flit's
+       beat 3 and never past a read of that row
 
 Reporting latency
 -----------------
@@ -4471,7 +4499,7 @@ Sizes
      - 8
    * - Hold slots
      - 40
-     - 10
+     - 20
      - 10
    * - Rebuilder tags (sequence positions the slot map and the decision
        pointer's map tell apart)
@@ -4520,10 +4548,19 @@ made because a concrete case failed under the plan's rule.
        held flits and 51 owed gaps, so the held positions lie from E to
        E+127 and tags of 128 positions never alias, where the 64 of the
        first plan did. The slots still suffice with P up to 40 held flits
-       ahead of E, because the release goes without the ready once three or
-       fewer slots are free and then frees a slot every five cycles, while a
-       direction's flits arrive at most every 9.06 cycles at the highest rate
-       (the bound checker asserts that every beat 0 finds a free slot). The
+       ahead of E, because at most W+2 slots are ever busy, as "Release and
+       the framer's ready" derives (the bound checker asserts the bound and
+       that every beat 0 finds a free slot). The earlier claim that a release
+       without the ready frees a slot every five cycles did not hold, because
+       arriving writes win the banks. In the reduced build with 10 slots a
+       drain after a decision that moved P a window past E took 8 to 10
+       cycles a flit and ran out of slots. Reading the next flit's metadata
+       ahead in every drain, letting the last-row write give way to the beat
+       read and counting every busy slot in the room test brought a drain to
+       four free cycles a flit, and the reduced build was given 20 slots,
+       which its W+2 bound needs above 10. The proofs keep 10 slots, because
+       their stimulus sends a flit every four cycles, faster than any link,
+       and may run out of slots in any case. The
        test of slots left at the decision of a flit beyond the window was
        dropped for the same reason, since it read the release's progress. A
        missing position takes the reason of the decision that passed it,

@@ -117,7 +117,7 @@ bounded task that is a known issue) and mutants 3 with three jobs.
 | `make mutants` | The deliberate test bugs of `dv/mutants/mutants.tsv`, each planted in a copy of `rtl/` and run against its test, and the equivalence proofs of the rows that no port can show |
 | `make formal` | The SymbiYosys proofs of the stream rebuilder and the replay matcher at the proof sizes |
 | `make soak` | The constrained-random mixed test on eight more seeds (101 to 108) with 3,000,000 cycles of new traffic each, from `dv/soak.list` (outside CI) |
-| `make pnr` | Synthesis and place and route of each unit in `PNR_UNITS` (by default all twelve units of the layout table below, each alone) at the reduced sizes (`BLM_REDUCED`: an 8-flit hold window, a 64-entry replay table and a 64-row capture ring) from `pnr/config.mk` and `pnr/blm_unit.sdc`, at the slow and fast corners, failing on an unrouted net, a router DRC violation or negative setup or hold slack (outside CI) |
+| `make pnr` | Synthesis and place and route of each unit in `PNR_UNITS` (by default all twelve units of the layout table below, each alone) at the reduced sizes (`BLM_REDUCED`: an 8-flit hold window with 20 slots, a 64-entry replay table and a 64-row capture ring) from `pnr/config.mk` and `pnr/blm_unit.sdc`, at the slow and fast corners, failing on an unrouted net, a router DRC violation or negative setup or hold slack (outside CI) |
 | `make pnr-equiv` | Equivalence of each routed netlist of `make pnr` with its RTL (outside CI) |
 | `make gls` | The `smoke` test on the netlist of `make synth`, from unknown register contents, failing on any unknown control output after reset (outside CI) |
 | `make coverage` | Line and branch coverage of the RTL and the test plan's cover points from the tests in `dv/coverage/tests.txt`, built in Verilator |
@@ -354,12 +354,15 @@ Each line gives the issue and its reason.
 - The requester ID is compared as a 12-bit fold in the completion check,
   because the full 16 bits of 512 tags do not fit the SRAM limit, so
   differences that cancel in the fold are missed.
-- The layout runs each unit alone at the reduced sizes only, so the hold
-  memory of the rebuilder is in flops there, the event merger has its
+- The layout runs each unit alone at the reduced sizes only, so the event
+  merger has its
   default queue depths rather than the top level's, and the top level itself
   is not laid out. The port budgets of the shared constraints make the flow
   add hold buffers on input paths, so layout cell counts are above the
   synthesis counts.
+- The rebuilder's layout row was taken with 10 hold slots in flops. The
+  reduced build now has 20 slots, whose banks map to five 64x256 macros, and
+  its layout was not run again.
 - The gate-level test runs one test at zero delay with the timing checks
   off. The netlist keeps none of the four internal nets that the transaction
   model reads, so a shell declares them unknown and the gate-level run
