@@ -630,6 +630,7 @@ endclass
 class blm_test_soak_overflow_turn extends blm_test_review_base;
 
   localparam int Beyond = 40;
+  localparam int StallCycles = 1000;
 
   int lost;
   int again;
@@ -638,13 +639,19 @@ class blm_test_soak_overflow_turn extends blm_test_review_base;
     super.new("soak_overflow_turn", vif);
   endfunction
 
+  // Give the far end of direction 0 a posted pool that covers every flit up to L+Beyond, because
+  // its credit updates travel on direction 1, which the test pauses. With the common pool the
+  // transmitter can run dry first and wait for ever.
   virtual function void configure();
     super.configure();
     for (int d = 0; d < NumDir; d++) cfg.set_mode(d, WIDTH_X4, 0, RATE_24G);
     cfg.new_flits = 1300;
+    cfg.initial_credit[CLASS_POSTED] = 16384;
   endfunction
 
   virtual task body();
+    int sent;
+    longint sent_at;
     start_steps();
     env.traffic_on = 1;
     run_until_sent(100, lost);
@@ -655,7 +662,20 @@ class blm_test_soak_overflow_turn extends blm_test_review_base;
 
     // Hold back the ACKs of L until first copies beyond the window have passed the monitor
     pause_direction(1);
-    while (env.partners[0].tx_next_abs < lost + Beyond + 1) @(stepped);
+    sent = env.partners[0].tx_next_abs;
+    sent_at = env.cycle;
+    while (env.partners[0].tx_next_abs < lost + Beyond + 1) begin
+      @(stepped);
+      if (env.partners[0].tx_next_abs != sent) begin
+        sent = env.partners[0].tx_next_abs;
+        sent_at = env.cycle;
+      end else if (env.cycle - sent_at > StallCycles) begin
+        fail($sformatf("dir 0 sent no new flit for %0d cycles at %0d while dir 1 was paused (posted room %0d, non-posted room %0d)",
+                       StallCycles, sent % SeqMod, env.partners[0].txn.room(CLASS_POSTED),
+                       env.partners[0].txn.room(CLASS_NONPOSTED)));
+        break;
+      end
+    end
     wait_cycles(150);
     $display("[%0d] %s: dir 0 sent up to %0d with %0d bad at the tap, ACKs resume", env.now, name,
              (lost + Beyond) % SeqMod, lost % SeqMod);
