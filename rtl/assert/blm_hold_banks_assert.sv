@@ -37,6 +37,8 @@ module blm_hold_banks_assert
     input logic      [HoldBanks-1:0] write_hi_bank
 );
 
+  localparam int unsigned PendWaitMost = 6;
+
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n || $sampled(
@@ -49,6 +51,11 @@ module blm_hold_banks_assert
   a_pend_read_after :
   assert property (banks_rebuild_grant && rebuild_banks_read_idx == 2'd3 |->
                    !pend_valid_q || rebuild_banks_read_slot != pend_slot_q);
+
+  // Row 7 with its time latched gives way to at most three beat reads of its bank in a row, then
+  // to the high rows of beats 0 to 2 of an arrival, and goes with its beat 3
+  a_pend_write_bound :
+  assert property (pend_valid_q && pend_meta_q |-> ##[0:PendWaitMost] pend_write);
 
   // The high row bus carries one row a cycle
   a_hi_bus_one_row :
@@ -75,6 +82,8 @@ module blm_hold_banks_assert
 
   c_pend_waits :
   cover property (pend_valid_q && pend_meta_q && !pend_write);
+  c_pend_yields :
+  cover property (pend_valid_q && pend_meta_q && !pend_write && !write_hi && rebuild_banks_read);
   c_meta_bypass :
   cover property (meta_grant && meta_bypass);
   c_meta_beside_beat :
