@@ -19,12 +19,16 @@ class blm_test_late_window extends blm_test_match_base;
   endfunction
 
   // Return the far end's acknowledgements to the transmitter of direction 0 only after 3,000
-  // cycles, so that it can still replay a flit that the monitor has long declared a gap
+  // cycles, so that it can still replay a flit that the monitor has long declared a gap. Its
+  // credit updates come as late, so the far end's posted pool is the largest that CREDIT_POOL
+  // allows, which lasts both trials. With the common pool the transmitter can wait for credit
+  // until the ACK of G arrives and drops the replay.
   virtual function void configure();
     super.configure();
     cfg.new_flits = 500;
     cfg.far_delay[1] = 3000;
     cfg.replay_timer = 100_000;
+    cfg.initial_credit[CLASS_POSTED] = 16384;
   endfunction
 
   task trial(int index);
@@ -46,10 +50,16 @@ class blm_test_late_window extends blm_test_match_base;
     blm_config_reads::counter(this, 0, RebuildLateReplay, late_before);
     blm_config_reads::counter(this, 0, RebuildDuplicate, duplicates_before);
 
-    // Send one timer replay of G alone
+    // Send one timer replay of G alone, before the far end's ACK of G drops it
     queue_replays(0, lost[index], lost[index]);
     env.drivers[0].paused = 0;
-    while (!is_sending(0, lost[index], 1)) @(stepped);
+    while (!is_sending(0, lost[index], 1)) begin
+      @(stepped);
+      if (tx.tx_acked_abs >= lost[index] && !is_sending(0, lost[index], 1)) begin
+        fail($sformatf("the ACK of %0d reached the transmitter before its replay was sent", lost[index] % SeqMod));
+        break;
+      end
+    end
     pause_direction(0);
     wait_cycles(300);
     blm_config_reads::counter(this, 0, RebuildLateReplay, late_after);
