@@ -193,7 +193,9 @@ Tests
      - L is lost at the tap alone while the far end's ACKs are held back, so
        flits beyond the window make it an overflow gap. L+1024 is then lost
        at the tap alone with the ACKs flowing. Its gap must be lost, with one
-       overflow and one lost position in all
+       overflow and one lost position in all. The far end's posted pool
+       covers every flit up to L+40 without an update, because its credit
+       updates are held back with the ACKs
    * - ``tb_realign_twice``
      - Two runs of 300 bad flits one good flit apart, each losing the
        sequence state and ending in its own realign gap
