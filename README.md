@@ -117,7 +117,7 @@ bounded task that is a known issue) and mutants 3 with three jobs.
 | `make mutants` | The deliberate test bugs of `dv/mutants/mutants.tsv`, each planted in a copy of `rtl/` and run against its test, and the equivalence proofs of the rows that no port can show |
 | `make formal` | The SymbiYosys proofs of the stream rebuilder and the replay matcher at the proof sizes |
 | `make soak` | The constrained-random mixed test on eight more seeds (101 to 108) with 3,000,000 cycles of new traffic each, from `dv/soak.list` (outside CI) |
-| `make pnr` | Synthesis and place and route of each unit in `PNR_UNITS` (by default all twelve units of the layout table below, each alone) at the reduced sizes (`BLM_REDUCED`: an 8-flit hold window, a 64-entry replay table and a 64-row capture ring) from `pnr/config.mk` and `pnr/blm_unit.sdc`, at the slow and fast corners, failing on an unrouted net, a router DRC violation or negative setup, hold, recovery or removal slack (outside CI) |
+| `make pnr` | Synthesis and place and route of each unit in `PNR_UNITS` (by default all twelve units of the layout table below, each alone) at the reduced sizes (`BLM_REDUCED`: an 8-flit hold window with 20 slots, a 64-entry replay table and a 64-row capture ring) from `pnr/config.mk` and `pnr/blm_unit.sdc`, at the slow and fast corners, failing on an unrouted net, a router DRC violation or negative setup, hold, recovery or removal slack (outside CI) |
 | `make pnr-equiv` | Equivalence of each routed netlist of `make pnr` with its RTL (outside CI) |
 | `make gls` | The `smoke` test on the netlist of `make synth`, from unknown register contents, failing on any unknown control output after reset (outside CI) |
 | `make coverage` | Line and branch coverage of the RTL and the test plan's cover points from the tests in `dv/coverage/tests.txt`, built in Verilator |
@@ -141,7 +141,7 @@ Figures without a commit are from commit c76a3a4, or from later commits whose RT
 | Reporting latency of checker violations with both directions at x4 and 24 Gb/s and 15.25 headers a flit | `make test` (`tb_order_full_rate`) | 60 cycles at most, against 64 |
 | Reporting latency after a direction idle or unaligned for 70,000 cycles | `make test` (`tb_order_idle`, `tb_order_unaligned`) | 44 cycles at most, against 64 |
 | Reporting latency of an unexpected completion after a reset in mid-traffic | `make test` (`tb_txn_check_reset_mid`) | 40 cycles at most, against 64 |
-| Reporting latency of held flits and of flits behind a drain | `make test` (`tb_order_drain_latency`, `tb_txn_review_r5`) | held flits up to 463 cycles after their own last beat, flits behind the drain up to 227 (dir 0) and 228 (dir 1), and held flit E+k up to 224 cycles after the replay's last beat |
+| Reporting latency of held flits and of flits behind a drain | `make test` (`tb_order_drain_latency`, `tb_txn_review_r5`) | held flits up to 462 cycles after their own last beat, flits behind the drain up to 201 (dir 0) and 200 (dir 1), and held flit E+k up to 202 cycles after the replay's last beat |
 | Cells, whole design | `make synth` | 123,775 cells, against under 120,000 required |
 | SRAM macros | `make synth` | 55.875 KiB in 24 macros (10 hold-buffer, 2 replay-table, 8 tag-data and 4 capture macros), against under 56 KiB |
 | Worst setup slack, ideal clocks and no buffering | `make synth` | -179.2 ps (total -44,623 ps), on the rebuilder's release order time, with the checker's credit count loop at -175.7 ps |
@@ -259,12 +259,12 @@ Each line gives the issue and its reason.
   shared waiting entry (specification, "Applying the headers"). Bank
   conflicts between random tags still queue behind that entry. Tests that
   show it, each failing and listed as known in `dv/tests.list` with its
-  figures: `tb_order_full_rate` (no header unchecked and violations reported
-  within 60 cycles, but a beat waits up to 12 cycles for the other direction
-  against the test's 8), `tb_txn_table_mix` (33,541 and 13,373 headers
+  figures: `tb_order_full_rate` (no header unchecked, but a beat waits up to 9
+  cycles for the other direction against the test's 8, and one violation
+  is reported 65 cycles after its flit), `tb_txn_table_mix` (29,102 and 16,429 headers
   unchecked at 31.8 table entries a flit time, below the specification's
   36), `tb_txn_dense_reads` (beyond the specification's table rate) and
-  `tb_txn_review_s3` (129 and 60 headers unchecked when both directions
+  `tb_txn_review_s3` (81 and 13 headers unchecked when both directions
   drain a hold one after the other).
 - A tag's bank is its bits 1:0, so tags in steps of four share one bank and
   are applied one a cycle. A flit of 32 such reads is reported 82 to 85
@@ -276,9 +276,9 @@ Each line gives the issue and its reason.
   stalls with many reads outstanding therefore slows the checker for the
   cycles in which their timeouts leave, one a cycle.
 - Reporting latency misses 64 cycles for held flits and for the flits of
-  either direction that wait behind their drain: up to 463 cycles after a
-  held flit's own last beat, 227 and 228 for the flits behind the drain
-  (`tb_order_drain_latency`), and up to 224 cycles after the replay's last
+  either direction that wait behind their drain: up to 462 cycles after a
+  held flit's own last beat, 201 and 200 for the flits behind the drain
+  (`tb_order_drain_latency`), and up to 202 cycles after the replay's last
   beat for held flit E+32 (`tb_txn_review_r5`). No release rate within the
   area budget meets the requirement for a full hold.
 - Design review rows N3, N4 and N7 have no fix, and their tests fail and are
@@ -367,10 +367,9 @@ Each line gives the issue and its reason.
 - The requester ID is compared as a 12-bit fold in the completion check,
   because the full 16 bits of 512 tags do not fit the SRAM limit, so
   differences that cancel in the fold are missed.
-- The layout runs each unit alone at the reduced sizes only, so the hold
-  memory of the rebuilder is in flops there, the event merger has its
-  default queue depths rather than the top level's, and the top level itself
-  is not laid out. The hold budgets make the flow add hold buffers at the
+- The layout runs each unit alone at the reduced sizes only, so the event
+  merger has its default queue depths rather than the top level's, and the
+  top level itself is not laid out. The hold budgets make the flow add hold buffers at the
   units' inputs and outputs, so layout cell counts are above the synthesis
   counts.
 - Timing across unit borders is checked against the budgets of
@@ -402,6 +401,11 @@ Each line gives the issue and its reason.
 - Verilator simulates two states, so the `$isunknown` checks of the outputs
   cannot fail in `make coverage`, and it draws other random numbers than the
   simulator for the same seed.
+- A test's traffic is not stable against a change of the RTL's timing. The
+  scoreboards create an object for items they see on the stream, and every
+  new object takes its seed from the generator of the thread that also steps
+  the link partners, so moving a stream beat by a cycle changes the random
+  transactions that follow it.
 - The capture ring keeps two tail entries, enough while a flit's record
   comes at most about 10 cycles after its beat 0 (7 at the top level). The
   bound checker `a_tail_free` stops a test that breaks this.
