@@ -131,9 +131,9 @@ class blm_ref_model;
   longint ack_unsent_irq_optional[NumDir];
 
   // Matcher
-  bit table_valid[NumDir][256];
-  int table_high[NumDir][256];
-  signature_t table_signature[NumDir][256];
+  bit table_valid[NumDir][ReplayEntries];
+  int table_high[NumDir][ReplayEntries];
+  signature_t table_signature[NumDir][ReplayEntries];
   bit selective_pending[NumDir];
   int selective_seq[NumDir];
   longint selective_ts[NumDir];
@@ -229,7 +229,7 @@ class blm_ref_model;
   function void forget_sequence(int d);
     e_known[d] = 0;
     outage[d] = 0;
-    for (int i = 0; i < 256; i++) table_valid[d][i] = 0;
+    for (int i = 0; i < ReplayEntries; i++) table_valid[d][i] = 0;
     for (int i = 0; i < SeqMod; i++) begin
       gap_declared[d][i] = 0;
       late_either[d][i] = 0;
@@ -321,7 +321,7 @@ class blm_ref_model;
   function void lose_state(int d, longint now);
     lost_since[d] = now;
     seq_state[d] = SEQ_LOST;
-    for (int i = 0; i < 256; i++) table_valid[d][i] = 0;
+    for (int i = 0; i < ReplayEntries; i++) table_valid[d][i] = 0;
     outage[d] = 1;
     loss_ended[d] = 0;
     long_loss[d] = 0;
@@ -766,8 +766,8 @@ class blm_ref_model;
                            blm_ref_code_pkg::flit_t flit, blm_flit_rec rec, longint now,
                            flit_status_e status = FLIT_CLEAN);
     int s = hdr.seq;
-    int index = s % 256;
-    bit recorded = table_valid[d][index] && table_high[d][index] == s / 256;
+    int index = s % ReplayEntries;
+    bit recorded = table_valid[d][index] && table_high[d][index] == s / ReplayEntries;
     signature_t signature = code.signature(flit);
     blm_replay_item item;
 
@@ -860,7 +860,7 @@ class blm_ref_model;
     else log_flit(d, recorded ? REC_DUPLICATE : REC_REPLAY, item.replay_class, status, flit, now);
 
     table_valid[d][index] = 1;
-    table_high[d][index] = s / 256;
+    table_high[d][index] = s / ReplayEntries;
     table_signature[d][index] = signature;
   endfunction
 

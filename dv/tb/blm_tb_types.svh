@@ -25,6 +25,11 @@ typedef enum int {
 } replay_cause_e;
 
 localparam int SeqMod = 1 << WireSeqW;
+
+// Reach of the rebuilder's tags beyond E: an owed gap further than OwedGapReach is passed only as E
+// comes nearer, and a flit beyond the window StoreReach or more ahead waits in the park queue
+localparam int OwedGapReach = RebuildTags - HoldSlots - HoldWindow;
+localparam int StoreReach = RebuildTags - HoldSlots;
 localparam int NopDwordInt = 32'hFFFF_FFFF;
 
 // Sequence order modulo 1,024

@@ -594,7 +594,7 @@ class blm_txn_model;
 
   // The room condition that may have held in cycle r, or "" when none can have: three or fewer
   // free slots, the highest sequence seen at E+34 or beyond (which also covers a flit beyond the
-  // window), or a lost gap owed more than 51 positions beyond E
+  // window), or a lost gap owed more than OwedGapReach positions beyond E (51 at full size)
   function string room_condition(int d, longint r, ref string figures);
     int e = release_seq(d, r);
     int used = 0;
@@ -634,7 +634,7 @@ class blm_txn_model;
                         HoldSlots, highest, owed);
     if (used >= HoldSlots - 3) return "free slots";
     if (highest >= HoldWindow - 3) return "highest sequence";
-    if (owed > 51) return "owed gap";
+    if (owed > OwedGapReach) return "owed gap";
     return "";
   endfunction
 
