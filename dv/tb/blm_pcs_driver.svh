@@ -163,6 +163,7 @@ class blm_pcs_driver;
     credit += 5 * (int'(rate) + 1);
     valid = credit >= 17;
     if (valid) credit -= 17;
+    if (cfg.beat_every_cycle[dir]) valid = 1;
 
     if (!valid) begin
       drive(0, cfg.invalid_noise && $urandom_range(1), cfg.invalid_noise && $urandom_range(1), vif.pcs_lmon_data[dir]);

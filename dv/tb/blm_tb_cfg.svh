@@ -16,6 +16,9 @@ class blm_tb_cfg;
   // Flits between ordered-set runs
   rand int unsigned os_interval[NumDir];
 
+  // Present a beat in every cycle, the fastest input, instead of spacing beats by the rate
+  bit beat_every_cycle[NumDir] = '{0, 0};
+
   constraint modes_c {
     foreach (width[d]) width[d] inside {WIDTH_X1, WIDTH_X2, WIDTH_X4};
     foreach (rate[d]) rate[d] inside {RATE_8G, RATE_16G, RATE_24G};
