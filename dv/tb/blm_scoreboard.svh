@@ -3,6 +3,16 @@
 typedef class blm_partner;
 typedef class blm_txn_scoreboard;
 
+// Gap marker shown on the stream and waiting for its event. A struct, because a new object would
+// draw from the thread's random numbers and change the traffic of every test.
+typedef struct {
+  int dir;
+  int seq;
+  gap_reason_e reason;
+  longint shown_at;
+  longint decided_ts;
+} blm_gap_shown_t;
+
 class blm_scoreboard;
 
   blm_tb_cfg cfg;
@@ -54,6 +64,7 @@ class blm_scoreboard;
   int exempt_low[NumDir][$];
   int exempt_high[NumDir][$];
   int covered[NumDir][int];
+  bit delivered_abs[NumDir][int];
   int segment[NumDir];
   longint repeated[NumDir];
   int first_abs[NumDir];
@@ -62,6 +73,25 @@ class blm_scoreboard;
   // Gap markers and gap events, matched one to one
   longint gap_markers[string];
   longint gap_events[string];
+
+  // Latest cycle after the arrival of the deciding flit in which an ack reaches the rebuilder, and
+  // in which a flit reaches its verdict ("Watermarks")
+  localparam int AckReachLast = 19;
+  localparam int DecideLast = 21;
+
+  // Markers waiting for their gap event, the model's item that each marker took, every flit at the
+  // input, and the position after each item shown, which bounds E from below
+  blm_gap_shown_t gaps_shown[string][$];
+  blm_stream_item matched_model[NumDir];
+  blm_flit_rec arrivals_all[NumDir][$];
+  longint shown_cycle[NumDir][$];
+  int shown_next[NumDir][$];
+
+  // Gap events whose ts was held to the declaration window, or only to the marker's cycle
+  longint gap_ts_exact;
+  longint gap_ts_bounded;
+  longint gap_ts_late;
+  longint gap_ts_late_most;
 
   // Events presented since reset, and the ones the event log keeps
   longint presented;
@@ -121,6 +151,8 @@ class blm_scoreboard;
   // Note the NAKs on the link, as the monitor saw them where a test forged the header at the tap
   function void record_arrival(blm_flit_rec rec);
     link_hdr_t hdr = rec.hdr;
+    arrivals_all[rec.dir].push_back(rec);
+    if (arrivals_all[rec.dir].size() > 4096) void'(arrivals_all[rec.dir].pop_front());
     if (forged_tx[rec.dir].exists(rec.tx_index)) hdr = partners[rec.dir].code.get_header(rec.tap_view);
     if (rec.payload && rec.tap_good) good_arrivals[rec.dir].push_back(rec);
     if (rec.tap_good && hdr.nak != NAK_NONE) begin
@@ -213,6 +245,8 @@ class blm_scoreboard;
       expected_replays[d].delete();
       in_flit[d] = 0;
       next_beat[d] = 0;
+      shown_cycle[d].delete();
+      shown_next[d].delete();
       if (position_known[d]) exempt_from[d] = next_abs[d];
       position_known[d] = 0;
       realign_allowed[d] = 1;
@@ -226,6 +260,7 @@ class blm_scoreboard;
     expected_event_ts.delete();
     gap_markers.delete();
     gap_events.delete();
+    gaps_shown.delete();
     if (compare_model) $display("scoreboard: %s, predictions not yet seen are dropped", why);
   endfunction
 
@@ -257,6 +292,7 @@ class blm_scoreboard;
       else repeated[d]++;
     end
     covered[d][abs_seq] = segment[d];
+    delivered_abs[d][abs_seq] = 1;
 
     if (!partners[d].sent_dwords.exists(abs_seq)) begin
       fail($sformatf("dir %0d at %0d: flit %0d (abs %0d) was never sent", d, now, seq, abs_seq));
@@ -407,6 +443,7 @@ class blm_scoreboard;
     int ahead = -1;
 
     checks++;
+    matched_model[d] = null;
     if (expected_items[d].size() == 0) begin
       fail($sformatf("dir %0d at %0d: %s on the stream, the model expects nothing", d, now, item_text(dut)));
       return;
@@ -430,6 +467,7 @@ class blm_scoreboard;
       end
     end
     model = expected_items[d].pop_front();
+    matched_model[d] = model;
 
     if (dut.gap) return;
 
@@ -480,6 +518,7 @@ class blm_scoreboard;
         item.seq = beat.seq;
         item.ts = beat.ts;
         take_item(item, now);
+        keep_gap_shown(d, beat.seq, GAP_REALIGN, now);
         return;
       end
       if (beat.count == 0) begin
@@ -494,6 +533,7 @@ class blm_scoreboard;
         item.seq = seq_dist(beat.seq, -k);
         item.ts = beat.ts;
         take_item(item, now);
+        if (k == 0) keep_gap_shown(d, beat.seq, gap_reason_e'(beat.reason), now);
       end
       return;
     end
@@ -530,6 +570,16 @@ class blm_scoreboard;
   // Check one stream item
   function void take_item(blm_stream_item item, longint now);
     int d = item.dir;
+
+    // Note the position after the item, which E has passed by this cycle
+    if (compare_model) begin
+      shown_cycle[d].push_back(now);
+      shown_next[d].push_back(item.gap && item.reason == GAP_REALIGN ? -1 : seq_dist(item.seq, -1));
+      if (shown_cycle[d].size() > 4096) begin
+        void'(shown_cycle[d].pop_front());
+        void'(shown_next[d].pop_front());
+      end
+    end
 
     if (!item.gap) begin
       delivered[d]++;
@@ -601,6 +651,7 @@ class blm_scoreboard;
     if (code inside {EV_GAP_LOST, EV_GAP_OVERFLOW, EV_GAP_REALIGN}) begin
       if (!gap_events.exists(key)) gap_events[key] = 0;
       gap_events[key] += ev.count;
+      if (compare_model) check_gap_time(ev, key, now);
       return;
     end
 
@@ -734,6 +785,130 @@ class blm_scoreboard;
                      first_wrong[ts]));
     end
     timeout_doubts[d].delete();
+  endfunction
+
+  // Keep a marker for the ts check of its event, with the arrival of the flit whose ack or
+  // overflow decided its first position as the model expects it
+  function void keep_gap_shown(int d, int seq, gap_reason_e reason, longint now);
+    blm_gap_shown_t entry;
+    event_code_e code = reason == GAP_LOST ? EV_GAP_LOST : reason == GAP_OVERFLOW ? EV_GAP_OVERFLOW : EV_GAP_REALIGN;
+    blm_stream_item model = matched_model[d];
+    entry.dir = d;
+    entry.seq = seq;
+    entry.reason = reason;
+    entry.shown_at = now;
+    entry.decided_ts = -1;
+    if (model != null && model.gap && model.reason == reason && (reason == GAP_REALIGN || model.seq == seq)) begin
+      entry.decided_ts = model.ts;
+    end
+    gaps_shown[event_key(code, d, seq)].push_back(entry);
+  endfunction
+
+  // Lowest value E can have had in a cycle: the position after the last item shown by then, or -1
+  // when no item is known since the last realign, reset or flush
+  function int e_lowest(int d, longint at);
+    for (int k = shown_cycle[d].size() - 1; k >= 0; k--) begin
+      if (shown_cycle[d][k] <= at) return shown_next[d][k];
+    end
+    return -1;
+  endfunction
+
+  // Arrival of the flit of direction d that arrived at a cycle, good at the monitor, or null
+  function blm_flit_rec arrival_at(int d, longint ts);
+    for (int k = arrivals_all[d].size() - 1; k >= 0; k--) begin
+      if (arrivals_all[d][k].arrival_ts == ts && arrivals_all[d][k].tap_good) return arrivals_all[d][k];
+      if (arrivals_all[d][k].arrival_ts < ts) break;
+    end
+    return null;
+  endfunction
+
+  // Last cycle in which the gaps of an ack that arrived at `decided` can be declared. They wait
+  // while a flit of the direction whose header names P is between the CRC checker and its
+  // verdict. P lies between E and the marker's first position, so every flit whose decoded
+  // header names a position in that range and that can be in that stretch counts.
+  function longint lost_window_end(int d, longint decided, int e_low, int seq);
+    longint last = decided + AckReachLast;
+    blm_ref_code_pkg::fec_decode_t decoded;
+    link_hdr_t hdr;
+    foreach (arrivals_all[d][k]) begin
+      blm_flit_rec rec = arrivals_all[d][k];
+      if (rec.arrival_ts < decided - DecideLast || rec.arrival_ts > decided + AckReachLast) continue;
+      decoded = partners[d].code.fec_decode(rec.tap_view);
+      hdr = partners[d].code.get_header(decoded.flit);
+      if (seq_dist(hdr.seq, e_low) > seq_dist(seq, e_low)) continue;
+      if (rec.arrival_ts + DecideLast > last) last = rec.arrival_ts + DecideLast;
+    end
+    return last;
+  endfunction
+
+  // Hold the ts of a gap event to the cycle in which the first position of its marker's run was
+  // declared, which "Events" requires, and to the marker's own cycle
+  function void check_gap_time(event_t ev, string key, longint now);
+    blm_gap_shown_t marker;
+    event_code_e code = event_code_e'(ev.code);
+    longint ts = longint'(ev.ts);
+    longint first;
+    longint last;
+    int e_low;
+    bit exact = 1;
+    string rule;
+
+    if (!gaps_shown.exists(key) || gaps_shown[key].size() == 0) begin
+      fail($sformatf("event %s dir %0d seq %0d ts %0d at %0d comes with no marker shown before it", code.name(), ev.dir,
+                     ev.seq, ts, now));
+      return;
+    end
+    marker = gaps_shown[key].pop_front();
+    if (ts > marker.shown_at) begin
+      fail($sformatf("event %s dir %0d seq %0d has ts %0d, later than its marker, shown at %0d", code.name(), ev.dir,
+                     ev.seq, ts, marker.shown_at));
+    end
+
+    // Without the deciding flit only the marker's cycle bounds the ts
+    if (marker.decided_ts < 0) begin
+      gap_ts_bounded++;
+      return;
+    end
+    first = marker.decided_ts;
+    e_low = e_lowest(marker.dir, first);
+    case (marker.reason)
+      GAP_LOST: begin
+        last = first + AckReachLast;
+        rule = "the ack's arrival to 19 cycles after it";
+        if (e_low < 0 || seq_dist(marker.seq, e_low) > OwedGapReach) begin
+          exact = 0;
+          rule = "the ack's arrival to the marker, because the position may lie beyond the tags' reach";
+        end else begin
+          last = lost_window_end(marker.dir, first, e_low, marker.seq);
+          if (last > first + AckReachLast) rule = "the ack's arrival to the verdict of a copy that may be waited for";
+        end
+      end
+      GAP_OVERFLOW: begin
+        blm_flit_rec target = arrival_at(marker.dir, first);
+        last = first + DecideLast;
+        rule = "the arrival of the flit beyond the window to its verdict";
+        if (target == null || e_low < 0 || seq_dist(target.hdr.seq, e_low) >= StoreReach) begin
+          exact = 0;
+          rule = "the arrival of the flit beyond the window to the marker, because the flit may wait in the park queue";
+        end
+      end
+      default: begin
+        last = first + AckReachLast;
+        rule = "the placing ack's arrival to 19 cycles after it";
+      end
+    endcase
+    if (!exact) last = marker.shown_at;
+    if (exact) gap_ts_exact++;
+    else gap_ts_bounded++;
+
+    if (ts < first || ts > last) begin
+      if (ts > last) begin
+        gap_ts_late++;
+        if (ts - last > gap_ts_late_most) gap_ts_late_most = ts - last;
+      end
+      fail($sformatf("event %s dir %0d seq %0d count %0d has ts %0d, the declaration lies from %0d to %0d (%s), marker shown at %0d",
+                     code.name(), ev.dir, ev.seq, ev.count, ts, first, last, rule, marker.shown_at));
+    end
   endfunction
 
   // Run the end checks
