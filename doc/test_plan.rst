@@ -10,6 +10,11 @@ tests of their own. Every test is self-checking, runs on a fixed seed with the
 bound checkers compiled in, and has a line in ``dv/tests.list``. ``make test``
 runs them all.
 
+A test runs in the reduced build when its line lists ``dv/tb/blm_reduced.f``
+ahead of the design's file lists. That list defines ``BLM_REDUCED``, so the
+design, the testbench and its models all take the reduced sizes of
+``blm_pkg``.
+
 The transaction model follows the protocol checker's rules as the
 specification states them. While the checker was reworked to four headers a
 cycle, the model's writer saw a few lines of the checker's bound assertions
@@ -39,7 +44,7 @@ Environment
        view and the far receiver's differ
    * - PCS drivers
      - Lane striping at x1, x2 and x4, lane reversal, the three rates as beat
-       spacing, ordered sets, start-of-data markers and mode changes, and on
+       spacing or a beat in every cycle, ordered sets, start-of-data markers and mode changes, and on
        request random flags in cycles with valid low
    * - Reference model
      - Predicts each rebuilt stream, the gap markers, the statistics counters
@@ -53,7 +58,8 @@ Environment
        link: a selective NAK pairs with one copy at most, and a copy sent for
        a NAK that the monitor saw pairs with a timeout only when the far end
        filled the NAKed flit from another copy. A copy that a test changes
-       at the tap is compared with what the monitor saw
+       at the tap is compared with what the monitor saw. The ``ts`` of every
+       gap event is held to the cycle that "Gap event times" below gives
    * - Transaction model and scoreboard
      - Frames the rebuilt streams and checks their transactions from the
        specification's rules, and compares the framer's and checker's events
@@ -177,6 +183,25 @@ Tests
        ``EV_LATE_REPLAY``, and REBUILD_LATE_REPLAY and REBUILD_GAP read 27
        and 54. The test prints how close each late replay came to the second
        gap event
+   * - ``tb_room_slow_acks``
+     - Dir 0 at x4 with a beat every cycle (a flit every 8 cycles), 2% of
+       its flits uncorrectable or miscorrected at the monitor only, and its
+       ACKs carried by dir 1 at x1 or x2 after a far turnaround of 200 to
+       400 cycles. Run with the bound checkers in the reduced build and at
+       full size, so a beat 0 that finds no free hold slot fails the test.
+       Every flit of dir 0 that the monitor saw good and the far end
+       accepted must be delivered
+   * - ``tb_room_both_lossy``
+     - Both directions at x4 with a beat every cycle, 0.6% of flits lost on
+       each channel segment, so that selective and go-back NAKs arise, and
+       a NAK round trip of about 30 flit times. Run with the bound checkers
+       in the reduced build and at full size
+   * - ``tb_gap_event_time``
+     - Both directions at x4 and 24 Gb/s with 3% of flits bad at the monitor
+       only, and in dir 1 flits N and N+7 lost at the monitor only every 40
+       flits, so that the far end's ACK declares N+7 while N+1 to N+6 still
+       wait to be released. At least 40 gap events must be held to their
+       declaration window
    * - ``tb_soak_owed_copy``
      - S and S+21 are lost at the tap alone while S+1 to S+30 are held, and
        one ACK of the far end covers the run. A timer replay of S+21 reaches
@@ -459,6 +484,43 @@ Tests
      - Flush and reset in mid-capture with the sequencer armed, an access in
        the first cycle after each, the fields each one keeps or clears, and a
        new capture after each
+
+Gap event times
+---------------
+
+The scoreboard pairs every gap event with the marker of the same code,
+direction and first sequence, and fails it when its ``ts`` is later than the
+cycle in which the marker was shown. The reference model names the flit whose
+ACK or overflow decided the marker's first position, and the event's ``ts``
+must then lie in the window below, counted from that flit's arrival time a.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reason
+     - Window of ``ts``
+   * - ``GAP_LOST``
+     - a to a + 19. When a flit of the direction whose decoded header names a
+       position from E to the marker's first position arrived between a - 21
+       and a + 19, the window ends 21 cycles after the latest such arrival,
+       because the gaps wait for that flit's verdict
+   * - ``GAP_OVERFLOW``
+     - a to a + 21, the verdict of the flit beyond the window
+   * - ``GAP_REALIGN``
+     - a to a + 19, a being the arrival of the flit whose ACK placed the
+       direction
+
+E is not seen at the ports, so the test takes the position after the last
+item shown by cycle a as its lowest value. Three checks are bounds only, from
+a to the marker's cycle: a lost gap whose first position lies more than the
+tags' reach (51 positions at full size) beyond that E, an overflow gap whose
+deciding flit lies 88 or more positions beyond it and so may wait in the park
+queue, and a marker whose deciding flit the model does not know. The log of
+every top-level test counts the events of each kind.
+
+The copies counted for a lost gap are a superset of those the rebuilder
+waits for. The rebuilder waits only for a flit naming P, which the ports do not
+show, and only while that flit is between the CRC checker and its verdict.
 
 Registers, configuration and modes under traffic
 ------------------------------------------------
