@@ -70,6 +70,14 @@ set_arrival 0.7 {frame_event check_event check_timer_event trig_event unit_merge
 # The rebuilt stream carries the order time chosen in the release
 set_arrival 0.3 {rebuild_host_stream rebuild_frame_stream}
 
+# A gap marker shows now in the stream's ts field (bits 639:576) through one multiplexer, so those
+# bits get the time that the timestamp flop, the multiplexer and the sender's hold buffers need
+set stream_ts_bits {}
+for {set bit 576} {$bit <= 639} {incr bit} {
+  lappend stream_ts_bits "rebuild_host_stream\[$bit\]" "rebuild_frame_stream\[$bit\]"
+}
+set_arrival 0.45 $stream_ts_bits
+
 # The framer passes the rebuilder's bound on to the checker through logic
 set_arrival 0.2 rebuild_frame_bound
 set_arrival 0.38 frame_check_bound
