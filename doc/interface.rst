@@ -712,6 +712,18 @@ decoder takes it before the flit that carries the acknowledgement or as the
 very next flit after it. A later copy finds its position owed and is a late
 replay.
 
+A position is declared in the cycle of the decision that makes it owed, and
+the gap event of a marker carries the cycle in which the first position of
+its run was declared (see "Events"). That cycle is:
+
+* for an ``ack``, the cycle in which the rebuilder takes it, or the verdict
+  cycle of the copy that it waited for;
+* for a flit beyond the window, the cycle of its verdict;
+* for a realign, the cycle in which the rebuilder takes the placing ``ack``.
+
+The positions up to an ``ack`` count as declared when it is taken, also those
+that P passes later because they lie beyond the reach of the tags.
+
 The slot table finds a held flit by a tag, its sequence number modulo 128, so
 the held positions must never lie 128 positions apart. P stays within 91
 positions of E for this reason: an owed gap more than 51 positions beyond E
