@@ -42,6 +42,7 @@ package blm_tests_pkg;
   `include "blm_test_trigcap_cases.svh"
   `include "blm_test_config_list.svh"
   `include "blm_test_coalesce.svh"
+  `include "blm_test_gap_time.svh"
 
   function automatic blm_test_base make_test(string name, virtual blm_tb_if vif);
     case (name)
@@ -83,6 +84,7 @@ package blm_tests_pkg;
         if (test == null) test = make_config_test(name, vif);
         if (test == null) test = make_flush_doubt_test(name, vif);
         if (test == null) test = make_coalesce_test(name, vif);
+        if (test == null) test = make_gap_time_test(name, vif);
         return test != null ? test : make_directed_test(name, vif);
       end
     endcase
