@@ -716,13 +716,24 @@ A position is declared in the cycle of the decision that makes it owed, and
 the gap event of a marker carries the cycle in which the first position of
 its run was declared (see "Events"). That cycle is:
 
-* for an ``ack``, the cycle in which the rebuilder takes it, or the verdict
-  cycle of the copy that it waited for;
-* for a flit beyond the window, the cycle of its verdict;
+* for an ``ack``, the cycle in which the rebuilder takes it, or the cycle in
+  which the rebuilder decides the copy that it waited for;
+* for a flit beyond the window, the cycle in which the rebuilder decides it,
+  also when it waits in the park queue;
 * for a realign, the cycle in which the rebuilder takes the placing ``ack``.
 
 The positions up to an ``ack`` count as declared when it is taken, also those
 that P passes later because they lie beyond the reach of the tags.
+
+A run is the stretch of consecutive missing positions of one reason that a
+marker names. A run starts after a held flit, where the reason changes, and
+at a position declared after the marker of the position before it was shown.
+A position declared while the position before it is owed with the same
+reason and its marker is not yet shown joins that run, so one run can take
+the positions of several decisions. A run stays open while the scan waits for
+a parked flit or for a copy of E. A run of 512 positions (32 at the proof
+size) is shown as one marker and continues in the next, and that marker
+carries the same ``ts``.
 
 The slot table finds a held flit by a tag, its sequence number modulo 128, so
 the held positions must never lie 128 positions apart. P stays within 91
@@ -1812,7 +1823,9 @@ Every event is an ``event_t`` record.
 
 The rebuilder presents one gap event per marker, when the marker is shown, and
 its ``ts`` is the cycle in which the first position of the marker's run was
-declared.
+declared (see "Stream rebuilding"). A realign gap event carries the cycle of
+the realign that its marker shows. The ``ts`` of a gap marker on the stream
+stays the cycle in which the marker is shown.
 
 .. list-table::
    :header-rows: 1
@@ -4449,7 +4462,11 @@ Every violation is reported within 64 cycles of the last lane beat of the flit
 that shows it, with its sequence number and timestamp. The tests measure it
 per event as the cycle in which the event appears on ``lmon_host_event``
 minus the event's ``ts``, and print the maximum. ``EV_CHECK_OVERRUN`` reports
-the monitor's own loss of checks and is not bound by the 64 cycles.
+the monitor's own loss of checks and is not bound by the 64 cycles. Gap
+events (``EV_GAP_LOST``, ``EV_GAP_OVERFLOW`` and ``EV_GAP_REALIGN``) report the
+monitor's own losses too. They are presented when their marker is shown, which
+can be long after the declaration when the marker waits behind the drain of
+held flits, and they are not bound by the 64 cycles either.
 
 A flit held behind a missing flit cannot be checked in order until the replay
 arrives. The release reads the metadata of the next flit while the beats of
