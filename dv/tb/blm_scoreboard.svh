@@ -560,10 +560,11 @@ class blm_scoreboard;
     gap_markers[key] += reason == GAP_REALIGN ? 1 : (count > 255 ? 255 : count);
   endfunction
 
+  // Gap events report the monitor's own losses when their marker is shown, which a drain can hold
+  // back, so the reporting limit leaves them out
   function bit link_event(event_code_e code);
     return code inside {EV_FLIT_UNCORRECTABLE, EV_FLIT_MISCORRECTED, EV_FLIT_CRC_ERROR, EV_FLIT_RESERVED,
-                        EV_REPLAY_MISMATCH, EV_REPLAY_UNSENT, EV_NAK_NO_REPLAY, EV_ACK_UNSENT, EV_GAP_LOST,
-                        EV_GAP_OVERFLOW, EV_GAP_REALIGN, EV_LATE_REPLAY};
+                        EV_REPLAY_MISMATCH, EV_REPLAY_UNSENT, EV_NAK_NO_REPLAY, EV_ACK_UNSENT, EV_LATE_REPLAY};
   endfunction
 
   function void observe_event(event_t ev, longint now);
