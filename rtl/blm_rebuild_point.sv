@@ -27,6 +27,10 @@ module blm_rebuild_point
     input  logic                rebuild_point_pass,
     input  logic                rebuild_point_jump,
     output seq_t                point_rebuild_point,
+    output logic                point_rebuild_declare,
+    output seq_t                point_rebuild_declare_first,
+    output logic                point_rebuild_declare_lost,
+    output logic                point_rebuild_declare_opens,
     output logic                point_rebuild_look_set,
     output logic                point_rebuild_expect_claimed,
     output logic                point_rebuild_capped,
@@ -39,6 +43,10 @@ module blm_rebuild_point
   localparam int unsigned OffsetW = $clog2(ScanW);
   localparam seq_t ReachSize = seq_t'(Reach);
   localparam seq_t WindowLast = seq_t'(HoldWindow - 1);
+  localparam int unsigned FrontW = HoldSlots + 2;
+  localparam seq_t FrontSize = seq_t'(FrontW);
+  localparam int unsigned FrontShiftW = $clog2(FrontW);
+  localparam seq_t MapSize = seq_t'(MapEntries);
 
   if (Reach < 1 || MapEntries % LateSpan != 0) begin : g_bad_reach
     $error(
@@ -85,6 +93,32 @@ module blm_rebuild_point
   logic [ScanW-1:0] scan;
   logic [OffsetW-1:0] offset;
   tag_t expect_tag;
+  seq_t front_q;
+  seq_t front_d;
+  seq_t front_distance;
+  logic front_stale;
+  logic front_behind_point;
+  seq_t declared_distance;
+  seq_t declare_first;
+  seq_t ack_declare;
+  seq_t ovf_declare;
+  logic declare_lost;
+  logic declare_ovf;
+  logic declare;
+  seq_t declare_end;
+  seq_t declare_length;
+  tag_t front_base;
+  logic [FrontW-1:0] front_window;
+  logic [FrontW:0] front_held_upto;
+  logic [FrontW-1:0] front_known;
+  seq_t front_reach;
+  logic front_held;
+  logic front_beyond;
+  tag_t bind_offset;
+  logic bind_inside;
+  logic tail_overflow;
+  logic ovf_extends;
+  logic reason_opens;
 
   assign expect_tag = rebuild_point_expect[TagW-1:0];
 
@@ -223,6 +257,90 @@ module blm_rebuild_point
     end
   end
 
+  // Track the declared frontier, the first position that no decision has declared and P has not
+  // passed. A decision declares the positions from the frontier up to its own end, including those
+  // beyond the reach of the tags that P passes later.
+  assign front_stale = !ahead_or_equal(seq_diff(front_q, rebuild_point_expect));
+  assign front_distance = front_stale ? '0 : seq_diff(front_q, rebuild_point_expect);
+  assign front_behind_point = point_distance > front_distance;
+  assign declared_distance = front_behind_point ? point_distance : front_distance;
+  assign declare_first = front_behind_point ? point_place :
+      (front_distance == '0 ? rebuild_point_expect : front_q);
+
+  // Find what a decision adds beyond the frontier
+  assign ack_declare = ack_applies ? ack_distance : '0;
+  assign ovf_declare = rebuild_point_ovf_active ? ovf_distance : '0;
+  assign declare_lost = ack_declare > declared_distance;
+  assign declare_ovf = ovf_declare > declared_distance;
+  assign declare = (declare_lost || declare_ovf) && !rebuild_point_seed && !rebuild_point_realign;
+  assign declare_end = (ovf_declare > ack_declare) ? rebuild_point_ovf_seq - WindowLast :
+      rebuild_point_ack_seq + 1'b1;
+  assign declare_length = ((ovf_declare > ack_declare) ? ovf_declare : ack_declare) - declared_distance;
+
+  // Read the bound positions from the one before the frontier. Positions a whole tag span or more
+  // beyond E alias other positions, and no flit is held there. A frontier that E has passed reads
+  // the wrong positions, so its decision opens an entry.
+  assign front_base = front_q[TagW-1:0] - 1'b1;
+  assign front_window = FrontW'(map_twice >> front_base);
+  assign front_reach = MapSize + 1'b1 - front_distance;
+
+  assign front_known = (front_distance > MapSize) ? '0 : (front_reach >= FrontSize) ? '1 :
+      ~({FrontW{1'b1}} << front_reach[FrontShiftW-1:0]);
+
+  // Collect the held positions of the window up to each length, so only a pick waits for the
+  // decision
+  always_comb begin
+    logic held;
+    held = 1'b0;
+    front_held_upto[0] = 1'b0;
+    for (int index = 1; index <= FrontW; index++) begin
+      held = held || (front_window[index-1] && front_known[index-1]);
+      front_held_upto[index] = held;
+    end
+  end
+
+  // A bound position from the one before the frontier to the one before the end starts a run
+  // inside the declared range, so the decision opens an entry of its own. So does a range that
+  // leaves the window while held positions may lie beyond it, and a flit bound in this cycle.
+  assign front_held = front_held_upto[(declare_length >= FrontSize) ? FrontW : int'(declare_length)];
+  assign front_beyond = (declare_length > FrontSize) && (front_distance + FrontSize < MapSize + 1'b1);
+  assign bind_offset = rebuild_point_look_tag - front_base;
+  assign bind_inside = rebuild_point_bind && seq_t'(bind_offset) < declare_length;
+
+  // Compare the reason at the frontier with the reason of the position before it. A lost range
+  // continues a lost tail unless the tail lies in the overflow range. An overflow range continues
+  // only by extending the recorded range, which P passes in this cycle.
+  assign tail_overflow = ovf_range_q && seq_diff(
+      declare_first - 1'b1, ovf_from_q
+  ) < seq_diff(
+      ovf_to_q, ovf_from_q
+  );
+  assign ovf_extends = ovf_passes && !ovf_capped && ovf_range_q && ovf_to_q == ovf_from &&
+      ovf_from == declare_first;
+  assign reason_opens = declare_lost ? tail_overflow : !ovf_extends;
+
+  always_comb begin
+    if (rebuild_point_seed) begin
+      front_d = rebuild_point_seed_seq;
+    end else if (rebuild_point_realign) begin
+      front_d = rebuild_point_place_target;
+    end else if (declare) begin
+      front_d = declare_end;
+    end else begin
+      front_d = declare_first;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      front_q <= '0;
+    end else if (flush) begin
+      front_q <= '0;
+    end else begin
+      front_q <= front_d;
+    end
+  end
+
   // Fold the claims onto the late history, which a jump of E fills with every other position
   always_comb begin
     for (int index = 0; index < LateSpan; index++) begin
@@ -237,6 +355,11 @@ module blm_rebuild_point
 
   // Drive the outputs
   assign point_rebuild_point = point_q;
+  assign point_rebuild_declare = declare;
+  assign point_rebuild_declare_first = declare_first;
+  assign point_rebuild_declare_lost = declare_lost;
+  assign point_rebuild_declare_opens = front_stale || front_behind_point || front_held || front_beyond ||
+      bind_inside || reason_opens;
   assign point_rebuild_look_set = map_q[rebuild_point_look_tag];
   assign point_rebuild_expect_claimed = map_q[expect_tag];
   assign point_rebuild_capped = (ack_applies && ack_capped) || (rebuild_point_ovf_active && ovf_capped);

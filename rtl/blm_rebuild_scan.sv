@@ -54,6 +54,8 @@ module blm_rebuild_scan
     output gap_reason_e scan_rebuild_reason,
     output seq_t scan_rebuild_run_length,
     output logic scan_rebuild_emit_run,
+    output logic scan_rebuild_run_full,
+    output logic scan_rebuild_run_cut,
     output logic scan_rebuild_emit,
     output logic scan_rebuild_realign_pending,
     output seq_t scan_rebuild_realign_seq,
@@ -91,6 +93,7 @@ module blm_rebuild_scan
   logic ovf_active;
   logic park_blocks;
   gap_reason_e step_reason;
+  logic scan_able;
   logic scan_ready;
   logic scan_step;
   logic scan_jump;
@@ -222,8 +225,9 @@ module blm_rebuild_scan
   assign park_blocks = (rebuild_scan_park_count != '0) && rebuild_scan_park_in_reach;
   assign copy_waits = ack_active && rebuild_scan_expect_queued;
   assign step_reason = (ack_active && !rebuild_scan_expect_overflow) ? GAP_LOST : GAP_OVERFLOW;
-  assign scan_ready = rebuild_scan_seeded && !rebuild_scan_releasing && !realign_pending_q && !rebuild_scan_look_hit &&
-      (ack_active || ovf_active) && !park_blocks && !copy_waits && !realign;
+  assign scan_able = rebuild_scan_seeded && !rebuild_scan_releasing && !realign_pending_q && !rebuild_scan_look_hit &&
+      (ack_active || ovf_active) && !realign;
+  assign scan_ready = scan_able && !park_blocks && !copy_waits;
   assign run_length = seq_diff(
       realign_pending_q ? realign_seq_q : rebuild_scan_expect, scan_start_q
   );
@@ -242,9 +246,10 @@ module blm_rebuild_scan
       !(ack_active && rebuild_scan_overflow_ahead);
 
   // End the run and show its marker. The marker waits while a decision is due next cycle, because
-  // its event would meet a late replay, and while the framer is not ready.
+  // its event would meet a late replay, and while the framer is not ready. A run stays open while
+  // the scan waits for a parked flit or a copy of E, so a wait never splits a run.
   assign run_end = scan_active_q && !scan_step && !rebuild_scan_port_busy &&
-      (!scan_ready || scan_reason_q != step_reason || run_full);
+      (!scan_able || scan_reason_q != step_reason || run_full);
   assign emit_ok = !rebuild_scan_record_s1 && rebuild_scan_go;
   assign emit_run = run_end && emit_ok;
   assign emit_realign = realign_pending_q && !scan_active_q && !rebuild_scan_releasing && emit_ok;
@@ -311,6 +316,8 @@ module blm_rebuild_scan
   assign scan_rebuild_reason = scan_reason_q;
   assign scan_rebuild_run_length = run_length;
   assign scan_rebuild_emit_run = emit_run;
+  assign scan_rebuild_run_full = run_full;
+  assign scan_rebuild_run_cut = emit_run && run_full && scan_able && scan_reason_q == step_reason;
   assign scan_rebuild_emit = gap_emit;
   assign scan_rebuild_realign_pending = realign_pending_q;
   assign scan_rebuild_realign_seq = realign_seq_q;

@@ -194,6 +194,13 @@ module blm_stream_rebuild
   order_t bound_q;
   logic park_in_reach;
   logic duplicate;
+  logic declare;
+  seq_t declare_first;
+  logic declare_lost;
+  logic declare_opens;
+  logic run_full;
+  logic run_cut;
+  ts_t gap_ts;
 
   // Arrival and slot queue
   blm_rebuild_arrival #(
@@ -328,6 +335,8 @@ module blm_stream_rebuild
       .scan_rebuild_reason         (scan_reason_q),
       .scan_rebuild_run_length     (run_length),
       .scan_rebuild_emit_run       (emit_run),
+      .scan_rebuild_run_full       (run_full),
+      .scan_rebuild_run_cut        (run_cut),
       .scan_rebuild_emit           (gap_emit),
       .scan_rebuild_realign_pending(realign_pending_q),
       .scan_rebuild_realign_seq    (realign_seq_q),
@@ -356,12 +365,44 @@ module blm_stream_rebuild
       .rebuild_point_pass           ((scan_step && !scan_jump) || release_advance),
       .rebuild_point_jump           (scan_jump),
       .point_rebuild_point          (point_q),
+      .point_rebuild_declare        (declare),
+      .point_rebuild_declare_first  (declare_first),
+      .point_rebuild_declare_lost   (declare_lost),
+      .point_rebuild_declare_opens  (declare_opens),
       .point_rebuild_look_set       (point_look_set),
       .point_rebuild_expect_claimed (expect_claimed),
       .point_rebuild_capped         (point_capped),
       .point_rebuild_expect_overflow(expect_overflow),
       .point_rebuild_overflow_ahead (overflow_ahead),
       .point_rebuild_unclaimed      (late_unclaimed)
+  );
+
+  // Declaration times of the gap markers
+  blm_rebuild_stamp u_stamp (
+      .clk                          (clk),
+      .rst_n                        (rst_n),
+      .flush                        (flush),
+      .now                          (now),
+      .rebuild_stamp_expect         (expect_q),
+      .rebuild_stamp_seed           (seed_now),
+      .rebuild_stamp_realign        (realign_now),
+      .rebuild_stamp_realign_pending(realign_pending_q),
+      .rebuild_stamp_declare        (declare),
+      .rebuild_stamp_declare_first  (declare_first),
+      .rebuild_stamp_declare_lost   (declare_lost),
+      .rebuild_stamp_declare_opens  (declare_opens),
+      .rebuild_stamp_step           (scan_step),
+      .rebuild_stamp_jump           (scan_jump),
+      .rebuild_stamp_jump_target    (jump_target),
+      .rebuild_stamp_expect_move    (expect_en),
+      .rebuild_stamp_active         (scan_active_q),
+      .rebuild_stamp_run_first      (scan_start_q),
+      .rebuild_stamp_reason         (scan_reason_q),
+      .rebuild_stamp_run_full       (run_full),
+      .rebuild_stamp_run_cut        (run_cut),
+      .rebuild_stamp_emit           (gap_emit),
+      .rebuild_stamp_emit_run       (emit_run),
+      .stamp_rebuild_gap_ts         (gap_ts)
   );
 
   // Release without the framer's ready once three or fewer hold slots or window positions are
@@ -603,7 +644,7 @@ module blm_stream_rebuild
     if (gap_shown) begin
       rebuild_event.seq = out_seq_q;
       rebuild_event.count = (gap_count == '0) ? CountW'(1) : gap_count;
-      rebuild_event.ts = now;
+      rebuild_event.ts = gap_ts;
       unique case (out_reason_q)
         GAP_LOST: rebuild_event.code = EV_GAP_LOST;
         GAP_OVERFLOW: rebuild_event.code = EV_GAP_OVERFLOW;
