@@ -101,7 +101,17 @@ module blm_stream_rebuild_assert
     input ts_t                                    rebuild_frame_bound,
     input seq_t                                   place_target,
     input logic                                   expect_queued,
-    input gap_reason_e                            scan_reason_q
+    input gap_reason_e                            scan_reason_q,
+    input logic                                   ack_active,
+    input seq_t                                   ack_seq_q,
+    input logic                                   ovf_active,
+    input seq_t                                   ovf_seq_q,
+    input logic                                   point_queued,
+    input logic                                   emit_run,
+    input logic                                   realign_pending_q,
+    input seq_t                                   out_seq_q,
+    input logic        [SeqW:0]                   out_count_q,
+    input gap_reason_e                            out_reason_q
 );
 
   typedef enum logic [1:0] {
@@ -270,6 +280,81 @@ module blm_stream_rebuild_assert
         flits_adjacent_q, flits_shown_q);
   end
 `endif
+
+  // Note the cycle in which each position is declared, from the registered ack, which waits for a
+  // copy of P, and the registered overflow target. Both are seen one cycle after the decision.
+  // A marker that continues a run cut at its length limit keeps the time of the run.
+  localparam int unsigned RunLimit = SeqSpace / 2;
+
+  ts_t declared_at[SeqSpace];
+  seq_t declared_end_q;
+  ts_t realign_at_q;
+  logic gap_last_full_q;
+  seq_t gap_last_end_q;
+  gap_reason_e gap_last_reason_q;
+  ts_t gap_last_ts_q;
+  ts_t gap_expected;
+  seq_t declare_from;
+  seq_t declare_to;
+
+  always_comb begin
+    declare_from = ahead_or_equal(seq_diff(declared_end_q, expect_q)) ? declared_end_q : expect_q;
+    declare_to = declare_from;
+    if (ack_active && !point_queued && seq_diff(ack_seq_q + 1'b1, expect_q) > seq_diff(declare_to, expect_q)) begin
+      declare_to = ack_seq_q + 1'b1;
+    end
+    if (ovf_active && seq_diff(ovf_seq_q - seq_t'(HoldWindow - 1), expect_q) > seq_diff(declare_to, expect_q)) begin
+      declare_to = ovf_seq_q - seq_t'(HoldWindow - 1);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      declared_end_q <= '0;
+    end else if (flush || seed_now) begin
+      declared_end_q <= flit_seq;
+    end else if (realign_now) begin
+      declared_end_q <= place_target;
+    end else begin
+      for (seq_t position = declare_from; position != declare_to; position++) begin
+        declared_at[position] <= now - 1;
+      end
+      declared_end_q <= declare_to;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      realign_at_q <= '0;
+    end else if (realign_now && (!realign_pending_q || (gap_emit && !emit_run))) begin
+      realign_at_q <= now;
+    end
+  end
+
+  always_comb begin
+    gap_expected = declared_at[out_seq_q];
+    if (out_reason_q == GAP_REALIGN) begin
+      gap_expected = realign_at_q;
+    end else if (gap_last_full_q && gap_last_end_q == out_seq_q && gap_last_reason_q == out_reason_q) begin
+      gap_expected = gap_last_ts_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gap_last_full_q <= 1'b0;
+      gap_last_end_q <= '0;
+      gap_last_reason_q <= GAP_NONE;
+      gap_last_ts_q <= '0;
+    end else if (flush || (rebuild_host_stream.valid && rebuild_host_stream.kind == STREAM_FLIT)) begin
+      gap_last_full_q <= 1'b0;
+    end else if (gap_shown) begin
+      gap_last_full_q <= out_count_q >= (SeqW + 1)'(RunLimit);
+      gap_last_end_q <= out_seq_q + seq_t'(out_count_q);
+      gap_last_reason_q <= out_reason_q;
+      gap_last_ts_q <= gap_expected;
+    end
+  end
 
   // Remember the last beat index, which a flush or reset may cut short
   always_ff @(posedge clk or negedge rst_n) begin
@@ -475,6 +560,10 @@ module blm_stream_rebuild_assert
   a_event_code :
   assert property (rebuild_event.valid |-> rebuild_event.code inside
                    {EV_GAP_LOST, EV_GAP_OVERFLOW, EV_GAP_REALIGN, EV_LATE_REPLAY});
+
+  // A gap event carries the cycle in which the first position of its run was declared
+  a_gap_declared :
+  assert property (rebuild_event.valid && gap_shown |-> rebuild_event.ts == gap_expected);
 
   // Order times never fall within the stream, start at the item's base time, and never fall below
   // a bound given in the same cycle or before. The bound never falls and passes the last item.
