@@ -106,10 +106,107 @@ class blm_test_gap_time_drain extends blm_test_model_base;
 
 endclass
 
+// Flit L of direction 0 is lost before the tap, so the far receiver holds the 32 flits after it.
+// After the replay of L, flits L+34 to L+36 are lost at the tap only. The far receiver takes them
+// one at a time, and each acknowledgement reaches the monitor while it still drains L+1 to L+32,
+// so every later one extends the owed run of the one before. Each gap event must carry the
+// cycle in which the first position of its marker was declared, whichever way the runs merge.
+class blm_test_gap_time_merge extends blm_test_model_base;
+
+  localparam int Trials = 3;
+  localparam int Offset = 34;
+  localparam int Burst = 3;
+  localparam int AckLatency = 19;
+
+  int lost[Trials];
+  int gapped[Trials];
+  longint replay_at[Trials];
+
+  function new(virtual blm_tb_if vif);
+    super.new("gap_time_merge", vif);
+  endfunction
+
+  // Keep the far receiver's acknowledgements quick and its NAK slow, as in the drain test
+  virtual function void configure();
+    super.configure();
+    cfg.far_delay[0] = 72;
+    cfg.far_delay[1] = 200;
+    cfg.latency_limit = 1_000;
+  endfunction
+
+  virtual task body();
+    int next;
+
+    start_steps();
+    env.traffic_on = 1;
+    run_until_sent(100, next);
+
+    for (int t = 0; t < Trials; t++) begin
+      // Lose L before the tap and a burst after the hold at the tap alone
+      next = env.partners[0].tx_next_abs;
+      lost[t] = next + 4;
+      gapped[t] = lost[t] + Offset;
+      for (int k = 0; k < Burst; k++) env.channels[0].force_error(SEG_TAP, ERR_TWO, gapped[t] + k);
+      $display("[%0d] gap_time_merge: trial %0d loses %0d before the tap and %0d to %0d at the tap", env.now, t,
+               lost[t] % SeqMod, gapped[t] % SeqMod, (gapped[t] + Burst - 1) % SeqMod);
+      hold32(0, lost[t]);
+      replay_at[t] = replay_shown_at;
+      wait_cycles(1_000);
+    end
+    finish_traffic();
+  endtask
+
+  virtual task check();
+    int merged = 0;
+
+    for (int t = 0; t < Trials; t++) begin
+      int covered = 0;
+
+      // Check every lost-gap event of the burst against the acknowledgement of its first position
+      foreach (seen_events[k]) begin
+        blm_seen_event seen = seen_events[k];
+        int first;
+        blm_flit_rec carrier;
+
+        if (seen.ev.code != EV_GAP_LOST || seen.ev.dir != 0 || seen.at <= replay_at[t]) continue;
+        first = -1;
+        for (int b = 0; b < Burst; b++) begin
+          if (seen.ev.seq == (gapped[t] + b) % SeqMod) first = gapped[t] + b;
+        end
+        if (first < 0) continue;
+
+        carrier = ack_carrier(1, first, replay_at[t]);
+        if (carrier == null) begin
+          fail($sformatf("trial %0d: no flit of dir 1 acknowledges %0d", t, first % SeqMod));
+          continue;
+        end
+        $display("gap_time_merge: trial %0d, gap event of %0d count %0d shown %0d with ts %0d (ack arrives %0d)", t,
+                 first % SeqMod, seen.ev.count, seen.at, seen.ev.ts, carrier.arrival_ts);
+        if (longint'(seen.ev.ts) < carrier.arrival_ts || longint'(seen.ev.ts) > carrier.arrival_ts + AckLatency) begin
+          fail($sformatf("trial %0d: gap event of %0d has ts %0d, expected the declaration from %0d to %0d", t,
+                         first % SeqMod, seen.ev.ts, carrier.arrival_ts, carrier.arrival_ts + AckLatency));
+        end
+        covered += seen.ev.count;
+        if (seen.ev.count > 1) merged++;
+      end
+      if (covered != Burst) fail($sformatf("trial %0d: gap events cover %0d of %0d lost flits", t, covered, Burst));
+    end
+
+    // Count the markers whose run took the positions of several acknowledgements
+    $display("gap_time_merge: %0d markers name positions of several acknowledgements", merged);
+    if (merged == 0) fail("no marker merges positions of several acknowledgements, so the test does not reach its case");
+  endtask
+
+endclass
+
 function automatic blm_test_base make_gap_time_test(string name, virtual blm_tb_if vif);
   case (name)
     "gap_time_drain": begin
       blm_test_gap_time_drain test = new(vif);
+      return test;
+    end
+    "gap_time_merge": begin
+      blm_test_gap_time_merge test = new(vif);
       return test;
     end
     default: return null;
