@@ -4561,6 +4561,27 @@ made because a concrete case failed under the plan's rule.
        the rebuilder alone the pointer, its map and the step over the map take
        1,823 cells, and the rebuilder grows from 8,931 to 11,056 cells
        (``make synth SYNTH_TOP=blm_stream_rebuild SYNTH_HIERARCHY=in_place``).
+   * - A gap event carries the cycle in which the first position of its
+       marker's run was declared
+     - The event carried the cycle in which its marker was shown, which
+       follows the release and the framer's ready, so a marker behind a drain
+       reported a loss about 100 cycles after the acknowledgement that
+       declared it. The declaration cycle of a position does not depend on
+       the pace, but the way the release splits owed positions into runs
+       does, so the cycle of every position at which a run can start is kept.
+       The rebuilder tracks the declared frontier beside P and queues the
+       cycle of each decision whose positions can start a run, because it
+       holds or follows a held flit, changes the reason, or comes after the
+       marker before it was shown. A decision that only extends an owed run of
+       its reason joins that run and takes no entry. Each held flit opens at
+       most one entry, so the 40 slots and six more (the entry that covers E,
+       the two ends of the overflow range and three ranges longer than the
+       window of held positions that the check reads) bound the queue at 46
+       entries, which the bound checker asserts. In synthesis of the rebuilder
+       alone the queue takes 4,138 cells, the frontier and its check add 819
+       to the decision pointer, and the rebuilder grows from 9,962 to 14,940
+       cells (``make synth
+       SYNTH_TOP=blm_stream_rebuild SYNTH_HIERARCHY=in_place``).
    * - A loss of alignment keeps the sequence state, the held flits and the
        replay table, and only an outage longer than ``RESEED_CFG.CYCLES``
        data beats loses the state

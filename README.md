@@ -142,11 +142,12 @@ Figures without a commit are from commit c76a3a4, or from later commits whose RT
 | Reporting latency after a direction idle or unaligned for 70,000 cycles | `make test` (`tb_order_idle`, `tb_order_unaligned`) | 44 cycles at most, against 64 |
 | Reporting latency of an unexpected completion after a reset in mid-traffic | `make test` (`tb_txn_check_reset_mid`) | 40 cycles at most, against 64 |
 | Reporting latency of held flits and of flits behind a drain | `make test` (`tb_order_drain_latency`, `tb_txn_review_r5`) | held flits up to 463 cycles after their own last beat, flits behind the drain up to 227 (dir 0) and 228 (dir 1), and held flit E+k up to 224 cycles after the replay's last beat |
-| Cells, whole design | `make synth` | 123,775 cells, against under 120,000 required |
+| Gap event times | `make test` (`tb_gap_time_drain`, `tb_gap_time_merge`, and the rebuilder checker's `a_gap_declared` in every test) | every gap event carries the cycle in which the first position of its run was declared, also when several acknowledgements declared the run, and markers behind a drain are shown up to 122 cycles after it |
+| Cells, whole design | `make synth` | 134,724 cells, against under 120,000 required |
 | SRAM macros | `make synth` | 55.875 KiB in 24 macros (10 hold-buffer, 2 replay-table, 8 tag-data and 4 capture macros), against under 56 KiB |
-| Worst setup slack, ideal clocks and no buffering | `make synth` | -179.2 ps (total -44,623 ps), on the rebuilder's release order time, with the checker's credit count loop at -175.7 ps |
-| Timing with the synthesis tool's layout estimate | `make synth` | met with 24 ps to spare |
-| Layout of twelve units at the reduced sizes | `make pnr` | every net routed, no router DRC violation, and setup and hold slack positive at both corners in all twelve, on the current RTL of each unit (commits in the layout table) |
+| Worst setup slack, ideal clocks and no buffering | `make synth` | -158.4 ps (total -8,263 ps), on the rebuilder's release order time |
+| Timing with the synthesis tool's layout estimate | `make synth` | met with 76 ps to spare |
+| Layout of twelve units at the reduced sizes | `make pnr` | every net routed, no router DRC violation, and setup and hold slack positive at both corners in all twelve, on the RTL of the commits in the layout table, which is current for every unit but the rebuilder |
 | Equivalence of the routed netlists | `make pnr-equiv` | twelve of twelve equivalent |
 | Gate-level test of the full-size netlist | `make gls` | `smoke` passes, 6,052 cycles checked after reset with no unknown control output |
 | Rebuilder proofs at 8-flit buffers and 6-bit sequence numbers | `make formal` | 11 of the 12 tasks that `make ci` runs pass: the owner slot properties for every depth by induction (`prove`), the order, data and progress `bmc` tasks, bounded at depths 28, 23 and 48, and every cover task. The reach of the decision pointer (`point`, depth 30) reached step 28 in its 30 minutes and is a known issue. The uniqueness `bmc` task, outside CI, last passed in 78 minutes before the overflow-range fix and was not run again |
@@ -158,10 +159,10 @@ Figures without a commit are from commit c76a3a4, or from later commits whose RT
 
 Cells per unit from `make synth SYNTH_HIERARCHY=in_place`, which keeps each
 unit's logic inside its own border, against the budget in the
-specification's design notes. That run totals 130,381 cells with a worst
-slack of -218.3 ps, and the layout estimate meets the clock with 18 ps to
+specification's design notes. That run totals 140,966 cells with a worst
+slack of -298.9 ps, and the layout estimate meets the clock with 28 ps to
 spare. The plain `make synth` lets logic move across unit borders and comes
-out 6,606 cells smaller.
+out 6,242 cells smaller.
 
 | Unit | Cells | Budget |
 | --- | --- | --- |
@@ -170,14 +171,14 @@ out 6,606 cells smaller.
 | CRC checker | 9,030 | 9,000 |
 | Link tracker | 1,798 | 2,000 |
 | Replay matchers (2) | 3,960 + 3,943 | 8,000 |
-| Stream rebuilders (2) | 10,051 + 10,017 | 8,000 |
+| Stream rebuilders (2) | 15,145 + 15,083 | 8,000 |
 | Transaction framers (2) | 4,896 + 4,851 | 8,000 |
 | Protocol checker | 31,489 | 24,000 |
 | Trigger and filter | 4,927 | 5,000 |
 | Capture ring | 4,430 | 5,000 |
 | Register file and event merger | 11,072 + 3,427 | 12,000 |
 | Top level, timestamp and reset synchronizer | 511 | 2,000 |
-| Total | 130,381 | 110,000 planned, under 120,000 required |
+| Total | 140,966 | 110,000 planned, under 120,000 required |
 
 Layout of each unit by `make pnr` at the reduced sizes, with the equivalence
 of its routed netlist by `make pnr-equiv`. Slack is the worst after routing,
@@ -187,10 +188,11 @@ constraints makes the flow add hold buffers on the input paths. After the
 clock tree, the flow repairs hold once more with a higher buffer limit
 (`pnr/hold_repair.tcl`), which the event merger needs because nearly all of
 its inputs go straight into gated flops. Each row ran on the RTL of the
-commit given, which is the unit's current RTL: 4b36c61 for the FEC decoder,
-CRC checker, framer, register file, event merger, tracker, capture, trigger
-and rebuilder, 108064d for the lane aligner and matcher, and c76a3a4 for
-the checker.
+commit given: 4b36c61 for the FEC decoder, CRC checker, framer, register
+file, event merger, tracker, capture, trigger and rebuilder, 108064d for the
+lane aligner and matcher, and c76a3a4 for the checker. That is the unit's
+current RTL except for the rebuilder, whose queue of declaration times came
+later and has not been laid out.
 
 | Unit | Synthesis cells | Layout cells | Die (um2) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Equivalence |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -212,18 +214,33 @@ the checker.
 
 Each line gives the issue and its reason.
 
-- The block is over the required 120,000 cells: 123,775 by `make synth`. In
-  place (130,381 cells) the protocol checker takes 31,489 against its line
+- The block is over the required 120,000 cells: 134,724 by `make synth`. In
+  place (140,966 cells) the protocol checker takes 31,489 against its line
   of 24,000 (tag tables of 5,128 and 5,075, header takes of 3,832 and 3,665,
   and the credit, report, order, bank and waiting-entry logic), the two
-  rebuilders 10,051 and 10,017 against 8,000 for both (their decision
-  pointers and maps of 128 tags take about 1,700 each), the register file
+  rebuilders 15,145 and 15,083 against 8,000 for both (their decision
+  pointers and maps of 128 tags take about 2,600 each, and their queues of
+  declaration times about 4,200 each), the register file
   and event merger 11,072 and 3,427 against 12,000, the framers 4,896 and
   4,851 against 8,000, and the CRC checker 9,030 against 9,000. The
   rebuilders now form order times on 32 bits, and the register file, merger
   and checker were narrowed again, which took the block from 129,984 cells
-  to 123,775. These are the third attempts at the checker's line and at the
-  block total.
+  to 123,775, and the queues of declaration times took it to 134,724. These
+  are the third attempts at the checker's line and at the block total.
+- Each rebuilder keeps the declaration time of its gap runs in a queue of 46
+  entries, one for each hold slot and six more, because every held flit
+  followed by a lost one can start a run whose decision differs from the one
+  before. The queue takes about 4,200 cells and the declared frontier and
+  its check about 800 more in each rebuilder, where about 2,000 were aimed
+  at. No test queues more than 5 entries, and a bound that uses the release
+  rate instead of the slots would need the rate that the specification does
+  not fix. The queue keeps 15 bits of each cycle, so a gap event is exact
+  only while its marker is shown less than 2^15 cycles after the
+  declaration, which the release does not guarantee. A flit that binds a
+  position that an acknowledgement declared beyond the reach of the tags,
+  before P passed it, can start a run inside the positions of a decision
+  that took no entry, and that marker would carry the cycle of the run
+  before. No test reaches that case.
 - Worst setup slack in synthesis, with ideal clocks and no buffering, is
   -179.2 ps (-218.3 ps in place). The worst paths are the rebuilder's
   release order time, from `release_active_q` through the choice of the
