@@ -712,6 +712,29 @@ decoder takes it before the flit that carries the acknowledgement or as the
 very next flit after it. A later copy finds its position owed and is a late
 replay.
 
+A position is declared in the cycle of the decision that makes it owed, and
+the gap event of a marker carries the cycle in which the first position of
+its run was declared (see "Events"). That cycle is:
+
+* for an ``ack``, the cycle in which the rebuilder takes it, or the cycle in
+  which the rebuilder decides the copy that it waited for;
+* for a flit beyond the window, the cycle in which the rebuilder decides it,
+  also when it waits in the park queue;
+* for a realign, the cycle in which the rebuilder takes the placing ``ack``.
+
+The positions up to an ``ack`` count as declared when it is taken, also those
+that P passes later because they lie beyond the reach of the tags.
+
+A run is the stretch of consecutive missing positions of one reason that a
+marker names. A run starts after a held flit, where the reason changes, and
+at a position declared after the marker of the position before it was shown.
+A position declared while the position before it is owed with the same
+reason and its marker is not yet shown joins that run, so one run can take
+the positions of several decisions. A run stays open while the scan waits for
+a parked flit or for a copy of E. A run of 512 positions (32 at the proof
+size) is shown as one marker and continues in the next, and that marker
+carries the same ``ts``.
+
 The slot table finds a held flit by a tag, its sequence number modulo 128, so
 the held positions must never lie 128 positions apart. P stays within 91
 positions of E for this reason: an owed gap more than 51 positions beyond E
@@ -1825,7 +1848,9 @@ Every event is an ``event_t`` record.
 
 The rebuilder presents one gap event per marker, when the marker is shown, and
 its ``ts`` is the cycle in which the first position of the marker's run was
-declared.
+declared (see "Stream rebuilding"). A realign gap event carries the cycle of
+the realign that its marker shows. The ``ts`` of a gap marker on the stream
+stays the cycle in which the marker is shown.
 
 .. list-table::
    :header-rows: 1
@@ -4465,7 +4490,11 @@ Every violation is reported within 64 cycles of the last lane beat of the flit
 that shows it, with its sequence number and timestamp. The tests measure it
 per event as the cycle in which the event appears on ``lmon_host_event``
 minus the event's ``ts``, and print the maximum. ``EV_CHECK_OVERRUN`` reports
-the monitor's own loss of checks and is not bound by the 64 cycles.
+the monitor's own loss of checks and is not bound by the 64 cycles. Gap
+events (``EV_GAP_LOST``, ``EV_GAP_OVERFLOW`` and ``EV_GAP_REALIGN``) report the
+monitor's own losses too. They are presented when their marker is shown, which
+can be long after the declaration when the marker waits behind the drain of
+held flits, and they are not bound by the 64 cycles either.
 
 A flit held behind a missing flit cannot be checked in order until the replay
 arrives. The release reads the metadata of the next flit while the beats of
@@ -4569,6 +4598,27 @@ made because a concrete case failed under the plan's rule.
        the rebuilder alone the pointer, its map and the step over the map take
        1,823 cells, and the rebuilder grows from 8,931 to 11,056 cells
        (``make synth SYNTH_TOP=blm_stream_rebuild SYNTH_HIERARCHY=in_place``).
+   * - A gap event carries the cycle in which the first position of its
+       marker's run was declared
+     - The event carried the cycle in which its marker was shown, which
+       follows the release and the framer's ready, so a marker behind a drain
+       reported a loss about 100 cycles after the acknowledgement that
+       declared it. The declaration cycle of a position does not depend on
+       the pace, but the way the release splits owed positions into runs
+       does, so the cycle of every position at which a run can start is kept.
+       The rebuilder tracks the declared frontier beside P and queues the
+       cycle of each decision whose positions can start a run, because it
+       holds or follows a held flit, changes the reason, or comes after the
+       marker before it was shown. A decision that only extends an owed run of
+       its reason joins that run and takes no entry. Each held flit opens at
+       most one entry, so the 40 slots and six more (the entry that covers E,
+       the two ends of the overflow range and three ranges longer than the
+       window of held positions that the check reads) bound the queue at 46
+       entries, which the bound checker asserts. In synthesis of the rebuilder
+       alone the queue takes 4,138 cells, the frontier and its check add 819
+       to the decision pointer, and the rebuilder grows from 9,962 to 14,940
+       cells (``make synth
+       SYNTH_TOP=blm_stream_rebuild SYNTH_HIERARCHY=in_place``).
    * - A loss of alignment keeps the sequence state, the held flits and the
        replay table, and only an outage longer than ``RESEED_CFG.CYCLES``
        data beats loses the state

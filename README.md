@@ -142,6 +142,7 @@ Figures without a commit are from commit c76a3a4, or from later commits whose RT
 | Reporting latency after a direction idle or unaligned for 70,000 cycles | `make test` (`tb_order_idle`, `tb_order_unaligned`) | 44 cycles at most, against 64 |
 | Reporting latency of an unexpected completion after a reset in mid-traffic | `make test` (`tb_txn_check_reset_mid`) | 40 cycles at most, against 64 |
 | Reporting latency of held flits and of flits behind a drain | `make test` (`tb_order_drain_latency`, `tb_txn_review_r5`) | held flits up to 462 cycles after their own last beat, flits behind the drain up to 201 (dir 0) and 200 (dir 1), and held flit E+k up to 202 cycles after the replay's last beat |
+| Gap event times | `make test` (`tb_gap_time_drain`, `tb_gap_time_merge`, and the rebuilder checker's `a_gap_declared` in every test) | every gap event carries the cycle in which the first position of its run was declared, also when several acknowledgements declared the run, and markers behind a drain are shown up to 122 cycles after it |
 | Cells, whole design | `make synth` | 123,775 cells, against under 120,000 required |
 | SRAM macros | `make synth` | 55.875 KiB in 24 macros (10 hold-buffer, 2 replay-table, 8 tag-data and 4 capture macros), against under 56 KiB |
 | Worst setup slack, ideal clocks and no buffering | `make synth` | -179.2 ps (total -44,623 ps), on the rebuilder's release order time, with the checker's credit count loop at -175.7 ps |
@@ -159,10 +160,10 @@ Figures without a commit are from commit c76a3a4, or from later commits whose RT
 
 Cells per unit from `make synth SYNTH_HIERARCHY=in_place`, which keeps each
 unit's logic inside its own border, against the budget in the
-specification's design notes. That run totals 130,381 cells with a worst
-slack of -218.3 ps, and the layout estimate meets the clock with 18 ps to
+specification's design notes. That run totals 140,966 cells with a worst
+slack of -298.9 ps, and the layout estimate meets the clock with 28 ps to
 spare. The plain `make synth` lets logic move across unit borders and comes
-out 6,606 cells smaller.
+out 6,242 cells smaller.
 
 | Unit | Cells | Budget |
 | --- | --- | --- |
@@ -171,14 +172,14 @@ out 6,606 cells smaller.
 | CRC checker | 9,030 | 9,000 |
 | Link tracker | 1,798 | 2,000 |
 | Replay matchers (2) | 3,960 + 3,943 | 8,000 |
-| Stream rebuilders (2) | 10,051 + 10,017 | 8,000 |
+| Stream rebuilders (2) | 15,145 + 15,083 | 8,000 |
 | Transaction framers (2) | 4,896 + 4,851 | 8,000 |
 | Protocol checker | 31,489 | 24,000 |
 | Trigger and filter | 4,927 | 5,000 |
 | Capture ring | 4,430 | 5,000 |
 | Register file and event merger | 11,072 + 3,427 | 12,000 |
 | Top level, timestamp and reset synchronizer | 511 | 2,000 |
-| Total | 130,381 | 110,000 planned, under 120,000 required |
+| Total | 140,966 | 110,000 planned, under 120,000 required |
 
 Every unit is laid out from `pnr/blm_unit.sdc`, which gives every net
 between two units one arrival time after the clock edge. The receiving
@@ -225,18 +226,33 @@ ran on the earlier constraints, with no recovery or removal figures.
 
 Each line gives the issue and its reason.
 
-- The block is over the required 120,000 cells: 123,775 by `make synth`. In
-  place (130,381 cells) the protocol checker takes 31,489 against its line
+- The block is over the required 120,000 cells: 134,724 by `make synth`. In
+  place (140,966 cells) the protocol checker takes 31,489 against its line
   of 24,000 (tag tables of 5,128 and 5,075, header takes of 3,832 and 3,665,
   and the credit, report, order, bank and waiting-entry logic), the two
-  rebuilders 10,051 and 10,017 against 8,000 for both (their decision
-  pointers and maps of 128 tags take about 1,700 each), the register file
+  rebuilders 15,145 and 15,083 against 8,000 for both (their decision
+  pointers and maps of 128 tags take about 2,600 each, and their queues of
+  declaration times about 4,200 each), the register file
   and event merger 11,072 and 3,427 against 12,000, the framers 4,896 and
   4,851 against 8,000, and the CRC checker 9,030 against 9,000. The
   rebuilders now form order times on 32 bits, and the register file, merger
   and checker were narrowed again, which took the block from 129,984 cells
-  to 123,775. These are the third attempts at the checker's line and at the
-  block total.
+  to 123,775, and the queues of declaration times took it to 134,724. These
+  are the third attempts at the checker's line and at the block total.
+- Each rebuilder keeps the declaration time of its gap runs in a queue of 46
+  entries, one for each hold slot and six more, because every held flit
+  followed by a lost one can start a run whose decision differs from the one
+  before. The queue takes about 4,200 cells and the declared frontier and
+  its check about 800 more in each rebuilder, where about 2,000 were aimed
+  at. No test queues more than 5 entries, and a bound that uses the release
+  rate instead of the slots would need the rate that the specification does
+  not fix. The queue keeps 15 bits of each cycle, so a gap event is exact
+  only while its marker is shown less than 2^15 cycles after the
+  declaration, which the release does not guarantee. A flit that binds a
+  position that an acknowledgement declared beyond the reach of the tags,
+  before P passed it, can start a run inside the positions of a decision
+  that took no entry, and that marker would carry the cycle of the run
+  before. No test reaches that case.
 - Worst setup slack in synthesis, with ideal clocks and no buffering, is
   -179.2 ps (-218.3 ps in place). The worst paths are the rebuilder's
   release order time, from `release_active_q` through the choice of the
