@@ -42,6 +42,10 @@ interface blm_tb_if (
   // Watchdog limit in cycles
   longint unsigned watchdog_cycles;
 
+  // Hash of every PCS input the DUT samples, per direction
+  longint unsigned stimulus_hash[NumDir];
+  longint unsigned stimulus_cycles;
+
   // Mirror the two-stage reset synchronizer and the timestamp
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -60,5 +64,28 @@ interface blm_tb_if (
   end
 
   assign released = rst_sync[1];
+
+  // Fold one 64-bit word into an FNV-1a hash
+  function automatic longint unsigned fold(longint unsigned hash, longint unsigned word);
+    return (hash ^ word) * 64'h0000_0100_0000_01B3;
+  endfunction
+
+  // Hash the PCS inputs at every rising edge, idle cycles included, so that two runs with the
+  // same hash drove the same beats in the same cycles
+  initial begin
+    longint unsigned hash;
+    foreach (stimulus_hash[d]) stimulus_hash[d] = 64'hCBF2_9CE4_8422_2325;
+    stimulus_cycles = 0;
+    forever begin
+      @(posedge clk);
+      stimulus_cycles++;
+      for (int d = 0; d < NumDir; d++) begin
+        hash = fold(stimulus_hash[d], 64'({pcs_lmon_valid[d], pcs_lmon_os[d], pcs_lmon_sod[d], pcs_lmon_width[d],
+                                           pcs_lmon_reverse[d], pcs_lmon_rate[d]}));
+        for (int w = 0; w < PcsW / 64; w++) hash = fold(hash, pcs_lmon_data[d][64*w+:64]);
+        stimulus_hash[d] = hash;
+      end
+    end
+  end
 
 endinterface

@@ -55,6 +55,8 @@ class blm_test_base;
     env.check_registers();
     check();
     env.report();
+    $display("stimulus hash: dir 0 %016h, dir 1 %016h over %0d cycles", vif.stimulus_hash[0], vif.stimulus_hash[1],
+             vif.stimulus_cycles);
 
     total = env.sb.errors + env.sb.shadow.errors + env.apb.errors + test_errors;
     if (total == 0) begin
