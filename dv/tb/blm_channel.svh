@@ -24,6 +24,7 @@ class blm_channel;
   int dir;
   blm_tb_cfg cfg;
   blm_ref_code_pkg::blm_ref_code code;
+  blm_rng rng;
 
   blm_forced_error forced[$];
   blm_forced_mask forced_masks[$];
@@ -44,6 +45,7 @@ class blm_channel;
     this.dir = dir;
     this.cfg = cfg;
     this.code = code;
+    rng = new(cfg.seed, $sformatf("channel %0d", dir));
     foreach (injected[s, k]) injected[s][k] = 0;
   endfunction
 
@@ -80,7 +82,7 @@ class blm_channel;
   endfunction
 
   function int random_byte_in(int interleave);
-    return interleave + 3 * $urandom_range(code.interleave_length(interleave) - 1);
+    return interleave + 3 * rng.range(code.interleave_length(interleave) - 1);
   endfunction
 
   // Pick distinct bytes of one interleave
@@ -99,14 +101,14 @@ class blm_channel;
   endfunction
 
   function byte unsigned nonzero();
-    return byte'($urandom_range(255, 1));
+    return byte'(rng.range(255, 1));
   endfunction
 
   // Build an error mask of one kind
   function blm_ref_code_pkg::flit_t make_mask(error_kind_e kind);
     blm_ref_code_pkg::flit_t mask = '0;
     int bytes[$];
-    int interleave = $urandom_range(2);
+    int interleave = rng.range(2);
     byte unsigned values[3];
     byte unsigned powers[3];
 
@@ -136,7 +138,7 @@ class blm_channel;
   function error_kind_e random_kind();
     error_kind_e kind;
     do begin
-      kind = error_kind_e'($urandom_range(ERR_CODEWORD, ERR_ONE));
+      kind = error_kind_e'(rng.range(ERR_CODEWORD, ERR_ONE));
     end while (!cfg.kind_enable[kind]);
     return kind;
   endfunction
@@ -165,7 +167,7 @@ class blm_channel;
       for (int s = 0; s < NumSegments; s++) begin
         if (cfg.error_ppm[dir][s] == 0) continue;
         if (last_tap_bad && s != SEG_RETIMER_RX) continue;
-        if ($urandom_range(999_999) < cfg.error_ppm[dir][s]) rec.errors[s] = random_kind();
+        if (rng.range(999_999) < cfg.error_ppm[dir][s]) rec.errors[s] = random_kind();
       end
     end
     if (guard_left > 0) guard_left--;

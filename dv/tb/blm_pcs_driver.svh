@@ -17,6 +17,7 @@ class blm_pcs_driver;
   blm_tb_cfg cfg;
   virtual blm_tb_if vif;
   blm_env env;
+  blm_rng rng;
 
   // Mode on the pins
   width_e width;
@@ -54,10 +55,11 @@ class blm_pcs_driver;
     this.cfg = cfg;
     this.vif = vif;
     this.env = env;
+    rng = new(cfg.seed, $sformatf("pcs %0d", dir));
     width = cfg.width[dir];
     reverse = cfg.reverse[dir];
     rate = cfg.rate[dir];
-    credit = $urandom_range(16);
+    credit = rng.range(16);
     sod_next = 1;
 
     // Send training ordered sets first
@@ -96,7 +98,7 @@ class blm_pcs_driver;
     int logical;
     int physical;
 
-    for (int w = 0; w < PcsW / 32; w++) data[32*w+:32] = $urandom();
+    for (int w = 0; w < PcsW / 32; w++) data[32*w+:32] = rng.word();
     for (int k = 0; k < 8 * n; k++) begin
       logical = k % n;
       physical = reverse ? n - 1 - logical : logical;
@@ -107,7 +109,7 @@ class blm_pcs_driver;
 
   function logic [PcsW-1:0] noise();
     logic [PcsW-1:0] data;
-    for (int w = 0; w < PcsW / 32; w++) data[32*w+:32] = $urandom();
+    for (int w = 0; w < PcsW / 32; w++) data[32*w+:32] = rng.word();
     return data;
   endfunction
 
@@ -166,7 +168,7 @@ class blm_pcs_driver;
     if (cfg.beat_every_cycle[dir]) valid = 1;
 
     if (!valid) begin
-      drive(0, cfg.invalid_noise && $urandom_range(1), cfg.invalid_noise && $urandom_range(1), vif.pcs_lmon_data[dir]);
+      drive(0, cfg.invalid_noise && rng.range(1), cfg.invalid_noise && rng.range(1), vif.pcs_lmon_data[dir]);
       return;
     end
     valid_cycles++;
@@ -198,7 +200,7 @@ class blm_pcs_driver;
         send_os();
         return;
       end
-      drive(0, cfg.invalid_noise && $urandom_range(1), cfg.invalid_noise && $urandom_range(1), noise());
+      drive(0, cfg.invalid_noise && rng.range(1), cfg.invalid_noise && rng.range(1), noise());
       return;
     end
 
@@ -218,7 +220,7 @@ class blm_pcs_driver;
         return;
       end
       if (!cut_by_marker && (!running || flits_since_os >= cfg.os_interval[dir])) begin
-        os_left = running ? $urandom_range(2) : 0;
+        os_left = running ? rng.range(2) : 0;
         send_os();
         return;
       end

@@ -2,6 +2,9 @@
 
 class blm_tb_cfg;
 
+  // Seed of every stimulus generator, drawn once as the test starts
+  int unsigned seed;
+
   // Link modes
   rand width_e width[NumDir];
   rand bit reverse[NumDir];

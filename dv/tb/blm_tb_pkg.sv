@@ -6,6 +6,7 @@ package blm_tb_pkg;
   import blm_ref_code_pkg::*;
 
   `include "blm_tb_types.svh"
+  `include "blm_rng.svh"
   `include "blm_tb_cfg.svh"
   `include "blm_txn.svh"
   `include "blm_channel.svh"

@@ -31,6 +31,7 @@ class blm_txn_engine;
   int side;
   blm_tb_cfg cfg;
   blm_txn_engine peer;
+  blm_rng rng;
 
   // Credits this side consumes
   int unsigned consumed[3];
@@ -99,6 +100,7 @@ class blm_txn_engine;
   function new(int side, blm_tb_cfg cfg);
     this.side = side;
     this.cfg = cfg;
+    rng = new(cfg.seed, $sformatf("transactions %0d", side));
     generate_new = 1;
     for (int c = 0; c < 3; c++) begin
       consumed[c] = 0;
@@ -180,7 +182,7 @@ class blm_txn_engine;
       if (advertise_due[c]) return 1;
     end
     if (owed_tag.size() > 0 && credit_ok(CLASS_COMPLETION, 1 + owed_len[0])) return 1;
-    if (generate_new && $urandom_range(99) < cfg.density) begin
+    if (generate_new && rng.range(99) < cfg.density) begin
       if (credit_ok(CLASS_POSTED, 2) || (credit_ok(CLASS_NONPOSTED, 1) && outstanding < 256)) begin
         return 1;
       end
@@ -195,8 +197,8 @@ class blm_txn_engine;
   endfunction
 
   function int unsigned random_len();
-    if ($urandom_range(99) < cfg.long_percent) return $urandom_range(64, 1);
-    return $urandom_range(cfg.max_len, 1);
+    if (rng.range(99) < cfg.long_percent) return rng.range(64, 1);
+    return rng.range(cfg.max_len, 1);
   endfunction
 
   // Keep a tag free while a completion that no read asked for is on its way to it
@@ -205,7 +207,7 @@ class blm_txn_engine;
   endfunction
 
   function int unsigned pick_free_tag();
-    int unsigned tag = $urandom_range(255);
+    int unsigned tag = rng.range(255);
     for (int step = 0; step < 256; step++) begin
       if (tag_usable((tag + step) % 256)) return (tag + step) % 256;
     end
@@ -215,7 +217,7 @@ class blm_txn_engine;
   // Pick a tag whose read the far side has not answered yet, so that the monitor has not seen
   // its completion either
   function int unsigned pick_busy_tag();
-    int unsigned tag = $urandom_range(255);
+    int unsigned tag = rng.range(255);
     for (int step = 0; step < 256; step++) begin
       if (tag_unanswered[(tag+step)%256] > 0 && !tag_abandoned[(tag+step)%256]) return (tag + step) % 256;
     end
@@ -238,7 +240,7 @@ class blm_txn_engine;
       breaks_made[BREAK_TAG_REUSE]++;
     end else begin
       len = read_len != 0 ? read_len : random_len();
-      requester = $urandom_range(16'hFFFF);
+      requester = rng.range(16'hFFFF);
       tag_len[tag] = len;
       tag_requester[tag] = requester;
     end
@@ -305,15 +307,15 @@ class blm_txn_engine;
     end
     take(CLASS_COMPLETION, 1 + len);
     dwords.push_back({2'(TXN_COMPLETION), 6'(len - 1), 8'(tag), 16'(requester)});
-    for (int k = 0; k < len; k++) dwords.push_back($urandom());
+    for (int k = 0; k < len; k++) dwords.push_back(rng.word());
     sent_count[TXN_COMPLETION]++;
     return 1;
   endfunction
 
   // Send a completion that no read of the far side asked for
   function bit make_unexpected(ref int unsigned dwords[$]);
-    int unsigned tag = $urandom_range(255);
-    int unsigned len = $urandom_range(4, 1);
+    int unsigned tag = rng.range(255);
+    int unsigned len = rng.range(4, 1);
     int step;
 
     if (peer == null || !credit_ok(CLASS_COMPLETION, 1 + len)) return 0;
@@ -326,8 +328,8 @@ class blm_txn_engine;
     breaks_made[BREAK_UNEXPECTED]++;
     peer.idle_completion_ok[tag]++;
     take(CLASS_COMPLETION, 1 + len);
-    dwords.push_back({2'(TXN_COMPLETION), 6'(len - 1), 8'(tag), 16'($urandom())});
-    for (int k = 0; k < len; k++) dwords.push_back($urandom());
+    dwords.push_back({2'(TXN_COMPLETION), 6'(len - 1), 8'(tag), 16'(rng.word())});
+    for (int k = 0; k < len; k++) dwords.push_back(rng.word());
     sent_count[TXN_COMPLETION]++;
     return 1;
   endfunction
@@ -365,17 +367,17 @@ class blm_txn_engine;
     if (pending_break[BREAK_UNEXPECTED] > 0 && make_unexpected(dwords)) return;
 
     if (!generate_new) return;
-    if (!first && $urandom_range(99) >= cfg.fill) return;
+    if (!first && rng.range(99) >= cfg.fill) return;
 
     // Start a new write or read
-    if ($urandom_range(cfg.weight_write + cfg.weight_read - 1) < cfg.weight_write) begin
+    if (rng.range(cfg.weight_write + cfg.weight_read - 1) < cfg.weight_write) begin
       len = random_len();
       if (!credit_ok(CLASS_POSTED, 1 + len)) len = 1;
       if (!credit_ok(CLASS_POSTED, 1 + len)) return;
       take(CLASS_POSTED, 1 + len);
-      header = {2'(TXN_WRITE), 6'(len - 1), 8'($urandom()), 16'($urandom())};
+      header = {2'(TXN_WRITE), 6'(len - 1), 8'(rng.word()), 16'(rng.word())};
       dwords.push_back(header);
-      for (int k = 0; k < len; k++) dwords.push_back($urandom());
+      for (int k = 0; k < len; k++) dwords.push_back(rng.word());
       sent_count[TXN_WRITE]++;
     end else begin
       if (pending_break[BREAK_TAG_REUSE] > 0 && make_read(1, 0, dwords)) begin
@@ -415,7 +417,7 @@ class blm_txn_engine;
       next_txn(first, txn);
       if (txn.size() == 0) break;
       first = 0;
-      if (cfg.nop_percent != 0 && pos + 1 < PayloadDwords && $urandom_range(99) < cfg.nop_percent) dwords[pos++] = NopDwordInt;
+      if (cfg.nop_percent != 0 && pos + 1 < PayloadDwords && rng.range(99) < cfg.nop_percent) dwords[pos++] = NopDwordInt;
       foreach (txn[k]) begin
         if (pos < PayloadDwords) dwords[pos++] = txn[k];
         else carry.push_back(txn[k]);

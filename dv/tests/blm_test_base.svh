@@ -6,6 +6,7 @@ class blm_test_base;
   virtual blm_tb_if vif;
   blm_tb_cfg cfg;
   blm_env env;
+  blm_rng rng;
   longint max_cycles = 400_000;
   int test_errors;
 
@@ -33,7 +34,11 @@ class blm_test_base;
   task run();
     int total;
 
+    // Seed every stimulus generator from the simulator's seed, before anything else draws
     cfg = new();
+    cfg.seed = $urandom();
+    cfg.srandom(int'(blm_rng::mix(cfg.seed, "configuration")));
+    rng = new(cfg.seed, "test");
     if (!cfg.randomize() with {
           foreach (width[d]) width[d] == WIDTH_X4;
           foreach (rate[d]) rate[d] == RATE_24G;

@@ -420,7 +420,7 @@ class blm_test_capture_reset extends blm_test_capture_base;
     arm_trigger();
     resume_all();
     run_flits(0, 50);
-    low = $urandom_range(3, 9);
+    low = rng.range(3, 9);
     @(posedge vif.clk);
     #0.4;
     vif.rst_n = 0;

@@ -45,7 +45,7 @@ class blm_test_correction extends blm_test_base;
       bad_queued[d] = bad_flits / 2 + (d == 0 ? bad_flits % 2 : 0);
       for (int unsigned k = 0; k < bad_queued[d]; k++) begin
         env.channels[d].queue_mask(SEG_TAP, '0);
-        env.channels[d].queue_mask(SEG_TAP, env.channels[d].make_mask($urandom_range(1) ? ERR_TWO : ERR_THREE));
+        env.channels[d].queue_mask(SEG_TAP, env.channels[d].make_mask(rng.range(1) ? ERR_TWO : ERR_THREE));
       end
     end
     $display("correction: %0d flits carry two or three errors in one interleave", bad_flits);

@@ -35,7 +35,7 @@ class blm_test_align_loss extends blm_test_model_base;
     int bytes[$];
     byte unsigned value = env.channels[0].nonzero();
 
-    env.channels[0].pick_bytes($urandom_range(Interleaves - 1), 2, bytes);
+    env.channels[0].pick_bytes(rng.range(Interleaves - 1), 2, bytes);
     foreach (bytes[k]) mask[8*bytes[k]+:8] = value;
     decoded = env.code.fec_decode(mask);
     if (decoded.result != FEC_UNCORRECTABLE) $fatal(1, "%s: the error pattern is not uncorrectable", name);
@@ -260,7 +260,7 @@ class blm_test_two_interleaves extends blm_test_model_base;
   function blm_ref_code_pkg::flit_t two_symbol_mask(int d);
     blm_ref_code_pkg::flit_t mask = '0;
     blm_ref_code_pkg::fec_decode_t decoded;
-    int skipped = $urandom_range(Interleaves - 1);
+    int skipped = rng.range(Interleaves - 1);
 
     for (int i = 0; i < Interleaves; i++) begin
       if (i != skipped) mask[8*env.channels[d].random_byte_in(i)+:8] = env.channels[d].nonzero();

@@ -106,7 +106,7 @@ class blm_test_hold_room_random extends blm_test_review_base;
     super.configure();
     cfg.set_mode(0, WIDTH_X4, 0, RATE_24G);
     cfg.set_mode(1, WIDTH_X1, 0, RATE_24G);
-    cfg.far_delay[0] = $urandom_range(200, 400);
+    cfg.far_delay[0] = rng.range(200, 400);
     cfg.error_ppm[0][SEG_TAP] = 20_000;
     cfg.kind_enable = '{0, 0, 1, 0, 0, 0};
 

@@ -25,16 +25,16 @@ class blm_test_mixed extends blm_test_reset_alone;
   virtual function void configure();
     void'($value$plusargs("traffic_cycles=%d", traffic_cycles));
     for (int d = 0; d < NumDir; d++) begin
-      cfg.set_mode(d, width_e'($urandom_range(WIDTH_X4, WIDTH_X1)), $urandom_range(1), rate_e'($urandom_range(RATE_24G, RATE_8G)));
-      cfg.far_delay[d] = $urandom_range(72, 320);
+      cfg.set_mode(d, width_e'(rng.range(WIDTH_X4, WIDTH_X1)), rng.range(1), rate_e'(rng.range(RATE_24G, RATE_8G)));
+      cfg.far_delay[d] = rng.range(72, 320);
       set_os_interval(d);
 
-      cfg.error_ppm[d][SEG_TX_RETIMER] = $urandom_range(5000, 1000);
-      cfg.error_ppm[d][SEG_TAP] = $urandom_range(3000, 0);
-      cfg.error_ppm[d][SEG_RETIMER_RX] = $urandom_range(5000, 1000);
+      cfg.error_ppm[d][SEG_TX_RETIMER] = rng.range(5000, 1000);
+      cfg.error_ppm[d][SEG_TAP] = rng.range(3000, 0);
+      cfg.error_ppm[d][SEG_RETIMER_RX] = rng.range(5000, 1000);
     end
-    cfg.density = $urandom_range(100, 70);
-    cfg.fill = $urandom_range(100, 50);
+    cfg.density = rng.range(100, 70);
+    cfg.fill = rng.range(100, 50);
     cfg.new_flits = 1_000_000;
     max_cycles = traffic_cycles + 300_000;
   endfunction
@@ -42,10 +42,10 @@ class blm_test_mixed extends blm_test_reset_alone;
   // Retrain one direction into a random mode, sometimes cutting the flit on the wire
   function void random_retrain(int d);
     blm_pcs_driver driver = env.drivers[d];
-    width_e width = width_e'($urandom_range(WIDTH_X4, WIDTH_X1));
-    bit reverse = $urandom_range(1);
-    rate_e rate = rate_e'($urandom_range(RATE_24G, RATE_8G));
-    int cut = $urandom_range(1) ? $urandom_range(driver.beats_per_flit() - 1) : -1;
+    width_e width = width_e'(rng.range(WIDTH_X4, WIDTH_X1));
+    bit reverse = rng.range(1);
+    rate_e rate = rate_e'(rng.range(RATE_24G, RATE_8G));
+    int cut = rng.range(1) ? rng.range(driver.beats_per_flit() - 1) : -1;
 
     if (driver.pending.size() != 0 || driver.active != null) return;
     driver.schedule_retrain(width, reverse, rate, 16, 16, cut);
@@ -79,12 +79,12 @@ class blm_test_mixed extends blm_test_reset_alone;
   // has violations to find
   function void random_break(int d);
     blm_txn_engine engine = env.partners[d].txn;
-    txn_break_e rule = txn_break_e'($urandom_range(NumBreaks - 1, 0));
-    int times = $urandom_range(3, 1);
+    txn_break_e rule = txn_break_e'(rng.range(NumBreaks - 1, 0));
+    int times = rng.range(3, 1);
 
     if (rule == BREAK_CREDIT) begin
-      int cls = $urandom_range(2, 0);
-      int amount = $urandom_range(400, 20);
+      int cls = rng.range(2, 0);
+      int amount = rng.range(400, 20);
       engine.overdraw(cls, amount);
       $display("[%0d] mixed: dir %0d overdraws credit class %0d by %0d", env.now, d, cls, amount);
     end else begin
@@ -122,13 +122,13 @@ class blm_test_mixed extends blm_test_reset_alone;
   task random_flush();
     bit slverr;
     checkpoint();
-    wait_cycles($urandom_range(2000, 200));
+    wait_cycles(rng.range(2000, 200));
     settle_timeouts(100);
     write_reg(RegCtrl, (1 << CtrlEnable) | (1 << CtrlFlush), slverr);
     if (slverr !== 1'b0) fail("the flush write completes with pslverr");
     flushes++;
     $display("[%0d] mixed: flush %0d", env.now, flushes);
-    wait_cycles($urandom_range(6000, 2000));
+    wait_cycles(rng.range(6000, 2000));
     pause_direction(0);
     pause_direction(1);
     wait_cycles(300);
@@ -151,7 +151,7 @@ class blm_test_mixed extends blm_test_reset_alone;
     // traffic. Without the transaction checks the run draws exactly the traffic it always drew.
     start_steps();
     if (env.txn_sb.enabled) begin
-      tick = 1024 << $urandom_range(2, 0);
+      tick = 1024 << rng.range(2, 0);
       void'($value$plusargs("cpl_tick=%d", tick));
       expect_write(RegCplTick, tick);
       $display("[%0d] mixed: CPL_TICK set to %0d cycles", env.now, tick);
@@ -159,11 +159,11 @@ class blm_test_mixed extends blm_test_reset_alone;
     env.traffic_on = 1;
     begin_cycle = env.cycle;
     while (env.cycle - begin_cycle < traffic_cycles) begin
-      wait_cycles($urandom_range(16_000, 4_000));
-      choice = env.txn_sb.enabled ? $urandom_range(13) : $urandom_range(9);
-      if (choice < 5) random_retrain($urandom_range(NumDir - 1));
+      wait_cycles(rng.range(16_000, 4_000));
+      choice = env.txn_sb.enabled ? rng.range(13) : rng.range(9);
+      if (choice < 5) random_retrain(rng.range(NumDir - 1));
       else if (choice < 7) random_flush();
-      else if (choice < 11 && env.txn_sb.enabled) random_break($urandom_range(NumDir - 1));
+      else if (choice < 11 && env.txn_sb.enabled) random_break(rng.range(NumDir - 1));
       if (env.cycle - begin_cycle >= next_report) begin
         next_report += 50_000;
         env.progress();

@@ -474,7 +474,7 @@ class blm_test_regs_snapshot extends blm_test_directed_base;
       read_reg(RegSnapshotTimeHi, high, slverr);
       if ({high, low} != 64'(taken_at)) fail($sformatf("SNAPSHOT_TIME reads %0d, the write completed in cycle %0d", {high, low}, taken_at));
       check_window(values, taken_at, $sformatf("snapshot %0d", k));
-      wait_cycles($urandom_range(200, 900));
+      wait_cycles(rng.range(200, 900));
       check_stable(values, $sformatf("snapshot %0d", k));
 
       // Check that one set is coherent across units
@@ -704,7 +704,7 @@ class blm_test_regs_w1c_race extends blm_test_directed_base;
 
     // Check every enable bit against the pin
     for (int trial = 0; trial < 200; trial++) begin
-      enables = $urandom_range(255);
+      enables = rng.range(255);
       expect_write(RegIrqEnable, enables);
       read_reg(RegIrqStatus, status, slverr, 1);
       write_edge = env.apb.last_ts - 1;
@@ -729,7 +729,7 @@ class blm_test_regs_w1c_race extends blm_test_directed_base;
         fail("traffic ended before the full-log pops were done");
         break;
       end
-      wait_cycles($urandom_range(0, 12));
+      wait_cycles(rng.range(0, 12));
       pop_once();
     end
     replay_log(env.now);

@@ -51,7 +51,7 @@ class blm_test_reset extends blm_test_base;
 
   task reset_once();
     logic [31:0] data;
-    int low = $urandom_range(3, 12);
+    int low = rng.range(3, 12);
 
     // Assert rst_n between clock edges
     with_traffic_start();
@@ -75,11 +75,11 @@ class blm_test_reset extends blm_test_base;
   virtual task body();
     env.run_cycles(1);
     env.traffic_on = 1;
-    env.run_cycles($urandom_range(20_000, 30_000));
+    env.run_cycles(rng.range(20_000, 30_000));
     flush_once();
-    env.run_cycles($urandom_range(20_000, 30_000));
+    env.run_cycles(rng.range(20_000, 30_000));
     reset_once();
-    env.run_cycles($urandom_range(20_000, 30_000));
+    env.run_cycles(rng.range(20_000, 30_000));
 
     // Retrain for more cycles than RESEED_CFG.CYCLES. The ordered sets carry no data beat, so both
     // directions keep their sequence state.

@@ -72,9 +72,9 @@ class blm_test_room_slow_acks extends blm_test_room_load;
 
   virtual function void configure();
     super.configure();
-    cfg.set_mode(1, $urandom_range(1) ? WIDTH_X1 : WIDTH_X2, 0, RATE_24G);
+    cfg.set_mode(1, rng.range(1) ? WIDTH_X1 : WIDTH_X2, 0, RATE_24G);
     cfg.beat_every_cycle[0] = 1;
-    cfg.far_delay[0] = $urandom_range(400, 200);
+    cfg.far_delay[0] = rng.range(400, 200);
     cfg.error_ppm[0][SEG_TAP] = 20_000;
     cfg.kind_enable = '{0, 0, 1, 0, 0, 0};
     every_good_delivered[0] = 1;
@@ -94,7 +94,7 @@ class blm_test_room_both_lossy extends blm_test_room_load;
     super.configure();
     for (int d = 0; d < NumDir; d++) begin
       cfg.beat_every_cycle[d] = 1;
-      cfg.far_delay[d] = $urandom_range(125, 105);
+      cfg.far_delay[d] = rng.range(125, 105);
       cfg.error_ppm[d][SEG_TX_RETIMER] = 6000;
       cfg.error_ppm[d][SEG_RETIMER_RX] = 6000;
       cfg.error_ppm[d][SEG_TAP] = 6000;
