@@ -15,6 +15,16 @@ ahead of the design's file lists. That list defines ``BLM_REDUCED``, so the
 design, the testbench and its models all take the reduced sizes of
 ``blm_pkg``.
 
+Each source of stimulus draws from a random generator of its own: the PCS
+driver, channel and transaction generator of each direction, the
+configuration and the test body. Every generator is seeded once from the
+test's seed, and the scoreboards, models and monitors never draw from one,
+so a legal change of the design's output timing leaves the traffic as it
+was. A top-level test ends by printing a hash of the PCS inputs of every
+cycle (``stimulus hash``). You can compare it between two runs to confirm
+that they drove the same beats in the same cycles. The runner does not
+check it.
+
 The transaction model follows the protocol checker's rules as the
 specification states them. While the checker was reworked to four headers a
 cycle, the model's writer saw a few lines of the checker's bound assertions
@@ -1005,10 +1015,9 @@ E, with order times that differ from the model on the flits behind it
 model does not predict. Seed 102 also counts 9 more unverifiable checks in
 dir 0 than the model at the checkpoint at cycle 1,192,107. Seeds 101 and
 102 report unexpected completions up to 112 cycles after their flit with no
-hold on the way. A flush at which the model now predicts the events of a
-flit creates their records, which moves the random stimulus of the rest of
-the run, so seeds 107 and 108 carry other traffic after their first such
-flush than before.
+hold on the way. These runs were made before each source of stimulus had a
+generator of its own, so every seed now carries other traffic than the
+figures above describe.
 
 Cover points
 ------------

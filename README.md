@@ -322,6 +322,8 @@ Each line gives the issue and its reason.
   say whether such a timeout takes a place in the timer queue. Both seeds
   report some unexpected completions 65 to 112 cycles after their flit with
   no hold on the way. The three seeds are listed as known in `dv/soak.list`.
+  These soak runs were made before each source of stimulus had a random
+  generator of its own, so every seed now carries other traffic.
 - The model judges a release without the framer's ready against every room
   condition of "Release and the framer's ready", but not exactly, because
   the specification bounds a flit's verdict only at 21 cycles after its
@@ -401,11 +403,6 @@ Each line gives the issue and its reason.
 - Verilator simulates two states, so the `$isunknown` checks of the outputs
   cannot fail in `make coverage`, and it draws other random numbers than the
   simulator for the same seed.
-- A test's traffic is not stable against a change of the RTL's timing. The
-  scoreboards create an object for items they see on the stream, and every
-  new object takes its seed from the generator of the thread that also steps
-  the link partners, so moving a stream beat by a cycle changes the random
-  transactions that follow it.
 - The capture ring keeps two tail entries, enough while a flit's record
   comes at most about 10 cycles after its beat 0 (7 at the top level). The
   bound checker `a_tail_free` stops a test that breaks this.
