@@ -138,10 +138,10 @@ Figures without a commit are from commit c76a3a4, or from later commits whose RT
 | Correction: 100,000 flits with two or three errors in one interleave | `make test` (`fec_multi`, `tb_correction`) | none delivered as good (67,227 uncorrectable, 32,773 miscorrected) |
 | Reporting latency of link-level events | `make test` (`tb_latency`) | 20 cycles at most, against 64 |
 | Reporting latency of checker violations on a link without holds, every width and rate, the other direction slow or stopped mid-flit | `make test` (`tb_order_latency_modes`) | 37 cycles at most, against 64 |
-| Reporting latency of checker violations with both directions at x4 and 24 Gb/s and 15.25 headers a flit | `make test` (`tb_order_full_rate`) | 60 cycles at most, against 64 |
+| Reporting latency of checker violations with both directions at x4 and 24 Gb/s and 15.25 headers a flit | `make test` (`tb_order_full_rate`) | 59 cycles at most, against 64 |
 | Reporting latency after a direction idle or unaligned for 70,000 cycles | `make test` (`tb_order_idle`, `tb_order_unaligned`) | 44 cycles at most, against 64 |
 | Reporting latency of an unexpected completion after a reset in mid-traffic | `make test` (`tb_txn_check_reset_mid`) | 40 cycles at most, against 64 |
-| Reporting latency of held flits and of flits behind a drain | `make test` (`tb_order_drain_latency`, `tb_txn_review_r5`) | held flits up to 462 cycles after their own last beat, flits behind the drain up to 201 (dir 0) and 200 (dir 1), and held flit E+k up to 202 cycles after the replay's last beat |
+| Reporting latency of held flits and of flits behind a drain | `make test` (`tb_order_drain_latency`, `tb_txn_review_r5`) | held flits up to 459 cycles after their own last beat, flits behind the drain up to 206 (dir 0) and 211 (dir 1), and held flit E+k up to 202 cycles after the replay's last beat |
 | Gap event times | `make test` (`tb_gap_time_drain`, `tb_gap_time_merge`, and the rebuilder checker's `a_gap_declared` in every test) | every gap event carries the cycle in which the first position of its run was declared, also when several acknowledgements declared the run, and markers behind a drain are shown up to 122 cycles after it |
 | Cells, whole design | `make synth` | 123,775 cells, against under 120,000 required |
 | SRAM macros | `make synth` | 55.875 KiB in 24 macros (10 hold-buffer, 2 replay-table, 8 tag-data and 4 capture macros), against under 56 KiB |
@@ -275,15 +275,15 @@ Each line gives the issue and its reason.
   shared waiting entry (specification, "Applying the headers"). Bank
   conflicts between random tags still queue behind that entry. Tests that
   show it, each failing and listed as known in `dv/tests.list` with its
-  figures: `tb_order_full_rate` (no header unchecked, but a beat waits up to 9
-  cycles for the other direction against the test's 8, and one violation
-  is reported 65 cycles after its flit), `tb_txn_table_mix` (29,102 and 16,429 headers
-  unchecked at 31.8 table entries a flit time, below the specification's
-  36), `tb_txn_dense_reads` (beyond the specification's table rate) and
-  `tb_txn_review_s3` (81 and 13 headers unchecked when both directions
-  drain a hold one after the other).
+  figures: `tb_order_full_rate` (no header unchecked and every violation
+  reported within 59 cycles, but a beat waits up to 9 cycles for the other
+  direction against the test's 8), `tb_txn_table_mix` (29,570 and 15,901
+  headers unchecked at 31.4 table entries a flit time, below the
+  specification's 36), `tb_txn_dense_reads` (beyond the specification's
+  table rate) and `tb_txn_review_s3` (44 headers of dir 1 unchecked when
+  both directions drain a hold one after the other).
 - A tag's bank is its bits 1:0, so tags in steps of four share one bank and
-  are applied one a cycle. A flit of 32 such reads is reported 82 to 85
+  are applied one a cycle. A flit of 32 such reads is reported 81 to 86
   cycles after its last beat (`tb_review_n11_tag_steps`, design review N11).
   A fold of the tag bits spreads those tags but makes runs of consecutive
   tags collide, which took `tb_order_full_rate` to 97 cycles.
@@ -292,8 +292,8 @@ Each line gives the issue and its reason.
   stalls with many reads outstanding therefore slows the checker for the
   cycles in which their timeouts leave, one a cycle.
 - Reporting latency misses 64 cycles for held flits and for the flits of
-  either direction that wait behind their drain: up to 462 cycles after a
-  held flit's own last beat, 201 and 200 for the flits behind the drain
+  either direction that wait behind their drain: up to 459 cycles after a
+  held flit's own last beat, 206 and 211 for the flits behind the drain
   (`tb_order_drain_latency`), and up to 202 cycles after the replay's last
   beat for held flit E+32 (`tb_txn_review_r5`). No release rate within the
   area budget meets the requirement for a full hold.
@@ -338,6 +338,8 @@ Each line gives the issue and its reason.
   say whether such a timeout takes a place in the timer queue. Both seeds
   report some unexpected completions 65 to 112 cycles after their flit with
   no hold on the way. The three seeds are listed as known in `dv/soak.list`.
+  These soak runs were made before each source of stimulus had a random
+  generator of its own, so every seed now carries other traffic.
 - The model judges a release without the framer's ready against every room
   condition of "Release and the framer's ready", but not exactly, because
   the specification bounds a flit's verdict only at 21 cycles after its
@@ -417,11 +419,6 @@ Each line gives the issue and its reason.
 - Verilator simulates two states, so the `$isunknown` checks of the outputs
   cannot fail in `make coverage`, and it draws other random numbers than the
   simulator for the same seed.
-- A test's traffic is not stable against a change of the RTL's timing. The
-  scoreboards create an object for items they see on the stream, and every
-  new object takes its seed from the generator of the thread that also steps
-  the link partners, so moving a stream beat by a cycle changes the random
-  transactions that follow it.
 - The capture ring keeps two tail entries, enough while a flit's record
   comes at most about 10 cycles after its beat 0 (7 at the top level). The
   bound checker `a_tail_free` stops a test that breaks this.
