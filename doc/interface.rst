@@ -930,10 +930,11 @@ every beat 0 finds a free slot. The bound follows from three facts:
 * An arriving flit writes the banks on four consecutive cycles, and the
   release reads a beat in every other cycle, because the last-row write gives
   way to it and the next flit's metadata is read beside the beats of the flit
-  before. A released flit therefore needs four free cycles. At 24 Gb/s on
-  four lanes a direction's flits come at least 9.07 cycles apart on average,
-  which leaves at least 5.07 free cycles a flit, so a drain frees slots faster
-  than the arrivals take them.
+  before. A released flit therefore needs four free cycles. At the fastest
+  input, one valid beat per cycle, a direction's flits come 8 cycles apart,
+  which leaves four free cycles a flit, so a drain keeps pace with the
+  arrivals. At 24 Gb/s on four lanes they come 9.07 cycles apart on average,
+  and a drain gains on them.
 
 A release without the ready runs at four cycles a flit when no beat is
 written, as a release with the ready does.
@@ -4579,17 +4580,13 @@ made because a concrete case failed under the plan's rule.
        first plan did. The slots still suffice with P up to 40 held flits
        ahead of E, because at most W+2 slots are ever busy, as "Release and
        the framer's ready" derives (the bound checker asserts the bound and
-       that every beat 0 finds a free slot). The earlier claim that a release
-       without the ready frees a slot every five cycles did not hold, because
-       arriving writes win the banks. In the reduced build with 10 slots a
-       drain after a decision that moved P a window past E took 8 to 10
-       cycles a flit and ran out of slots. Reading the next flit's metadata
-       ahead in every drain, letting the last-row write give way to the beat
-       read and counting every busy slot in the room test brought a drain to
-       four free cycles a flit, and the reduced build was given 20 slots,
-       which its W+2 bound needs above 10. The proofs keep 10 slots, because
-       their stimulus sends a flit every four cycles, faster than any link,
-       and may run out of slots in any case. The
+       that every beat 0 finds a free slot). A drain that read each flit's
+       metadata again and lost cycles to the last-row write took 8 to 10
+       cycles a flit while x4 arrivals came every 8, and in the reduced build
+       with 10 slots a beat 0 found no free slot. The reduced build has 20
+       slots, because its W+2 bound exceeds 10. The proofs keep 10 slots,
+       because their stimulus sends a flit every four cycles, faster than any
+       link, and may run out of slots in any case. The
        test of slots left at the decision of a flit beyond the window was
        dropped for the same reason, since it read the release's progress. A
        missing position takes the reason of the decision that passed it,
