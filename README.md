@@ -128,11 +128,11 @@ bounded task that is a known issue) and mutants 3 with three jobs.
 
 Each figure names the make target that measured it. Synthesis figures are
 from the ASAP7 slow corner at 425 MHz (a 2,353 ps clock), before placement.
-Figures without a commit are from commit c76a3a4, or from later commits whose RTL is the same.
+Figures without a commit are from commit 5e70f30, or from later commits whose RTL and constraints are the same.
 
 | Figure | Target | Result |
 | --- | --- | --- |
-| Tests | `make test` | 243 of 254 pass, and each of the 11 failures is a known issue below |
+| Tests | `make test` | 252 of 268 pass, and each of the 16 failures is a known issue below |
 | Throughput: both directions at x4 and 24 Gb/s, back-to-back flits, one flit in 1,000 in error | `make test` (`tb_throughput`) | 200,182 flits delivered of 200,182 accepted by the far ends, none lost, duplicated or corrupted |
 | Correction: every single-symbol error of every interleave | `make test` (`fec_single`, `tb_correction`) | all corrected, in both directions |
 | Correction: 100,000 flits with two or three errors in one interleave | `make test` (`fec_multi`, `tb_correction`) | none delivered as good (67,227 uncorrectable, 32,773 miscorrected) |
@@ -143,43 +143,44 @@ Figures without a commit are from commit c76a3a4, or from later commits whose RT
 | Reporting latency of an unexpected completion after a reset in mid-traffic | `make test` (`tb_txn_check_reset_mid`) | 40 cycles at most, against 64 |
 | Reporting latency of held flits and of flits behind a drain | `make test` (`tb_order_drain_latency`, `tb_txn_review_r5`) | held flits up to 459 cycles after their own last beat, flits behind the drain up to 206 (dir 0) and 211 (dir 1), and held flit E+k up to 202 cycles after the replay's last beat |
 | Gap event times | `make test` (`tb_gap_time_drain`, `tb_gap_time_merge`, and the rebuilder checker's `a_gap_declared` in every test) | every gap event carries the cycle in which the first position of its run was declared, also when several acknowledgements declared the run, and markers behind a drain are shown up to 122 cycles after it |
-| Cells, whole design | `make synth` | 123,775 cells, against under 120,000 required |
+| Busy hold slots, at most the window positions plus two (bound checker `a_busy_bound` in every test) | `make test` (`tb_room_slow_acks`, `tb_room_both_lossy`, `tb_hold_room_drain`, `tb_hold_room_random`, at both sizes) | at most 39 of 40 at full size and 10 of 20 in the reduced build, and every beat 0 finds a free slot |
+| Cells, whole design | `make synth` | 134,212 cells, against under 120,000 required |
 | SRAM macros | `make synth` | 55.875 KiB in 24 macros (10 hold-buffer, 2 replay-table, 8 tag-data and 4 capture macros), against under 56 KiB |
-| Worst setup slack, ideal clocks and no buffering | `make synth` | -179.2 ps (total -44,623 ps), on the rebuilder's release order time, with the checker's credit count loop at -175.7 ps |
-| Timing with the synthesis tool's layout estimate | `make synth` | met with 24 ps to spare |
-| Recovery of the asynchronously reset flops, whole design | `make synth` (e735064) | worst slack +1,760.6 ps over 14,445 reset pins, with ideal clocks and the estimated buffer tree of the reset net. Removal is not timed |
-| Layout of eleven units at the reduced sizes | `make pnr` (e735064) | every net routed, no router DRC violation, and setup, hold, recovery and removal slack positive at both corners in all eleven. The stream rebuilder's layout is from 4b36c61 with the earlier constraints |
-| Equivalence of the routed netlists | `make pnr-equiv` (e735064) | eleven of eleven equivalent, and the rebuilder's netlist of 4b36c61 equivalent |
-| Gate-level test of the full-size netlist | `make gls` | `smoke` passes, 6,052 cycles checked after reset with no unknown control output |
+| Worst setup slack, ideal clocks and no buffering | `make synth` | -206.8 ps (total -49,644 ps), from the rebuilder's `release_active_q` into the shift of its queue of declaration times |
+| Timing with the synthesis tool's layout estimate | `make synth` | met with 56 ps to spare |
+| Recovery of the asynchronously reset flops, whole design | `make synth` | worst slack +1,612.8 ps over 14,573 reset pins, with ideal clocks and the estimated buffer tree of the reset net. Removal is not timed |
+| Layout of twelve units at the reduced sizes | `make pnr` (commits in the layout table) | every net routed, no router DRC violation, and setup, hold, recovery and removal slack positive at both corners in all twelve, each on its current RTL and constraints |
+| Equivalence of the routed netlists | `make pnr-equiv` (commits in the layout table) | twelve of twelve equivalent |
+| Gate-level test of the full-size netlist | `make gls` | `smoke` passes, 5,941 cycles checked after reset with no unknown control output |
 | Rebuilder proofs at 8-flit buffers and 6-bit sequence numbers | `make formal` | 11 of the 12 tasks that `make ci` runs pass: the owner slot properties for every depth by induction (`prove`), the order, data and progress `bmc` tasks, bounded at depths 28, 23 and 48, and every cover task. The reach of the decision pointer (`point`, depth 30) reached step 28 in its 30 minutes and is a known issue. The uniqueness `bmc` task, outside CI, last passed in 78 minutes before the overflow-range fix and was not run again |
 | Matcher proofs at 8 entries and 6-bit sequence numbers | `make formal` | the bounded proof passes at depth 28 and the cover task reaches its cover points |
 | Line and branch coverage of the RTL | `make coverage` | 99.4% of lines (3,580 of 3,601) and 97.4% of branches (1,092 of 1,121) from 75 tests, and 52 of 52 cover-point bins. Every module has 90% of its lines and of its branches or more |
 | Protocol models | `make model` | 5 of 5 configurations pass, and each rejected rule fails with its expected check, on an earlier commit; the replay and reconstruction rules it models have not changed since |
 | Planted faults | `make mutants` | 30 rows (15 in control logic): 24 killed, 4 proved equivalent (M001, M007, M014 and M049), 2 waived with their reasons (M008 and M021) |
-| Soak, seeds 101 to 108 | `make soak` | 8 of 8 pass, 3,000,000 cycles of traffic each. With the checker compared, 5 of 8 pass and seeds 101, 102 and 108 are known issues below |
+| Soak, seeds 101 to 108 | `make soak` (c76a3a4) | 8 of 8 pass, 3,000,000 cycles of traffic each. With the checker compared, 5 of 8 pass and seeds 101, 102 and 108 are known issues below. Not run on the current RTL, whose stimulus generators give every seed other traffic |
 
 Cells per unit from `make synth SYNTH_HIERARCHY=in_place`, which keeps each
 unit's logic inside its own border, against the budget in the
-specification's design notes. That run totals 140,966 cells with a worst
-slack of -298.9 ps, and the layout estimate meets the clock with 28 ps to
+specification's design notes. That run totals 140,743 cells with a worst
+slack of -250.8 ps, and the layout estimate meets the clock with 11 ps to
 spare. The plain `make synth` lets logic move across unit borders and comes
-out 6,242 cells smaller.
+out 6,531 cells smaller.
 
 | Unit | Cells | Budget |
 | --- | --- | --- |
-| Lane aligners (2) | 8,657 + 8,680 | 18,000 |
-| FEC decoder | 8,642 | 9,000 |
-| CRC checker | 9,030 | 9,000 |
-| Link tracker | 1,798 | 2,000 |
-| Replay matchers (2) | 3,960 + 3,943 | 8,000 |
-| Stream rebuilders (2) | 15,145 + 15,083 | 8,000 |
-| Transaction framers (2) | 4,896 + 4,851 | 8,000 |
-| Protocol checker | 31,489 | 24,000 |
-| Trigger and filter | 4,927 | 5,000 |
-| Capture ring | 4,430 | 5,000 |
-| Register file and event merger | 11,072 + 3,427 | 12,000 |
-| Top level, timestamp and reset synchronizer | 511 | 2,000 |
-| Total | 140,966 | 110,000 planned, under 120,000 required |
+| Lane aligners (2) | 8,652 + 8,711 | 18,000 |
+| FEC decoder | 8,637 | 9,000 |
+| CRC checker | 8,724 | 9,000 |
+| Link tracker | 1,767 | 2,000 |
+| Replay matchers (2) | 4,039 + 4,013 | 8,000 |
+| Stream rebuilders (2) | 15,138 + 15,226 | 8,000 |
+| Transaction framers (2) | 4,864 + 4,829 | 8,000 |
+| Protocol checker | 31,659 | 24,000 |
+| Trigger and filter | 4,962 | 5,000 |
+| Capture ring | 4,323 | 5,000 |
+| Register file and event merger | 11,225 + 3,472 | 12,000 |
+| Top level, timestamp and reset synchronizer | 502 | 2,000 |
+| Total | 140,743 | 110,000 planned, under 120,000 required |
 
 Every unit is laid out from `pnr/blm_unit.sdc`, which gives every net
 between two units one arrival time after the clock edge. The receiving
@@ -203,8 +204,9 @@ budgets of the constraints make the flow add hold buffers at inputs and
 outputs. After the clock tree, the flow repairs hold once more with a higher
 buffer limit (`pnr/hold_repair.tcl`), which the event merger needs because
 nearly all of its inputs go straight into gated flops. Each row gives the
-commit it ran on, whose RTL is the unit's current RTL. The rebuilder's row
-ran on the earlier constraints, with no recovery or removal figures.
+commit it ran on, whose RTL and constraints are the unit's current ones. The
+ten units laid out on e735064 have no port that the later change of the
+constraints (the stream's `ts` bits) names.
 
 | Unit | Synthesis cells | Layout cells | Die (um2) | Setup WC | Hold WC | Setup BC | Hold BC | Recovery | Removal | DRC | Equivalence | Commit |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -216,8 +218,8 @@ ran on the earlier constraints, with no recovery or removal figures.
 | Capture (2 x 64x256 macros) | 2,701 | 5,426 | 9,528.3 | 94.9 | 59.0 | 398.4 | 28.2 | 1,463.0 | 49.6 | 0 | equivalent | e735064 |
 | Trigger | 4,929 | 6,421 | 2,317.9 | 275.2 | 23.9 | 431.0 | 6.5 | 1,445.9 | 68.1 | 0 | equivalent | e735064 |
 | Register file | 10,725 | 14,845 | 6,681.6 | 56.1 | 26.0 | 211.8 | 2.8 | 805.9 | 26.8 | 0 | equivalent | e735064 |
-| Stream rebuilder (hold memory in flops at the reduced size) | 83,101 | 96,944 | 32,392.8 | 391.7 | 30.2 | 921.6 | 30.2 | not run | not run | 0 | equivalent | 4b36c61 |
-| Transaction framer | 4,838 | 8,375 | 2,589.0 | 195.5 | 33.3 | 275.1 | 25.7 | 1,787.8 | 27.3 | 0 | equivalent | e735064 |
+| Stream rebuilder (5 x 64x256 macros) | 10,997 | 17,965 | 24,587.2 | 21.9 | 55.5 | 244.8 | 26.5 | 1,333.8 | 65.6 | 0 | equivalent | 5e70f30 |
+| Transaction framer | 4,838 | 8,280 | 2,589.0 | 197.3 | 29.0 | 275.6 | 25.9 | 1,777.2 | 33.9 | 0 | equivalent | cd6f83b |
 | Protocol checker (8 x 64x28 macros) | 30,128 | 37,506 | 14,620.4 | 67.3 | 36.2 | 361.4 | 13.2 | 1,202.8 | 62.9 | 0 | equivalent | e735064 |
 | Event merger (its default queue depths) | 4,889 | 9,390 | 2,861.2 | 248.1 | 19.3 | 421.0 | 16.7 | 1,621.5 | 27.8 | 0 | equivalent | e735064 |
 
@@ -226,19 +228,16 @@ ran on the earlier constraints, with no recovery or removal figures.
 
 Each line gives the issue and its reason.
 
-- The block is over the required 120,000 cells: 134,724 by `make synth`. In
-  place (140,966 cells) the protocol checker takes 31,489 against its line
-  of 24,000 (tag tables of 5,128 and 5,075, header takes of 3,832 and 3,665,
-  and the credit, report, order, bank and waiting-entry logic), the two
-  rebuilders 15,145 and 15,083 against 8,000 for both (their decision
-  pointers and maps of 128 tags take about 2,600 each, and their queues of
-  declaration times about 4,200 each), the register file
-  and event merger 11,072 and 3,427 against 12,000, the framers 4,896 and
-  4,851 against 8,000, and the CRC checker 9,030 against 9,000. The
-  rebuilders now form order times on 32 bits, and the register file, merger
-  and checker were narrowed again, which took the block from 129,984 cells
-  to 123,775, and the queues of declaration times took it to 134,724. These
-  are the third attempts at the checker's line and at the block total.
+- The block is over the required 120,000 cells: 134,212 by `make synth`. In
+  place (140,743 cells) the protocol checker takes 31,659 against its line
+  of 24,000 (tag tables, header takes, and the credit, report, order, bank
+  and waiting-entry logic), the two rebuilders 15,138 and 15,226 against
+  8,000 for both (their decision pointers and maps of 128 tags take about
+  2,600 each, and their queues of declaration times about 4,200 each), the
+  register file and event merger 11,225 and 3,472 against 12,000, and the
+  framers 4,864 and 4,829 against 8,000. Without the queues of declaration
+  times the block was 123,775 cells. These are the third attempts at the
+  checker's line and at the block total.
 - Each rebuilder keeps the declaration time of its gap runs in a queue of 46
   entries, one for each hold slot and six more, because every held flit
   followed by a lost one can start a run whose decision differs from the one
@@ -254,19 +253,16 @@ Each line gives the issue and its reason.
   that took no entry, and that marker would carry the cycle of the run
   before. No test reaches that case.
 - Worst setup slack in synthesis, with ideal clocks and no buffering, is
-  -179.2 ps (-218.3 ps in place). The worst paths are the rebuilder's
-  release order time, from `release_active_q` through the choice of the
-  item's time and a 32-bit subtraction into `ot_q` (-179.2 ps), and the
-  checker's credit count loop, in which a group's valid, order and credit
-  plan fan out to the 16-bit sums that feed the counts back (-175.7 ps).
-  Registering half of that loop would move credit results by a cycle, which
-  the specification's event timing does not allow. The synthesis tool's
-  layout estimate meets the clock with 24 ps to spare. Registering the
-  outstanding-read sweep's next row and the tables' access rows took the
-  ideal-clock figure to -126.1 ps and the estimate to 56 ps for 1,289 more
-  cells, which was not taken because the block is over its cell limit. The
-  ideal-clock figure moves by about 100 ps between runs of the same RTL with
-  other seeds of the synthesis tool.
+  -206.8 ps (-250.8 ps in place). The worst path runs from the rebuilder's
+  `release_active_q` through the release's step to the shift enable of the
+  queue of declaration times. The rebuilder's release order time into
+  `ot_q` and the checker's credit count loop, in which a group's valid,
+  order and credit plan fan out to the 16-bit sums that feed the counts
+  back, follow it. Registering half of that loop would move credit results
+  by a cycle, which the specification's event timing does not allow. The
+  synthesis tool's layout estimate meets the clock with 56 ps to spare (11
+  ps in place). The ideal-clock figure moves by about 100 ps between runs of
+  the same RTL with other seeds of the synthesis tool.
 - The checker keeps pace with one-dword writes in both directions
   (`tb_txn_dense_writes`) and leaves no header unchecked at 15.25 headers a
   flit with random tags, but not with every mix within the specification's
@@ -367,6 +363,19 @@ Each line gives the issue and its reason.
   arm that tests do reach, so no line exclusion can take it alone. The arm
   would also put the ticks between the two spans in doubt, which the
   specification does not.
+- The bound of at most W+2 busy hold slots rests on the metadata of the
+  next flit being read beside the beats of the flit before in every drain,
+  so that a released flit needs only four cycles free of arriving writes.
+  That read waits for a bank that neither the arriving write nor the beat
+  read takes, which every test shows through `a_busy_bound` but no proof
+  covers for every bank placement. At the fastest input, one valid beat per
+  cycle, a drain only keeps pace with the arrivals.
+- `tb_mixed_txn_s11`, `_s12` and `_s13` passed before every source of
+  stimulus had a random generator of its own. Their new traffic reaches the
+  known faults of the soak seeds below (unexpected completions reported 70
+  to 95 cycles after their flit with no hold on the way, and a lost gap that
+  takes the base time of a later acknowledgement), so they are listed as
+  known.
 - The rebuilder keeps one range of positions that an overflow passed before
   the far end's acknowledgement covered them. A later overflow run that does
   not continue that range replaces it, which is only right when E has passed
@@ -397,13 +406,9 @@ Each line gives the issue and its reason.
   units' clock pins are budgeted nowhere, because the top level is not laid
   out. Setup across borders is also timed by `make synth` at full size, with
   ideal clocks, and hold across borders by no run.
-- The stream rebuilder's layout (4b36c61) ran on the earlier budgets of
-  0.2T on each side and an output minimum that asked nothing of the sender,
-  so it says nothing about the rebuilder's borders or its `rst_n` until it
-  runs again on the current constraints.
 - The release of the synchronized reset is timed in parts. `make synth`
   times recovery at every asynchronously reset flop of the full-size block
-  (+1,760.6 ps worst), but with ideal clocks and its own estimate of the
+  (+1,612.8 ps worst), but with ideal clocks and its own estimate of the
   reset net's buffer tree, and it times no removal, because synthesis times
   no hold. Each unit's layout times recovery with the release at 0.2T after
   the edge and removal with the release at the edge, from its `rst_n`. The
@@ -431,11 +436,18 @@ Each line gives the issue and its reason.
 - A third flit 88 or more positions beyond E is dropped from the full park
   queue and later gapped. It takes an outage of 88 or more flits, or a run
   of 51 or more missing positions while flits are held.
-- A go-back NAK covers P until a good replay ahead of P arrives, so when
-  every copy of the go-back train beyond P is bad at the monitor, new flits
-  beyond the window after the train are dropped and later declared lost. It
-  takes a bad copy of every replayed flit of the train at the monitor alone,
-  and no test reaches it.
+- A go-back NAK covers P until a good replay ahead of P arrives or the far
+  end's `ack` passes H. When the train ends before P (P lies past the
+  train's last flit, because a later flit was bad at the monitor alone), or
+  every copy of the train beyond P is bad at the monitor, new first copies
+  beyond the window are dropped, although the far receiver accepts them, and
+  they are later declared lost with a good copy seen. In the reduced build,
+  whose window is 8 positions, a NAK round trip passes more flits than the
+  window, and `tb_hold_room_both_reduced_s1` and `_s5` fail on it (listed as
+  known). At full size it needs more than 37 first copies within one round
+  trip, which no test at full size has reached. The rule needs a change of
+  the rebuilder's cover, for example ending it at the first good first copy
+  after the train.
 - Two planted faults are waived on their reasons alone. M008 only shows with
   `RESEED_CFG.CYCLES` below the supported minimum of 64. M021 changes the
   reset value of a capture register that is loaded before every read, and
