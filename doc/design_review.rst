@@ -4,8 +4,9 @@ Design review
 The plan of the block was reviewed against its requirements before any RTL
 was written, by working concrete cases through it: operations that meet on one
 piece of state, full queues, and errors and resets in mid-operation. A second
-reading of the plan added the cases S1 to S6. Every case below failed under
-the plan as first written. The specification carries each fix.
+reading of the plan added the cases S1 to S6, and the reviews of later
+changes below added the cases H, O, N and G. Every case below failed under
+the text it was worked against. The specification carries each fix.
 
 The last column names the test, proof or run that covers the case. A case
 whose test is not written yet says so, and stays open in the known-issues list
@@ -610,3 +611,91 @@ in the known-issues list of the README.
      - low
      - It changes no limit.
      - ``tb_review_n21_class3_update``
+
+Review of the hold room and the gap time
+----------------------------------------
+
+Two rules of the stream rebuilder were changed later: the release that makes
+room in the hold slots, with its bound on busy slots, and the time that a gap
+event carries. The changed text of "Release and the framer's ready", "Stream
+rebuilding", "Events", "Reporting latency", "Sizes" and the design notes was
+reviewed on its own, with cases worked cycle by cycle at the fastest input
+that the PCS can deliver as well as at 24 Gb/s. G1 and G2 are the faults that
+the changes mended. A case without a fix stands in the known-issues list of
+the README.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 32 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - G1
+     - In the reduced build with 10 slots, a decision moves P a whole window
+       past E. The drain that follows frees slots no faster than arrivals at
+       x4 take them, so a beat 0 finds no free slot and a good flit is later
+       declared lost.
+     - high
+     - Every drain reads the next flit's metadata ahead, the last-row write
+       gives way to beat reads, the room test counts every busy slot, and the
+       reduced build has 20 slots.
+     - ``tb_room_slow_acks_reduced_s3``, ``tb_room_both_lossy_reduced_s12``,
+       ``tb_hold_room_drain_reduced_s1`` and the bound checker's
+       ``a_busy_bound``
+   * - G2
+     - A gap event carried the cycle in which its marker was shown, which
+       follows the release and the framer's ready. Behind a drain it named a
+       cycle up to about 100 cycles after the acknowledgement that declared
+       the gap.
+     - medium
+     - The event carries the cycle in which the first position of its run
+       was declared, kept in a declaration queue of 46 entries.
+     - ``tb_gap_time_drain_s1``, ``tb_gap_time_merge_s1``,
+       ``tb_gap_event_time_s1`` and the bound checker's ``a_gap_declared``
+   * - G3
+     - The third fact of the W+2 bound takes flits 9.07 cycles apart, but at
+       one beat a cycle on four lanes they come every 8 cycles. A released
+       flit then finds exactly the four write-free cycles it needs, so after
+       a replay frees 36 held flits at full size, 39 slots stay busy for the
+       whole drain of about 300 cycles. Every four release cycles lost on the
+       way (a metadata read that meets the beat read's banks starts the next
+       flit a cycle late) add a busy slot, and after eight the next beat 0
+       finds none.
+     - medium
+     - None yet. Listed as a known issue.
+     - not written
+   * - G4
+     - The room conditions give their limits at full size only (E+34, three
+       free slots, 51 and 88 positions), and "Sizes" gives none of them for
+       the reduced build or the proofs. In the reduced build with the ready
+       low, six flits E to E+5 held in order make the release go ahead and
+       count their headers unchecked, because the logic uses W-3 positions,
+       while the text's E+34 keeps them waiting. The design notes also give
+       the reduced build 20 slots for a W+2 bound of 10, which 10 slots hold.
+     - low
+     - None yet. Listed as a known issue.
+     - not written
+   * - G5
+     - A lost gap takes the cycle in which the rebuilder takes the ``ack``,
+       which the text bounds at 19 cycles after the ``ack`` flit's arrival
+       but does not fix. A parked flit beyond the window is said to be
+       decided when it leaves the queue, after E comes within reach at the
+       pace of the release, yet its positions are also given the cycle of
+       its decision "also when it waits", so its overflow markers may carry
+       the park cycle or a cycle set by the pace.
+     - low
+     - None yet. Listed as a known issue.
+     - ``tb_gap_event_time_s1`` holds 300 lost gaps to their windows. The
+       parked case is not written
+   * - G6
+     - An ``ack`` is taken in the cycle in which the marker of the position
+       before its first position is shown. Its positions are neither
+       declared after that marker nor declared while the marker is unshown,
+       so whether they form a second event with a later ``ts`` is not
+       stated, and "Concurrent requests" has no row for it.
+     - low
+     - None yet. Listed as a known issue.
+     - not written

@@ -431,6 +431,20 @@ Each line gives the issue and its reason.
 - A third flit 88 or more positions beyond E is dropped from the full park
   queue and later gapped. It takes an outage of 88 or more flits, or a run
   of 51 or more missing positions while flits are held.
+- The specification shows the bound of W+2 busy hold slots only for flits
+  9.07 cycles apart (design review G3). At one beat a cycle a drain finds
+  just the four write-free cycles a flit needs, so the bound rests on the
+  drain losing no cycle. The bound checker asserts it in every test, and no
+  test yet drains a whole window at that rate with the ready held low.
+- The room conditions and the reach and park distances are specified at full
+  size only, and the reduced build and the proofs scale them (design review
+  G4).
+- A gap event's time is fixed only within a window for lost gaps, and for a
+  parked flit's overflow gaps it is not stated whether the park cycle or the
+  cycle it leaves the queue applies (design review G5).
+- An acknowledgement taken in the cycle in which the marker before its
+  positions is shown has no stated outcome for the split into gap events
+  (design review G6).
 - A go-back NAK covers P until a good replay ahead of P arrives, so when
   every copy of the go-back train beyond P is bad at the monitor, new flits
   beyond the window after the train are dropped and later declared lost. It
