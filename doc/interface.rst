@@ -900,7 +900,7 @@ rebuilder must make room for arriving flits:
      - Reason
    * - Three or fewer hold slots are free at the start of the cycle
      - The next beat 0 must still find a free slot
-   * - The highest sequence seen is E+34 or beyond
+   * - The highest sequence seen is E+W-3 or beyond (E+34 at full size)
      - A held run must drain before a second hold can need its slots
    * - A flit beyond the window waits (an overflow target or a parked flit)
      - E must advance, so that P can pass the gaps in front of it
@@ -4549,6 +4549,14 @@ Sizes
      - 12
      - 12
 
+The distances that "Stream rebuilding" and "Release and the framer's ready"
+give at full size scale with these sizes. With W window positions, S hold
+slots and T tags, the release goes without the ready from E+W-3 and with
+three or fewer free slots, an owed gap more than T-S-W positions beyond E
+waits for E (51 at full size, 36 reduced, 14 at the proof sizes), and a
+flit T-S or more positions ahead of E waits in the park queue (88, 44 and
+22).
+
 Design notes
 ------------
 
@@ -4584,7 +4592,9 @@ made because a concrete case failed under the plan's rule.
        metadata again and lost cycles to the last-row write took 8 to 10
        cycles a flit while x4 arrivals came every 8, and in the reduced build
        with 10 slots a beat 0 found no free slot. The reduced build has 20
-       slots, because its W+2 bound exceeds 10. The proofs keep 10 slots,
+       slots, so that its bound of W+2 = 10 busy slots leaves slots to
+       spare, as the 40 slots of the full size leave one, and the bank
+       layout allows only 10, 20 or 40. The proofs keep 10 slots,
        because their stimulus sends a flit every four cycles, faster than any
        link, and may run out of slots in any case. The
        test of slots left at the decision of a flit beyond the window was

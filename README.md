@@ -363,13 +363,6 @@ Each line gives the issue and its reason.
   arm that tests do reach, so no line exclusion can take it alone. The arm
   would also put the ticks between the two spans in doubt, which the
   specification does not.
-- The bound of at most W+2 busy hold slots rests on the metadata of the
-  next flit being read beside the beats of the flit before in every drain,
-  so that a released flit needs only four cycles free of arriving writes.
-  That read waits for a bank that neither the arriving write nor the beat
-  read takes, which every test shows through `a_busy_bound` but no proof
-  covers for every bank placement. At the fastest input, one valid beat per
-  cycle, a drain only keeps pace with the arrivals.
 - `tb_mixed_txn_s11`, `_s12` and `_s13` passed before every source of
   stimulus had a random generator of its own. Their new traffic reaches the
   known faults of the soak seeds below (unexpected completions reported 70
@@ -448,6 +441,18 @@ Each line gives the issue and its reason.
   trip, which no test at full size has reached. The rule needs a change of
   the rebuilder's cover, for example ending it at the first good first copy
   after the train.
+- At the fastest input, one valid beat a cycle, a drain finds just the four
+  write-free cycles a flit needs, so the bound of W+2 busy hold slots rests
+  on the drain losing no cycle, for example to a metadata read that meets
+  the beat read's banks (design review G3). The bound checker asserts it in
+  every test, and no test yet drains a whole window at that rate with the
+  ready held low.
+- A gap event's time is fixed only within a window for lost gaps, and for a
+  parked flit's overflow gaps it is not stated whether the park cycle or the
+  cycle it leaves the queue applies (design review G5).
+- An acknowledgement taken in the cycle in which the marker before its
+  positions is shown has no stated outcome for the split into gap events
+  (design review G6).
 - Two planted faults are waived on their reasons alone. M008 only shows with
   `RESEED_CFG.CYCLES` below the supported minimum of 64. M021 changes the
   reset value of a capture register that is loaded before every read, and
