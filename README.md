@@ -106,10 +106,10 @@ elaboration check that refuses latches, combinational loops and undriven or
 multiply driven nets, line and branch coverage in Verilator, every proof but
 the longest, and the planted-fault table. A test marked `known:` in the test
 list, and a proof listed in `FORMAL_KNOWN` of the Makefile, still runs and
-its failure is printed, but it does not fail the run. When each was last
-run on eight cores shared with other runs, lint, test and elab took 15
-minutes, coverage 9, formal 30 (all of it waiting on the owner proof's
-bounded task that is a known issue) and mutants 3 with three jobs.
+its failure is printed, but it does not fail the run. On a clean clone on
+eight cores shared with a synthesis run, `make ci` took 40 minutes, of
+which coverage took 5 and formal 30 (all of it waiting on the owner proof's
+bounded task that is a known issue).
 
 | Target | What it does |
 | --- | --- |
