@@ -136,16 +136,16 @@ Figures without a commit are from commit 5e70f30, or from later commits whose RT
 | Figure | Target | Result |
 | --- | --- | --- |
 | Tests | `make test` | 252 of 268 pass, and each of the 16 failures is a known issue below |
-| Throughput: both directions at x4 and 24 Gb/s, back-to-back flits, one flit in 1,000 in error | `make test` (`tb_throughput`) | 200,182 flits delivered of 200,182 accepted by the far ends, none lost, duplicated or corrupted |
+| Throughput: both directions at x4 and 24 Gb/s, back-to-back flits, one flit in 1,000 in error | `make test` (`tb_throughput`) | 200,043 flits delivered of 200,043 accepted by the far ends, none lost, duplicated or corrupted |
 | Correction: every single-symbol error of every interleave | `make test` (`fec_single`, `tb_correction`) | all corrected, in both directions |
-| Correction: 100,000 flits with two or three errors in one interleave | `make test` (`fec_multi`, `tb_correction`) | none delivered as good (67,227 uncorrectable, 32,773 miscorrected) |
+| Correction: 100,000 flits with two or three errors in one interleave | `make test` (`fec_multi`, `tb_correction`) | none delivered as good (66,980 uncorrectable, 33,019 miscorrected, 1 with a CRC error) |
 | Reporting latency of link-level events | `make test` (`tb_latency`) | 20 cycles at most, against 64 |
-| Reporting latency of checker violations on a link without holds, every width and rate, the other direction slow or stopped mid-flit | `make test` (`tb_order_latency_modes`) | 37 cycles at most, against 64 |
+| Reporting latency of checker violations on a link without holds, every width and rate, the other direction slow or stopped mid-flit | `make test` (`tb_order_latency_modes`) | 38 cycles at most, against 64 |
 | Reporting latency of checker violations with both directions at x4 and 24 Gb/s and 15.25 headers a flit | `make test` (`tb_order_full_rate`) | 59 cycles at most, against 64 |
-| Reporting latency after a direction idle or unaligned for 70,000 cycles | `make test` (`tb_order_idle`, `tb_order_unaligned`) | 44 cycles at most, against 64 |
-| Reporting latency of an unexpected completion after a reset in mid-traffic | `make test` (`tb_txn_check_reset_mid`) | 40 cycles at most, against 64 |
+| Reporting latency after a direction idle or unaligned for 70,000 cycles | `make test` (`tb_order_idle`, `tb_order_unaligned`) | 39 cycles at most, against 64 |
+| Reporting latency of an unexpected completion after a reset in mid-traffic | `make test` (`tb_txn_check_reset_mid`) | 39 cycles at most, against 64 |
 | Reporting latency of held flits and of flits behind a drain | `make test` (`tb_order_drain_latency`, `tb_txn_review_r5`) | held flits up to 459 cycles after their own last beat, flits behind the drain up to 206 (dir 0) and 211 (dir 1), and held flit E+k up to 202 cycles after the replay's last beat |
-| Gap event times | `make test` (`tb_gap_time_drain`, `tb_gap_time_merge`, and the rebuilder checker's `a_gap_declared` in every test) | every gap event carries the cycle in which the first position of its run was declared, also when several acknowledgements declared the run, and markers behind a drain are shown up to 122 cycles after it |
+| Gap event times | `make test` (`tb_gap_time_drain`, `tb_gap_time_merge`, and the rebuilder checker's `a_gap_declared` in every test) | every gap event carries the cycle in which the first position of its run was declared, also when several acknowledgements declared the run, and gap events behind a drain are presented up to 161 cycles after their `ts` in `make test` |
 | Busy hold slots, at most the window positions plus two (bound checker `a_busy_bound` in every test) | `make test` (`tb_room_slow_acks`, `tb_room_both_lossy`, `tb_hold_room_drain`, `tb_hold_room_random`, at both sizes) | at most 39 of 40 at full size and 10 of 20 in the reduced build, and every beat 0 finds a free slot |
 | Cells, whole design | `make synth` | 134,212 cells, against under 120,000 required |
 | SRAM macros | `make synth` | 55.875 KiB in 24 macros (10 hold-buffer, 2 replay-table, 8 tag-data and 4 capture macros), against under 56 KiB |
