@@ -20,6 +20,7 @@ set_output_delay -clock clk -min [expr {-$io_min}] [all_outputs]
 # rst_n is asynchronous and reaches only the reset synchronizer, which releases it on clk.
 set_false_path -from [get_ports rst_n]
 
-# Time recovery and removal of the synchronized reset at every asynchronously reset flop. Its net
-# has no buffers before layout, so these figures rest on the estimate of its buffer tree.
+# Time recovery of the synchronized reset at every asynchronously reset flop. Synthesis times no
+# hold, so removal is not timed here. The reset net has no buffers before layout, so the recovery
+# figures rest on the estimate of its buffer tree.
 set sta_recovery_removal_checks_enabled 1
