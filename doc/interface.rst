@@ -161,7 +161,9 @@ valid data beat carries 8N consecutive flit bytes, and byte k of the beat
 32/N beats and always starts on a beat boundary. Inactive lanes are ignored.
 
 ``pcs_lmon_valid`` may be low in any cycle, which is how the slower rates
-appear. The fastest input is one valid beat per cycle.
+appear. The fastest input is one valid beat per cycle. Full rate is four lanes
+at 24 Gb/s, 375 million beats a second, which the PCS delivers as 15 valid
+beats in every 17 cycles.
 
 Alignment
 ---------
@@ -672,10 +674,10 @@ never both bind.
      - Store
    * - Good payload flit, ``seq`` from P to P+36, already held
      - Drop, count duplicate
-   * - Good payload flit, ``seq`` behind P
+   * - Good payload flit, ``seq`` behind P, or owed a gap
      - Drop. Report ``EV_LATE_REPLAY`` and count a late replay for the
-       first copy of a sequence that was declared a gap within the 64
-       positions before P, else count duplicate
+       first copy of a sequence that is owed a gap or was declared a gap
+       within the 64 positions before P, else count duplicate
    * - Good payload flit beyond P+36 with ``replay`` clear, a NAK covering P
        pending
      - Drop, count window drop. The far receiver fell back to go-back and will
@@ -712,18 +714,31 @@ decoder takes it before the flit that carries the acknowledgement or as the
 very next flit after it. A later copy finds its position owed and is a late
 replay.
 
-A position is declared in the cycle of the decision that makes it owed, and
-the gap event of a marker carries the cycle in which the first position of
-its run was declared (see "Events"). That cycle is:
+A decision declares the missing positions from the first position that no
+earlier decision declared and P has not passed, up to its end: the ``ack`` for
+the far end's acknowledgement, or the position W positions before the flit
+(F-37 at full size) for a flit F beyond the window. Held flits in that stretch
+are not declared. A position is declared in the cycle of the decision, and is
+owed from then on:
 
 * for an ``ack``, the cycle in which the rebuilder takes it, or the cycle in
   which the rebuilder decides the copy that it waited for;
 * for a flit beyond the window, the cycle in which the rebuilder decides it,
-  also when it waits in the park queue;
+  also when it then waits in the park queue;
 * for a realign, the cycle in which the rebuilder takes the placing ``ack``.
 
 The positions up to an ``ack`` count as declared when it is taken, also those
-that P passes later because they lie beyond the reach of the tags.
+that P passes later because they lie beyond the reach of the tags. A good
+payload flit at an owed position that P has not yet passed is dropped as a
+late replay, like one behind P.
+
+Each decision that declares at least one position issues one gap event in the
+cycle after the decision (see "Events"). Its code follows the decision's
+reason, its ``seq`` is the first position it declares, its ``count`` the
+number of positions it declares, and its ``ts`` the cycle of the decision. A
+realign issues one ``EV_GAP_REALIGN`` event in the cycle after it is taken,
+with the position that its marker names as ``seq``. Gap events therefore do
+not wait for their markers, and the markers do not carry them.
 
 A run is the stretch of consecutive missing positions of one reason that a
 marker names. A run starts after a held flit, where the reason changes, and
@@ -732,8 +747,7 @@ A position declared while the position before it is owed with the same
 reason and its marker is not yet shown joins that run, so one run can take
 the positions of several decisions. A run stays open while the scan waits for
 a parked flit or for a copy of E. A run of 512 positions (32 at the proof
-size) is shown as one marker and continues in the next, and that marker
-carries the same ``ts``.
+size) is shown as one marker and continues in the next.
 
 The slot table finds a held flit by a tag, its sequence number modulo 128, so
 the held positions must never lie 128 positions apart. P stays within 91
@@ -1842,16 +1856,16 @@ Every event is an ``event_t`` record.
        the NAK, acknowledgement or gap named
    * - ``count``
      - Number of coalesced repeats, 1 to 255. For a gap event, the number of
-       missing sequence numbers (saturating at 255), and 1 for a realign gap
+       positions its decision declared (saturating at 255), and 1 for a
+       realign gap
    * - ``ts``
      - Arrival time of the flit that shows it, or the cycle in which a timer
        expired or a gap was declared
 
-The rebuilder presents one gap event per marker, when the marker is shown, and
-its ``ts`` is the cycle in which the first position of the marker's run was
-declared (see "Stream rebuilding"). A realign gap event carries the cycle of
-the realign that its marker shows. The ``ts`` of a gap marker on the stream
-stays the cycle in which the marker is shown.
+The rebuilder issues one gap event for each decision that declares
+positions, in the cycle after the decision, and its ``ts`` is the cycle of the
+decision (see "Stream rebuilding"). The ``ts`` of a gap marker on the stream
+is the cycle in which the marker is shown.
 
 .. list-table::
    :header-rows: 1
@@ -4492,10 +4506,8 @@ that shows it, with its sequence number and timestamp. The tests measure it
 per event as the cycle in which the event appears on ``lmon_host_event``
 minus the event's ``ts``, and print the maximum. ``EV_CHECK_OVERRUN`` reports
 the monitor's own loss of checks and is not bound by the 64 cycles. Gap
-events (``EV_GAP_LOST``, ``EV_GAP_OVERFLOW`` and ``EV_GAP_REALIGN``) report the
-monitor's own losses too. They are presented when their marker is shown, which
-can be long after the declaration when the marker waits behind the drain of
-held flits, and they are not bound by the 64 cycles either.
+events are issued in the cycle after their decision, whatever the release is
+doing, so they are bound by the 64 cycles like the other link events.
 
 A flit held behind a missing flit cannot be checked in order until the replay
 arrives. The release reads the metadata of the next flit while the beats of
@@ -4605,27 +4617,18 @@ made because a concrete case failed under the plan's rule.
        the rebuilder alone the pointer, its map and the step over the map take
        1,823 cells, and the rebuilder grows from 8,931 to 11,056 cells
        (``make synth SYNTH_TOP=blm_stream_rebuild SYNTH_HIERARCHY=in_place``).
-   * - A gap event carries the cycle in which the first position of its
-       marker's run was declared
-     - The event carried the cycle in which its marker was shown, which
-       follows the release and the framer's ready, so a marker behind a drain
-       reported a loss about 100 cycles after the acknowledgement that
-       declared it. The declaration cycle of a position does not depend on
-       the pace, but the way the release splits owed positions into runs
-       does, so the cycle of every position at which a run can start is kept.
-       The rebuilder tracks the declared frontier beside P and queues the
-       cycle of each decision whose positions can start a run, because it
-       holds or follows a held flit, changes the reason, or comes after the
-       marker before it was shown. A decision that only extends an owed run of
-       its reason joins that run and takes no entry. Each held flit opens at
-       most one entry, so the 40 slots and six more (the entry that covers E,
-       the two ends of the overflow range and three ranges longer than the
-       window of held positions that the check reads) bound the queue at 46
-       entries, which the bound checker asserts. In synthesis of the rebuilder
-       alone the queue takes 4,138 cells, the frontier and its check add 819
-       to the decision pointer, and the rebuilder grows from 9,962 to 14,940
-       cells (``make synth
-       SYNTH_TOP=blm_stream_rebuild SYNTH_HIERARCHY=in_place``).
+   * - A gap event is issued for each decision, in the cycle after it, and
+       names the positions that the decision declared
+     - One event per marker carried the cycle in which the marker was shown,
+       which follows the release and the framer's ready, so a marker behind a
+       drain reported a loss about 100 cycles after the acknowledgement that
+       declared it. Keeping the declaration cycle of every position at which
+       a run could start took a 46-entry queue of cycles per direction and a
+       check of the held positions behind each decision, about 5,000 cells
+       per rebuilder, and still missed a run started inside the positions of
+       a decision that took no entry. An event per decision needs only the
+       decision's own fields, so its time is exact and it meets the 64 cycles
+       of "Reporting latency".
    * - A loss of alignment keeps the sequence state, the held flits and the
        replay table, and only an outage longer than ``RESEED_CFG.CYCLES``
        data beats loses the state
