@@ -1528,34 +1528,60 @@ unchecked, although bank conflicts can hold a beat for some cycles. A table
 that takes reads and completions near four a cycle falls behind on its
 banks. Denser runs wait in the hold memory behind the framer's ready.
 
-The checker applies no new group from the flush cycle on. The headers of
-groups applied before the flush cycle that still wait for their banks, in the
-waiting entry or at the head of a group queue, keep their turns on their banks
-until each has made its tag access, and the checker clears its tables, counts
-and queues in the cycle after the last of them, the clear cycle. Meanwhile
-the sweep finds no timeouts, so it takes no bank, and the timer queues keep
-sending their timeouts to ``check_timer_event``. The clear cycle comes within
-72 cycles after the flush. That bound covers up to 12 waiting headers (four
-in the waiting entry and four at the head of each group queue) on one bank of
-one table, each of which can find a timeout and hold its table for up to five
-cycles until the timeout leaves, behind the eight timeouts that the timer
-queues can hold at the flush.
+From the flush cycle on, the checker takes nothing from the framers and
+applies no group whose headers it has not begun to apply. It works off both
+group queues from their front instead, at most one group a cycle in each
+queue, as the following table states. A flit loses a group when that group
+is dropped, and the entry of unchecked headers belongs to the flit of its
+first beat.
 
-The checker takes no item from the framers from the flush cycle up to and
-including the clear cycle. An item that a framer shows in that time waits
-behind the ready and is taken after the clear, because a flit that arrives
-just after the flush can reach the checker within about 40 cycles. The
-framers evict nothing in that time, because the hold memory is empty after
-the flush. The clear drops both group queues with the entry of unchecked headers behind them, so a
-beat that the checker took before the flush can lose some or all of its
-headers without an eviction. The headers of a dropped group are neither
-checked nor counted as unchecked. The headers of a dropped entry were counted
-as unchecked when their beat was evicted. Every header that
-``check_trig_txn`` shows up to and including the flush cycle is checked in
-full and counted in the statistics, and its violations are reported as "Gaps,
-overruns and doubt" states. A reset drops everything that the checker holds,
-and the headers that ``check_trig_txn`` showed before it are the ones that
-were applied.
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Group at the front of a queue
+     - Outcome
+   * - Applied before the flush cycle, with headers that still wait for
+       their banks
+     - Its headers, and those of the waiting entry, keep their turns on their
+       banks until each has made its tag access
+   * - A group without headers, or the entry of unchecked headers, of a flit
+       that has lost no group
+     - Applied, in the common order of the two queue fronts
+   * - A group with headers that the checker has not begun to apply
+     - Dropped
+   * - Any group of a flit that has lost a group
+     - Dropped
+
+The checker clears its tables, counts and queues in the second cycle after
+the last of these headers is served and the last of these groups is applied
+or dropped, which is the cycle after the last tag access. This is the clear
+cycle. Every group that the checker took before the flush cycle is therefore
+applied or dropped before the clear cycle, and nothing of it is applied
+after. Meanwhile the sweep finds no timeouts, so it takes no bank, and the
+timer queues keep sending their timeouts to ``check_timer_event``. The clear
+cycle comes within 76 cycles after the flush. That bound covers up to 12
+waiting headers (four in the waiting entry and four at the head of each group
+queue) on one bank of one table, each of which can find a timeout and hold
+its table for up to five cycles until the timeout leaves, behind the eight
+timeouts that the timer queues can hold at the flush, and then the up to four
+groups behind them (two in each queue).
+
+An item that a framer shows from the flush cycle up to and including the
+clear cycle waits behind the ready and is taken after the clear, because a
+flit that arrives just after the flush can reach the checker within about 40
+cycles. The framers evict nothing in that time, because the hold memory is
+empty after the flush. A beat that the checker took before the flush can
+therefore lose some or all of its headers without an eviction. The headers of
+a dropped group are neither checked nor counted as unchecked. The headers of a
+dropped entry were counted as unchecked when their beat was evicted. The
+events collected for a flit that loses a group are discarded, and a flit whose
+last group is applied reports its events as after any last group. Every header
+that ``check_trig_txn`` shows up to and including the flush cycle is checked
+in full and counted in the statistics, and its violations are reported as
+"Gaps, overruns and doubt" states. A reset drops everything that the checker
+holds, and the headers that ``check_trig_txn`` showed before it are the ones
+that were applied.
 
 Credits
 ~~~~~~~
@@ -1738,10 +1764,10 @@ left the framer's output before the flush cycle (taken by the checker or
 evicted) and every header of the flit that the checker took was applied
 before the flush cycle. A flit whose beat 3 holds no header is therefore
 decided by the cycle in which the checker took that beat, and never by when
-its group without headers would have been applied, because that cycle
-depends on the other direction's watermark. The events collected for every
-other flit, and the timeouts still in the timer queues at the clear cycle,
-are discarded, and their violations stay counted in the statistics. A read that has timed out
+its group without headers is applied, because that cycle depends on the other
+direction's watermark. The events collected for every other flit, and the
+timeouts still in the timer queues at the clear cycle, are discarded, and
+their violations stay counted in the statistics. A read that has timed out
 but that neither the sweep nor an access has found when the flush comes is
 cleared with its table and is neither reported nor counted. Reset is no
 cause, because the link is taken to start after the reset. While aging is
@@ -1824,10 +1850,10 @@ the read.
 A flit's events leave the checker one code per cycle, the first no earlier
 than the fifth cycle after its last group is applied and within nine cycles
 after it, plus one cycle for each event of earlier flits of its direction
-that is still waiting. A flit that a flush ends before its last group is
-applied (see "Gaps, overruns and doubt") has its events leave in the same
-way after the clear cycle. On a link without holds, a beat of direction d waits
-for the watermark of the other direction, which follows ``now`` minus
+that is still waiting. This holds also for a flit whose last group the
+checker applies between a flush and its clear cycle (see "Applying the
+headers"), so its events can leave before or after the clear cycle. On a
+link without holds, a beat of direction d waits for the watermark of the other direction, which follows ``now`` minus
 ``OrderLag`` while that direction is idle, so a violation is reported within
 ``OrderLag`` plus about 16 cycles of the last lane beat of its flit.
 
@@ -4497,6 +4523,10 @@ Concurrent requests
    * - The write of a flit's last row and a beat read of one bank
      - The read wins and the write waits, but never past the next flit's
        beat 3 and never past a read of that row
+   * - A flush and groups of headers that the checker took but has not
+       applied
+     - Each group is applied or dropped before the checker clears, as
+       "Applying the headers" states, and none is applied after
 
 Reporting latency
 -----------------
@@ -4760,6 +4790,13 @@ made because a concrete case failed under the plan's rule.
      - Clearing the tables in the cycle after the flush dropped the tag checks
        of those headers after their credit checks were made, and no port
        showed which ones, so the reference model could not predict them.
+   * - At a flush the checker applies the groups without headers and the
+       entry of unchecked headers that its queues hold before it clears, and
+       drops the rest of a flit that lost a group
+     - Kept through the clear, such a group was applied among the first
+       groups after it, in an order that the restarted watermarks no longer
+       kept, and a group of one direction came after a later one of the
+       other.
    * - The rebuilder releases without the framer's ready when three or fewer
        hold slots or window positions are left, or while a flit beyond the
        window waits

@@ -33,7 +33,7 @@ package blm_check_pkg;
   localparam int unsigned PassW = $clog2(TagRows + 3);
 
   // Longest wait from a flush to the checker's clear, in cycles
-  localparam int unsigned SettleCycles = 72;
+  localparam int unsigned SettleCycles = 76;
 
 
   typedef logic [StampW-1:0] stamp_t;

@@ -139,8 +139,8 @@ module blm_check_report
         end
       end
 
-      // Queue a flit with violations; a full queue adds it to the flit queued last. A flush
-      // drops what was collected for a flit that it cut off, and keeps the queue.
+      // Queue a flit with violations; a full queue adds it to the flit queued last. A clear
+      // drops what was collected for a flit that a flush cut off, and keeps the queue.
       if (clear) begin
         acc_q <= '0;
       end else if (flit_end) begin

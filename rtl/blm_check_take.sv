@@ -24,9 +24,7 @@ module blm_check_take
     output order_t                  rest_ot,
     output logic        [      1:0] next_index,
     output order_t                  last_ot,
-    output logic                    last_live,
-    output logic                    head_kept,
-    output logic                    keep_end
+    output logic                    last_live
 );
 
   localparam int unsigned RankW = $clog2(Lanes) + 1;
@@ -90,10 +88,6 @@ module blm_check_take
   logic                                       last_passed;
   logic                                       bound_fresh_q;
   order_t                                     bound_base;
-  logic                                       keep_first;
-  logic                                       keep_second;
-  logic                                       keep_record;
-  logic     [                 1:0]            kept_q;
 
   function automatic count_t add_saturate(input count_t base, input logic [SlotCountW-1:0] amount);
     logic [CountW:0] total;
@@ -275,39 +269,14 @@ module blm_check_take
   // Only bits 15:0 of the second time are ever compared
   assign second_ot = order_t'(OrderCmpW'((count_q == 2'd2) ? ring_q[!read_q].ot : evicted_q.ot));
 
-  // Keep the groups without headers at the front of the queue through the clear, and the entry
-  // behind them when it ends a flit. They close the flits whose last beat left before the flush,
-  // and go ahead of everything taken after the clear.
-  assign keep_first = count_q != '0 && ring_head.hdr_valid == '0;
-  assign keep_second = keep_first && count_q == 2'd2 && ring_q[!read_q].hdr_valid == '0;
-  assign keep_record = evicted_q.valid && evicted_q.flit_end &&
-      (count_q == '0 || (count_q == 2'd1 ? keep_first : keep_second));
-  assign keep_end = (keep_first && ring_head.flit_end) ||
-      (keep_second && ring_q[!read_q].flit_end) || keep_record;
-
-  // Count the kept groups, which the checker applies without the common order and without causes
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      kept_q <= '0;
-    end else if (clear) begin
-      kept_q <= 2'(keep_first) + 2'(keep_second) + 2'(keep_record);
-    end else if (head_done && kept_q != '0) begin
-      kept_q <= kept_q - 1'b1;
-    end
-  end
-
-  assign head_kept = kept_q != '0;
-
-  // Write the ring at its write pointer and retire served headers at its read pointer
+  // Write the ring at its write pointer and retire served headers at its read pointer. The ring
+  // and the record are empty by the clear, because the checker applies or drops every group first.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ring_q  <= '0;
       read_q  <= 1'b0;
       write_q <= 1'b0;
       count_q <= '0;
-    end else if (clear) begin
-      write_q <= read_q ^ (keep_first && !keep_second);
-      count_q <= 2'(keep_first) + 2'(keep_second);
     end else begin
       for (int entry = 0; entry < Entries; entry++) begin
         if (load && write_q == 1'(entry)) begin
@@ -328,10 +297,6 @@ module blm_check_take
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       evicted_q <= '0;
-      merge_q <= '0;
-      merge_valid_q <= 1'b0;
-    end else if (clear) begin
-      if (!keep_record) evicted_q <= '0;
       merge_q <= '0;
       merge_valid_q <= 1'b0;
     end else begin

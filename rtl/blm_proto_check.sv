@@ -59,9 +59,9 @@ module blm_proto_check
   logic          [     NumDir-1:0][   Lanes-1:0] served;
   logic          [     NumDir-1:0]               head_done;
   logic          [     NumDir-1:0][         4:0] evict_unchecked;
-  logic          [     NumDir-1:0]               head_kept;
-  logic          [     NumDir-1:0]               keep_end;
-  logic          [     NumDir-1:0]               keep_end_q;
+  logic          [     NumDir-1:0]               drop;
+  logic          [     NumDir-1:0]               cut_q;
+  logic          [     NumDir-1:0]               drop_end_q;
 
   // Order
   order_t        [     NumDir-1:0]               watermark;
@@ -80,6 +80,7 @@ module blm_proto_check
   logic          [     NumDir-1:0]               done_alone;
   logic          [     NumDir-1:0]               done_after;
   logic          [     NumDir-1:0]               park;
+  logic          [     NumDir-1:0]               pop;
   logic          [     NumDir-1:0][   Lanes-1:0] fresh_d;
   waiting_t                                      waiting_q;
   tag_access_t   [     NumDir-1:0][   Lanes-1:0] head_access;
@@ -137,6 +138,7 @@ module blm_proto_check
 
   // Report stage
   logic          [     NumDir-1:0]               r_flit_end_q;
+  logic          [     NumDir-1:0]               r_drop_end_q;
   wire_seq_t     [     NumDir-1:0]               r_seq_q;
   stamp_t        [     NumDir-1:0]               r_stamp_q;
   count_t        [     NumDir-1:0]               r_unchecked_q;
@@ -147,6 +149,7 @@ module blm_proto_check
   logic          [     NumDir-1:0][         3:0] r_unverifiable_q;
   logic          [     NumDir-1:0][         2:0] r_length;
   logic          [     NumDir-1:0]               r2_flit_end_q;
+  logic          [     NumDir-1:0]               r2_drop_end_q;
   wire_seq_t     [     NumDir-1:0]               r2_seq_q;
   stamp_t        [     NumDir-1:0]               r2_stamp_q;
   count_t        [     NumDir-1:0]               r2_unchecked_q;
@@ -177,13 +180,12 @@ module blm_proto_check
     return (cycles == '0) ? tick_shift_t'(TickShiftMin) : shift;
   endfunction
 
-  // Hold back every new group from the flush on, and clear in the cycle after the last waiting
-  // header has had its table access. The clear then follows the last applied headers down the
-  // result stages, so their checks are still counted and reported, and drops only what was
-  // collected for a flit that it cut off.
-  assign settle = flush || settle_q;
-  assign pending = waiting_q.lane_valid != '0 || (head[0].valid && head[0].credited) ||
-      (head[1].valid && head[1].credited);
+  // Take nothing new from the flush on, work off both group queues, and clear in the cycle after
+  // the last group has left its queue and the last waiting header has had its table access. The
+  // clear then follows the last applied headers down the result stages, so their checks are still
+  // counted and reported, and drops only what was collected for a flit that it cut off.
+  assign settle  = flush || settle_q;
+  assign pending = waiting_q.lane_valid != '0 || head_present != '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -226,7 +228,7 @@ module blm_proto_check
         .frame_check_evict(frame_check_evict[dir]),
         .frame_check_bound(frame_check_bound[dir]),
         .served           (served[dir]),
-        .head_done        (head_done[dir]),
+        .head_done        (pop[dir]),
         .head_applied     (go[dir]),
         .check_frame_take (check_frame_take[dir]),
         .evict_unchecked  (evict_unchecked[dir]),
@@ -238,9 +240,7 @@ module blm_proto_check
         .next_index       (next_index[dir]),
         .last_ot          (last_ot[dir]),
         .last_live        (last_live[dir]),
-        .rest_ot          (bound_ot[dir]),
-        .head_kept        (head_kept[dir]),
-        .keep_end         (keep_end[dir])
+        .rest_ot          (bound_ot[dir])
     );
 
     // Bound the group order times of a direction's groups not yet applied
@@ -286,24 +286,25 @@ module blm_proto_check
     second_later[1] = order_before(head[1].ot, second_ot[0]);
 
     for (int dir = 0; dir < NumDir; dir++) begin
+      logic free;
       logic room;
       logic waits;
       logic settle_first;
       waits = waiting_left && (head[dir].cause || (head[dir].flit_end && waiting_q.dir == dir_t'(dir)));
-      room = !clear_q && (!head[dir].flit_end || report_room[dir]) && !waits;
+      free = !clear_q && !waits;
+      room = free && (!head[dir].flit_end || report_room[dir]);
 
-      // While the checker settles only groups applied before go on, in the order already taken,
-      // because the framers restart and their bounds no longer order anything
-      settle_first = !(head[1-dir].valid && head[1-dir].credited) ||
-          ((dir == 0) ? head0_first : !head0_first);
+      // While the checker settles, the groups go in the order of their queue heads, because the
+      // framers restart and their bounds no longer order anything. A group begun before the flush
+      // goes on, and one without headers is applied unless its flit lost a group. Every other
+      // group is dropped, and with it the rest of its flit.
+      settle_first = !head_present[1-dir] || ((dir == 0) ? head0_first : !head0_first);
+      drop[dir] = settle && head[dir].valid && !head[dir].credited &&
+          (cut_q[dir] || head[dir].hdr_valid != '0) && free;
       if (settle) begin
-        allow[dir]  = head[dir].valid && head[dir].credited && room && settle_first;
+        allow[dir] = head[dir].valid && (head[dir].credited || (head[dir].hdr_valid == '0 &&
+            !cut_q[dir])) && room && settle_first;
         follow[dir] = head[dir].valid && head[dir].credited && room;
-      end else if (head_kept != '0) begin
-        // Groups kept through a clear go first, in the order they had, and nothing new passes them
-        allow[dir] = head[dir].valid && head_kept[dir] && room && (!head_kept[1-dir] ||
-            ((dir == 0) ? head0_first : !head0_first));
-        follow[dir] = head[dir].valid && head_kept[dir] && room;
       end else begin
         allow[dir] = head[dir].valid && room &&
             (head_present[1-dir] ? ((dir == 0) ? head0_first : !head0_first) :
@@ -399,6 +400,7 @@ module blm_proto_check
         !waiting_q.valid && done_alone[first];
     head_done[first] = go[first] && (done_alone[first] || park[first]);
     head_done[!first] = go[!first] && (done_after[!first] || park[!first]);
+    pop = head_done | drop;
     first_d = first;
 
     for (int dir = 0; dir < NumDir; dir++) begin
@@ -406,7 +408,7 @@ module blm_proto_check
       applied_d[dir].valid = go[dir];
       applied_d[dir].hdr_valid = served[dir];
       applied_d[dir].flit_end = head_done[dir] && head[dir].flit_end;
-      applied_d[dir].cause = head_done[dir] && head[dir].cause && !head_kept[dir];
+      applied_d[dir].cause = head_done[dir] && head[dir].cause;
       applied_d[dir].unchecked = head_done[dir] ? head[dir].unchecked : '0;
       fresh_d[dir] = (go[dir] && !head[dir].credited) ? head[dir].hdr_valid : '0;
     end
@@ -433,6 +435,25 @@ module blm_proto_check
           access_cpl_d[lane_table[dir][lane]][lane_bank[dir][lane]] =
               lane_table[dir][lane] != dir_t'(dir);
         end
+      end
+    end
+  end
+
+  // Note a flit that lost a group to a flush, and pass the end of a dropped flit to its report,
+  // which discards what it collected. The end waits for the flit's waiting headers, whose results
+  // are then discarded with it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cut_q <= '0;
+      drop_end_q <= '0;
+    end else begin
+      for (int dir = 0; dir < NumDir; dir++) begin
+        if (clear_q) begin
+          cut_q[dir] <= 1'b0;
+        end else if (drop[dir]) begin
+          cut_q[dir] <= !head[dir].flit_end;
+        end
+        drop_end_q[dir] <= drop[dir] && head[dir].flit_end;
       end
     end
   end
@@ -639,6 +660,7 @@ module blm_proto_check
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       r_flit_end_q <= '0;
+      r_drop_end_q <= '0;
       r_seq_q <= '0;
       r_stamp_q <= '0;
       r_unchecked_q <= '0;
@@ -665,6 +687,7 @@ module blm_proto_check
           end
         end
         r_flit_end_q[dir] <= !clear_q && applied_q[dir].flit_end;
+        r_drop_end_q[dir] <= drop_end_q[dir];
         r_seq_q[dir] <= applied_q[dir].seq;
         r_stamp_q[dir] <= applied_q[dir].stamp;
         r_unchecked_q[dir] <= clear_q ? '0 : applied_q[dir].unchecked;
@@ -701,6 +724,7 @@ module blm_proto_check
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       r2_flit_end_q <= '0;
+      r2_drop_end_q <= '0;
       r2_seq_q <= '0;
       r2_stamp_q <= '0;
       r2_unchecked_q <= '0;
@@ -709,6 +733,7 @@ module blm_proto_check
       r2_length_q <= '0;
     end else begin
       r2_flit_end_q <= r_flit_end_q;
+      r2_drop_end_q <= r_drop_end_q;
       r2_seq_q <= r_seq_q;
       r2_stamp_q <= r_stamp_q;
       r2_unchecked_q <= r_unchecked_q;
@@ -721,22 +746,13 @@ module blm_proto_check
   // Bits 63:16 of the time one period of the arrival stamp ago, for both reports
   assign now_high_before = now[TsW-1:StampW] - 1'b1;
 
-  // Keep the violations collected before a clear for a kept group that ends their flit
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      keep_end_q <= '0;
-    end else if (clear_q) begin
-      keep_end_q <= keep_end;
-    end
-  end
-
   for (genvar dir = 0; dir < NumDir; dir++) begin : g_report
     blm_check_report #(
         .Dir(dir_t'(dir))
     ) u_report (
         .clk(clk),
         .rst_n(rst_n),
-        .clear(clear_r2_q && !keep_end_q[dir]),
+        .clear(clear_r2_q || r2_drop_end_q[dir]),
         .now(now),
         .now_high_before(now_high_before),
         .flit_end(r2_flit_end_q[dir]),

@@ -40,7 +40,8 @@ module blm_proto_check_assert
     input logic        [ Lanes-1:0]                     waiting_serve,
     input dir_t        [ Lanes-1:0]                     waiting_table,
     input bank_t       [ Lanes-1:0]                     waiting_bank,
-    input logic        [NumDir-1:0]                     park
+    input logic        [NumDir-1:0]                     park,
+    input logic        [NumDir-1:0]                     head_present
 );
 
   // Largest distance of an access above the sweep's bound, below two of the shortest periods
@@ -165,6 +166,11 @@ module blm_proto_check_assert
   // The tables see no access or cause while they clear
   a_clear_quiet :
   assert property (clear_q |-> access_valid_q == '0 && !cause_valid_q);
+
+  // Every group taken before a flush is applied or dropped before its clear, and nothing is taken
+  // until after the clear, so no group of a flit from before the flush is applied after it
+  a_clear_empty :
+  assert property (clear_q |-> head_present == '0 && waiting_lanes == '0);
 
   // Count the cycles from a flush to its clear
   always_ff @(posedge clk or negedge rst_n) begin
@@ -295,5 +301,6 @@ bind blm_proto_check blm_proto_check_assert u_proto_check_assert (
     .waiting_serve    (waiting_serve),
     .waiting_table    (waiting_q.lane_table),
     .waiting_bank     (waiting_q.lane_bank),
-    .park             (park)
+    .park             (park),
+    .head_present     (head_present)
 );

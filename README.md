@@ -383,10 +383,6 @@ Each line gives the issue and its reason.
   waits behind two losses (a start-of-data marker inside a flit followed by
   an ordered-set beat) has no top-level test, because the PCS driver cannot
   yet send an ordered-set beat right after a marker cut.
-- At a flush, a flit whose last group without headers, or whose entry of
-  unchecked headers, still waits keeps that group across the clear and
-  reports its events 5 to 9 cycles after it (`check_flush_close_s1`). No
-  test makes such a flit wait for room in the report queue.
 - The requester ID is compared as a 12-bit fold in the completion check,
   because the full 16 bits of 512 tags do not fit the SRAM limit, so
   differences that cancel in the fold are missed.
