@@ -457,9 +457,10 @@ Each line gives the issue and its reason.
   reset value of a capture register that is loaded before every read, and
   its equivalence proof could not be run with the ring macros as black
   boxes. Rows whose lines are gone left the table and new rows were drawn in
-  their place (M047, drawn again as M051). M045 and M046 survived their
-  drawn test and are caught by `check_overrun_s1` and
-  `tb_txn_requester_mismatch_s1`, and M049 is proved equivalent. M033 is
+  their place (M047, drawn again as M051, and M051, drawn again as M052).
+  M045, M046 and M052 survived their drawn test and are caught by
+  `check_overrun_s1`, `tb_txn_requester_mismatch_s1` and `check_events_s1`,
+  and M049 is proved equivalent. M033 is
   caught only by `regs_evlog_ts`, a unit test of the event log with
   timestamps above 2^32.
 - Counter saturation and carries between the halves of a 48-bit counter
