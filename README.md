@@ -135,7 +135,7 @@ Figures without a commit are from commit 5e70f30, or from later commits whose RT
 
 | Figure | Target | Result |
 | --- | --- | --- |
-| Tests | `make test` | 252 of 268 pass, and each of the 16 failures is a known issue below |
+| Tests | `make test` | 251 of 268 pass on commit 85b1da2, and each of the 17 failures is a known issue below |
 | Throughput: both directions at x4 and 24 Gb/s, back-to-back flits, one flit in 1,000 in error | `make test` (`tb_throughput`) | 200,043 flits delivered of 200,043 accepted by the far ends, none lost, duplicated or corrupted |
 | Correction: every single-symbol error of every interleave | `make test` (`fec_single`, `tb_correction`) | all corrected, in both directions |
 | Correction: 100,000 flits with two or three errors in one interleave | `make test` (`fec_multi`, `tb_correction`) | none delivered as good (66,980 uncorrectable, 33,019 miscorrected, 1 with a CRC error) |
@@ -383,6 +383,12 @@ Each line gives the issue and its reason.
   waits behind two losses (a start-of-data marker inside a flit followed by
   an ordered-set beat) has no top-level test, because the PCS driver cannot
   yet send an ordered-set beat right after a marker cut.
+- `check_flush_close_s1` fails on its timing check alone. It expects the
+  events of a flit whose last group waits at a flush to leave 5 to 9 cycles
+  after the clear cycle, but the checker applies that group before the
+  clear, so they leave 5 to 9 cycles after the group is applied, as "Events
+  and statistics" states, which is 1 to 3 cycles after the clear in its
+  three cases. Every event it expects is seen with its fields.
 - The requester ID is compared as a 12-bit fold in the completion check,
   because the full 16 bits of 512 tags do not fit the SRAM limit, so
   differences that cancel in the fold are missed.
