@@ -678,11 +678,12 @@ never both bind.
      - Drop. Report ``EV_LATE_REPLAY`` and count a late replay for the
        first copy of a sequence that is owed a gap or was declared a gap
        within the 64 positions before P, else count duplicate
-   * - Good payload flit beyond P+36 with ``replay`` clear, a NAK covering P
-       pending
-     - Drop, count window drop. The far receiver fell back to go-back and will
-       resend it
-   * - Good payload flit beyond P+36, no NAK covering P, or ``replay`` set
+   * - Good payload flit beyond P+36 with ``replay`` clear while a NAK covers
+       P
+     - Drop, count window drop. The far receiver drops it too, and the go-back
+       train will bring it again
+   * - Good payload flit beyond P+36 while no NAK covers P, or with ``replay``
+       set
      - Gap for every missing position until the flit fits (reason overflow),
        then store
    * - The far end's ``ack`` is not behind P
@@ -771,18 +772,52 @@ E-1, and moves it with E. A stored ``ack`` that is not refreshed would
 otherwise grow stale while the monitor keeps delivering, and after half the
 sequence space it would read as ahead of E and declare false gaps.
 
-A NAK covers P when it is a pending selective NAK for P that no bad flit of
-the direction has followed, or a pending go-back NAK for N with P not behind N
-that no good replay ahead of P has followed. A bad flit after a selective NAK
-may be the replay of P that the far receiver took, and a good replay ahead of
-P after a go-back NAK shows that the train has passed P. In both cases the far
-receiver may have every position up to the flits beyond the window and accept
-them as first copies, which it never resends, so such a flit is stored behind
-an overflow gap instead. The rebuilder tracks the far end's last NAK
-itself, from the routed acknowledgements. A selective NAK for N stays pending
-until the far end's ``ack`` is no longer behind N. A go-back NAK stays pending
-until the far end's ``ack`` is no longer behind H, the highest sequence seen in
-the direction when the NAK arrived (or N, when H is behind N), because the transmitter resends the whole
+A NAK for N covers P while the far receiver may still drop the first copies
+that reach it beyond the window. A pending selective NAK covers P when P is N,
+and a pending go-back NAK covers P when P is not behind N. The cover starts
+when the rebuilder takes the NAK. It ends at the first flit of the direction,
+in verdict order after the flit that carried the NAK, that is one of the
+following:
+
+* a good payload flit with ``replay`` clear that the tracker classes as new
+  and does not flag ``unsent``, which means that its ``seq`` is ahead of the
+  highest sequence by no more than the missed count, that the state is lost,
+  or that the unsent test is held off after a loss of alignment (see
+  "Sequence tracking");
+* after a go-back NAK, a good payload flit with ``replay`` set whose ``seq`` is
+  ahead of N.
+
+The flit that ends the cover is itself decided without it. A new first copy
+normally lies one position beyond the bad flits since the highest sequence,
+so a first copy that lies no further than their count shows that at least one
+of them was not a new flit. After a selective NAK that flit was most likely
+the replay of P, and after a go-back NAK it was the train, which the far
+receiver may have taken although the monitor saw it bad. A good replay ahead
+of N shows that the train has begun. The transmitter sends the whole train
+before any later first copy, so the far receiver accepts every first copy
+that follows the train and never resends it, and such a flit beyond the
+window is stored behind an overflow gap. The first copies that the
+transmitter sent after the NAK passed the monitor and before it reached the
+transmitter come before the train. The far receiver drops them and the train
+brings them again, so while the cover lasts they are dropped as window drops.
+
+The cover can end too early. A bad idle flit, a bad replay that belongs to no
+train (such as a selective replay of N sent just before a go-back train), or
+the count that an outage adds, when it lies between the highest good flit and
+a good first copy sent before the train, lets that first copy end the cover.
+So does a good copy ahead of N from an older train that arrives after a
+second go-back NAK. First copies beyond the window that come before the train
+are then stored behind overflow gaps, and the train's copies of those
+positions are late replays. After a selective NAK a bad replay of P ends the
+cover also when the far receiver lost that replay too, because the monitor
+cannot tell the two apart.
+
+The rebuilder tracks the far end's last NAK itself, from the routed
+acknowledgements, and a new NAK replaces the one before it and starts its own
+cover. A selective NAK for N stays pending until the far end's ``ack`` is no
+longer behind N. A go-back NAK stays pending until the far end's ``ack`` is no
+longer behind H, the highest sequence seen in the direction when the NAK
+arrived (or N, when H is behind N), because the transmitter resends the whole
 range N to H and the far receiver discarded what it held beyond N. Retiring it
 at N would turn the flits that were dropped beyond the window into overflow
 gaps, although their go-back copies are still on the way. A NAK drops only
@@ -4652,15 +4687,23 @@ made because a concrete case failed under the plan's rule.
      - A timer replay of a flit that was bad at the tap alone often reaches the
        monitor just as the far end's ``ack`` of it. Without the wait the flit is
        declared lost and its good copy dropped as a late replay.
-   * - A selective NAK no longer covers P after a bad flit of the direction,
-       and a go-back NAK no longer covers P after a good replay ahead of P
+   * - A NAK's cover ends at a good first copy that lies no further ahead of
+       the highest sequence than the missed count, and a go-back NAK's cover
+       also at a good replay ahead of N
      - The replay of P can be bad at the monitor and good at the far end,
-       which then takes it with the flits it holds and accepts P+37 and later
-       as first copies. While the ``ack`` that retires the NAK was still on
-       the way, those flits were dropped as window drops, and the ``ack``
-       then declared them lost, although the monitor had seen them good. A bad
-       flit cannot end a go-back NAK's cover, because the far receiver needs
-       the whole train again and drops the first copies sent before it.
+       which then accepts later first copies and never resends them. Ending a
+       selective NAK's cover at any bad flit also ended it at a first copy bad
+       at the monitor alone while the far receiver still held, so the flits
+       it then dropped beyond the window were stored behind overflow gaps.
+       Ending a go-back NAK's cover only at a good replay ahead of P kept it
+       after the train whenever P lay past the train's last good copy. At
+       full size, with a far-end turnaround of about 420 cycles, a first copy
+       bad at the monitor alone right after a train that was good throughout
+       held P, and the 18 first copies that then arrived beyond the window
+       were dropped, although the far receiver accepted them, and were later
+       declared lost. A bad flit alone cannot end a go-back NAK's cover,
+       because the far receiver drops the first copies sent before the train
+       and needs the train again.
    * - A go-back NAK pairs with every replay in its range, up to the highest
        sequence sent when it arrived
      - Retiring it at the first replay, or at the far end's ACK, classifies the
