@@ -24,7 +24,7 @@ module blm_rebuild_scan
     input logic rebuild_scan_overflow_ahead,
     input logic rebuild_scan_ovf_update,
     input seq_t rebuild_scan_flit_seq,
-    input logic rebuild_scan_bad_flit,
+    input logic rebuild_scan_surplus_copy,
     input logic rebuild_scan_replay_ahead,
     input logic rebuild_scan_releasing,
     input logic rebuild_scan_look_hit,
@@ -179,10 +179,8 @@ module blm_rebuild_scan
     end
   end
 
-  // End the NAK's cover once the far receiver may have all of P. For a selective NAK a bad flit
-  // may be the replay that it took, and for a go-back NAK a good replay beyond P shows that the
-  // train has passed P. The far receiver then accepts the flits beyond the window as first copies
-  // and never resends them.
+  // End the NAK's cover once the far receiver may have taken P or the train. It then accepts the
+  // later first copies and never resends them.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       nak_unanswered_q <= 1'b0;
@@ -190,7 +188,7 @@ module blm_rebuild_scan
       nak_unanswered_q <= 1'b0;
     end else if (ack_here && track_ack.nak inside {NAK_SELECTIVE, NAK_GOBACK}) begin
       nak_unanswered_q <= 1'b1;
-    end else if (nak_goback_q ? rebuild_scan_replay_ahead : rebuild_scan_bad_flit) begin
+    end else if (rebuild_scan_surplus_copy || (nak_goback_q && rebuild_scan_replay_ahead)) begin
       nak_unanswered_q <= 1'b0;
     end
   end

@@ -64,7 +64,7 @@ module blm_stream_rebuild
   logic record_s2_q;
   logic flit_here;
   seq_t flit_seq;
-  logic bad_flit;
+  logic surplus_copy;
   seq_t replay_distance;
   logic replay_ahead;
   logic flit_behind;
@@ -307,7 +307,7 @@ module blm_stream_rebuild
       .rebuild_scan_overflow_ahead (overflow_ahead),
       .rebuild_scan_ovf_update     (ovf_update),
       .rebuild_scan_flit_seq       (flit_seq),
-      .rebuild_scan_bad_flit       (bad_flit),
+      .rebuild_scan_surplus_copy   (surplus_copy),
       .rebuild_scan_replay_ahead   (replay_ahead),
       .rebuild_scan_releasing      (release_active_q),
       .rebuild_scan_look_hit       (look_hit),
@@ -702,9 +702,11 @@ module blm_stream_rebuild
 
   assign rebuild_regs_stat = stat_q;
 
-  // Flag a bad flit and a good replay beyond P for the scanner's NAK
-  assign bad_flit = track_flit.valid && (track_flit.dir == Dir) && (track_flit.seq_class == SEQ_BAD);
-  assign replay_distance = seq_diff(track_flit.hdr.seq[SeqW-1:0], point_q);
+  // Flag the flits that end a NAK's cover. A new first copy that the tracker does not flag unsent
+  // skips no more positions than the bad flits since the highest, so one of those was not new.
+  assign surplus_copy = track_flit.valid && (track_flit.dir == Dir) &&
+      (track_flit.seq_class == SEQ_NEW) && !track_flit.hdr.replay && !track_flit.unsent;
+  assign replay_distance = seq_diff(track_flit.hdr.seq[SeqW-1:0], nak_seq_q);
   assign replay_ahead = track_flit.valid && (track_flit.dir == Dir) &&
       (track_flit.seq_class inside {SEQ_NEW, SEQ_REPEAT}) && track_flit.hdr.replay && seeded_q &&
       (replay_distance != '0) && !replay_distance[SeqW-1];
