@@ -97,6 +97,9 @@ module blm_stream_rebuild_assert
     input logic                                   nak_goback_q,
     input seq_t                                   nak_seq_q,
     input seq_t                                   nak_end_q,
+    input logic                                   nak_covers,
+    input logic                                   surplus_copy,
+    input logic                                   replay_ahead,
     input ts_t                                    now,
     input ts_t                                    rebuild_frame_bound,
     input seq_t                                   place_target,
@@ -535,6 +538,12 @@ module blm_stream_rebuild_assert
       seq_diff(nak_end_q, nak_seq_q)
   ) && (nak_goback_q || nak_end_q == nak_seq_q));
 
+  // A flit that ends a NAK's cover is decided without it, unless a new NAK follows it
+  a_cover_end :
+  assert property ((surplus_copy || (nak_goback_q && replay_ahead)) && !flush ##1
+                   !flush && !(track_ack.valid && track_ack.dir == Dir && track_ack.nak != NAK_NONE) |=>
+                   flit_here && !nak_covers);
+
   // The history lookup sees the pending update
   a_late_bypass_flit :
   assert property ($past(
@@ -641,6 +650,12 @@ module blm_stream_rebuild_assert
   cover property (scan_jump);
   c_goback_range :
   cover property (nak_valid_q && nak_goback_q && nak_end_q != nak_seq_q);
+  c_cover_end_selective :
+  cover property (nak_covers && !nak_goback_q && surplus_copy);
+  c_cover_end_goback_copy :
+  cover property (nak_covers && nak_goback_q && surplus_copy);
+  c_cover_end_goback_replay :
+  cover property (nak_covers && nak_goback_q && replay_ahead);
   c_unknown_copy :
   cover property (record_s2_q && seeded_q && !$past(track_rebuild_known[Dir], 2));
   c_unknown_ack :
