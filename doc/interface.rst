@@ -779,38 +779,43 @@ when the rebuilder takes the NAK. It ends at the first flit of the direction,
 in verdict order after the flit that carried the NAK, that is one of the
 following:
 
-* a good payload flit with ``replay`` clear that the tracker classes as new
-  and does not flag ``unsent``, which means that its ``seq`` is ahead of the
-  highest sequence by no more than the missed count, that the state is lost,
-  or that the unsent test is held off after a loss of alignment (see
-  "Sequence tracking");
+* a good payload flit with ``replay`` clear whose ``seq`` is ahead of the
+  highest sequence by d, while the direction's state is known and the missed
+  count is at least d for a selective NAK, or at least d+1 for a go-back NAK
+  (both as they stood before this flit, see "Sequence tracking");
 * after a go-back NAK, a good payload flit with ``replay`` set whose ``seq`` is
   ahead of N.
 
 The flit that ends the cover is itself decided without it. A new first copy
-normally lies one position beyond the bad flits since the highest sequence,
-so a first copy that lies no further than their count shows that at least one
-of them was not a new flit. After a selective NAK that flit was most likely
-the replay of P, and after a go-back NAK it was the train, which the far
-receiver may have taken although the monitor saw it bad. A good replay ahead
-of N shows that the train has begun. The transmitter sends the whole train
-before any later first copy, so the far receiver accepts every first copy
-that follows the train and never resends it, and such a flit beyond the
-window is stored behind an overflow gap. The first copies that the
-transmitter sent after the NAK passed the monitor and before it reached the
-transmitter come before the train. The far receiver drops them and the train
-brings them again, so while the cover lasts they are dropped as window drops.
+normally lies one position beyond the bad flits since the highest sequence.
+When it lies no further than their count, at least one of them was not a new
+flit, and when it lies closer, at least two. After a selective NAK one such
+flit is most likely the replay of P, which the far receiver may have taken
+although the monitor saw it bad. After a go-back NAK it takes two. The far
+receiver falls back to go-back only after a flit at least two positions beyond
+N, so a train always holds two or more copies ahead of N, and a train that the
+monitor saw bad throughout gives two such flits. A good replay ahead of N shows
+that the train has begun. The transmitter sends the whole train before any
+later first copy, so the far receiver accepts every first copy that follows
+the train and never resends it, and such a flit beyond the window is stored
+behind an overflow gap. The first copies that the transmitter sent after the
+NAK passed the monitor and before it reached the transmitter come before the
+train. The far receiver drops them and the train brings them again, so while
+the cover lasts they are dropped as window drops.
 
-The cover can end too early. A bad idle flit, a bad replay that belongs to no
-train (such as a selective replay of N sent just before a go-back train), or
-the count that an outage adds, when it lies between the highest good flit and
-a good first copy sent before the train, lets that first copy end the cover.
-So does a good copy ahead of N from an older train that arrives after a
-second go-back NAK. First copies beyond the window that come before the train
-are then stored behind overflow gaps, and the train's copies of those
-positions are late replays. After a selective NAK a bad replay of P ends the
-cover also when the far receiver lost that replay too, because the monitor
-cannot tell the two apart.
+The rule can end a cover too early or too late. After a selective NAK a bad
+idle flit, or the count that an outage adds, ends the cover like a bad replay
+of P, and a bad replay of P ends it also when the far receiver lost that
+replay too. After a go-back NAK it takes two such bad flits, such as a bad
+selective replay of N and a bad idle flit, between the highest good flit and a
+good first copy sent before the train. So does a good copy ahead of N from an
+older train that arrives after a second go-back NAK. First copies beyond the
+window that come before the train are then stored behind overflow gaps, and the
+train's copies of those positions are late replays. The other way, a replay of
+N that passes the monitor before the NAK and reaches the far receiver after the
+far receiver sent the NAK, such as a timer replay, can fill P at the far end
+while the monitor saw it bad. The cover then lasts, and the first copies that
+the far receiver accepts beyond the window are dropped and later declared lost.
 
 The rebuilder tracks the far end's last NAK itself, from the routed
 acknowledgements, and a new NAK replaces the one before it and starts its own
@@ -4687,9 +4692,10 @@ made because a concrete case failed under the plan's rule.
      - A timer replay of a flit that was bad at the tap alone often reaches the
        monitor just as the far end's ``ack`` of it. Without the wait the flit is
        declared lost and its good copy dropped as a late replay.
-   * - A NAK's cover ends at a good first copy that lies no further ahead of
-       the highest sequence than the missed count, and a go-back NAK's cover
-       also at a good replay ahead of N
+   * - A NAK's cover ends at a good first copy that shows bad flits since the
+       highest sequence that were not new, one after a selective NAK and two
+       after a go-back NAK, and a go-back NAK's cover also at a good replay
+       ahead of N
      - The replay of P can be bad at the monitor and good at the far end,
        which then accepts later first copies and never resends them. Ending a
        selective NAK's cover at any bad flit also ended it at a first copy bad
@@ -4701,9 +4707,10 @@ made because a concrete case failed under the plan's rule.
        bad at the monitor alone right after a train that was good throughout
        held P, and the 18 first copies that then arrived beyond the window
        were dropped, although the far receiver accepted them, and were later
-       declared lost. A bad flit alone cannot end a go-back NAK's cover,
-       because the far receiver drops the first copies sent before the train
-       and needs the train again.
+       declared lost. A single bad flit that was not new cannot end a
+       go-back NAK's cover, because the selective replay of N that often comes
+       just before the train is one, and the far receiver drops the first
+       copies sent before the train and needs the train again.
    * - A go-back NAK pairs with every replay in its range, up to the highest
        sequence sent when it arrived
      - Retiring it at the first replay, or at the far end's ACK, classifies the

@@ -28,7 +28,6 @@ module blm_stream_rebuild_stim
     dir_t         dir;
     seq_class_e   seq_class;
     logic         seed;
-    logic         unsent;
     flit_status_e status;
     seq_t         seq;
     seq_t         ack;
@@ -71,7 +70,6 @@ module blm_stream_rebuild_stim
       3'd3, 3'd7: chosen.seq_class = SEQ_REPEAT;
       default: chosen.seq_class = SEQ_RSVD;
     endcase
-    chosen.unsent = choose.kind == 3'd6;
     if (chosen.seq_class == SEQ_BAD) begin
       unique case (choose.status)
         2'd0, 2'd1: chosen.status = FLIT_UNCORRECTABLE;
@@ -165,14 +163,12 @@ module blm_stream_rebuild_stim
 
   // Classify payload records as the tracker does. A record chosen as a repeat carries the replay
   // flag, so it neither seeds an unseeded direction nor counts as new, and a lost direction never
-  // seeds. The tracker's missed count is not kept, so a new flit of a known direction may carry
-  // unsent either way.
+  // seeds.
   always_comb begin
     emit = delay_q[TrackDelay-1];
     if (emit.seq_class inside {SEQ_NEW, SEQ_REPEAT}) begin
       if (!known_q[emit.dir]) begin
-        emit.seed   = (emit.seq_class == SEQ_NEW) && !lost_q[emit.dir];
-        emit.unsent = 1'b0;
+        emit.seed = (emit.seq_class == SEQ_NEW) && !lost_q[emit.dir];
       end else if (seq_diff(
               emit.seq, highest_q[emit.dir]
           ) != '0 && !seq_diff(
@@ -181,10 +177,7 @@ module blm_stream_rebuild_stim
         emit.seq_class = SEQ_NEW;
       end else begin
         emit.seq_class = SEQ_REPEAT;
-        emit.unsent = 1'b0;
       end
-    end else begin
-      emit.unsent = 1'b0;
     end
   end
 
@@ -237,7 +230,6 @@ module blm_stream_rebuild_stim
     track_flit.dir = emit.dir;
     track_flit.seq_class = emit.seq_class;
     track_flit.seed = emit.seed;
-    track_flit.unsent = emit.unsent;
     track_flit.status = emit.status;
     track_flit.hdr.ftype = (emit.seq_class == SEQ_IDLE) ? FTYPE_IDLE : FTYPE_PAYLOAD;
     track_flit.hdr.seq = WireSeqW'(emit.seq);
