@@ -19,7 +19,8 @@ module blm_link_track
     output logic          [NumDir-1:0] track_rebuild_known,
     output seq_t          [NumDir-1:0] track_rebuild_highest,
     output logic          [NumDir-1:0] track_rebuild_place,
-    output logic          [NumDir-1:0] track_rebuild_far
+    output logic          [NumDir-1:0] track_rebuild_far,
+    output logic          [       1:0] track_rebuild_extra
 );
 
   localparam int unsigned OutageW = $bits(cfg.reseed_cycles);
@@ -95,6 +96,7 @@ module blm_link_track
   seq_t                                   ack_ahead_distance;
   logic                                   ack_unsent;
   logic                                   flit_unsent;
+  logic                 [            1:0] flit_extra;
 
   // Classification
   seq_class_e                             flit_class;
@@ -107,6 +109,7 @@ module blm_link_track
   seq_class_e                             flit_class_q;
   logic                                   flit_seed_q;
   logic                                   flit_unsent_q;
+  logic                 [            1:0] flit_extra_q;
   flit_status_e                           flit_status_q;
   signature_t                             flit_signature_q;
   link_hdr_t                              flit_hdr_q;
@@ -142,6 +145,13 @@ module blm_link_track
   assign flit_unsent = verdict_good && !verdict_reserved && !verdict_idle &&
       known_q[verdict_dir] && !check_off_q[verdict_dir] && seq_ahead &&
       (seq_ahead_distance > bad_count_q[verdict_dir]);
+
+  // Count the bad flits since the highest that a flit ahead of it shows were not new, one or more
+  // and two or more, for the rebuilder's NAK cover
+  assign flit_extra[0] = known_q[verdict_dir] && seq_ahead &&
+      (seq_ahead_distance <= bad_count_q[verdict_dir]);
+  assign flit_extra[1] = known_q[verdict_dir] && seq_ahead &&
+      (seq_ahead_distance < bad_count_q[verdict_dir]);
 
   // Classify the flit
   always_comb begin
@@ -403,6 +413,7 @@ module blm_link_track
       flit_class_q <= SEQ_BAD;
       flit_seed_q <= 1'b0;
       flit_unsent_q <= 1'b0;
+      flit_extra_q <= '0;
       flit_status_q <= FLIT_CLEAN;
       flit_signature_q <= '0;
       flit_hdr_q <= '0;
@@ -432,6 +443,7 @@ module blm_link_track
         flit_class_q <= flit_class;
         flit_seed_q <= flit_seed;
         flit_unsent_q <= flit_unsent;
+        flit_extra_q <= flit_extra;
         flit_status_q <= crc_down_verdict.status;
         flit_signature_q <= crc_down_verdict.signature;
         flit_hdr_q <= crc_down_verdict.hdr;
@@ -488,6 +500,7 @@ module blm_link_track
   assign track_rebuild_highest = highest_q;
   assign track_rebuild_place = place_q;
   assign track_rebuild_far = place_far_q;
+  assign track_rebuild_extra = flit_extra_q;
 
   // The timestamp and the rest of the configuration keep every unit on one interface
   logic unused_inputs;

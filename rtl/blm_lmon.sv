@@ -81,6 +81,7 @@ module blm_lmon
   seq_t           [      NumDir-1:0] track_rebuild_highest;
   logic           [      NumDir-1:0] track_rebuild_place;
   logic           [      NumDir-1:0] track_rebuild_far;
+  logic           [             1:0] track_rebuild_extra;
 
   replay_t        [      NumDir-1:0] match_host_replay;
   flit_rec_t      [      NumDir-1:0] match_rec;
@@ -216,7 +217,8 @@ module blm_lmon
       .track_rebuild_known  (track_rebuild_known),
       .track_rebuild_highest(track_rebuild_highest),
       .track_rebuild_place  (track_rebuild_place),
-      .track_rebuild_far    (track_rebuild_far)
+      .track_rebuild_far    (track_rebuild_far),
+      .track_rebuild_extra  (track_rebuild_extra)
   );
 
   // Match replays and rebuild each direction's stream
@@ -256,6 +258,7 @@ module blm_lmon
         .track_rebuild_highest(track_rebuild_highest),
         .track_rebuild_place  (track_rebuild_place),
         .track_rebuild_far    (track_rebuild_far),
+        .track_rebuild_extra  (track_rebuild_extra),
         .frame_rebuild_ready  (frame_rebuild_ready[d]),
         .rebuild_host_stream  (rebuild_host_stream[d]),
         .rebuild_regs_stat    (rebuild_regs_stat[d]),

@@ -17,6 +17,7 @@ module blm_stream_rebuild
     input  seq_t          [NumDir-1:0] track_rebuild_highest,
     input  logic          [NumDir-1:0] track_rebuild_place,
     input  logic          [NumDir-1:0] track_rebuild_far,
+    input  logic          [       1:0] track_rebuild_extra,
     input  logic                       frame_rebuild_ready,
     output stream_t                    rebuild_host_stream,
     output rebuild_stat_t              rebuild_regs_stat,
@@ -702,10 +703,11 @@ module blm_stream_rebuild
 
   assign rebuild_regs_stat = stat_q;
 
-  // Flag the flits that end a NAK's cover. A new first copy that the tracker does not flag unsent
-  // skips no more positions than the bad flits since the highest, so one of those was not new.
+  // Flag the flits that end a NAK's cover. A new first copy shows how many bad flits since the
+  // highest were not new, one for the replay of a selective NAK and two for a go-back train.
   assign surplus_copy = track_flit.valid && (track_flit.dir == Dir) &&
-      (track_flit.seq_class == SEQ_NEW) && !track_flit.hdr.replay && !track_flit.unsent;
+      (track_flit.seq_class == SEQ_NEW) && !track_flit.hdr.replay &&
+      (nak_goback_q ? track_rebuild_extra[1] : track_rebuild_extra[0]);
   assign replay_distance = seq_diff(track_flit.hdr.seq[SeqW-1:0], nak_seq_q);
   assign replay_ahead = track_flit.valid && (track_flit.dir == Dir) &&
       (track_flit.seq_class inside {SEQ_NEW, SEQ_REPEAT}) && track_flit.hdr.replay && seeded_q &&
