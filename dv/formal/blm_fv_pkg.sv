@@ -16,6 +16,7 @@ package blm_fv_pkg;
     logic              seed;
     logic              place;
     logic              far;
+    logic [1:0]        extra;
     seq_t              seq;
     seq_t              ack;
     logic [1:0]        nak;

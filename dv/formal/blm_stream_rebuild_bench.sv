@@ -30,6 +30,7 @@ module blm_stream_rebuild_bench
   seq_t          [NumDir-1:0] track_rebuild_highest;
   logic          [NumDir-1:0] track_rebuild_place;
   logic          [NumDir-1:0] track_rebuild_far;
+  logic          [       1:0] track_rebuild_extra;
   ts_t                        now_q;
   rebuild_stat_t              rebuild_regs_stat;
   event_t                     rebuild_event;
@@ -54,7 +55,8 @@ module blm_stream_rebuild_bench
       .track_rebuild_known  (track_rebuild_known),
       .track_rebuild_highest(track_rebuild_highest),
       .track_rebuild_place  (track_rebuild_place),
-      .track_rebuild_far    (track_rebuild_far)
+      .track_rebuild_far    (track_rebuild_far),
+      .track_rebuild_extra  (track_rebuild_extra)
   );
 
   // Give every good copy of the watched sequence the watched byte
@@ -105,6 +107,7 @@ module blm_stream_rebuild_bench
       .track_rebuild_highest(track_rebuild_highest),
       .track_rebuild_place  (track_rebuild_place),
       .track_rebuild_far    (track_rebuild_far),
+      .track_rebuild_extra  (track_rebuild_extra),
       .frame_rebuild_ready  (!choose.pause),
       .rebuild_host_stream  (rebuild_host_stream),
       .rebuild_regs_stat    (rebuild_regs_stat),

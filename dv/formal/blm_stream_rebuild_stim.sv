@@ -19,7 +19,8 @@ module blm_stream_rebuild_stim
     output logic                [NumDir-1:0] track_rebuild_known,
     output seq_t                [NumDir-1:0] track_rebuild_highest,
     output logic                [NumDir-1:0] track_rebuild_place,
-    output logic                [NumDir-1:0] track_rebuild_far
+    output logic                [NumDir-1:0] track_rebuild_far,
+    output logic                [       1:0] track_rebuild_extra
 );
 
   // Flit record chosen at beat 0
@@ -247,6 +248,12 @@ module blm_stream_rebuild_stim
     track_rebuild_place = '0;
     track_rebuild_place[~emit.dir] = emit_place;
     track_rebuild_far = {NumDir{choose.far}};
+
+    // Count the bad flits that were not new either way, since no missed count is kept here
+    track_rebuild_extra = '0;
+    if (emit.valid && emit.seq_class == SEQ_NEW && known_q[emit.dir]) begin
+      track_rebuild_extra = {choose.extra[1] && choose.extra[0], choose.extra[0]};
+    end
   end
 
 endmodule
