@@ -13,7 +13,7 @@ TIME_LIMIT := 300
 SUDO := $(if $(filter 0,$(shell id -u)),,sudo)
 
 # Configurations that must pass
-PASS := link_errors link_hold link_outage pipe pipe_pause
+PASS := link_errors link_hold link_outage link_cover pipe pipe_pause
 
 link_errors_SOURCE := link_replay.m
 link_errors_SET := TX_WINDOW=3 RX_HOLD=1 FLITS=5 ERRORS=3 EARLY_TIMEOUTS=2 OUTAGES=0
@@ -24,6 +24,9 @@ link_hold_SET := TX_WINDOW=4 RX_HOLD=2 FLITS=6 ERRORS=3 EARLY_TIMEOUTS=1 OUTAGES
 link_outage_SOURCE := link_replay.m
 link_outage_SET := TX_WINDOW=4 RX_HOLD=2 FLITS=6 ERRORS=1 EARLY_TIMEOUTS=1 OUTAGES=1 SHORT_OUTAGE_FLITS=4
 
+link_cover_SOURCE := link_replay.m
+link_cover_SET := TX_WINDOW=3 RX_HOLD=1 FLITS=6 ERRORS=2 EARLY_TIMEOUTS=0 OUTAGES=0
+
 pipe_SOURCE := rebuild_pipe.m
 pipe_SET := NAKS=1 PAUSES=1
 
@@ -32,6 +35,7 @@ pipe_pause_SET := NAKS=0 PAUSES=4
 
 # Rejected rules, each of which must fail with its own message
 FAIL := link_goback_retired link_goback_replaced link_goback_supersedes \
+        link_cover_until_ack link_cover_crossed \
         link_reseed_long link_reseed_always \
         pipe_plan_window pipe_window_plus_one pipe_no_window_retest \
         pipe_no_duplicate_retest pipe_ack_no_wait \
@@ -48,6 +52,14 @@ link_goback_replaced_EXPECT := classified as a timeout replay
 link_goback_supersedes_SOURCE := link_replay.m
 link_goback_supersedes_SET := $(link_errors_SET) GOBACK_SUPERSEDES_SEL=true
 link_goback_supersedes_EXPECT := paired with the wrong kind of NAK
+
+link_cover_until_ack_SOURCE := link_replay.m
+link_cover_until_ack_SET := $(link_cover_SET) COVER_RULE=1
+link_cover_until_ack_EXPECT := lost gap for a first copy that a NAK dropped
+
+link_cover_crossed_SOURCE := link_replay.m
+link_cover_crossed_SET := $(link_hold_SET) CHECK_CROSSED_NAK=true
+link_cover_crossed_EXPECT := lost gap for a first copy that a NAK dropped
 
 link_reseed_long_SOURCE := link_replay.m
 link_reseed_long_SET := $(link_outage_SET) OUTAGE_RULE=1

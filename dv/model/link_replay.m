@@ -24,6 +24,17 @@ const
   GOBACK_SUPERSEDES_SEL: false;
   FAR_ACK_CLAMP: true;
 
+  -- Cover rule 0 ends a NAK's cover at a first copy that shows one missed
+  -- flit (two after a go-back NAK) that was not new, or at a replay ahead of a
+  -- go-back NAK's flit. Rule 1 ends a selective NAK's cover at any bad flit
+  -- and a go-back NAK's cover at a replay ahead of E.
+  COVER_RULE: 0;
+
+  -- A copy of the NAKed flit that passed the monitor before the NAK but
+  -- reaches the receiver after it can fill the hole unseen. Drops under such
+  -- a NAK are checked only when this is set, and then the check fails.
+  CHECK_CROSSED_NAK: false;
+
   -- Outage rule 0 places E from the far ACK after a long outage, rule 1 seeds
   -- E from the first good flit after a long outage, rule 2 after every outage.
   OUTAGE_RULE: 0;
@@ -117,6 +128,9 @@ type
     held: array [seq_t] of id_t;
     nak_kind: nak_t;
     nak_seq: seq_t;
+    nak_end: seq_t;
+    nak_cover: boolean;
+    nak_crossed: boolean;
     out_pos: count_t;
   end;
 
@@ -132,6 +146,7 @@ var
   nak_shadowed: array [serial_t] of boolean;
   nak_seen: array [serial_t] of boolean;
   tap_accepted: count_t;
+  cover_dropped: array [id_t] of boolean;
 
 -- Sequence arithmetic
 
@@ -415,6 +430,7 @@ begin
   switch reason
   case GAP_ACCEPTED:
     assert rx.expected > mon.out_pos "gap says accepted, but the far end has not accepted the flit";
+    assert !cover_dropped[mon.out_pos] "lost gap for a first copy that a NAK dropped and that was never sent again";
   case GAP_OVERFLOW:
     assert cause_id > mon.out_pos + RX_HOLD "hold-overflow gap for a flit that fits the window";
   endswitch;
@@ -425,8 +441,27 @@ end;
 
 function nak_covers_e(): boolean;
 begin
-  return (mon.nak_kind = NAK_SEL & mon.nak_seq = mon.e)
-       | (mon.nak_kind = NAK_GOBACK & at_or_after(mon.e, mon.nak_seq));
+  return mon.nak_kind != NAK_NONE & mon.nak_cover
+         & ((mon.nak_kind = NAK_SEL & mon.nak_seq = mon.e)
+            | (mon.nak_kind = NAK_GOBACK & at_or_after(mon.e, mon.nak_seq)));
+end;
+
+-- End the NAK's cover once the far receiver may have taken E or the train
+procedure end_cover(s: seq_t; replay: boolean; is_new: boolean);
+begin
+  if mon.nak_kind = NAK_NONE then
+    return;
+  end;
+  if COVER_RULE = 0 then
+    if (is_new & !replay & mon.nak_kind = NAK_SEL & mon.slack >= dist(s, mon.hi))
+       | (is_new & !replay & mon.nak_kind = NAK_GOBACK & mon.slack > dist(s, mon.hi))
+       | (mon.nak_kind = NAK_GOBACK & replay & dist(s, mon.nak_seq) != 0
+          & at_or_after(s, mon.nak_seq)) then
+      mon.nak_cover := false;
+    end;
+  elsif mon.nak_kind = NAK_GOBACK & replay & dist(s, mon.e) != 0 & at_or_after(s, mon.e) then
+    mon.nak_cover := false;
+  end;
 end;
 
 procedure advance_e();
@@ -469,6 +504,7 @@ begin
   -- Beyond the window, where a pending NAK drops only a first copy
   if dist(s, mon.e) > RX_HOLD then
     if nak_covers_e() & !replay then
+      cover_dropped[id] := CHECK_CROSSED_NAK | !mon.nak_crossed;
       return;
     end;
     while dist(s, mon.e) > RX_HOLD do
@@ -595,6 +631,9 @@ begin
     if mon.slack < SLACK_MAX then
       mon.slack := mon.slack + 1;
     end;
+    if COVER_RULE = 1 & mon.nak_kind = NAK_SEL then
+      mon.nak_cover := false;
+    end;
     return;
   end;
   s := seq_of(f.id);
@@ -607,6 +646,7 @@ begin
   end;
 
   is_new := dist(s, mon.hi) != 0 & at_or_after(s, mon.hi);
+  end_cover(s, f.replay, is_new);
   match_flit(f, s, is_new);
   -- Only a new flit proves that nothing later has been sent
   if is_new then
@@ -687,9 +727,12 @@ begin
       mon.goback.valid := false;
     end;
   end;
-  if mon.nak_kind != NAK_NONE & at_or_after(ack, mon.nak_seq) then
+  if mon.nak_kind != NAK_NONE & at_or_after(ack, mon.nak_end) then
     mon.nak_kind := NAK_NONE;
     undefine mon.nak_seq;
+    undefine mon.nak_end;
+    undefine mon.nak_cover;
+    undefine mon.nak_crossed;
   end;
 
   -- Record a new NAK, which names ack + 1
@@ -724,6 +767,24 @@ begin
     end;
     mon.nak_kind := r.nak;
     mon.nak_seq := named;
+    mon.nak_cover := true;
+
+    -- Note a copy of the NAKed flit already past the monitor
+    mon.nak_crossed := false;
+    for i := 0 to FWD_DEPTH - 1 do
+      if i < fwd_count then
+        if fwd_q[i].id = r.accepted then
+          mon.nak_crossed := true;
+        end;
+      end;
+    end;
+
+    -- A go-back NAK stays pending until the ACK passes the highest flit seen
+    if r.nak = NAK_GOBACK & at_or_after(mon.hi, named) then
+      mon.nak_end := mon.hi;
+    else
+      mon.nak_end := named;
+    end;
   end;
 
   rebuild_settle();
@@ -783,6 +844,9 @@ ruleset damage: damage_t do
     f: fwd_flit_t;
   begin
     tx_take_flit(f);
+    if f.replay then
+      cover_dropped[f.id] := false;
+    end;
     if damage != CLEAN then
       errors_left := errors_left - 1;
     end;
@@ -956,6 +1020,9 @@ begin
   mon.nak_kind := NAK_NONE;
   mon.out_pos := 0;
   tap_accepted := 0;
+  for i: id_t do
+    cover_dropped[i] := false;
+  end;
 
   undefine fwd_q;
   fwd_count := 0;
@@ -1016,3 +1083,9 @@ cover "timeout train under way"
 
 cover "monitor waits to reseed"
   OUTAGES = 0 | mon.reseed;
+
+cover "NAK still pending after its cover ended"
+  mon.nak_kind != NAK_NONE & !mon.nak_cover;
+
+cover "first copy dropped under a NAK's cover"
+  exists i: id_t do cover_dropped[i] endexists;
