@@ -5,7 +5,7 @@ The plan of the block was reviewed against its requirements before any RTL
 was written, by working concrete cases through it: operations that meet on one
 piece of state, full queues, and errors and resets in mid-operation. A second
 reading of the plan added the cases S1 to S6, and the reviews of later
-changes below added the cases H, O, N and G. Every case below failed under
+changes below added the cases H, O, N, G and K. Every case below failed under
 the text it was worked against. The specification carries each fix.
 
 The last column names the test, proof or run that covers the case. A case
@@ -701,3 +701,89 @@ the README.
      - low
      - None yet. Listed as a known issue.
      - not written
+
+Review of the NAK cover
+-----------------------
+
+The rule of "Stream rebuilding" that decides when a pending NAK covers P was
+worked through with go-back trains at full size and in the reduced build,
+flit by flit, with the link partners of "Link assumptions". K1 and K2 failed
+under the rule as it stood, which ended a selective NAK's cover at any bad flit
+and a go-back NAK's cover only at a good replay ahead of P. K3 failed under the
+first form of the change. K4 and K5 are what the changed rule still decides
+wrongly, and they stand in the known-issues list of the README.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 32 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - K1
+     - Direction 0 at x4 with a far-end turnaround of about 420 cycles.
+       Flits 1007 and 1008 are lost at both ends, and the go-back train
+       1007 to 49 arrives good, so P moves to 50. Flit 50 is bad at the
+       monitor alone, and the far end accepts it and every later first
+       copy. The go-back NAK stays pending until the far end's ``ack``
+       passes 44, and no replay ahead of P follows, so flits 87 to 104 are
+       dropped as window drops and later declared lost with a good copy
+       seen. The reduced build loses 12 flits the same way with a turnaround
+       of about 140 cycles. A train whose copies beyond P are all bad at
+       the monitor fails alike.
+     - high
+     - The cover ends at the first good first copy that shows bad flits
+       since the highest sequence that were not new, from the tracker's
+       missed count, and for a go-back NAK also at a good replay ahead of N.
+     - ``tb_hold_room_both_reduced_s1``, ``tb_hold_room_both_reduced_s5``,
+       the protocol model's ``link_cover`` and its rejected rule
+       ``link_cover_until_ack``, and the bound checker's ``a_cover_end``.
+       The full-size case is not written
+   * - K2
+     - A selective NAK for P is pending and the far receiver holds P+1 to
+       P+32. A first copy bad at the monitor alone ends the cover, so P+37
+       and later, which the far receiver drops when it falls back to
+       go-back, are stored behind an overflow gap for P, and the go-back
+       copy of P is a late replay.
+     - medium
+     - The same rule. A bad first copy followed by a good one adds as much
+       to the missed count as it adds to the distance, so it no longer ends
+       the cover.
+     - not written
+   * - K3
+     - With a threshold of one bad flit that was not new for both kinds, a
+       selective NAK for N is followed at once by a go-back NAK for N, and
+       the selective replay of N, bad at the monitor and at the far end,
+       passes just before the train. The next good first copy sent before the
+       train ends the go-back cover, the first copies beyond the window are
+       stored behind overflow gaps, and the train's copies of those
+       positions are late replays.
+     - high
+     - A go-back NAK's cover ends only at a first copy that shows two such
+       flits. The far receiver falls back to go-back only after a flit two
+       or more positions beyond N, so a train bad at the monitor gives two.
+     - ``tb_match_selective_lost_then_goback_s1``
+   * - K4
+     - A bad idle flit or the count that an outage adds ends a selective
+       NAK's cover early, and two such flits (a bad selective replay of N and
+       a bad idle flit) end a go-back NAK's cover before its train. A good
+       copy ahead of N from an older train that arrives after a second
+       go-back NAK does the same. First copies beyond the window that come
+       before the train are then stored behind overflow gaps, and the
+       train's copies of those positions are late replays.
+     - low
+     - None. A bad flit's header cannot be trusted, so no rule over the
+       monitor's arrivals tells these flits apart from a replay or a train
+       bad at the monitor. Listed as a known issue.
+     - not written
+   * - K5
+     - A replay of N (a timer replay) passes the monitor bad before the far
+       receiver's NAK for N, and reaches the far receiver good after it sent
+       the NAK. The far receiver fills P and accepts the later first copies,
+       while the cover lasts and drops those beyond the window, which are
+       later declared lost.
+     - low
+     - None, for the same reason. Listed as a known issue.
+     - the protocol model's ``link_cover_crossed``, which must fail
