@@ -432,18 +432,19 @@ Each line gives the issue and its reason.
 - A third flit 88 or more positions beyond E is dropped from the full park
   queue and later gapped. It takes an outage of 88 or more flits, or a run
   of 51 or more missing positions while flits are held.
-- A go-back NAK covers P until a good replay ahead of P arrives or the far
-  end's `ack` passes H. When the train ends before P (P lies past the
-  train's last flit, because a later flit was bad at the monitor alone), or
-  every copy of the train beyond P is bad at the monitor, new first copies
-  beyond the window are dropped, although the far receiver accepts them, and
-  they are later declared lost with a good copy seen. In the reduced build,
-  whose window is 8 positions, a NAK round trip passes more flits than the
-  window, and `tb_hold_room_both_reduced_s1` and `_s5` fail on it (listed as
-  known). At full size it needs more than 37 first copies within one round
-  trip, which no test at full size has reached. The rule needs a change of
-  the rebuilder's cover, for example ending it at the first good first copy
-  after the train.
+- The rebuilder's NAK cover can end too early or last too long (design
+  review K4 and K5). A bad idle flit or the count that an outage adds ends a
+  selective NAK's cover, and two such flits before a go-back train, or a good
+  copy ahead of N from an older train after a second go-back NAK, end a
+  go-back NAK's cover. First copies beyond the window that come before the
+  train are then stored behind overflow gaps, and the train's copies are late
+  replays. The other way, a timer replay of N that passes the monitor bad just
+  before the far receiver's NAK for N, and reaches the far receiver good,
+  lets the far receiver take P while the cover lasts, and the first copies it
+  accepts beyond the window are dropped and later declared lost. Each needs a
+  bad flit of that kind within about one NAK round trip, while a hold reaches
+  past the window. The protocol model shows the second case
+  (`link_cover_crossed`), and no test has either yet.
 - At the fastest input, one valid beat a cycle, a drain finds just the four
   write-free cycles a flit needs, so the bound of W+2 busy hold slots rests
   on the drain losing no cycle, for example to a metadata read that meets
