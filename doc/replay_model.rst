@@ -115,6 +115,11 @@ NAK, so the pairing check does not apply to it.
    * - Stream complete
      - At the end of the run every flit has been delivered or declared as a gap,
        and the far end has accepted all of them.
+   * - Window drops
+     - No gap for "accepted by the far end" names a first copy that a NAK's
+       cover dropped beyond the window and that the transmitter never sent
+       again. Drops under a NAK that a copy of its flit crossed are left out
+       (see "NAK cover" below).
    * - Pairing
      - A replay that answers a NAK the monitor saw, and is not shadowed, is
        classified as that kind of NAK and never as a timeout replay.
@@ -130,7 +135,7 @@ NAK, so the pairing check does not apply to it.
    * - Deadlock
      - Every state has a successor until the run has finished.
 
-Three configurations run by default. Two larger ones ran past five minutes, or
+Four configurations run by default. Two larger ones ran past five minutes, or
 came too close to it on a loaded machine, and were cut. An outage is checked
 with one channel error only, because two errors with an outage ran past five
 minutes. The hold configuration allows one early timeout, because two took 222
@@ -147,24 +152,34 @@ s under load (two early timeouts are checked in ``link_errors``).
    * - ``link_errors``
      - 3, 1, 5
      - 3, 2, 0
-     - 5,113,514
-     - 20 s
+     - 8,376,093
+     - 535 s
    * - ``link_hold``
      - 4, 2, 6
      - 3, 1, 0
-     - 3,492,777
-     - 14 s
+     - 5,363,706
+     - 380 s
    * - ``link_outage``
      - 4, 2, 6
      - 1, 1, 1
-     - 11,433,164
-     - 50 s
+     - 14,308,656
+     - 572 s
+   * - ``link_cover``
+     - 3, 1, 6
+     - 2, 0, 0
+     - 23,465
+     - 1 s
 
-The times are the checker's own, from one run of ``make -C dv/model`` on an
-8-core machine that other jobs shared (load average 6 to 19). A complete run
-from an empty build folder takes about 10 minutes, most of it spent generating
-and compiling the checkers. With the machine far busier (load average near 70)
-the same runs took up to six times as long and stayed inside the limit.
+The times are the checker's own, from one run of ``make -C dv/model`` with
+two checker threads (``--threads 2`` added to ``RUMUR_FLAGS``) and the time
+limit raised to 900 seconds (``TIME_LIMIT=900``), on an 8-core machine that
+other jobs loaded to a load average of 44 to 67. The default run uses a thread
+per core. Before the NAK cover was modeled, the same three configurations had
+5,113,514, 3,492,777 and 11,433,164 states and took 20, 14 and 50 seconds on
+eight threads at a load average of 6 to 19. ``link_cover`` sends six flits
+with two errors and no early timeout, enough for a go-back train to pass before
+a first copy that the monitor alone loses, and ``link_cover_until_ack`` fails
+in it.
 
 The message model leaves out the following.
 
@@ -179,6 +194,12 @@ The message model leaves out the following.
 * Acquisition from reset and alignment itself. An outage is modeled as the tap
   going blind and later coming back, with or without a retrain that loses
   every flit on the wire.
+* Idle flits in the forward direction, so a bad idle flit never ends a cover.
+  The cover is taken at E, which is P here because the model releases at
+  once.
+* Overflow gaps that a cover ending too early causes. The checks allow any
+  overflow gap caused by a flit beyond the window, so only a cover that lasts
+  too long can fail them.
 
 The pipeline model
 ------------------
@@ -279,7 +300,7 @@ Rejected rules
 --------------
 
 Each rejected rule runs with the configuration named in the Makefile. It passes
-only if the checker fails with the listed check. All thirteen did so in the run
+only if the checker fails with the listed check. All fifteen did so in the run
 reported above.
 
 .. list-table::
@@ -297,6 +318,16 @@ reported above.
    * - ``link_goback_supersedes``
      - A go-back NAK retires a pending selective NAK for the same flit
      - replay paired with the wrong kind of NAK
+   * - ``link_cover_until_ack``
+     - A selective NAK's cover ends at any bad flit, and a go-back NAK's cover
+       only at a good replay ahead of E
+     - lost gap for a first copy that a NAK dropped and that was never sent
+       again
+   * - ``link_cover_crossed``
+     - The adopted cover, with the drops under a NAK that a copy of its flit
+       crossed checked as well
+     - lost gap for a first copy that a NAK dropped and that was never sent
+       again
    * - ``link_reseed_long``
      - State is kept, but the first good flit after a long outage seeds E
      - monitor delivered a flit out of order or twice
@@ -410,6 +441,30 @@ start and moves only the latest NAKed flit. Replacing the start lost the older
 train when the far end's second NAK reached the monitor before the transmitter
 had begun the first train. In that case the far end had filled the first hole
 from a timeout replay (``link_goback_replaced``).
+
+NAK cover
+~~~~~~~~~
+
+A pending NAK for N covers E from the flit that carries it until a good first
+copy shows bad flits since the highest sequence that were not new (one for a
+selective NAK, two for a go-back NAK), or, for a go-back NAK, until a good
+replay ahead of N. The NAK stays pending until the ACK is no longer behind N,
+or behind the highest sequence seen when a go-back NAK arrived. With the
+earlier rule, which ended a selective NAK's cover at any bad flit and a go-back
+NAK's only at a good replay ahead of E, the model found the specification's
+case at six flits: a go-back train that arrives good, a first copy after it
+bad on the tap alone, and the later first copies dropped beyond the window
+although the far end accepted them (``link_cover_until_ack``).
+
+The adopted rule still fails when a copy of N passes the monitor before the
+NAK but reaches the far end after the far end sent the NAK, for example an
+early timeout replay. The far end then fills the hole from a copy that the
+monitor saw bad, and the first copies that follow it are dropped under a
+cover that no later flit ends (``link_cover_crossed``). The check leaves such
+drops out in the adopted configurations. The specification lists the case.
+The crossing copy is bad at the monitor, or P would have moved past N, and a
+bad flit's header cannot be trusted, so nothing that the monitor sees tells it
+apart from any other bad flit before the NAK.
 
 Selective and go-back NAK for the same flit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
