@@ -17,6 +17,7 @@ module blm_stream_rebuild
     input  seq_t          [NumDir-1:0] track_rebuild_highest,
     input  logic          [NumDir-1:0] track_rebuild_place,
     input  logic          [NumDir-1:0] track_rebuild_far,
+    input  logic          [       1:0] track_rebuild_extra,
     input  logic                       frame_rebuild_ready,
     output stream_t                    rebuild_host_stream,
     output rebuild_stat_t              rebuild_regs_stat,
@@ -64,7 +65,7 @@ module blm_stream_rebuild
   logic record_s2_q;
   logic flit_here;
   seq_t flit_seq;
-  logic bad_flit;
+  logic surplus_copy;
   seq_t replay_distance;
   logic replay_ahead;
   logic flit_behind;
@@ -307,7 +308,7 @@ module blm_stream_rebuild
       .rebuild_scan_overflow_ahead (overflow_ahead),
       .rebuild_scan_ovf_update     (ovf_update),
       .rebuild_scan_flit_seq       (flit_seq),
-      .rebuild_scan_bad_flit       (bad_flit),
+      .rebuild_scan_surplus_copy   (surplus_copy),
       .rebuild_scan_replay_ahead   (replay_ahead),
       .rebuild_scan_releasing      (release_active_q),
       .rebuild_scan_look_hit       (look_hit),
@@ -702,9 +703,12 @@ module blm_stream_rebuild
 
   assign rebuild_regs_stat = stat_q;
 
-  // Flag a bad flit and a good replay beyond P for the scanner's NAK
-  assign bad_flit = track_flit.valid && (track_flit.dir == Dir) && (track_flit.seq_class == SEQ_BAD);
-  assign replay_distance = seq_diff(track_flit.hdr.seq[SeqW-1:0], point_q);
+  // Flag the flits that end a NAK's cover. A new first copy shows how many bad flits since the
+  // highest were not new, one for the replay of a selective NAK and two for a go-back train.
+  assign surplus_copy = track_flit.valid && (track_flit.dir == Dir) &&
+      (track_flit.seq_class == SEQ_NEW) && !track_flit.hdr.replay &&
+      (nak_goback_q ? track_rebuild_extra[1] : track_rebuild_extra[0]);
+  assign replay_distance = seq_diff(track_flit.hdr.seq[SeqW-1:0], nak_seq_q);
   assign replay_ahead = track_flit.valid && (track_flit.dir == Dir) &&
       (track_flit.seq_class inside {SEQ_NEW, SEQ_REPEAT}) && track_flit.hdr.replay && seeded_q &&
       (replay_distance != '0) && !replay_distance[SeqW-1];

@@ -155,10 +155,10 @@ Figures without a commit are from commit 5e70f30, or from later commits whose RT
 | Layout of twelve units at the reduced sizes | `make pnr` (commits in the layout table) | every net routed, no router DRC violation, and setup, hold, recovery and removal slack positive at both corners in all twelve, each on its current RTL and constraints |
 | Equivalence of the routed netlists | `make pnr-equiv` (commits in the layout table) | twelve of twelve equivalent |
 | Gate-level test of the full-size netlist | `make gls` | `smoke` passes, 5,941 cycles checked after reset with no unknown control output |
-| Rebuilder proofs at 8-flit buffers and 6-bit sequence numbers | `make formal` | 11 of the 12 tasks that `make ci` runs pass: the owner slot properties for every depth by induction (`prove`), the order, data and progress `bmc` tasks, bounded at depths 28, 23 and 48, and every cover task. The reach of the decision pointer (`point`, depth 30) reached step 28 in its 30 minutes and is a known issue. The uniqueness `bmc` task, outside CI, last passed in 78 minutes before the overflow-range fix and was not run again |
+| Rebuilder proofs at 8-flit buffers and 6-bit sequence numbers | `make formal` | 11 of the 12 tasks that `make ci` runs pass: the owner slot properties for every depth by induction (`prove`), the order, data and progress `bmc` tasks, bounded at depths 28, 23 and 48, and every cover task, each task run alone on the current RTL. The reach of the decision pointer (`point`, depth 30) reached step 28 in its 30 minutes on an earlier commit and is a known issue. The uniqueness `bmc` task, outside CI, last passed in 78 minutes before the overflow-range fix and was not run again |
 | Matcher proofs at 8 entries and 6-bit sequence numbers | `make formal` | the bounded proof passes at depth 28 and the cover task reaches its cover points |
 | Line and branch coverage of the RTL | `make coverage` | 99.3% of lines (3,677 of 3,702) and 97.2% of branches (1,132 of 1,165) from 75 tests, and 52 of 52 cover-point bins. Every module has 90% of its lines and of its branches or more |
-| Protocol models | `make model` | 5 of 5 configurations pass, and each rejected rule fails with its expected check, on an earlier commit; the replay and reconstruction rules it models have not changed since |
+| Protocol models | `make model` | 6 of 6 configurations pass, and each of the 15 rejected rules fails with its expected check, with two checker threads and a 900-second limit (figures in "Replay model") |
 | Planted faults | `make mutants` | 30 rows (15 in control logic): 24 killed, 4 proved equivalent (M001, M007, M014 and M049), 2 waived with their reasons (M008 and M021) |
 | Soak, seeds 101 to 108 | `make soak` (c76a3a4) | 8 of 8 pass, 3,000,000 cycles of traffic each. With the checker compared, 5 of 8 pass and seeds 101, 102 and 108 are known issues below. Not run on the current RTL, whose stimulus generators give every seed other traffic |
 
@@ -434,18 +434,19 @@ Each line gives the issue and its reason.
 - A third flit 88 or more positions beyond E is dropped from the full park
   queue and later gapped. It takes an outage of 88 or more flits, or a run
   of 51 or more missing positions while flits are held.
-- A go-back NAK covers P until a good replay ahead of P arrives or the far
-  end's `ack` passes H. When the train ends before P (P lies past the
-  train's last flit, because a later flit was bad at the monitor alone), or
-  every copy of the train beyond P is bad at the monitor, new first copies
-  beyond the window are dropped, although the far receiver accepts them, and
-  they are later declared lost with a good copy seen. In the reduced build,
-  whose window is 8 positions, a NAK round trip passes more flits than the
-  window, and `tb_hold_room_both_reduced_s1` and `_s5` fail on it (listed as
-  known). At full size it needs more than 37 first copies within one round
-  trip, which no test at full size has reached. The rule needs a change of
-  the rebuilder's cover, for example ending it at the first good first copy
-  after the train.
+- The rebuilder's NAK cover can end too early or last too long (design
+  review K4 and K5). A bad idle flit or the count that an outage adds ends a
+  selective NAK's cover, and two such flits before a go-back train, or a good
+  copy ahead of N from an older train after a second go-back NAK, end a
+  go-back NAK's cover. First copies beyond the window that come before the
+  train are then stored behind overflow gaps, and the train's copies are late
+  replays. The other way, a timer replay of N that passes the monitor bad just
+  before the far receiver's NAK for N, and reaches the far receiver good,
+  lets the far receiver take P while the cover lasts, and the first copies it
+  accepts beyond the window are dropped and later declared lost. Each needs a
+  bad flit of that kind within about one NAK round trip, while a hold reaches
+  past the window. The protocol model shows the second case
+  (`link_cover_crossed`), and no test has either yet.
 - At the fastest input, one valid beat a cycle, a drain finds just the four
   write-free cycles a flit needs, so the bound of W+2 busy hold slots rests
   on the drain losing no cycle, for example to a metadata read that meets
