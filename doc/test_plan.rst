@@ -212,6 +212,17 @@ Tests
        flits, so that the far end's ACK declares N+7 while N+1 to N+6 still
        wait to be released. At least 40 gap events must be held to their
        declaration window
+   * - ``tb_goback_train_end``
+     - Dir 0 at x4 with a beat every cycle and the far end's ACKs about 480
+       cycles behind its flits. L and L+2 are lost before both ends, so the
+       far receiver sends a selective NAK and then a go-back NAK for L, and
+       every copy of the train is good. The first new flit after the train is
+       bad at the monitor alone, and the far end accepts it and every later
+       flit as first copies. L, L+2 and that flit must be the only gaps, all
+       overflow, and every other flit the far end accepted delivered. With
+       ``+train_bad`` the flit sent just after the far end's go-back NAK and
+       every later copy in the train are bad at the monitor alone instead, so
+       P stops inside the train, with the same outcome for that flit
    * - ``tb_soak_owed_copy``
      - S and S+21 are lost at the tap alone while S+1 to S+30 are held, and
        one ACK of the far end covers the run. A timer replay of S+21 reaches

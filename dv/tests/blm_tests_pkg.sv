@@ -45,6 +45,7 @@ package blm_tests_pkg;
   `include "blm_test_hold_room.svh"
   `include "blm_test_room_load.svh"
   `include "blm_test_gap_time.svh"
+  `include "blm_test_goback_end.svh"
 
   function automatic blm_test_base make_test(string name, virtual blm_tb_if vif);
     case (name)
@@ -89,6 +90,7 @@ package blm_tests_pkg;
         if (test == null) test = make_hold_room_test(name, vif);
         if (test == null) test = make_room_load_test(name, vif);
         if (test == null) test = make_gap_time_test(name, vif);
+        if (test == null) test = make_goback_end_test(name, vif);
         return test != null ? test : make_directed_test(name, vif);
       end
     endcase
