@@ -223,6 +223,20 @@ Tests
        ``+train_bad`` the flit sent just after the far end's go-back NAK and
        every later copy in the train are bad at the monitor alone instead, so
        P stops inside the train, with the same outcome for that flit
+   * - ``tb_room_owed_run``
+     - Dir 0 at x4 with a beat every cycle and the far end's ACKs later than
+       every round. Each round loses Q at the monitor alone, lets the window
+       fill behind it, and then loses R more flits at the monitor alone (R up
+       to the last position before the park queue). The first flit after the
+       run declares Q and part of the run in one decision while the held
+       flits drain and the release steps through the run. Run with the bound
+       checkers at full size and in the reduced build, with every round an
+       overflow gap of 1 + R positions and every other good flit delivered
+   * - ``tb_room_owed_random``
+     - Both directions at x4 with a beat every cycle, 0.8% of flits with two
+       or three symbol errors before the monitor, so that both ends lose them,
+       and a far turnaround of 100 to 220 cycles, in the reduced build with
+       the bound checkers on several seeds
    * - ``tb_soak_owed_copy``
      - S and S+21 are lost at the tap alone while S+1 to S+30 are held, and
        one ACK of the far end covers the run. A timer replay of S+21 reaches
