@@ -350,6 +350,14 @@ Tests
        of it. They must be counted as unverifiable and never reported, and
        the UNVERIFIABLE and UNEXPECTED_COMPLETIONS counts after each flush
        must equal the transaction model's
+   * - ``tb_flush_groups``
+     - Both directions at x4 with a beat every cycle, 3% of flits with two or
+       three symbol errors at the monitor alone, and 150 flushes 100 to 1,500
+       cycles apart, in the reduced build with the bound checkers on several
+       seeds. No header may appear on ``check_trig_txn`` from the second to
+       the twelfth cycle after a flush, the checker's applied order times must
+       never fall across a clear, and both directions must deliver again after
+       every flush that is followed by 1,000 cycles or more
    * - ``tb_txn_credit_*``
      - Each partner overdraws the posted, non-posted or completion class
        while its credits are scarce. ``EV_CREDIT_OVERFLOW`` against the limit
