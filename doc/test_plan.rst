@@ -237,6 +237,19 @@ Tests
        or three symbol errors before the monitor, so that both ends lose them,
        and a far turnaround of 100 to 220 cycles, in the reduced build with
        the bound checkers on several seeds
+   * - ``tb_gap_declare_reach``
+     - Dir 0 loses Q and the run from Q+37 to Q+80 at the monitor alone, with
+       Q+1 to Q+36 held. Both directions pause until the far end has accepted
+       Q+80, so one ACK of dir 1 declares Q and the whole run, which reaches
+       29 positions beyond the reach of the tags. A timer replay of Q+80
+       reaches its verdict before E passes Q+28, so P has not passed it. The
+       decision must issue one ``EV_GAP_LOST`` with seq Q and count 45 and a
+       ``ts`` within 19 cycles of the ACK's arrival, and the copy must be
+       dropped with ``EV_LATE_REPLAY`` at its arrival time. No test shows a
+       marker more than 2^15 cycles after its declaration, because the
+       release shows it without the framer's ready as soon as arrivals make
+       room, and with no arrivals the checker takes the framer's beat within
+       the other direction's watermark lag
    * - ``tb_soak_owed_copy``
      - S and S+21 are lost at the tap alone while S+1 to S+30 are held, and
        one ACK of the far end covers the run. A timer replay of S+21 reaches

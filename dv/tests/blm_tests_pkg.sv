@@ -48,6 +48,7 @@ package blm_tests_pkg;
   `include "blm_test_goback_end.svh"
   `include "blm_test_room_owed.svh"
   `include "blm_test_flush_groups.svh"
+  `include "blm_test_gap_declare.svh"
 
   function automatic blm_test_base make_test(string name, virtual blm_tb_if vif);
     case (name)
@@ -95,6 +96,7 @@ package blm_tests_pkg;
         if (test == null) test = make_goback_end_test(name, vif);
         if (test == null) test = make_room_owed_test(name, vif);
         if (test == null) test = make_flush_groups_test(name, vif);
+        if (test == null) test = make_gap_declare_test(name, vif);
         return test != null ? test : make_directed_test(name, vif);
       end
     endcase
