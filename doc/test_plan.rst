@@ -212,6 +212,44 @@ Tests
        flits, so that the far end's ACK declares N+7 while N+1 to N+6 still
        wait to be released. At least 40 gap events must be held to their
        declaration window
+   * - ``tb_goback_train_end``
+     - Dir 0 at x4 with a beat every cycle and the far end's ACKs about 480
+       cycles behind its flits. L and L+2 are lost before both ends, so the
+       far receiver sends a selective NAK and then a go-back NAK for L, and
+       every copy of the train is good. The first new flit after the train is
+       bad at the monitor alone, and the far end accepts it and every later
+       flit as first copies. L, L+2 and that flit must be the only gaps, all
+       overflow, and every other flit the far end accepted delivered. With
+       ``+train_bad`` the flit sent just after the far end's go-back NAK and
+       every later copy in the train are bad at the monitor alone instead, so
+       P stops inside the train, with the same outcome for that flit
+   * - ``tb_room_owed_run``
+     - Dir 0 at x4 with a beat every cycle and the far end's ACKs later than
+       every round. Each round loses Q at the monitor alone, lets the window
+       fill behind it, and then loses R more flits at the monitor alone (R up
+       to the last position before the park queue). The first flit after the
+       run declares Q and part of the run in one decision while the held
+       flits drain and the release steps through the run. Run with the bound
+       checkers at full size and in the reduced build, with every round an
+       overflow gap of 1 + R positions and every other good flit delivered
+   * - ``tb_room_owed_random``
+     - Both directions at x4 with a beat every cycle, 0.8% of flits with two
+       or three symbol errors before the monitor, so that both ends lose them,
+       and a far turnaround of 100 to 220 cycles, in the reduced build with
+       the bound checkers on several seeds
+   * - ``tb_gap_declare_reach``
+     - Dir 0 loses Q and the run from Q+37 to Q+80 at the monitor alone, with
+       Q+1 to Q+36 held. Both directions pause until the far end has accepted
+       Q+80, so one ACK of dir 1 declares Q and the whole run, which reaches
+       29 positions beyond the reach of the tags. A timer replay of Q+80
+       reaches its verdict before E passes Q+28, so P has not passed it. The
+       decision must issue one ``EV_GAP_LOST`` with seq Q and count 45 and a
+       ``ts`` within 19 cycles of the ACK's arrival, and the copy must be
+       dropped with ``EV_LATE_REPLAY`` at its arrival time. No test shows a
+       marker more than 2^15 cycles after its declaration, because the
+       release shows it without the framer's ready as soon as arrivals make
+       room, and with no arrivals the checker takes the framer's beat within
+       the other direction's watermark lag
    * - ``tb_soak_owed_copy``
      - S and S+21 are lost at the tap alone while S+1 to S+30 are held, and
        one ACK of the far end covers the run. A timer replay of S+21 reaches
@@ -325,6 +363,14 @@ Tests
        of it. They must be counted as unverifiable and never reported, and
        the UNVERIFIABLE and UNEXPECTED_COMPLETIONS counts after each flush
        must equal the transaction model's
+   * - ``tb_flush_groups``
+     - Both directions at x4 with a beat every cycle, 3% of flits with two or
+       three symbol errors at the monitor alone, and 150 flushes 100 to 1,500
+       cycles apart, in the reduced build with the bound checkers on several
+       seeds. No header may appear on ``check_trig_txn`` from the second to
+       the twelfth cycle after a flush, the checker's applied order times must
+       never fall across a clear, and both directions must deliver again after
+       every flush that is followed by 1,000 cycles or more
    * - ``tb_txn_credit_*``
      - Each partner overdraws the posted, non-posted or completion class
        while its credits are scarce. ``EV_CREDIT_OVERFLOW`` against the limit
