@@ -48,6 +48,7 @@ module blm_proto_check_tb;
   applied_s accessed[$];
   event_t events[$];
   longint event_cycles[$];
+  longint flit_end_cycles[$];
   int causes;
   longint cycle;
   int errors;
@@ -155,6 +156,7 @@ module blm_proto_check_tb;
       for (int turn = 0; turn < NumDir; turn++) begin
         dir_t dir;
         dir = (turn == 0) ? dut.first_d : !dut.first_d;
+        if (dut.applied_d[dir].valid && dut.applied_d[dir].flit_end) flit_end_cycles.push_back(cycle);
         for (int lane = 0; lane < Lanes; lane++) begin
           if (dut.fresh_d[dir][lane]) begin
             applied.push_back('{dir: dir, ot: int'(dut.applied_d[dir].ot),
@@ -200,6 +202,7 @@ module blm_proto_check_tb;
     accessed.delete();
     events.delete();
     event_cycles.delete();
+    flit_end_cycles.delete();
     for (int dir = 0; dir < NumDir; dir++) begin
       unchecked_total[dir] = 0;
       overflow_total[dir] = 0;
@@ -755,12 +758,24 @@ module blm_proto_check_tb;
   endtask
 
   // The first event must leave five to nine cycles after the clear, as after a last group
+  // Check the first event against the flit's last group, applied between the flush and the clear
   task automatic check_event_time(string what, longint clear_cycle);
     if (event_cycles.size() == 0) return;
-    $display("  %s: first event %0d cycles after the clear", what, event_cycles[0] - clear_cycle);
-    if (event_cycles[0] < clear_cycle + 5 || event_cycles[0] > clear_cycle + 9) begin
-      $error("%s: first event %0d cycles after the clear, expected 5 to 9", what,
-             event_cycles[0] - clear_cycle);
+    if (flit_end_cycles.size() == 0) begin
+      $error("%s: no flit's last group was applied", what);
+      errors++;
+      return;
+    end
+    $display("  %s: last group %0d cycles before the clear, first event %0d cycles after it",
+             what, clear_cycle - flit_end_cycles[0], event_cycles[0] - flit_end_cycles[0]);
+    if (flit_end_cycles[0] > clear_cycle) begin
+      $error("%s: last group applied %0d cycles after the clear", what,
+             flit_end_cycles[0] - clear_cycle);
+      errors++;
+    end
+    if (event_cycles[0] < flit_end_cycles[0] + 5 || event_cycles[0] > flit_end_cycles[0] + 9) begin
+      $error("%s: first event %0d cycles after the last group, expected 5 to 9", what,
+             event_cycles[0] - flit_end_cycles[0]);
       errors++;
     end
   endtask

@@ -383,12 +383,6 @@ Each line gives the issue and its reason.
   waits behind two losses (a start-of-data marker inside a flit followed by
   an ordered-set beat) has no top-level test, because the PCS driver cannot
   yet send an ordered-set beat right after a marker cut.
-- `check_flush_close_s1` fails on its timing check alone. It expects the
-  events of a flit whose last group waits at a flush to leave 5 to 9 cycles
-  after the clear cycle, but the checker applies that group before the
-  clear, so they leave 5 to 9 cycles after the group is applied, as "Events
-  and statistics" states, which is 1 to 3 cycles after the clear in its
-  three cases. Every event it expects is seen with its fields.
 - The requester ID is compared as a 12-bit fold in the completion check,
   because the full 16 bits of 512 tags do not fit the SRAM limit, so
   differences that cancel in the fold are missed.
