@@ -18,7 +18,6 @@ rtl/blm_rebuild_arrival.sv
 rtl/blm_rebuild_decide.sv
 rtl/blm_rebuild_scan.sv
 rtl/blm_rebuild_point.sv
-rtl/blm_rebuild_stamp.sv
 rtl/blm_rebuild_release.sv
 rtl/blm_stream_rebuild.sv
 rtl/blm_txn_frame.sv

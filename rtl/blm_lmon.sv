@@ -249,6 +249,7 @@ module blm_lmon
         .flush                (regs_all_flush),
         .cfg                  (regs_all_cfg),
         .now                  (now_q),
+        .now_before           (now_before_q),
         .crc_down_beat        (crc_down_beat),
         .track_flit           (track_flit),
         .track_ack            (track_ack),

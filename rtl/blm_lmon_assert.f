@@ -8,7 +8,6 @@ rtl/assert/blm_link_track_assert.sv
 rtl/assert/blm_replay_match_assert.sv
 rtl/assert/blm_hold_banks_assert.sv
 rtl/assert/blm_stream_rebuild_assert.sv
-rtl/assert/blm_rebuild_stamp_assert.sv
 rtl/assert/blm_txn_frame_assert.sv
 rtl/assert/blm_check_ticks_assert.sv
 rtl/assert/blm_check_tags_assert.sv

@@ -32,7 +32,7 @@ module blm_rebuild_decide
     input logic rebuild_decide_nak_covers,
     input logic rebuild_decide_head_has_slot,
     input logic [SlotW-1:0] rebuild_decide_head_slot,
-    input logic rebuild_decide_gap_shown,
+    input logic rebuild_decide_declare,
     input ts_t rebuild_decide_record_ts,
     output logic decide_rebuild_record_here,
     output logic decide_rebuild_record_s1,
@@ -213,7 +213,7 @@ module blm_rebuild_decide
   assign park_turn = !record_s1_q && !flit_here && (park_count_q != '0) && park_turn_q &&
       park_reach_q;
   assign park_in_reach = !ahead_or_equal(park_distance) || park_distance < ReachSize;
-  assign park_candidate = park_turn && !rebuild_decide_gap_shown && park_in_reach &&
+  assign park_candidate = park_turn && !rebuild_decide_declare && park_in_reach &&
       !rebuild_decide_realign;
   assign port_busy = record_s1_q || flit_here || park_turn;
   assign find_tag = (record_s1_q || flit_here) ? flit_seq[TagW-1:0] : park_seq_q[0][TagW-1:0];
@@ -260,8 +260,9 @@ module blm_rebuild_decide
   assign ovf_update = rebuild_decide_head_has_slot && (decide inside {ACT_BIND, ACT_PARK}) && flit_beyond &&
       (!rebuild_decide_ovf_active || flit_ahead_ovf);
 
-  // Bind the head of the park queue once E has come within reach of the tags. A gap marker on the
-  // stream holds the unpark for a cycle, so its event never meets a late replay.
+  // Bind the head of the park queue once E has come within reach of the tags. A declaration holds
+  // the unpark for a cycle, so its gap event never meets a late replay and the declaration never
+  // misses a flit bound in its own cycle.
   assign park_distance = seq_diff(park_seq_q[0], rebuild_decide_expect);
   assign park_point_distance = seq_diff(park_seq_q[0], rebuild_decide_point);
   assign park_owed = ahead_or_equal(park_distance);

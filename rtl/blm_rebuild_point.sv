@@ -19,6 +19,7 @@ module blm_rebuild_point
     input  logic                rebuild_point_ack_active,
     input  seq_t                rebuild_point_ack_seq,
     input  logic                rebuild_point_copy_queued,
+    input  logic                rebuild_point_deciding,
     input  logic                rebuild_point_ovf_active,
     input  seq_t                rebuild_point_ovf_seq,
     input  logic                rebuild_point_bind,
@@ -28,9 +29,10 @@ module blm_rebuild_point
     input  logic                rebuild_point_jump,
     output seq_t                point_rebuild_point,
     output logic                point_rebuild_declare,
-    output seq_t                point_rebuild_declare_first,
     output logic                point_rebuild_declare_lost,
-    output logic                point_rebuild_declare_opens,
+    output logic                point_rebuild_gap,
+    output seq_t                point_rebuild_gap_first,
+    output logic [         7:0] point_rebuild_gap_count,
     output logic                point_rebuild_look_set,
     output logic                point_rebuild_expect_claimed,
     output logic                point_rebuild_capped,
@@ -43,10 +45,11 @@ module blm_rebuild_point
   localparam int unsigned OffsetW = $clog2(ScanW);
   localparam seq_t ReachSize = seq_t'(Reach);
   localparam seq_t WindowLast = seq_t'(HoldWindow - 1);
-  localparam int unsigned FrontW = HoldSlots + 2;
-  localparam seq_t FrontSize = seq_t'(FrontW);
-  localparam int unsigned FrontShiftW = $clog2(FrontW);
+  localparam int unsigned SpanW = HoldWindow + 2;
+  localparam int unsigned SpanCountW = $clog2(SpanW + 1);
+  localparam int unsigned SpanShiftW = $clog2(SpanW);
   localparam seq_t MapSize = seq_t'(MapEntries);
+  localparam int unsigned CountW = 8;
 
   if (Reach < 1 || MapEntries % LateSpan != 0) begin : g_bad_reach
     $error(
@@ -107,18 +110,17 @@ module blm_rebuild_point
   logic declare;
   seq_t declare_end;
   seq_t declare_length;
-  tag_t front_base;
-  logic [FrontW-1:0] front_window;
-  logic [FrontW:0] front_held_upto;
-  logic [FrontW-1:0] front_known;
-  seq_t front_reach;
-  logic front_held;
-  logic front_beyond;
-  tag_t bind_offset;
-  logic bind_inside;
-  logic tail_overflow;
-  logic ovf_extends;
-  logic reason_opens;
+  seq_t end_distance;
+  logic [SpanW-1:0] span_held;
+  seq_t span_reach;
+  logic [SpanW-1:0] span_known;
+  logic [SpanW-1:0] span_mask;
+  logic [SpanW-1:0] span_inside;
+  logic [SpanCountW-1:0] span_count;
+  seq_t span_skip;
+  seq_t gap_first;
+  seq_t gap_length;
+  logic [CountW-1:0] gap_count;
 
   assign expect_tag = rebuild_point_expect[TagW-1:0];
 
@@ -272,52 +274,48 @@ module blm_rebuild_point
   assign ovf_declare = rebuild_point_ovf_active ? ovf_distance : '0;
   assign declare_lost = ack_declare > declared_distance;
   assign declare_ovf = ovf_declare > declared_distance;
-  assign declare = (declare_lost || declare_ovf) && !rebuild_point_seed && !rebuild_point_realign;
+  // A flit decided in this cycle goes first, and the declaration follows a cycle later. This
+  // happens only when an ack stops waiting because P passed the copy's position.
+  assign declare = (declare_lost || declare_ovf) && !rebuild_point_seed && !rebuild_point_realign &&
+      !rebuild_point_deciding;
+  assign end_distance = (ovf_declare > ack_declare) ? ovf_declare : ack_declare;
   assign declare_end = (ovf_declare > ack_declare) ? rebuild_point_ovf_seq - WindowLast :
       rebuild_point_ack_seq + 1'b1;
-  assign declare_length = ((ovf_declare > ack_declare) ? ovf_declare : ack_declare) - declared_distance;
+  assign declare_length = end_distance - declared_distance;
 
-  // Read the bound positions from the one before the frontier. Positions a whole tag span or more
-  // beyond E alias other positions, and no flit is held there. A frontier that E has passed reads
-  // the wrong positions, so its decision opens an entry.
-  assign front_base = front_q[TagW-1:0] - 1'b1;
-  assign front_window = FrontW'(map_twice >> front_base);
-  assign front_reach = MapSize + 1'b1 - front_distance;
+  // Read the held positions from the first position of the stretch. The held positions of a
+  // declared stretch lie within the window and two more positions of P, because a flit bound
+  // beyond the window moves P up to it before the next decision. Positions a whole tag span or
+  // more beyond E alias other positions, and no flit is held there.
+  assign span_reach = MapSize - declared_distance;
+  assign span_known = (declared_distance >= MapSize) ? '0 : (span_reach >= seq_t'(SpanW)) ? '1 :
+      ~({SpanW{1'b1}} << span_reach[SpanShiftW-1:0]);
+  assign span_held = SpanW'(map_twice >> declare_first[TagW-1:0]) & span_known;
+  assign span_mask = (declare_length >= seq_t'(SpanW)) ? '1 :
+      ~({SpanW{1'b1}} << declare_length[SpanShiftW-1:0]);
+  assign span_inside = span_held & span_mask;
 
-  assign front_known = (front_distance > MapSize) ? '0 : (front_reach >= FrontSize) ? '1 :
-      ~({FrontW{1'b1}} << front_reach[FrontShiftW-1:0]);
-
-  // Collect the held positions of the window up to each length, so only a pick waits for the
-  // decision
+  // Count the held positions inside the stretch, and find the first free one
   always_comb begin
-    logic held;
-    held = 1'b0;
-    front_held_upto[0] = 1'b0;
-    for (int index = 1; index <= FrontW; index++) begin
-      held = held || (front_window[index-1] && front_known[index-1]);
-      front_held_upto[index] = held;
+    span_count = '0;
+    for (int index = 0; index < SpanW; index++) begin
+      span_count = span_count + SpanCountW'(span_inside[index]);
     end
   end
 
-  // A bound position from the one before the frontier to the one before the end starts a run
-  // inside the declared range, so the decision opens an entry of its own. So does a range that
-  // leaves the window while held positions may lie beyond it, and a flit bound in this cycle.
-  assign front_held = front_held_upto[(declare_length >= FrontSize) ? FrontW : int'(declare_length)];
-  assign front_beyond = (declare_length > FrontSize) && (front_distance + FrontSize < MapSize + 1'b1);
-  assign bind_offset = rebuild_point_look_tag - front_base;
-  assign bind_inside = rebuild_point_bind && seq_t'(bind_offset) < declare_length;
+  always_comb begin
+    span_skip = seq_t'(SpanW);
+    for (int index = SpanW - 1; index >= 0; index--) begin
+      if (!span_held[index]) begin
+        span_skip = seq_t'(index);
+      end
+    end
+  end
 
-  // Compare the reason at the frontier with the reason of the position before it. A lost range
-  // continues a lost tail unless the tail lies in the overflow range. An overflow range continues
-  // only by extending the recorded range, which P passes in this cycle.
-  assign tail_overflow = ovf_range_q && seq_diff(
-      declare_first - 1'b1, ovf_from_q
-  ) < seq_diff(
-      ovf_to_q, ovf_from_q
-  );
-  assign ovf_extends = ovf_passes && !ovf_capped && ovf_range_q && ovf_to_q == ovf_from &&
-      ovf_from == declare_first;
-  assign reason_opens = declare_lost ? tail_overflow : !ovf_extends;
+  // Name the first declared position and count the declared ones, held flits left out
+  assign gap_first = declare_first + span_skip;
+  assign gap_length = declare_length - seq_t'(span_count);
+  assign gap_count = (gap_length > seq_t'({CountW{1'b1}})) ? '1 : CountW'(gap_length);
 
   always_comb begin
     if (rebuild_point_seed) begin
@@ -356,10 +354,10 @@ module blm_rebuild_point
   // Drive the outputs
   assign point_rebuild_point = point_q;
   assign point_rebuild_declare = declare;
-  assign point_rebuild_declare_first = declare_first;
   assign point_rebuild_declare_lost = declare_lost;
-  assign point_rebuild_declare_opens = front_stale || front_behind_point || front_held || front_beyond ||
-      bind_inside || reason_opens;
+  assign point_rebuild_gap = declare && gap_length != '0;
+  assign point_rebuild_gap_first = gap_first;
+  assign point_rebuild_gap_count = gap_count;
   assign point_rebuild_look_set = map_q[rebuild_point_look_tag];
   assign point_rebuild_expect_claimed = map_q[expect_tag];
   assign point_rebuild_capped = (ack_applies && ack_capped) || (rebuild_point_ovf_active && ovf_capped);

@@ -54,8 +54,6 @@ module blm_rebuild_scan
     output gap_reason_e scan_rebuild_reason,
     output seq_t scan_rebuild_run_length,
     output logic scan_rebuild_emit_run,
-    output logic scan_rebuild_run_full,
-    output logic scan_rebuild_run_cut,
     output logic scan_rebuild_emit,
     output logic scan_rebuild_realign_pending,
     output seq_t scan_rebuild_realign_seq,
@@ -316,8 +314,6 @@ module blm_rebuild_scan
   assign scan_rebuild_reason = scan_reason_q;
   assign scan_rebuild_run_length = run_length;
   assign scan_rebuild_emit_run = emit_run;
-  assign scan_rebuild_run_full = run_full;
-  assign scan_rebuild_run_cut = emit_run && run_full && scan_able && scan_reason_q == step_reason;
   assign scan_rebuild_emit = gap_emit;
   assign scan_rebuild_realign_pending = realign_pending_q;
   assign scan_rebuild_realign_seq = realign_seq_q;

@@ -10,6 +10,7 @@ module blm_stream_rebuild
     input  logic                       flush,
     input  cfg_link_t                  cfg,
     input  ts_t                        now,
+    input  ts_t                        now_before,
     input  beat_t                      crc_down_beat,
     input  track_flit_t                track_flit,
     input  ack_t                       track_ack,
@@ -173,7 +174,6 @@ module blm_stream_rebuild
   logic [DropW-1:0] drop_owed_q;
   logic [DropW-1:0] drop_add_q;
   logic [DropW-1:0] drop_total;
-  logic [CountW-1:0] gap_count;
   rebuild_stat_t stat_d;
   rebuild_stat_t stat_q;
   logic ack_taken;
@@ -197,12 +197,14 @@ module blm_stream_rebuild
   logic park_in_reach;
   logic duplicate;
   logic declare;
-  seq_t declare_first;
   logic declare_lost;
-  logic declare_opens;
-  logic run_full;
-  logic run_cut;
-  ts_t gap_ts;
+  logic gap_due;
+  seq_t gap_first;
+  logic [CountW-1:0] gap_count;
+  logic realign_event_q;
+  event_t event_d;
+  event_t event_q;
+  logic event_valid_q;
 
   // Arrival and slot queue
   blm_rebuild_arrival #(
@@ -252,7 +254,7 @@ module blm_stream_rebuild
       .rebuild_decide_nak_covers    (nak_covers),
       .rebuild_decide_head_has_slot (head_has_slot),
       .rebuild_decide_head_slot     (head_slot),
-      .rebuild_decide_gap_shown     (gap_shown),
+      .rebuild_decide_declare       (declare),
       .rebuild_decide_record_ts     (record_ts),
       .decide_rebuild_record_here   (record_here),
       .decide_rebuild_record_s1     (record_s1_q),
@@ -337,8 +339,6 @@ module blm_stream_rebuild
       .scan_rebuild_reason         (scan_reason_q),
       .scan_rebuild_run_length     (run_length),
       .scan_rebuild_emit_run       (emit_run),
-      .scan_rebuild_run_full       (run_full),
-      .scan_rebuild_run_cut        (run_cut),
       .scan_rebuild_emit           (gap_emit),
       .scan_rebuild_realign_pending(realign_pending_q),
       .scan_rebuild_realign_seq    (realign_seq_q),
@@ -359,6 +359,7 @@ module blm_stream_rebuild
       .rebuild_point_ack_active     (ack_active),
       .rebuild_point_ack_seq        (ack_seq_q),
       .rebuild_point_copy_queued    (point_queued),
+      .rebuild_point_deciding       (flit_here),
       .rebuild_point_ovf_active     (ovf_active),
       .rebuild_point_ovf_seq        (ovf_seq_q),
       .rebuild_point_bind           (bind_en),
@@ -368,43 +369,16 @@ module blm_stream_rebuild
       .rebuild_point_jump           (scan_jump),
       .point_rebuild_point          (point_q),
       .point_rebuild_declare        (declare),
-      .point_rebuild_declare_first  (declare_first),
       .point_rebuild_declare_lost   (declare_lost),
-      .point_rebuild_declare_opens  (declare_opens),
+      .point_rebuild_gap            (gap_due),
+      .point_rebuild_gap_first      (gap_first),
+      .point_rebuild_gap_count      (gap_count),
       .point_rebuild_look_set       (point_look_set),
       .point_rebuild_expect_claimed (expect_claimed),
       .point_rebuild_capped         (point_capped),
       .point_rebuild_expect_overflow(expect_overflow),
       .point_rebuild_overflow_ahead (overflow_ahead),
       .point_rebuild_unclaimed      (late_unclaimed)
-  );
-
-  // Declaration times of the gap markers
-  blm_rebuild_stamp u_stamp (
-      .clk                          (clk),
-      .rst_n                        (rst_n),
-      .flush                        (flush),
-      .now                          (now),
-      .rebuild_stamp_expect         (expect_q),
-      .rebuild_stamp_seed           (seed_now),
-      .rebuild_stamp_realign        (realign_now),
-      .rebuild_stamp_realign_pending(realign_pending_q),
-      .rebuild_stamp_declare        (declare),
-      .rebuild_stamp_declare_first  (declare_first),
-      .rebuild_stamp_declare_lost   (declare_lost),
-      .rebuild_stamp_declare_opens  (declare_opens),
-      .rebuild_stamp_step           (scan_step),
-      .rebuild_stamp_jump           (scan_jump),
-      .rebuild_stamp_jump_target    (jump_target),
-      .rebuild_stamp_expect_move    (expect_en),
-      .rebuild_stamp_active         (scan_active_q),
-      .rebuild_stamp_run_first      (scan_start_q),
-      .rebuild_stamp_reason         (scan_reason_q),
-      .rebuild_stamp_run_full       (run_full),
-      .rebuild_stamp_run_cut        (run_cut),
-      .rebuild_stamp_emit           (gap_emit),
-      .rebuild_stamp_emit_run       (emit_run),
-      .stamp_rebuild_gap_ts         (gap_ts)
   );
 
   // Release without the framer's ready once three or fewer hold slots or window positions are
@@ -634,33 +608,57 @@ module blm_stream_rebuild
     end
   end
 
-  // Report markers and late replays
-  if (RunW > CountW) begin : g_count_saturate
-    assign gap_count = (out_count_q > RunW'({CountW{1'b1}})) ? '1 : CountW'(out_count_q);
-  end else begin : g_count_fits
-    assign gap_count = CountW'(out_count_q);
+  // Report a realign in the cycle after it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      realign_event_q <= 1'b0;
+    end else begin
+      realign_event_q <= realign_now && !flush;
+    end
+  end
+
+  // Report gaps and late replays from a register, a cycle after the declaration or decision. A
+  // declaration comes one cycle after its decision, so its event takes the previous cycle's time.
+  // A late replay never meets a gap or realign event, because a declaration holds the unpark and
+  // flit decisions lie at least four cycles apart.
+  always_comb begin
+    event_d.valid = realign_event_q || gap_due || late_en;
+    event_d.dir   = Dir;
+    if (realign_event_q) begin
+      event_d.code = EV_GAP_REALIGN;
+      event_d.seq = realign_seq_q;
+      event_d.count = CountW'(1);
+      event_d.ts = now_before;
+    end else if (gap_due) begin
+      event_d.code = declare_lost ? EV_GAP_LOST : EV_GAP_OVERFLOW;
+      event_d.seq = gap_first;
+      event_d.count = gap_count;
+      event_d.ts = now_before;
+    end else begin
+      event_d.code = EV_LATE_REPLAY;
+      event_d.seq = late_seq;
+      event_d.count = CountW'(1);
+      event_d.ts = late_ts;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_valid_q <= 1'b0;
+    end else begin
+      event_valid_q <= event_d.valid && !flush;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (event_d.valid) begin
+      event_q <= event_d;
+    end
   end
 
   always_comb begin
-    // Fill the fields whether or not an event is due, so that only the valid bit waits for the
-    // decision
-    rebuild_event.valid = !flush && (gap_shown || late_en);
-    rebuild_event.dir   = Dir;
-    if (gap_shown) begin
-      rebuild_event.seq = out_seq_q;
-      rebuild_event.count = (gap_count == '0) ? CountW'(1) : gap_count;
-      rebuild_event.ts = gap_ts;
-      unique case (out_reason_q)
-        GAP_LOST: rebuild_event.code = EV_GAP_LOST;
-        GAP_OVERFLOW: rebuild_event.code = EV_GAP_OVERFLOW;
-        default: rebuild_event.code = EV_GAP_REALIGN;
-      endcase
-    end else begin
-      rebuild_event.seq = late_seq;
-      rebuild_event.count = CountW'(1);
-      rebuild_event.ts = late_ts;
-      rebuild_event.code = EV_LATE_REPLAY;
-    end
+    rebuild_event = event_q;
+    rebuild_event.valid = event_valid_q && !flush;
   end
 
   // Count window drops one a cycle, with held flits discarded at a realign among them
@@ -802,6 +800,10 @@ module blm_stream_rebuild
 
   // The protocol checker still reads the bound under the name of the mark it replaces
   assign rebuild_frame_bound = TsW'(bound_q);
+
+  // The release's marker fields are left to the bound checker, since markers raise no events
+  logic unused_marker;
+  assign unused_marker = ^{gap_shown, out_seq_q, out_count_q, out_reason_q};
 
   // The configuration port keeps every unit on one interface, and the rebuilder uses none of it
   logic unused_inputs;

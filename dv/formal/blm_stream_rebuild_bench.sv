@@ -31,6 +31,7 @@ module blm_stream_rebuild_bench
   logic          [NumDir-1:0] track_rebuild_place;
   logic          [NumDir-1:0] track_rebuild_far;
   ts_t                        now_q;
+  ts_t                        now_before_q;
   rebuild_stat_t              rebuild_regs_stat;
   event_t                     rebuild_event;
   ts_t                        rebuild_frame_bound;
@@ -70,12 +71,14 @@ module blm_stream_rebuild_bench
     end
   end
 
-  // Count the timestamp
+  // Count the timestamp, and keep the count of the cycle before as the top level does
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       now_q <= '0;
+      now_before_q <= '0;
     end else begin
       now_q <= now_q + 1'b1;
+      now_before_q <= now_q;
     end
   end
 
@@ -98,6 +101,7 @@ module blm_stream_rebuild_bench
       .flush                (flush),
       .cfg                  ('0),
       .now                  (now_q),
+      .now_before           (now_before_q),
       .crc_down_beat        (crc_down_beat),
       .track_flit           (track_flit_timed),
       .track_ack            (track_ack_timed),

@@ -15,9 +15,9 @@ bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-low: read_slang -D FORMAL -D BLM_FORMAL -G ByteIndex=5 --top blm_stream_rebuild_data_fv blm_pkg.sv blm_ram_sp.sv blm_hold_banks.sv blm_hold_slots.sv blm_rebuild_arrival.sv blm_rebuild_decide.sv blm_rebuild_scan.sv blm_rebuild_point.sv blm_rebuild_stamp.sv blm_rebuild_release.sv blm_stream_rebuild.sv blm_fv_pkg.sv blm_stream_rebuild_stim.sv blm_stream_rebuild_bench.sv blm_stream_rebuild_data_fv.sv
-high: read_slang -D FORMAL -D BLM_FORMAL -G ByteIndex=40 --top blm_stream_rebuild_data_fv blm_pkg.sv blm_ram_sp.sv blm_hold_banks.sv blm_hold_slots.sv blm_rebuild_arrival.sv blm_rebuild_decide.sv blm_rebuild_scan.sv blm_rebuild_point.sv blm_rebuild_stamp.sv blm_rebuild_release.sv blm_stream_rebuild.sv blm_fv_pkg.sv blm_stream_rebuild_stim.sv blm_stream_rebuild_bench.sv blm_stream_rebuild_data_fv.sv
-tail: read_slang -D FORMAL -D BLM_FORMAL -G ByteIndex=49 --top blm_stream_rebuild_data_fv blm_pkg.sv blm_ram_sp.sv blm_hold_banks.sv blm_hold_slots.sv blm_rebuild_arrival.sv blm_rebuild_decide.sv blm_rebuild_scan.sv blm_rebuild_point.sv blm_rebuild_stamp.sv blm_rebuild_release.sv blm_stream_rebuild.sv blm_fv_pkg.sv blm_stream_rebuild_stim.sv blm_stream_rebuild_bench.sv blm_stream_rebuild_data_fv.sv
+low: read_slang -D FORMAL -D BLM_FORMAL -G ByteIndex=5 --top blm_stream_rebuild_data_fv blm_pkg.sv blm_ram_sp.sv blm_hold_banks.sv blm_hold_slots.sv blm_rebuild_arrival.sv blm_rebuild_decide.sv blm_rebuild_scan.sv blm_rebuild_point.sv blm_rebuild_release.sv blm_stream_rebuild.sv blm_fv_pkg.sv blm_stream_rebuild_stim.sv blm_stream_rebuild_bench.sv blm_stream_rebuild_data_fv.sv
+high: read_slang -D FORMAL -D BLM_FORMAL -G ByteIndex=40 --top blm_stream_rebuild_data_fv blm_pkg.sv blm_ram_sp.sv blm_hold_banks.sv blm_hold_slots.sv blm_rebuild_arrival.sv blm_rebuild_decide.sv blm_rebuild_scan.sv blm_rebuild_point.sv blm_rebuild_release.sv blm_stream_rebuild.sv blm_fv_pkg.sv blm_stream_rebuild_stim.sv blm_stream_rebuild_bench.sv blm_stream_rebuild_data_fv.sv
+tail: read_slang -D FORMAL -D BLM_FORMAL -G ByteIndex=49 --top blm_stream_rebuild_data_fv blm_pkg.sv blm_ram_sp.sv blm_hold_banks.sv blm_hold_slots.sv blm_rebuild_arrival.sv blm_rebuild_decide.sv blm_rebuild_scan.sv blm_rebuild_point.sv blm_rebuild_release.sv blm_stream_rebuild.sv blm_fv_pkg.sv blm_stream_rebuild_stim.sv blm_stream_rebuild_bench.sv blm_stream_rebuild_data_fv.sv
 prep -top blm_stream_rebuild_data_fv
 memory_map
 opt -full
@@ -31,7 +31,6 @@ rtl/blm_rebuild_arrival.sv
 rtl/blm_rebuild_decide.sv
 rtl/blm_rebuild_scan.sv
 rtl/blm_rebuild_point.sv
-rtl/blm_rebuild_stamp.sv
 rtl/blm_rebuild_release.sv
 rtl/blm_stream_rebuild.sv
 dv/formal/blm_fv_pkg.sv

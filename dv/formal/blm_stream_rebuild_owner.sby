@@ -17,7 +17,7 @@ point: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang -D FORMAL -D BLM_FORMAL --top blm_stream_rebuild_owner_fv blm_pkg.sv blm_ram_sp.sv blm_hold_banks.sv blm_hold_slots.sv blm_rebuild_arrival.sv blm_rebuild_decide.sv blm_rebuild_scan.sv blm_rebuild_point.sv blm_rebuild_stamp.sv blm_rebuild_release.sv blm_stream_rebuild.sv blm_fv_pkg.sv blm_stream_rebuild_stim.sv blm_stream_rebuild_bench.sv blm_stream_rebuild_owner_fv.sv
+read_slang -D FORMAL -D BLM_FORMAL --top blm_stream_rebuild_owner_fv blm_pkg.sv blm_ram_sp.sv blm_hold_banks.sv blm_hold_slots.sv blm_rebuild_arrival.sv blm_rebuild_decide.sv blm_rebuild_scan.sv blm_rebuild_point.sv blm_rebuild_release.sv blm_stream_rebuild.sv blm_fv_pkg.sv blm_stream_rebuild_stim.sv blm_stream_rebuild_bench.sv blm_stream_rebuild_owner_fv.sv
 prep -top blm_stream_rebuild_owner_fv
 prove: chformal -remove */a_point_reach
 point: chformal -assert2assume
@@ -32,7 +32,6 @@ rtl/blm_rebuild_arrival.sv
 rtl/blm_rebuild_decide.sv
 rtl/blm_rebuild_scan.sv
 rtl/blm_rebuild_point.sv
-rtl/blm_rebuild_stamp.sv
 rtl/blm_rebuild_release.sv
 rtl/blm_stream_rebuild.sv
 dv/formal/blm_fv_pkg.sv

@@ -107,6 +107,9 @@ module blm_stream_rebuild_assert
     input logic                                   ovf_active,
     input seq_t                                   ovf_seq_q,
     input logic                                   point_queued,
+    input logic                                   declare,
+    input logic                                   realign_event_q,
+    input seq_t                                   realign_seq_q,
     input logic                                   emit_run,
     input logic                                   realign_pending_q,
     input seq_t                                   out_seq_q,
@@ -291,30 +294,51 @@ module blm_stream_rebuild_assert
   end
 `endif
 
-  // Note the cycle in which each position is declared, from the registered ack, which waits for a
-  // copy of P, and the registered overflow target. Both are seen one cycle after the decision.
-  // A marker that continues a run cut at its length limit keeps the time of the run.
-  localparam int unsigned RunLimit = SeqSpace / 2;
+  // Follow the declared frontier from the registered ack, which waits for a copy of P, and the
+  // registered overflow target. Both are seen one cycle after the decision, and a flit decided in
+  // that cycle puts the declaration off by one more. The held positions come from the slot table.
+  localparam int unsigned CountLimit = 255;
 
-  ts_t declared_at[SeqSpace];
   seq_t declared_end_q;
-  ts_t realign_at_q;
-  logic gap_last_full_q;
-  seq_t gap_last_end_q;
-  gap_reason_e gap_last_reason_q;
-  ts_t gap_last_ts_q;
-  ts_t gap_expected;
   seq_t declare_from;
   seq_t declare_to;
+  logic ack_declares;
+  logic ovf_declares;
+  logic declare_due;
+  logic [MapEntries-1:0] held_tags;
+  int gap_positions;
+  seq_t gap_first_expected;
 
   always_comb begin
     declare_from = ahead_or_equal(seq_diff(declared_end_q, expect_q)) ? declared_end_q : expect_q;
     declare_to = declare_from;
-    if (ack_active && !point_queued && seq_diff(ack_seq_q + 1'b1, expect_q) > seq_diff(declare_to, expect_q)) begin
+    ack_declares = ack_active && !point_queued &&
+        seq_diff(ack_seq_q + 1'b1, expect_q) > seq_diff(declare_from, expect_q);
+    ovf_declares = ovf_active &&
+        seq_diff(ovf_seq_q - seq_t'(HoldWindow - 1), expect_q) > seq_diff(declare_from, expect_q);
+    if (ack_declares) begin
       declare_to = ack_seq_q + 1'b1;
     end
-    if (ovf_active && seq_diff(ovf_seq_q - seq_t'(HoldWindow - 1), expect_q) > seq_diff(declare_to, expect_q)) begin
+    if (ovf_declares && seq_diff(ovf_seq_q - seq_t'(HoldWindow - 1), expect_q) > seq_diff(declare_to, expect_q)) begin
       declare_to = ovf_seq_q - seq_t'(HoldWindow - 1);
+    end
+    declare_due = seeded_q && (ack_declares || ovf_declares) && !seed_now && !realign_now && !flit_here;
+  end
+
+  always_comb begin
+    held_tags = '0;
+    for (int i = 0; i < HoldSlots; i++) begin
+      if (slot_bound[i]) held_tags[slot_tag[i]] = 1'b1;
+    end
+    gap_positions = 0;
+    gap_first_expected = declare_from;
+    if (declare_due) begin
+      for (seq_t position = declare_from; position != declare_to; position++) begin
+        if (!held_tags[position[TagW-1:0]] || seq_diff(position, expect_q) >= seq_t'(MapEntries)) begin
+          if (gap_positions == 0) gap_first_expected = position;
+          gap_positions++;
+        end
+      end
     end
   end
 
@@ -326,43 +350,7 @@ module blm_stream_rebuild_assert
     end else if (realign_now) begin
       declared_end_q <= place_target;
     end else begin
-      for (seq_t position = declare_from; position != declare_to; position++) begin
-        declared_at[position] <= now - 1;
-      end
-      declared_end_q <= declare_to;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      realign_at_q <= '0;
-    end else if (realign_now && (!realign_pending_q || (gap_emit && !emit_run))) begin
-      realign_at_q <= now;
-    end
-  end
-
-  always_comb begin
-    gap_expected = declared_at[out_seq_q];
-    if (out_reason_q == GAP_REALIGN) begin
-      gap_expected = realign_at_q;
-    end else if (gap_last_full_q && gap_last_end_q == out_seq_q && gap_last_reason_q == out_reason_q) begin
-      gap_expected = gap_last_ts_q;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gap_last_full_q <= 1'b0;
-      gap_last_end_q <= '0;
-      gap_last_reason_q <= GAP_NONE;
-      gap_last_ts_q <= '0;
-    end else if (flush || (rebuild_host_stream.valid && rebuild_host_stream.kind == STREAM_FLIT)) begin
-      gap_last_full_q <= 1'b0;
-    end else if (gap_shown) begin
-      gap_last_full_q <= out_count_q >= (SeqW + 1)'(RunLimit);
-      gap_last_end_q <= out_seq_q + seq_t'(out_count_q);
-      gap_last_reason_q <= out_reason_q;
-      gap_last_ts_q <= gap_expected;
+      declared_end_q <= declare_due ? declare_to : declare_from;
     end
   end
 
@@ -565,7 +553,9 @@ module blm_stream_rebuild_assert
   a_gap_alone :
   assert property (gap_emit |-> !release_active_q && !release_grant);
   a_event_alone :
-  assert property (!(gap_shown && late_en));
+  assert property (!(late_en && (declare || realign_event_q)));
+  a_declare_alone :
+  assert property (declare |-> !bind_en && !realign_event_q);
   a_stream_beat_order :
   assert property (rebuild_host_stream.valid && rebuild_host_stream.kind == STREAM_FLIT |->
                    rebuild_host_stream.idx == stream_last_idx_q + 2'd1);
@@ -576,9 +566,35 @@ module blm_stream_rebuild_assert
   assert property (rebuild_event.valid |-> rebuild_event.code inside
                    {EV_GAP_LOST, EV_GAP_OVERFLOW, EV_GAP_REALIGN, EV_LATE_REPLAY});
 
-  // A gap event carries the cycle in which the first position of its run was declared
-  a_gap_declared :
-  assert property (rebuild_event.valid && gap_shown |-> rebuild_event.ts == gap_expected);
+  // Each decision that declares positions issues one gap event two cycles after it, naming the
+  // first declared position and the number declared, held flits left out. A realign issues one
+  // event two cycles after it, and a late replay one cycle after its decision.
+  a_declare_frontier :
+  assert property (declare && !flush |-> declare_due);
+  a_declare_one_reason :
+  assert property (declare_due |-> !(ack_declares && ovf_declares));
+  a_gap_event :
+  assert property ($past(rst_n) && $past(declare_due && gap_positions != 0 && !flush) && !flush |->
+                   rebuild_event.valid &&
+                   rebuild_event.code == $past(ack_declares ? EV_GAP_LOST : EV_GAP_OVERFLOW) &&
+                   rebuild_event.seq == $past(gap_first_expected) &&
+                   int'(rebuild_event.count) == $past((gap_positions > CountLimit) ? CountLimit : gap_positions) &&
+                   rebuild_event.ts == now - TsW'(2));
+  a_gap_event_due :
+  assert property (rebuild_event.valid && rebuild_event.code inside {EV_GAP_LOST, EV_GAP_OVERFLOW} |->
+                   $past(declare_due && gap_positions != 0));
+  a_realign_event :
+  assert property ($past(rst_n, 2) && $past(realign_now && !flush, 2) && !$past(flush) && !flush |->
+                   rebuild_event.valid && rebuild_event.code == EV_GAP_REALIGN &&
+                   rebuild_event.seq == $past(realign_seq_q) && rebuild_event.count == 8'd1 &&
+                   rebuild_event.ts == now - TsW'(2));
+  a_realign_event_due :
+  assert property (rebuild_event.valid && rebuild_event.code == EV_GAP_REALIGN |-> $past(realign_now, 2));
+  a_late_event :
+  assert property ($past(rst_n) && $past(late_en && !flush) && !flush |-> rebuild_event.valid &&
+                   rebuild_event.code == EV_LATE_REPLAY && rebuild_event.seq == $past(late_seq));
+  a_late_event_due :
+  assert property (rebuild_event.valid && rebuild_event.code == EV_LATE_REPLAY |-> $past(late_en));
 
   // Order times never fall within the stream, start at the item's base time, and never fall below
   // a bound given in the same cycle or before. The bound never falls and passes the last item.
@@ -633,6 +649,12 @@ module blm_stream_rebuild_assert
   cover property (realign_now && release_active_q);
   c_late :
   cover property (late_en);
+  c_late_ahead :
+  cover property (late_en && !flit_behind && flit_here);
+  c_gap_held_inside :
+  cover property (declare_due && gap_positions != 0 && gap_positions < int'(seq_diff(declare_to, declare_from)));
+  c_declare_put_off :
+  cover property (seeded_q && (ack_declares || ovf_declares) && flit_here && !seed_now && !realign_now);
   c_read_waits :
   cover property (release_active_q && !release_grant);
   c_orphan :
