@@ -23,6 +23,7 @@ module blm_rebuild_decide
     input logic [NumDir-1:0] track_rebuild_known,
     input seq_t rebuild_decide_expect,
     input seq_t rebuild_decide_point,
+    input seq_t rebuild_decide_front,
     input logic rebuild_decide_look_set,
     input logic rebuild_decide_seeded,
     input logic rebuild_decide_realign,
@@ -61,6 +62,7 @@ module blm_rebuild_decide
     output logic decide_rebuild_bind,
     output logic [SlotW-1:0] decide_rebuild_bind_slot,
     output logic decide_rebuild_late,
+    output logic decide_rebuild_late_behind,
     output logic decide_rebuild_claim,
     output seq_t decide_rebuild_late_seq,
     output ts_t decide_rebuild_late_ts
@@ -110,6 +112,7 @@ module blm_rebuild_decide
   logic flit_in_map;
   logic flit_in_window;
   logic flit_owed;
+  logic flit_owed_ahead;
   logic flit_held;
   logic flit_late_hit;
   logic flit_ahead_ovf;
@@ -128,6 +131,8 @@ module blm_rebuild_decide
   seq_t park_distance;
   seq_t park_point_distance;
   logic park_owed;
+  logic park_behind;
+  logic park_owed_ahead;
   logic park_late_hit;
   action_e unpark;
   logic park_push;
@@ -137,6 +142,7 @@ module blm_rebuild_decide
   slot_id_t bind_slot;
   logic late_en;
   logic flit_late;
+  logic late_behind;
   logic claim;
   seq_t late_seq;
   ts_t late_ts;
@@ -199,11 +205,14 @@ module blm_rebuild_decide
   assign flit_owed = ahead_or_equal(expect_distance);
   assign flit_held = (flit_in_window || flit_in_map) && rebuild_decide_look_set;
 
+  // A flit at or ahead of P but behind the declared frontier lies on a gap that P has not passed
+  assign flit_owed_ahead = !ahead_or_equal(seq_diff(flit_seq, rebuild_decide_front));
+
   // Look up the flit and the park head apart, so neither index waits for the choice between them
   assign late_look_index[0] = flit_seq[LateW-1:0];
   assign late_look_index[1] = park_seq_q[0][LateW-1:0];
-  assign flit_late_hit = flit_late_zone &&
-      (flit_owed ? !rebuild_decide_look_set : rebuild_decide_late_gapped[0]);
+  assign flit_late_hit = flit_owed ? !rebuild_decide_look_set :
+      (flit_late_zone && rebuild_decide_late_gapped[0]);
 
   // Look the flit or the first parked flit up among the bound slots. A parked flit takes the port
   // every other cycle once it was within reach of the tags a cycle ago, and the release learns
@@ -233,6 +242,8 @@ module blm_rebuild_decide
         decide = flit_late_hit ? ACT_LATE : ACT_DUPLICATE;
       end else if (flit_held) begin
         decide = ACT_DUPLICATE;
+      end else if (flit_owed_ahead) begin
+        decide = ACT_LATE;
       end else if (flit_in_window) begin
         decide = ACT_BIND;
       end else if (rebuild_decide_nak_covers && !record_replay_q) begin
@@ -266,16 +277,20 @@ module blm_rebuild_decide
   assign park_distance = seq_diff(park_seq_q[0], rebuild_decide_expect);
   assign park_point_distance = seq_diff(park_seq_q[0], rebuild_decide_point);
   assign park_owed = ahead_or_equal(park_distance);
-  assign park_late_hit = (park_point_distance >= LateFirst) &&
-      (park_owed ? !rebuild_decide_look_set : rebuild_decide_late_gapped[1]);
+  assign park_behind = !ahead_or_equal(park_point_distance);
+  assign park_owed_ahead = !ahead_or_equal(seq_diff(park_seq_q[0], rebuild_decide_front));
+  assign park_late_hit = park_owed ? !rebuild_decide_look_set :
+      ((park_point_distance >= LateFirst) && rebuild_decide_late_gapped[1]);
 
   always_comb begin
     unpark = ACT_NONE;
     if (park_candidate) begin
-      if (!ahead_or_equal(park_point_distance)) begin
+      if (park_behind) begin
         unpark = park_late_hit ? ACT_LATE : ACT_DUPLICATE;
+      end else if (rebuild_decide_look_set) begin
+        unpark = ACT_DUPLICATE;
       end else begin
-        unpark = rebuild_decide_look_set ? ACT_DUPLICATE : ACT_BIND;
+        unpark = park_owed_ahead ? ACT_LATE : ACT_BIND;
       end
     end
   end
@@ -291,7 +306,11 @@ module blm_rebuild_decide
   assign bind_slot = (flit_here || rebuild_decide_realign) ? rebuild_decide_head_slot : park_slot_q[0];
   assign flit_late = decide == ACT_LATE;
   assign late_en = flit_late || (unpark == ACT_LATE);
-  assign claim = (flit_late && flit_owed) || (unpark == ACT_LATE && park_owed);
+
+  // Record a late copy only behind P. A copy ahead of P is not recorded, because a claim there
+  // would let P pass owed positions beyond the reach of the tags.
+  assign late_behind = (flit_late && flit_behind) || (unpark == ACT_LATE && park_behind);
+  assign claim = (flit_late && flit_behind && flit_owed) || (unpark == ACT_LATE && park_behind && park_owed);
   assign late_seq = flit_here ? flit_seq : park_seq_q[0];
   assign late_ts = flit_here ? rebuild_decide_record_ts : now;
 
@@ -365,6 +384,7 @@ module blm_rebuild_decide
   assign decide_rebuild_bind = bind_en;
   assign decide_rebuild_bind_slot = bind_slot;
   assign decide_rebuild_late = late_en;
+  assign decide_rebuild_late_behind = late_behind;
   assign decide_rebuild_claim = claim;
   assign decide_rebuild_late_seq = late_seq;
   assign decide_rebuild_late_ts = late_ts;

@@ -28,6 +28,7 @@ module blm_rebuild_point
     input  logic                rebuild_point_pass,
     input  logic                rebuild_point_jump,
     output seq_t                point_rebuild_point,
+    output seq_t                point_rebuild_front,
     output logic                point_rebuild_declare,
     output logic                point_rebuild_declare_lost,
     output logic                point_rebuild_gap,
@@ -353,6 +354,7 @@ module blm_rebuild_point
 
   // Drive the outputs
   assign point_rebuild_point = point_q;
+  assign point_rebuild_front = front_q;
   assign point_rebuild_declare = declare;
   assign point_rebuild_declare_lost = declare_lost;
   assign point_rebuild_gap = declare && gap_length != '0;

@@ -99,6 +99,7 @@ module blm_stream_rebuild
   logic bind_en;
   slot_id_t bind_slot;
   logic late_en;
+  logic late_behind;
   seq_t late_seq;
   ts_t late_ts;
   logic nak_covers;
@@ -196,6 +197,7 @@ module blm_stream_rebuild
   order_t bound_q;
   logic park_in_reach;
   logic duplicate;
+  seq_t front_q;
   logic declare;
   logic declare_lost;
   logic gap_due;
@@ -245,6 +247,7 @@ module blm_stream_rebuild
       .track_rebuild_known          (track_rebuild_known),
       .rebuild_decide_expect        (expect_q),
       .rebuild_decide_point         (point_q),
+      .rebuild_decide_front         (front_q),
       .rebuild_decide_look_set      (point_look_set),
       .rebuild_decide_seeded        (seeded_q),
       .rebuild_decide_realign       (realign_now),
@@ -283,6 +286,7 @@ module blm_stream_rebuild
       .decide_rebuild_bind          (bind_en),
       .decide_rebuild_bind_slot     (bind_slot),
       .decide_rebuild_late          (late_en),
+      .decide_rebuild_late_behind   (late_behind),
       .decide_rebuild_claim         (claim_en),
       .decide_rebuild_late_seq      (late_seq),
       .decide_rebuild_late_ts       (late_ts)
@@ -368,6 +372,7 @@ module blm_stream_rebuild
       .rebuild_point_pass           ((scan_step && !scan_jump) || release_advance),
       .rebuild_point_jump           (scan_jump),
       .point_rebuild_point          (point_q),
+      .point_rebuild_front          (front_q),
       .point_rebuild_declare        (declare),
       .point_rebuild_declare_lost   (declare_lost),
       .point_rebuild_gap            (gap_due),
@@ -575,7 +580,7 @@ module blm_stream_rebuild
       late_mark_q        <= !scan_jump && (scan_step || release_advance);
       late_mark_index_q  <= expect_q[LateW-1:0];
       late_mark_gap_q    <= scan_step && !expect_claimed;
-      late_clear_q       <= late_en;
+      late_clear_q       <= late_behind;
       late_clear_index_q <= late_index;
       late_wipe_q        <= seed_now || realign_now;
     end
