@@ -718,27 +718,52 @@ A decision declares the missing positions from the first position that no
 earlier decision declared and P has not passed, up to its end: the ``ack`` for
 the far end's acknowledgement, or the position W positions before the flit
 (F-37 at full size) for a flit F beyond the window. Held flits in that stretch
-are not declared. A position is declared in the cycle of the decision, and is
-owed from then on:
+are not declared. A flit counts as held when it was bound to its slot by the
+end of the decision cycle, so the copy that an ``ack`` waited for is not
+declared. A flit in the park queue is not held, and a decision can declare its
+position. A position is declared in the cycle of the decision, and is owed
+from then on. Let D be the cycle in which the shared decoder reads beat 0 of a
+flit (its arrival time plus 3 when it does not wait for the decoder). The
+decision cycle is:
 
-* for an ``ack``, the cycle in which the rebuilder takes it, or the cycle in
-  which the rebuilder decides the copy that it waited for;
+* for an ``ack``, the cycle in which the rebuilder takes it, D+12 of the flit
+  that carries it;
+* for an ``ack`` that waits for a copy of P, the cycle in which the last such
+  copy is decided, or, when P passes the copy's position first because a flit
+  beyond the window declared it or a parked flit was bound there, the second
+  cycle after that decision (one cycle later when a flit is decided in the
+  cycle after that);
 * for a flit beyond the window, the cycle in which the rebuilder decides it,
-  also when it then waits in the park queue;
+  D+14 of that flit, also when it then waits in the park queue;
 * for a realign, the cycle in which the rebuilder takes the placing ``ack``.
+
+Flits of both directions reach the rebuilders at least four cycles apart, so
+the rebuilder never takes an ``ack`` and decides a flit in one cycle, and no
+flit is decided in the cycle after a decision. A parked flit does not leave
+its queue in the cycle after a decision whose end lies beyond the first
+position that no earlier decision declared. A parked flit that leaves the
+queue in the cycle in which an ``ack`` is taken is decided first.
 
 The positions up to an ``ack`` count as declared when it is taken, also those
 that P passes later because they lie beyond the reach of the tags. A good
 payload flit at an owed position that P has not yet passed is dropped as a
-late replay, like one behind P.
+late replay, like one behind P, whatever the window, NAK and park rules would
+do with it, and so is a parked flit at such a position when it leaves the
+queue. The rebuilder records a late copy only once P has passed its position,
+so every copy that arrives before then reports a late replay, and after it
+only the first copy does.
 
-Each decision that declares at least one position issues one gap event in the
-cycle after the decision (see "Events"). Its code follows the decision's
+Each decision that declares at least one position issues one gap event two
+cycles after the decision (see "Events"). Its code follows the decision's
 reason, its ``seq`` is the first position it declares, its ``count`` the
 number of positions it declares, and its ``ts`` the cycle of the decision. A
-realign issues one ``EV_GAP_REALIGN`` event in the cycle after it is taken,
-with the position that its marker names as ``seq``. Gap events therefore do
-not wait for their markers, and the markers do not carry them.
+decision whose stretch holds only held flits issues no event. A realign
+issues one ``EV_GAP_REALIGN`` event two cycles after it is taken, with the
+position that its marker names as ``seq``, a ``count`` of 1 and the cycle of
+the realign as ``ts``. A late replay is issued in the cycle after the decision
+of its flit. The rebuilder therefore issues at most one event per cycle, and
+none in a flush cycle. Gap events do not wait for their markers, and the
+markers do not carry them.
 
 A run is the stretch of consecutive missing positions of one reason that a
 marker names. A run starts after a held flit, where the reason changes, and
@@ -762,9 +787,11 @@ queue, the release goes without the framer's ready, as "Release and the
 framer's ready" states. E steps toward the queue one position a cycle between
 decisions, and a third flit that arrives beyond the reach before the first
 leaves the queue is dropped and counted as a window drop, so that flit is later
-declared lost. Only in these cases does a decision depend on the pace of the
-rebuilder. They take an outage of 88 or more flits of the direction, or a run
-of more than 51 missing positions passed while flits are still held.
+declared lost. An ``ack`` that waits for a copy of P while P is held back
+stops waiting when P passes the copy's position. Only in these cases does a
+decision depend on the pace of the rebuilder. They take an outage of 88 or
+more flits of the direction, or a run of more than 51 missing positions passed
+while flits are still held.
 
 The rebuilder keeps the far end's latest ``ack`` only while it is not behind
 E-1, and moves it with E. A stored ``ack`` that is not refreshed would
@@ -1863,7 +1890,7 @@ Every event is an ``event_t`` record.
        expired or a gap was declared
 
 The rebuilder issues one gap event for each decision that declares
-positions, in the cycle after the decision, and its ``ts`` is the cycle of the
+positions, two cycles after the decision, and its ``ts`` is the cycle of the
 decision (see "Stream rebuilding"). The ``ts`` of a gap marker on the stream
 is the cycle in which the marker is shown.
 
@@ -4488,7 +4515,8 @@ Concurrent requests
      - Both are queued in a fixed order, or coalesced by the rule above. The
        aligner at a ``sod`` beat inside a flit and the NAK timers of one
        direction issue the second event one cycle later instead, with the
-       first event's ``ts`` (see "Alignment" and "Replay matching")
+       first event's ``ts`` (see "Alignment" and "Replay matching"). A
+       rebuilder never has two (see "Stream rebuilding")
    * - Events of several sources in one cycle
      - Queued per source; the order between sources is free
    * - The write of an arriving beat and a release read of one bank
@@ -4506,7 +4534,7 @@ that shows it, with its sequence number and timestamp. The tests measure it
 per event as the cycle in which the event appears on ``lmon_host_event``
 minus the event's ``ts``, and print the maximum. ``EV_CHECK_OVERRUN`` reports
 the monitor's own loss of checks and is not bound by the 64 cycles. Gap
-events are issued in the cycle after their decision, whatever the release is
+events are issued two cycles after their decision, whatever the release is
 doing, so they are bound by the 64 cycles like the other link events.
 
 A flit held behind a missing flit cannot be checked in order until the replay
@@ -4617,7 +4645,7 @@ made because a concrete case failed under the plan's rule.
        the rebuilder alone the pointer, its map and the step over the map take
        1,823 cells, and the rebuilder grows from 8,931 to 11,056 cells
        (``make synth SYNTH_TOP=blm_stream_rebuild SYNTH_HIERARCHY=in_place``).
-   * - A gap event is issued for each decision, in the cycle after it, and
+   * - A gap event is issued for each decision, two cycles after it, and
        names the positions that the decision declared
      - One event per marker carried the cycle in which the marker was shown,
        which follows the release and the framer's ready, so a marker behind a
@@ -4627,8 +4655,14 @@ made because a concrete case failed under the plan's rule.
        check of the held positions behind each decision, about 5,000 cells
        per rebuilder, and still missed a run started inside the positions of
        a decision that took no entry. An event per decision needs only the
-       decision's own fields, so its time is exact and it meets the 64 cycles
-       of "Reporting latency".
+       decision's own fields and the bound positions of its stretch, so its
+       time is exact and it meets the 64 cycles of "Reporting latency". The
+       event leaves from a register, because counting the held flits of the
+       stretch in the cycle of the declaration made the event port the latest
+       path and grew the decision pointer by about 1,600 cells. In synthesis
+       of the rebuilder alone the rebuilder falls from 14,936 to 11,123 cells
+       (``make synth SYNTH_TOP=blm_stream_rebuild SYNTH_HIERARCHY=in_place
+       SDC=pnr/blm_unit.sdc``).
    * - A loss of alignment keeps the sequence state, the held flits and the
        replay table, and only an outage longer than ``RESEED_CFG.CYCLES``
        data beats loses the state
