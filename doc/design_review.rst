@@ -620,9 +620,8 @@ room in the hold slots, with its bound on busy slots, and the time that a gap
 event carries. The changed text of "Release and the framer's ready", "Stream
 rebuilding", "Events", "Reporting latency", "Sizes" and the design notes was
 reviewed on its own, with cases worked cycle by cycle at the fastest input
-that the PCS can deliver as well as at 24 Gb/s. G1 and G2 are the faults that
-the changes mended. A case without a fix stands in the known-issues list of
-the README.
+that the PCS can deliver as well as at 24 Gb/s. G1, G2, G5 and G6 are mended.
+A case without a fix stands in the known-issues list of the README.
 
 .. list-table::
    :header-rows: 1
@@ -651,10 +650,13 @@ the README.
        cycle up to about 100 cycles after the acknowledgement that declared
        the gap.
      - medium
-     - The event carries the cycle in which the first position of its run
-       was declared, kept in a declaration queue of 46 entries.
+     - Each decision that declares positions issues its own gap event two
+       cycles after it, with the decision's cycle, its first declared
+       position and the number of positions it declares. Markers raise no
+       events.
      - ``tb_gap_time_drain_s1``, ``tb_gap_time_merge_s1``,
-       ``tb_gap_event_time_s1`` and the bound checker's ``a_gap_declared``
+       ``tb_gap_event_time_s1`` and the bound checker's ``a_gap_event`` and
+       ``a_realign_event``
    * - G3
      - The third fact of the W+2 bound takes flits 9.07 cycles apart, but at
        one beat a cycle on four lanes they come every 8 cycles. A released
@@ -689,8 +691,12 @@ the README.
        its decision "also when it waits", so its overflow markers may carry
        the park cycle or a cycle set by the pace.
      - low
-     - None yet. Listed as a known issue.
-     - ``tb_gap_event_time_s1`` holds 300 lost gaps to their windows. The
+     - "Stream rebuilding" gives the decision cycle of an ``ack`` (12 cycles
+       after the shared decoder reads beat 0 of its flit) and of a flit (14
+       cycles after). A flit beyond the window declares its positions at its
+       own decision, also when it then parks, and its event carries that
+       cycle.
+     - ``tb_gap_event_time_s1`` and the bound checker's ``a_gap_event``. The
        parked case is not written
    * - G6
      - An ``ack`` is taken in the cycle in which the marker of the position
@@ -699,5 +705,7 @@ the README.
        so whether they form a second event with a later ``ts`` is not
        stated, and "Concurrent requests" has no row for it.
      - low
-     - None yet. Listed as a known issue.
-     - not written
+     - Events follow decisions, not markers, so the way runs split into
+       markers decides no event. "Concurrent requests" states that a
+       rebuilder never issues two events in one cycle.
+     - the bound checker's ``a_gap_event`` and ``a_event_alone``
