@@ -290,12 +290,19 @@ syndromes are zero, uncorrectable when any interleave is uncorrectable (the
 bytes then pass uncorrected), and corrected otherwise.
 
 Both directions share one decoder. It takes a direction's flit only when all
-four 64-byte beats of it are in that direction's gearbox and reads them on
-four consecutive cycles. Arbitration is round robin per flit. The next
-direction is chosen one cycle ahead from the ready flags, so a ready
-direction waits at most five cycles: one flit of the other and the cycle of
-the choice. At full load in both directions the flits alternate with no idle
-cycle. After reset or a flush, direction 0 wins the first tie. The number of corrected symbols reported for
+four 64-byte beats of it are in that direction's gearbox, which is three
+cycles after the flit's arrival time, and reads them on four consecutive
+cycles. Arbitration is round robin per flit. The next direction is chosen one
+cycle ahead from the ready flags: in every cycle in which the decoder reads no
+beat or reads beat 3, it chooses the ready direction when exactly one is
+ready, and otherwise the direction other than the one it read last. It reads
+beat 0 of a flit in a cycle in which it reads no other beat and the chosen
+direction is ready. An idle decoder therefore reads a flit of the direction
+that it did not read last in the cycle the flit becomes ready, and a flit of
+the direction that it read last one cycle later, and a ready direction waits
+at most five cycles: one flit of the other and the cycle of the choice. At
+full load in both directions the flits alternate with no idle cycle. After
+reset or a flush, direction 0 wins the first tie. The number of corrected symbols reported for
 a flit counts the interleaves corrected, so it is 0 for an uncorrectable flit
 and may be nonzero for a miscorrected one.
 
@@ -709,9 +716,10 @@ it, and lost otherwise.
 The gaps that the far end's ``ack`` causes wait while a flit of the direction
 whose header names P has left the CRC checker with its beat 0 but has not
 reached its verdict, so a replayed copy already in the pipeline is delivered.
-The shared decoder serves flits in turn, so a copy is waited for when the
-decoder takes it before the flit that carries the acknowledgement or as the
-very next flit after it. A later copy finds its position owed and is a late
+The shared decoder serves flits in turn, so a copy is delivered when the
+decoder takes it before the flit that carries the acknowledgement, or as the
+very next flit after it no more than 6 cycles later (the decision cycles
+below give the exact rule). A later copy finds its position owed and is a late
 replay.
 
 A decision declares the missing positions from the first position that no
@@ -732,7 +740,12 @@ decision cycle is:
   copy is decided, or, when P passes the copy's position first because a flit
   beyond the window declared it or a parked flit was bound there, the second
   cycle after that decision (one cycle later when a flit is decided in the
-  cycle after that);
+  cycle after that). A flit is between beat 0 and its decision from D+7 to
+  D+14. The ``ack`` waits in every cycle t from the cycle after it is taken
+  in which a flit of the direction whose header names P has its D from t-14
+  to t-7, so a copy that the decoder reads at most 6 cycles after the
+  carrier's beat 0 is waited for, and a later copy only when it comes while
+  the ``ack`` already waits;
 * for a flit beyond the window, the cycle in which the rebuilder decides it,
   D+14 of that flit, also when it then waits in the park queue;
 * for a realign, the cycle in which the rebuilder takes the placing ``ack``.
