@@ -59,8 +59,10 @@ Every unit of the block is built and wired in:
   unless it must make room, so that at most the window positions plus two
   slots are ever busy. Every beat and marker carries an order time, and
   the rebuilder publishes a lower bound on the order times it can still show.
-  Each gap event carries the cycle in which the first position of its run
-  was declared, kept in a queue of declaration times.
+  Each decision that declares missing positions issues one gap event with
+  the decision's cycle, the first position it declares and the number of
+  positions it declares, held flits left out, and a good copy of a position
+  that is owed a gap is dropped as a late replay.
 - A transaction framer per direction that locates every header of a 64-byte
   beat in the cycle it arrives, resynchronizes on the link header's start,
   and holds its output beat until the checker has taken it, in three places
@@ -145,14 +147,14 @@ Figures without a commit are from commit 5e70f30, or from later commits whose RT
 | Reporting latency after a direction idle or unaligned for 70,000 cycles | `make test` (`tb_order_idle`, `tb_order_unaligned`) | 39 cycles at most, against 64 |
 | Reporting latency of an unexpected completion after a reset in mid-traffic | `make test` (`tb_txn_check_reset_mid`) | 39 cycles at most, against 64 |
 | Reporting latency of held flits and of flits behind a drain | `make test` (`tb_order_drain_latency`, `tb_txn_review_r5`) | held flits up to 459 cycles after their own last beat, flits behind the drain up to 206 (dir 0) and 211 (dir 1), and held flit E+k up to 202 cycles after the replay's last beat |
-| Gap event times | `make test` (`tb_gap_time_drain`, `tb_gap_time_merge`, and the rebuilder checker's `a_gap_declared` in every test) | every gap event carries the cycle in which the first position of its run was declared, also when several acknowledgements declared the run, and gap events behind a drain are presented up to 161 cycles after their `ts` in `make test` |
+| Gap event times | `make test` (9194602, the rebuilder checker's `a_gap_event`, `a_realign_event` and `a_late_event` in every test) | every gap event leaves two cycles after its decision with the decision's cycle as `ts`, the first position it declares and the number it declares, held flits left out, and every realign and late-replay event matches its decision. Over all tests, 105,929 `EV_GAP_LOST`, 1,979 `EV_GAP_OVERFLOW` and 12 `EV_GAP_REALIGN` reach the event port at most 4, 5 and 4 cycles after their `ts` |
 | Busy hold slots, at most the window positions plus two (bound checker `a_busy_bound` in every test) | `make test` (`tb_room_slow_acks`, `tb_room_both_lossy`, `tb_hold_room_drain`, `tb_hold_room_random`, at both sizes) | at most 39 of 40 at full size and 10 of 20 in the reduced build, and every beat 0 finds a free slot |
-| Cells, whole design | `make synth` | 134,212 cells, against under 120,000 required |
+| Cells, whole design | `make synth` (9194602) | 126,554 cells, against under 120,000 required |
 | SRAM macros | `make synth` | 55.875 KiB in 24 macros (10 hold-buffer, 2 replay-table, 8 tag-data and 4 capture macros), against under 56 KiB |
-| Worst setup slack, ideal clocks and no buffering | `make synth` | -206.8 ps (total -49,644 ps), from the rebuilder's `release_active_q` into the shift of its queue of declaration times |
-| Timing with the synthesis tool's layout estimate | `make synth` | met with 56 ps to spare |
-| Recovery of the asynchronously reset flops, whole design | `make synth` | worst slack +1,612.8 ps over 14,573 reset pins, with ideal clocks and the estimated buffer tree of the reset net. Removal is not timed |
-| Layout of twelve units at the reduced sizes | `make pnr` (commits in the layout table) | every net routed, no router DRC violation, and setup, hold, recovery and removal slack positive at both corners in all twelve, each on its current RTL and constraints |
+| Worst setup slack, ideal clocks and no buffering | `make synth` (9194602) | -273.7 ps (total -34,615 ps), from the rebuilder's stored `ack` through the count of a declared stretch into its event register |
+| Timing with the synthesis tool's layout estimate | `make synth` (9194602) | met with 20 ps to spare |
+| Recovery of the asynchronously reset flops, whole design | `make synth` (9194602) | worst slack +1,760.4 ps over 14,470 reset pins, with ideal clocks and the estimated buffer tree of the reset net. Removal is not timed |
+| Layout of twelve units at the reduced sizes | `make pnr` (commits in the layout table) | every net routed, no router DRC violation, and setup, hold, recovery and removal slack positive at both corners in all twelve, each on its current RTL and constraints but the stream rebuilder, laid out before its gap events changed |
 | Equivalence of the routed netlists | `make pnr-equiv` (commits in the layout table) | twelve of twelve equivalent |
 | Gate-level test of the full-size netlist | `make gls` | `smoke` passes, 5,941 cycles checked after reset with no unknown control output |
 | Rebuilder proofs at 8-flit buffers and 6-bit sequence numbers | `make formal` | 11 of the 12 tasks that `make ci` runs pass: the owner slot properties for every depth by induction (`prove`), the order, data and progress `bmc` tasks, bounded at depths 28, 23 and 48, and every cover task. The reach of the decision pointer (`point`, depth 30) reached step 28 in its 30 minutes and is a known issue. The uniqueness `bmc` task, outside CI, last passed in 78 minutes before the overflow-range fix and was not run again |
@@ -164,26 +166,26 @@ Figures without a commit are from commit 5e70f30, or from later commits whose RT
 
 Cells per unit from `make synth SYNTH_HIERARCHY=in_place`, which keeps each
 unit's logic inside its own border, against the budget in the
-specification's design notes. That run totals 140,743 cells with a worst
-slack of -250.8 ps, and the layout estimate meets the clock with 11 ps to
-spare. The plain `make synth` lets logic move across unit borders and comes
-out 6,531 cells smaller.
+specification's design notes. That run (9194602) totals 133,511 cells with a
+worst slack of -294.3 ps, and the layout estimate meets the clock with 34 ps
+to spare. The plain `make synth` lets logic move across unit borders and
+comes out 6,957 cells smaller.
 
 | Unit | Cells | Budget |
 | --- | --- | --- |
-| Lane aligners (2) | 8,652 + 8,711 | 18,000 |
-| FEC decoder | 8,637 | 9,000 |
-| CRC checker | 8,724 | 9,000 |
+| Lane aligners (2) | 8,688 + 8,697 | 18,000 |
+| FEC decoder | 8,679 | 9,000 |
+| CRC checker | 8,699 | 9,000 |
 | Link tracker | 1,767 | 2,000 |
-| Replay matchers (2) | 4,039 + 4,013 | 8,000 |
-| Stream rebuilders (2) | 15,138 + 15,226 | 8,000 |
-| Transaction framers (2) | 4,864 + 4,829 | 8,000 |
-| Protocol checker | 31,659 | 24,000 |
-| Trigger and filter | 4,962 | 5,000 |
-| Capture ring | 4,323 | 5,000 |
-| Register file and event merger | 11,225 + 3,472 | 12,000 |
-| Top level, timestamp and reset synchronizer | 502 | 2,000 |
-| Total | 140,743 | 110,000 planned, under 120,000 required |
+| Replay matchers (2) | 4,003 + 3,935 | 8,000 |
+| Stream rebuilders (2) | 11,664 + 11,609 | 8,000 |
+| Transaction framers (2) | 4,908 + 4,876 | 8,000 |
+| Protocol checker | 31,604 | 24,000 |
+| Trigger and filter | 4,964 | 5,000 |
+| Capture ring | 4,382 | 5,000 |
+| Register file and event merger | 11,065 + 3,466 | 12,000 |
+| Top level, timestamp and reset synchronizer | 505 | 2,000 |
+| Total | 133,511 | 110,000 planned, under 120,000 required |
 
 Every unit is laid out from `pnr/blm_unit.sdc`, which gives every net
 between two units one arrival time after the clock edge. The receiving
@@ -207,9 +209,11 @@ budgets of the constraints make the flow add hold buffers at inputs and
 outputs. After the clock tree, the flow repairs hold once more with a higher
 buffer limit (`pnr/hold_repair.tcl`), which the event merger needs because
 nearly all of its inputs go straight into gated flops. Each row gives the
-commit it ran on, whose RTL and constraints are the unit's current ones. The
-ten units laid out on e735064 have no port that the later change of the
-constraints (the stream's `ts` bits) names.
+commit it ran on, whose RTL and constraints are the unit's current ones,
+except the stream rebuilder, whose gap events and decision pointer have
+changed since its layout and which has not been laid out again. The ten units
+laid out on e735064 have no port that the later change of the constraints
+(the stream's `ts` bits) names.
 
 | Unit | Synthesis cells | Layout cells | Die (um2) | Setup WC | Hold WC | Setup BC | Hold BC | Recovery | Removal | DRC | Equivalence | Commit |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -231,41 +235,29 @@ constraints (the stream's `ts` bits) names.
 
 Each line gives the issue and its reason.
 
-- The block is over the required 120,000 cells: 134,212 by `make synth`. In
-  place (140,743 cells) the protocol checker takes 31,659 against its line
+- The block is over the required 120,000 cells: 126,554 by `make synth`. In
+  place (133,511 cells) the protocol checker takes 31,604 against its line
   of 24,000 (tag tables, header takes, and the credit, report, order, bank
-  and waiting-entry logic), the two rebuilders 15,138 and 15,226 against
-  8,000 for both (their decision pointers and maps of 128 tags take about
-  2,600 each, and their queues of declaration times about 4,200 each), the
-  register file and event merger 11,225 and 3,472 against 12,000, and the
-  framers 4,864 and 4,829 against 8,000. Without the queues of declaration
-  times the block was 123,775 cells. These are the third attempts at the
+  and waiting-entry logic), the two rebuilders 11,664 and 11,609 against
+  8,000 for both (in synthesis of the rebuilder alone, 11,123 cells, its
+  decision pointer takes 2,657, of which the declared frontier and the
+  count of held flits in a declared stretch take about 850), the register
+  file and event merger 11,065 and 3,466 against 12,000, and the framers
+  4,908 and 4,876 against 8,000. These are the third attempts at the
   checker's line and at the block total.
-- Each rebuilder keeps the declaration time of its gap runs in a queue of 46
-  entries, one for each hold slot and six more, because every held flit
-  followed by a lost one can start a run whose decision differs from the one
-  before. The queue takes about 4,200 cells and the declared frontier and
-  its check about 800 more in each rebuilder, where about 2,000 were aimed
-  at. No test queues more than 5 entries, and a bound that uses the release
-  rate instead of the slots would need the rate that the specification does
-  not fix. The queue keeps 15 bits of each cycle, so a gap event is exact
-  only while its marker is shown less than 2^15 cycles after the
-  declaration, which the release does not guarantee. A flit that binds a
-  position that an acknowledgement declared beyond the reach of the tags,
-  before P passed it, can start a run inside the positions of a decision
-  that took no entry, and that marker would carry the cycle of the run
-  before. No test reaches that case.
 - Worst setup slack in synthesis, with ideal clocks and no buffering, is
-  -206.8 ps (-250.8 ps in place). The worst path runs from the rebuilder's
-  `release_active_q` through the release's step to the shift enable of the
-  queue of declaration times. The rebuilder's release order time into
-  `ot_q` and the checker's credit count loop, in which a group's valid,
-  order and credit plan fan out to the 16-bit sums that feed the counts
-  back, follow it. Registering half of that loop would move credit results
-  by a cycle, which the specification's event timing does not allow. The
-  synthesis tool's layout estimate meets the clock with 56 ps to spare (11
-  ps in place). The ideal-clock figure moves by about 100 ps between runs of
-  the same RTL with other seeds of the synthesis tool.
+  -273.7 ps (-294.3 ps in place). The worst path runs from the rebuilder's
+  stored `ack` through the distances of the declared frontier, the held
+  positions of the stretch and their count into the gap event's register. A
+  version that counts in a cycle of its own came out 250 cells larger in
+  synthesis of the rebuilder alone, with no better worst slack. The
+  checker's credit count loop follows at -221.5 ps: a group's valid, order
+  and credit plan fan out to the 16-bit sums that feed the counts back.
+  Registering half of that loop would move credit results by a cycle, which
+  the specification's event timing does not allow. The synthesis tool's
+  layout estimate meets the clock with 20 ps to spare (34 ps in place). The
+  ideal-clock figure moves by about 100 ps between runs of the same RTL with
+  other seeds of the synthesis tool.
 - The checker keeps pace with one-dword writes in both directions
   (`tb_txn_dense_writes`) and leaves no header unchecked at 15.25 headers a
   flit with random tags, but not with every mix within the specification's
@@ -395,6 +387,9 @@ Each line gives the issue and its reason.
   top level itself is not laid out. The hold budgets make the flow add hold buffers at the
   units' inputs and outputs, so layout cell counts are above the synthesis
   counts.
+- The stream rebuilder has not been laid out, and its routed netlist not
+  proved equivalent, since its gap events and decision pointer changed. Its
+  row in the layout table is from the RTL before that change.
 - Timing across unit borders is checked against the budgets of
   `pnr/blm_unit.sdc`, never on an assembled layout. The budgets add up to
   one period for setup and meet in the 0.05T hold budget at every border,
@@ -450,12 +445,6 @@ Each line gives the issue and its reason.
   the beat read's banks (design review G3). The bound checker asserts it in
   every test, and no test yet drains a whole window at that rate with the
   ready held low.
-- A gap event's time is fixed only within a window for lost gaps, and for a
-  parked flit's overflow gaps it is not stated whether the park cycle or the
-  cycle it leaves the queue applies (design review G5).
-- An acknowledgement taken in the cycle in which the marker before its
-  positions is shown has no stated outcome for the split into gap events
-  (design review G6).
 - Two planted faults are waived on their reasons alone. M008 only shows with
   `RESEED_CFG.CYCLES` below the supported minimum of 64. M021 changes the
   reset value of a capture register that is loaded before every read, and
