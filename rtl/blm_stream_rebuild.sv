@@ -613,7 +613,7 @@ module blm_stream_rebuild
     end
   end
 
-  // Report a realign in the cycle after it
+  // Stage a realign for its event
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       realign_event_q <= 1'b0;
@@ -806,7 +806,7 @@ module blm_stream_rebuild
   // The protocol checker still reads the bound under the name of the mark it replaces
   assign rebuild_frame_bound = TsW'(bound_q);
 
-  // The release's marker fields are left to the bound checker, since markers raise no events
+  // Markers raise no events, so the release's marker fields are not read
   logic unused_marker;
   assign unused_marker = ^{gap_shown, out_seq_q, out_count_q, out_reason_q};
 

@@ -55,7 +55,6 @@ module blm_stream_rebuild_assert
     input logic        [ LateSpan-1:0]            late_gapped_q,
     input logic                                   late_mark_q,
     input logic                                   park_candidate,
-    input logic                                   gap_shown,
     input logic                                   gap_emit,
     input logic                                   release_go,
     input logic                                   scan_step,
@@ -111,10 +110,7 @@ module blm_stream_rebuild_assert
     input logic                                   realign_event_q,
     input seq_t                                   realign_seq_q,
     input logic                                   emit_run,
-    input logic                                   realign_pending_q,
-    input seq_t                                   out_seq_q,
-    input logic        [SeqW:0]                   out_count_q,
-    input gap_reason_e                            out_reason_q
+    input logic                                   realign_pending_q
 );
 
   typedef enum logic [1:0] {
