@@ -157,7 +157,7 @@ Figures without a commit are from commit 5e70f30, or from later commits whose RT
 | Layout of twelve units at the reduced sizes | `make pnr` (commits in the layout table) | every net routed, no router DRC violation, and setup, hold, recovery and removal slack positive at both corners in all twelve, each on its current RTL and constraints but the stream rebuilder, laid out before its gap events changed |
 | Equivalence of the routed netlists | `make pnr-equiv` (commits in the layout table) | twelve of twelve equivalent |
 | Gate-level test of the full-size netlist | `make gls` | `smoke` passes, 5,941 cycles checked after reset with no unknown control output |
-| Rebuilder proofs at 8-flit buffers and 6-bit sequence numbers | `make formal` | 11 of the 12 tasks that `make ci` runs pass: the owner slot properties for every depth by induction (`prove`), the order, data and progress `bmc` tasks, bounded at depths 28, 23 and 48, and every cover task. The reach of the decision pointer (`point`, depth 30) reached step 28 in its 30 minutes and is a known issue. The uniqueness `bmc` task, outside CI, last passed in 78 minutes before the overflow-range fix and was not run again |
+| Rebuilder proofs at 8-flit buffers and 6-bit sequence numbers | `make formal` (9194602) | 11 of the 12 rebuilder tasks that `make ci` runs were run and pass: the owner slot properties for every depth by induction (`prove`), the order, data (three bytes) and progress `bmc` tasks, bounded at depths 28, 23 and 48, and every cover task. The reach of the decision pointer (`point`, depth 30), a known issue that reached step 28 in its 30 minutes on an earlier commit, was not run on this one. The uniqueness `bmc` task, outside CI, last passed in 78 minutes before the overflow-range fix and was not run again |
 | Matcher proofs at 8 entries and 6-bit sequence numbers | `make formal` | the bounded proof passes at depth 28 and the cover task reaches its cover points |
 | Line and branch coverage of the RTL | `make coverage` | 99.3% of lines (3,677 of 3,702) and 97.2% of branches (1,132 of 1,165) from 75 tests, and 52 of 52 cover-point bins. Every module has 90% of its lines and of its branches or more |
 | Protocol models | `make model` | 5 of 5 configurations pass, and each rejected rule fails with its expected check, on an earlier commit; the replay and reconstruction rules it models have not changed since |
