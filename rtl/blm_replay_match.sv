@@ -166,14 +166,9 @@ module blm_replay_match
 
   // Next state
   logic                              sel_pending_d;
-  seq_t                              sel_seq_d;
-  ts_t                               sel_ts_d;
   logic                              sel_running_d;
   logic          [       TimerW-1:0] sel_remaining_d;
   logic                              goback_open_d;
-  seq_t                              goback_start_d;
-  ts_t                               goback_start_ts_d;
-  seq_t                              goback_latest_d;
   logic                              goback_answered_d;
   logic                              goback_train_d;
   logic                              goback_seen_d;
@@ -183,9 +178,6 @@ module blm_replay_match
   logic                              goback_running_d;
   logic          [       TimerW-1:0] goback_remaining_d;
   logic                              group_open_d;
-  seq_t                              group_first_d;
-  seq_t                              group_last_d;
-  ts_t                               group_ts_d;
   logic          [              1:0] unseen_retired;
 
   // Outputs
@@ -254,10 +246,22 @@ module blm_replay_match
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (read_valid_q) begin
-      capture_entry_q[capture_tail] <= ram_rdata;
+  for (genvar slot = 0; slot < 2; slot++) begin : g_capture
+    logic   capture_clk;
+    entry_t entry_q;
+
+    blm_clock_gate u_capture_gate (
+        .clk    (clk),
+        .en     (read_valid_q && (capture_tail == 1'(slot))),
+        .test_en(1'b0),
+        .gclk   (capture_clk)
+    );
+
+    always_ff @(posedge capture_clk) begin
+      entry_q <= ram_rdata;
     end
+
+    assign capture_entry_q[slot] = entry_q;
   end
 
   // Decode the verdict of this direction
@@ -342,10 +346,17 @@ module blm_replay_match
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (ack_here) begin
-      ack_lag_q <= now[TimerW-1:0] - track_ack.ts[TimerW-1:0] + LoadLag;
-    end
+  logic ack_clk;
+
+  blm_clock_gate u_ack_gate (
+      .clk    (clk),
+      .en     (ack_here),
+      .test_en(1'b0),
+      .gclk   (ack_clk)
+  );
+
+  always_ff @(posedge ack_clk) begin
+    ack_lag_q <= now[TimerW-1:0] - track_ack.ts[TimerW-1:0] + LoadLag;
   end
 
   // Load the remaining cycles up to the NAK's arrival time plus the timeout, at least one
@@ -382,14 +393,9 @@ module blm_replay_match
   // Update the NAK records, the timeout group and the timers
   always_comb begin
     sel_pending_d = sel_pending_q;
-    sel_seq_d = sel_seq_q;
-    sel_ts_d = sel_ts_q;
     sel_running_d = sel_running_q;
     sel_remaining_d = sel_remaining_q;
     goback_open_d = goback_open_q;
-    goback_start_d = goback_start_q;
-    goback_start_ts_d = goback_start_ts_q;
-    goback_latest_d = goback_latest_q;
     goback_answered_d = goback_answered_q;
     goback_train_d = goback_train_q;
     goback_seen_d = goback_seen_q;
@@ -399,9 +405,6 @@ module blm_replay_match
     goback_running_d = goback_running_q;
     goback_remaining_d = goback_remaining_q;
     group_open_d = group_open_q;
-    group_first_d = group_first_q;
-    group_last_d = group_last_q;
-    group_ts_d = group_ts_q;
     unseen_retired = '0;
 
     // Count down the timers
@@ -448,9 +451,6 @@ module blm_replay_match
 
       if (flit_replay && !sel_hit && !goback_hit) begin
         group_open_d = 1'b1;
-        group_first_d = pair_seq;
-        group_last_d = flit_seq;
-        group_ts_d = pair_ts;
       end else begin
         group_open_d = 1'b0;
       end
@@ -486,10 +486,8 @@ module blm_replay_match
       // Record a new NAK
       unique case (track_ack.nak)
         NAK_SELECTIVE: begin
-          sel_pending_d = 1'b1;
-          sel_seq_d = nak_seq;
-          sel_ts_d = track_ack.ts;
-          sel_running_d = 1'b1;
+          sel_pending_d   = 1'b1;
+          sel_running_d   = 1'b1;
           sel_remaining_d = '1;
         end
         NAK_GOBACK: begin
@@ -498,12 +496,7 @@ module blm_replay_match
             sel_pending_d = 1'b0;
             sel_running_d = 1'b0;
           end
-          if (!goback_open_q) begin
-            goback_start_d = nak_seq;
-            goback_start_ts_d = track_ack.ts;
-          end
           goback_open_d = 1'b1;
-          goback_latest_d = nak_seq;
           // The end is unknown while no new flit has reached its verdict since reset or a flush
           goback_end_d = ahead(last_new_q, nak_seq) ? last_new_q : nak_seq;
           goback_end_known_d = last_new_valid_q;
@@ -568,29 +561,97 @@ module blm_replay_match
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sel_seq_q <= '0;
-      sel_ts_q <= '0;
       sel_remaining_q <= '0;
-      goback_start_q <= '0;
-      goback_start_ts_q <= '0;
-      goback_latest_q <= '0;
       goback_end_q <= '0;
       goback_remaining_q <= '0;
-      group_first_q <= '0;
-      group_last_q <= '0;
-      group_ts_q <= '0;
     end else begin
-      sel_seq_q <= sel_seq_d;
-      sel_ts_q <= sel_ts_d;
       sel_remaining_q <= sel_remaining_d;
-      goback_start_q <= goback_start_d;
-      goback_start_ts_q <= goback_start_ts_d;
-      goback_latest_q <= goback_latest_d;
       goback_end_q <= goback_end_d;
       goback_remaining_q <= goback_remaining_d;
-      group_first_q <= group_first_d;
-      group_last_q <= group_last_d;
-      group_ts_q <= group_ts_d;
+    end
+  end
+
+  // Store the NAK records and the timeout group through clock gates, which also open during reset
+  // so that the records take their reset values without a reset edge
+  logic sel_take;
+  logic goback_take;
+  logic goback_start_take;
+  logic group_take;
+  logic sel_clk;
+  logic goback_clk;
+  logic goback_start_clk;
+  logic group_clk;
+
+  assign sel_take = ack_here && track_ack.nak == NAK_SELECTIVE;
+  assign goback_take = ack_here && track_ack.nak == NAK_GOBACK;
+  assign goback_start_take = goback_take && !goback_open_q;
+  assign group_take = flit_here && flit_payload && flit_replay && !sel_hit && !goback_hit;
+
+  blm_clock_gate u_sel_gate (
+      .clk    (clk),
+      .en     (sel_take || !rst_n),
+      .test_en(1'b0),
+      .gclk   (sel_clk)
+  );
+
+  blm_clock_gate u_goback_gate (
+      .clk    (clk),
+      .en     (goback_take || !rst_n),
+      .test_en(1'b0),
+      .gclk   (goback_clk)
+  );
+
+  blm_clock_gate u_goback_start_gate (
+      .clk    (clk),
+      .en     (goback_start_take || !rst_n),
+      .test_en(1'b0),
+      .gclk   (goback_start_clk)
+  );
+
+  blm_clock_gate u_group_gate (
+      .clk    (clk),
+      .en     (group_take || !rst_n),
+      .test_en(1'b0),
+      .gclk   (group_clk)
+  );
+
+  always_ff @(posedge sel_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sel_seq_q <= '0;
+      sel_ts_q  <= '0;
+    end else begin
+      sel_seq_q <= nak_seq;
+      sel_ts_q  <= track_ack.ts;
+    end
+  end
+
+  always_ff @(posedge goback_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      goback_latest_q <= '0;
+    end else begin
+      goback_latest_q <= nak_seq;
+    end
+  end
+
+  always_ff @(posedge goback_start_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      goback_start_q    <= '0;
+      goback_start_ts_q <= '0;
+    end else begin
+      goback_start_q    <= nak_seq;
+      goback_start_ts_q <= track_ack.ts;
+    end
+  end
+
+  always_ff @(posedge group_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_first_q <= '0;
+      group_last_q  <= '0;
+      group_ts_q    <= '0;
+    end else begin
+      group_first_q <= pair_seq;
+      group_last_q  <= flit_seq;
+      group_ts_q    <= pair_ts;
     end
   end
 
@@ -670,11 +731,18 @@ module blm_replay_match
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (flit_here && flit_payload) begin
-      write_index_q <= flit_index;
-      write_entry_q <= '{upper: flit_seq[SeqW-1:IndexW], signature: track_flit.signature};
-    end
+  logic write_clk;
+
+  blm_clock_gate u_write_gate (
+      .clk    (clk),
+      .en     (flit_here && flit_payload),
+      .test_en(1'b0),
+      .gclk   (write_clk)
+  );
+
+  always_ff @(posedge write_clk) begin
+    write_index_q <= flit_index;
+    write_entry_q <= '{upper: flit_seq[SeqW-1:IndexW], signature: track_flit.signature};
   end
 
   // Flit record, replay record and flit event, zero between pulses because the top ORs both
