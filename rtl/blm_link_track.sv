@@ -399,14 +399,6 @@ module blm_link_track
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flit_valid_q <= 1'b0;
-      flit_dir_q <= 1'b0;
-      flit_class_q <= SEQ_BAD;
-      flit_seed_q <= 1'b0;
-      flit_unsent_q <= 1'b0;
-      flit_status_q <= FLIT_CLEAN;
-      flit_signature_q <= '0;
-      flit_hdr_q <= '0;
-      flit_ts_q <= '0;
       ack_valid_q <= 1'b0;
       place_q <= '0;
       place_far_q <= '0;
@@ -428,14 +420,6 @@ module blm_link_track
       event_valid_q <= 1'b0;
       stat_q <= stat_d;
       if (verdict_here) begin
-        flit_dir_q <= verdict_dir;
-        flit_class_q <= flit_class;
-        flit_seed_q <= flit_seed;
-        flit_unsent_q <= flit_unsent;
-        flit_status_q <= crc_down_verdict.status;
-        flit_signature_q <= crc_down_verdict.signature;
-        flit_hdr_q <= crc_down_verdict.hdr;
-        flit_ts_q <= crc_down_verdict.ts;
         if (flit_class == SEQ_RSVD) begin
           event_valid_q <= 1'b1;
           event_code_q  <= EV_FLIT_RESERVED;
@@ -444,6 +428,39 @@ module blm_link_track
           event_code_q  <= EV_ACK_UNSENT;
         end
       end
+    end
+  end
+
+  // Keep the flit's fields through a clock gate, which also opens during reset so that they take
+  // their reset values without a reset edge
+  logic record_clk;
+
+  blm_clock_gate u_record_gate (
+      .clk    (clk),
+      .en     ((verdict_here && !flush) || !rst_n),
+      .test_en(1'b0),
+      .gclk   (record_clk)
+  );
+
+  always_ff @(posedge record_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flit_dir_q <= 1'b0;
+      flit_class_q <= SEQ_BAD;
+      flit_seed_q <= 1'b0;
+      flit_unsent_q <= 1'b0;
+      flit_status_q <= FLIT_CLEAN;
+      flit_signature_q <= '0;
+      flit_hdr_q <= '0;
+      flit_ts_q <= '0;
+    end else begin
+      flit_dir_q <= verdict_dir;
+      flit_class_q <= flit_class;
+      flit_seed_q <= flit_seed;
+      flit_unsent_q <= flit_unsent;
+      flit_status_q <= crc_down_verdict.status;
+      flit_signature_q <= crc_down_verdict.signature;
+      flit_hdr_q <= crc_down_verdict.hdr;
+      flit_ts_q <= crc_down_verdict.ts;
     end
   end
 
