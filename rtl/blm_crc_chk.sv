@@ -120,14 +120,23 @@ module blm_crc_chk
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  logic head_clk;
+
+  blm_clock_gate u_head_gate (
+      .clk    (clk),
+      .en     (head_s0 || !rst_n),
+      .test_en(1'b0),
+      .gclk   (head_clk)
+  );
+
+  always_ff @(posedge head_clk or negedge rst_n) begin
     if (!rst_n) begin
       flit_dir_q     <= 1'b0;
       flit_hdr_q     <= '0;
       flit_result_q  <= FEC_CLEAN;
       flit_symbols_q <= '0;
       flit_ts_q      <= '0;
-    end else if (head_s0) begin
+    end else begin
       flit_dir_q     <= fec_crc_beat.dir;
       flit_hdr_q     <= hdr_from_beat(fec_crc_beat.data);
       flit_result_q  <= fec_crc_info.result;
