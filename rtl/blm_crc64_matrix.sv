@@ -11,6 +11,8 @@ module blm_crc64_matrix
 );
 
   localparam int unsigned CrcW = 8 * CrcBytes;
+  localparam int unsigned TermW = 4;
+  localparam int unsigned Terms = BeatW / TermW;
 
   typedef logic [$clog2(CrcW)-1:0] row_t;
 
@@ -31,7 +33,8 @@ module blm_crc64_matrix
     return mask;
   endfunction
 
-  beat_data_t folded;
+  beat_data_t                       folded;
+  logic       [Terms-1:0][CrcW-1:0] term;
 
   // Add the running CRC to the first eight bytes, most significant byte first
   always_comb begin
@@ -41,10 +44,20 @@ module blm_crc64_matrix
     end
   end
 
+  // Sum each row from terms of four bits, which synthesis shares far better than whole rows
   for (genvar row = 0; row < CrcW; row++) begin : g_row
     localparam beat_data_t RowMask = build_row_mask(row_t'(row));
 
-    assign crc_out[row] = ^(folded & RowMask);
+    for (genvar index = 0; index < Terms; index++) begin : g_term
+      assign term[index][row] = ^(folded[index*TermW+:TermW] & RowMask[index*TermW+:TermW]);
+    end
+  end
+
+  always_comb begin
+    crc_out = '0;
+    for (int unsigned index = 0; index < Terms; index++) begin
+      crc_out ^= term[index];
+    end
   end
 
 endmodule
