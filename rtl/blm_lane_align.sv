@@ -101,7 +101,6 @@ module blm_lane_align
   logic           [      BeatW-1:0]             assembly_row_s1;
   logic                                         row_done_s1;
   logic           [  RowIndexW-1:0]             row_index_s1;
-  ts_t                                          flit_ts_n_s1;
 
   // Gearbox FIFO
   logic           [  FifoSlots-1:0]             slot_full;
@@ -336,21 +335,6 @@ module blm_lane_align
     assign assembly_row_s1[chunk*ChunkW+:ChunkW] = chunk_data;
   end
 
-  // Hold the completion time of the flit until its last row is written
-  logic flit_ts_clk;
-
-  blm_clock_gate u_flit_ts_gate (
-      .clk    (clk),
-      .en     (flit_done_s0),
-      .test_en(1'b0),
-      .gclk   (flit_ts_clk)
-  );
-
-  // Keep this stage inverted for the same reason as the FIFO rows
-  always_ff @(posedge flit_ts_clk) begin
-    flit_ts_n_s1 <= ~now_s0;
-  end
-
   // Pass the row completion on to the FIFO
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -445,20 +429,26 @@ module blm_lane_align
     assign fifo_data[row] = ~row_data_n;
   end
 
-  // Keep one timestamp per slot
+  // Keep one timestamp per slot, written with the flit's last row a cycle before its commit.
+  // The slot is then empty or leaves in that cycle, and a flit that does not commit leaves its
+  // time in an empty slot, where nothing reads it.
   for (genvar slot = 0; slot < FifoSlots; slot++) begin : g_slot_ts
+    logic ts_write;
     logic ts_clk;
     ts_t  ts_data;
 
+    assign ts_write = flit_done_s0 & (wr_slot == 1'(slot)) &
+        (~slot_full[slot] | (pop_last & (rd_slot == 1'(slot))));
+
     blm_clock_gate u_gate (
         .clk    (clk),
-        .en     (commit & (wr_slot == 1'(slot))),
+        .en     (ts_write),
         .test_en(1'b0),
         .gclk   (ts_clk)
     );
 
     always_ff @(posedge ts_clk) begin
-      ts_data <= ~flit_ts_n_s1;
+      ts_data <= now_s0;
     end
 
     assign slot_ts[slot] = ts_data;
