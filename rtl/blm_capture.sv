@@ -657,13 +657,22 @@ module blm_capture
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  logic rsp_clk;
+
+  blm_clock_gate u_rsp_gate (
+      .clk    (clk),
+      .en     (regs_cap_req.setup || !rst_n),
+      .test_en(1'b0),
+      .gclk   (rsp_clk)
+  );
+
+  always_ff @(posedge rsp_clk or negedge rst_n) begin
     if (!rst_n) begin
       rsp_q          <= '0;
       window_q       <= 1'b0;
       window_macro_q <= '0;
       window_word_q  <= '0;
-    end else if (regs_cap_req.setup) begin
+    end else begin
       rsp_q.rdata    <= read_data;
       rsp_q.err      <= !listed || (is_window && armed_q);
       window_q       <= window_read;
