@@ -329,9 +329,11 @@ module blm_fec_dec
     end
   end
 
-  // Hold the flit's decode and timestamp while its beats pass the last stage
+  // Hold the flit's decode and timestamp while its beats pass the last stage. The timestamp is
+  // kept as its complement, so that it loads the inverted output of the grant stage and drives
+  // the checker from its own inverted output.
   logic tail_clk;
-  ts_t  ts_s1;
+  ts_t  ts_n_s1;
 
   blm_clock_gate u_tail_gate (
       .clk    (clk),
@@ -345,7 +347,7 @@ module blm_fec_dec
     failed_s1    <= failed_next;
     degree_s1    <= degree_next;
     value_s1     <= parity_sum;
-    ts_s1        <= ts_s0;
+    ts_n_s1      <= ~ts_s0;
   end
 
   // Correction of the beat in the last line stage
@@ -448,6 +450,6 @@ module blm_fec_dec
     end
   end
 
-  assign fec_crc_info = '{result: info_result_q, symbols: info_symbols_q, ts: ts_s1};
+  assign fec_crc_info = '{result: info_result_q, symbols: info_symbols_q, ts: ~ts_n_s1};
 
 endmodule
