@@ -218,12 +218,21 @@ module blm_regs_ring #(
   // part still waits for a clear when that is fewer than the services left
   assign read_cleared = ({1'b0, read_position} + shadow_clear_left_q) >= (IndexW + 1)'(Counters);
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  logic sample_clk;
+
+  blm_clock_gate u_sample_gate (
+      .clk    (clk),
+      .en     (stat_ring_sample || !rst_n),
+      .test_en(1'b0),
+      .gclk   (sample_clk)
+  );
+
+  always_ff @(posedge sample_clk or negedge rst_n) begin
     if (!rst_n) begin
       read_index_q <= '0;
       read_position_q <= '0;
       read_cleared_q <= 1'b0;
-    end else if (stat_ring_sample) begin
+    end else begin
       read_index_q <= stat_ring_index;
       read_position_q <= read_position;
       read_cleared_q <= read_cleared;
