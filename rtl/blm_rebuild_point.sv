@@ -36,7 +36,10 @@ module blm_rebuild_point
     output logic                point_rebuild_capped,
     output logic                point_rebuild_expect_overflow,
     output logic                point_rebuild_overflow_ahead,
-    output logic [LateSpan-1:0] point_rebuild_unclaimed
+    output logic [LateSpan-1:0] point_rebuild_unclaimed,
+    output logic [MapEntries-1:0] point_rebuild_map,
+    output seq_t point_rebuild_ovf_from,
+    output seq_t point_rebuild_ovf_to
 );
 
   localparam int unsigned ScanW = HoldSlots + 1;
@@ -361,6 +364,9 @@ module blm_rebuild_point
   assign point_rebuild_declare_opens = front_stale || front_behind_point || front_held || front_beyond ||
       bind_inside || reason_opens;
   assign point_rebuild_look_set = map_q[rebuild_point_look_tag];
+  assign point_rebuild_map = map_q;
+  assign point_rebuild_ovf_from = ovf_from_q;
+  assign point_rebuild_ovf_to = ovf_to_q;
   assign point_rebuild_expect_claimed = map_q[expect_tag];
   assign point_rebuild_capped = (ack_applies && ack_capped) || (rebuild_point_ovf_active && ovf_capped);
   assign point_rebuild_overflow_ahead = ovf_range_ahead;

@@ -5,7 +5,11 @@ module blm_rebuild_scan
 #(
     parameter blm_pkg::dir_t Dir = 1'b0,
     localparam int unsigned ParkDepth = 2,
-    localparam int unsigned ParkW = $clog2(ParkDepth + 1)
+    localparam int unsigned ParkW = $clog2(ParkDepth + 1),
+    localparam int unsigned MapEntries = RebuildTags,
+    localparam int unsigned LateSpan = (SeqSpace / 2 < 64) ? SeqSpace / 2 : 64,
+    localparam int unsigned Lookahead = RebuildTags - HoldSlots - HoldWindow - 2,
+    localparam int unsigned StepW = $clog2(Lookahead + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -35,6 +39,9 @@ module blm_rebuild_scan
     input logic rebuild_scan_record_s1,
     input logic rebuild_scan_go,
     input logic [HoldSlots-1:0] rebuild_scan_bound,
+    input logic [MapEntries-1:0] rebuild_scan_map,
+    input seq_t rebuild_scan_ovf_from,
+    input seq_t rebuild_scan_ovf_to,
     output logic scan_rebuild_nak_covers,
     output seq_t scan_rebuild_ovf_seq,
     output logic scan_rebuild_ovf_active,
@@ -47,6 +54,7 @@ module blm_rebuild_scan
     output seq_t scan_rebuild_nak_seq,
     output seq_t scan_rebuild_nak_end,
     output logic scan_rebuild_step,
+    output logic [StepW-1:0] scan_rebuild_step_extra,
     output logic scan_rebuild_jump,
     output seq_t scan_rebuild_jump_target,
     output logic scan_rebuild_active,
@@ -63,11 +71,21 @@ module blm_rebuild_scan
     output seq_t scan_rebuild_place_target
 );
 
-  localparam int unsigned LateSpan = (SeqSpace / 2 < 64) ? SeqSpace / 2 : 64;
   localparam seq_t WindowSize = seq_t'(HoldWindow);
   localparam seq_t WindowLast = seq_t'(HoldWindow - 1);
   localparam seq_t LateSize = seq_t'(LateSpan);
   localparam seq_t TxWindow = seq_t'(SeqSpace / 4);
+  localparam int unsigned TagW = $clog2(MapEntries);
+  localparam seq_t RunLimit = seq_t'(SeqSpace / 2);
+
+  typedef logic [StepW-1:0] step_t;
+
+  // Limit a count of positions to the lookahead, and a count below zero to none
+  function automatic step_t clip_room(input seq_t count);
+    if (count[SeqW-1]) return '0;
+    if (count > seq_t'(Lookahead)) return StepW'(Lookahead);
+    return StepW'(count);
+  endfunction
 
   function automatic logic ahead_or_equal(input seq_t distance);
     return !distance[SeqW-1];
@@ -117,6 +135,16 @@ module blm_rebuild_scan
   logic realign;
   logic copy_waits;
   logic ack_take;
+  logic [2*MapEntries-1:0] map_twice;
+  logic [Lookahead-1:0] map_ahead;
+  step_t map_room;
+  step_t point_room;
+  step_t to_room;
+  step_t from_room;
+  step_t ack_room;
+  step_t reason_room;
+  logic run_near_full;
+  step_t step_extra;
 
   // Ignore an acknowledgement whose flit arrived while the sequence state was unknown, so a long
   // outage declares no lost gaps
@@ -237,6 +265,51 @@ module blm_rebuild_scan
   assign scan_step = scan_ready && !rebuild_scan_port_busy && !rebuild_scan_record_here &&
       (!scan_active_q || (scan_reason_q == step_reason && !run_full));
 
+  // Pass the whole run in one step, up to the next position that is bound or claimed, P, the end of
+  // the step's reason or the run's length limit. Every position behind P is held or owed, so a copy
+  // of one of them is a late replay and never holds the step. With E at P the step takes one
+  // position as before. Each limit is the number of positions after E that the step may pass.
+  assign map_twice = {rebuild_scan_map, rebuild_scan_map};
+  assign map_ahead = Lookahead'(map_twice >> rebuild_scan_expect[TagW-1:0] >> 1);
+
+  always_comb begin
+    map_room = StepW'(Lookahead);
+    for (int position = Lookahead - 1; position >= 0; position--) begin
+      if (map_ahead[position]) begin
+        map_room = StepW'(position);
+      end
+    end
+  end
+
+  // Count the positions before P, before the end of the overflow range or before its start, and up
+  // to the ack, from the one after E. Adding the inverse of E subtracts E and one more.
+  assign point_room = clip_room(rebuild_scan_point + ~rebuild_scan_expect);
+  assign to_room = clip_room(rebuild_scan_ovf_to + ~rebuild_scan_expect);
+  assign from_room = clip_room(rebuild_scan_ovf_from + ~rebuild_scan_expect);
+  assign ack_room = clip_room(ack_distance);
+
+  always_comb begin
+    if (rebuild_scan_expect_overflow) begin
+      reason_room = to_room;
+    end else if (ack_active && rebuild_scan_overflow_ahead && from_room < ack_room) begin
+      reason_room = from_room;
+    end else if (ack_active) begin
+      reason_room = ack_room;
+    end else begin
+      reason_room = StepW'(Lookahead);
+    end
+  end
+
+  // Take single steps near the run's length limit
+  assign run_near_full = scan_active_q && (run_length >= RunLimit - seq_t'(Lookahead + 1));
+
+  always_comb begin
+    step_extra = map_room;
+    if (point_room < step_extra) step_extra = point_room;
+    if (reason_room < step_extra) step_extra = reason_room;
+    if (run_near_full) step_extra = '0;
+  end
+
   // Jump over an empty window. A jump to the ack waits until no overflow gap lies ahead, since all
   // its positions take one reason.
   assign jump_target = ack_active ? ack_seq_q + 1'b1 : ovf_seq_q - WindowLast;
@@ -309,6 +382,7 @@ module blm_rebuild_scan
   assign scan_rebuild_nak_seq = nak_seq_q;
   assign scan_rebuild_nak_end = nak_end_q;
   assign scan_rebuild_step = scan_step;
+  assign scan_rebuild_step_extra = step_extra;
   assign scan_rebuild_jump = scan_jump;
   assign scan_rebuild_jump_target = jump_target;
   assign scan_rebuild_active = scan_active_q;

@@ -31,7 +31,8 @@ module blm_rebuild_stamp
     input  logic        rebuild_stamp_run_cut,
     input  logic        rebuild_stamp_emit,
     input  logic        rebuild_stamp_emit_run,
-    output ts_t         stamp_rebuild_gap_ts
+    output ts_t         stamp_rebuild_gap_ts,
+    output seq_t        stamp_rebuild_next_ahead
 );
 
   typedef logic [StampW-1:0] stamp_t;
@@ -119,6 +120,9 @@ module blm_rebuild_stamp
   assign jump_ahead = rebuild_stamp_jump_target[PlaceW-1:0] - expect_place;
   assign pop = (count_q >= CountW'(2)) && !restart &&
       ((second_ahead == '0) || (rebuild_stamp_jump && second_ahead <= jump_ahead));
+
+  // Let a step of E reach the first position of the next entry but not pass it, so that it pops
+  assign stamp_rebuild_next_ahead = (count_q >= CountW'(2)) ? seq_t'(second_ahead) : '1;
 
   logic unused_target;
   assign unused_target = rebuild_stamp_jump_target[SeqW-1];

@@ -32,6 +32,8 @@ module blm_stream_rebuild
   localparam int unsigned TagW = $clog2(MapEntries);
   localparam int unsigned LateSpan = (SeqSpace / 2 < 64) ? SeqSpace / 2 : 64;
   localparam int unsigned LateW = $clog2(LateSpan);
+  localparam int unsigned Lookahead = RebuildTags - HoldSlots - HoldWindow - 2;
+  localparam int unsigned StepW = $clog2(Lookahead + 1);
   localparam int unsigned ParkDepth = 2;
   localparam int unsigned ParkW = $clog2(ParkDepth + 1);
   localparam int unsigned HeldW = $clog2(HoldSlots + 1);
@@ -43,6 +45,9 @@ module blm_stream_rebuild
 
   if (MapEntries > SeqSpace / 2) begin : g_bad_map
     $error("blm_stream_rebuild: %0d tags do not fit half the sequence space", MapEntries);
+  end
+  if (Lookahead + 1 >= LateSpan) begin : g_bad_step
+    $error("blm_stream_rebuild: a step of %0d positions does not fit the late history", Lookahead + 1);
   end
 
   typedef logic [SlotW-1:0] slot_id_t;
@@ -109,6 +114,12 @@ module blm_stream_rebuild
   seq_t nak_seq_q;
   seq_t nak_end_q;
   logic scan_step;
+  logic [StepW-1:0] scan_step_extra;
+  seq_t stamp_next_ahead;
+  logic [StepW-1:0] step_extra;
+  logic [MapEntries-1:0] point_map;
+  seq_t ovf_from;
+  seq_t ovf_to;
   logic scan_jump;
   seq_t jump_target;
   logic scan_active_q;
@@ -167,6 +178,10 @@ module blm_stream_rebuild
   logic late_mark_q;
   logic [LateW-1:0] late_mark_index_q;
   logic late_mark_gap_q;
+  logic [StepW-1:0] late_pass_q;
+  logic [LateW-1:0] late_read_offset;
+  logic [LateSpan-1:0] late_pass_run;
+  logic [LateSpan-1:0] late_pass_mask;
   logic late_clear_q;
   logic [LateW-1:0] late_clear_index_q;
   logic late_wipe_q;
@@ -318,6 +333,9 @@ module blm_stream_rebuild
       .rebuild_scan_record_s1      (record_s1_q),
       .rebuild_scan_go             (release_go),
       .rebuild_scan_bound          (slot_bound),
+      .rebuild_scan_map            (point_map),
+      .rebuild_scan_ovf_from       (ovf_from),
+      .rebuild_scan_ovf_to         (ovf_to),
       .scan_rebuild_nak_covers     (nak_covers),
       .scan_rebuild_ovf_seq        (ovf_seq_q),
       .scan_rebuild_ovf_active     (ovf_active),
@@ -330,6 +348,7 @@ module blm_stream_rebuild
       .scan_rebuild_nak_seq        (nak_seq_q),
       .scan_rebuild_nak_end        (nak_end_q),
       .scan_rebuild_step           (scan_step),
+      .scan_rebuild_step_extra     (scan_step_extra),
       .scan_rebuild_jump           (scan_jump),
       .scan_rebuild_jump_target    (jump_target),
       .scan_rebuild_active         (scan_active_q),
@@ -376,7 +395,10 @@ module blm_stream_rebuild
       .point_rebuild_capped         (point_capped),
       .point_rebuild_expect_overflow(expect_overflow),
       .point_rebuild_overflow_ahead (overflow_ahead),
-      .point_rebuild_unclaimed      (late_unclaimed)
+      .point_rebuild_unclaimed      (late_unclaimed),
+      .point_rebuild_map            (point_map),
+      .point_rebuild_ovf_from       (ovf_from),
+      .point_rebuild_ovf_to         (ovf_to)
   );
 
   // Declaration times of the gap markers
@@ -404,8 +426,14 @@ module blm_stream_rebuild
       .rebuild_stamp_run_cut        (run_cut),
       .rebuild_stamp_emit           (gap_emit),
       .rebuild_stamp_emit_run       (emit_run),
-      .stamp_rebuild_gap_ts         (gap_ts)
+      .stamp_rebuild_gap_ts         (gap_ts),
+      .stamp_rebuild_next_ahead     (stamp_next_ahead)
   );
+
+  // Stop a step at the first position of the next queued declaration time, so that the queue
+  // follows E
+  assign step_extra = (stamp_next_ahead <= seq_t'(scan_step_extra)) ?
+      ((stamp_next_ahead == '0) ? '0 : StepW'(stamp_next_ahead - 1'b1)) : scan_step_extra;
 
   // Release without the framer's ready once three or fewer hold slots or window positions are
   // left, or while a flit beyond the window or a gap beyond the tags' reach waits, so the ready
@@ -487,8 +515,13 @@ module blm_stream_rebuild
   // decision pointer's map does.
   assign late_read_index = flit_here ? late_look_index[0] : late_look_index[1];
 
+  assign late_read_offset = late_read_index - late_mark_index_q;
+
   always_comb begin
     late_read = late_gapped_q[late_read_index];
+    if (late_mark_q && late_read_offset != '0 && late_read_offset <= LateW'(late_pass_q)) begin
+      late_read = 1'b1;
+    end
     if (late_mark_q && late_mark_index_q == late_read_index) begin
       late_read = late_mark_gap_q;
     end
@@ -512,7 +545,9 @@ module blm_stream_rebuild
       expect_d = place_target;
     end else if (scan_jump) begin
       expect_d = jump_target;
-    end else if (scan_step || release_advance) begin
+    end else if (scan_step) begin
+      expect_d = expect_q + seq_t'(step_extra) + 1'b1;
+    end else if (release_advance) begin
       expect_d = expect_q + 1'b1;
     end else begin
       expect_en = 1'b0;
@@ -590,20 +625,41 @@ module blm_stream_rebuild
       late_mark_q        <= 1'b0;
       late_mark_index_q  <= '0;
       late_mark_gap_q    <= 1'b0;
+      late_pass_q        <= '0;
       late_clear_q       <= 1'b0;
       late_clear_index_q <= '0;
       late_wipe_q        <= 1'b0;
     end else if (flush) begin
       late_mark_q  <= 1'b0;
+      late_pass_q  <= '0;
       late_clear_q <= 1'b0;
       late_wipe_q  <= 1'b0;
     end else begin
       late_mark_q        <= !scan_jump && (scan_step || release_advance);
       late_mark_index_q  <= expect_q[LateW-1:0];
       late_mark_gap_q    <= scan_step && !expect_claimed;
+      late_pass_q        <= (scan_step && !scan_jump) ? step_extra : '0;
       late_clear_q       <= late_en;
       late_clear_index_q <= late_index;
       late_wipe_q        <= seed_now || realign_now;
+    end
+  end
+
+  // Mark the positions that a step passed after E as gapped, since none of them is bound or claimed
+  always_comb begin
+    late_pass_run = '0;
+    for (int index = 1; index <= Lookahead; index++) begin
+      late_pass_run[index] = index <= int'(late_pass_q);
+    end
+  end
+
+  // Rotate by one index bit a stage, so the zeros above the step stay constant in the first stages
+  always_comb begin
+    late_pass_mask = late_pass_run;
+    for (int bit_index = 0; bit_index < LateW; bit_index++) begin
+      if (late_mark_index_q[bit_index]) begin
+        late_pass_mask = (late_pass_mask << (1 << bit_index)) | (late_pass_mask >> (LateSpan - (1 << bit_index)));
+      end
     end
   end
 
@@ -611,6 +667,7 @@ module blm_stream_rebuild
   always_comb begin
     late_gapped_d = late_gapped_q;
     if (late_mark_q) begin
+      late_gapped_d = late_gapped_d | late_pass_mask;
       late_gapped_d[late_mark_index_q] = late_mark_gap_q;
     end
     if (late_clear_q) begin

@@ -18,7 +18,8 @@ module blm_stream_rebuild_assert
     localparam int unsigned HeldW = $clog2(HoldSlots + 1),
     localparam int unsigned Reach = MapEntries - HoldSlots - HoldWindow,
     localparam int unsigned LateSpan = (SeqSpace / 2 < 64) ? SeqSpace / 2 : 64,
-    localparam int unsigned LateW = $clog2(LateSpan)
+    localparam int unsigned LateW = $clog2(LateSpan),
+    localparam int unsigned StepW = $clog2(MapEntries - HoldSlots - HoldWindow - 1)
 ) (
     input logic                                   clk,
     input logic                                   rst_n,
@@ -59,6 +60,7 @@ module blm_stream_rebuild_assert
     input logic                                   gap_emit,
     input logic                                   release_go,
     input logic                                   scan_step,
+    input logic        [    StepW-1:0]            step_extra,
     input logic                                   scan_jump,
     input seq_t                                   jump_target,
     input logic                                   look_hit,
@@ -128,6 +130,7 @@ module blm_stream_rebuild_assert
   int        shadow_held;
   int        queued_slots;
   logic      tags_unique;
+  logic      step_clear;
   logic      bound_owned;
   beat_idx_t stream_last_idx_q;
   order_t    bound_most_q;
@@ -465,13 +468,31 @@ module blm_stream_rebuild_assert
       scan_step && !scan_jump
   ) && expect_q == $past(
       expect_q
-  ) + 1'b1) || ($past(
+  ) + seq_t'($past(
+      step_extra
+  )) + 1'b1) || ($past(
       release_advance
   ) && expect_q == $past(
       expect_q
   ) + 1'b1));
   a_step_unbound :
   assert property (scan_step |-> !look_hit && !release_active_q);
+
+  // A step of more than one position passes only positions behind P that no slot holds
+  always_comb begin
+    step_clear = 1'b1;
+    for (int i = 0; i < HoldSlots; i++) begin
+      if (slot_bound[i] && TagW'(slot_tag[i] - expect_q[TagW-1:0]) <= TagW'(step_extra)) begin
+        step_clear = 1'b0;
+      end
+    end
+  end
+
+  a_step_behind_point :
+  assert property (scan_step && !scan_jump && step_extra != '0 |->
+                   seq_t'(step_extra) < seq_diff(point_q, expect_q) && step_clear);
+  c_step_run :
+  cover property (scan_step && !scan_jump && step_extra > StepW'(1));
 
   // A release reads the slot bound to E and ends by unbinding it
   a_start_bound :
