@@ -759,12 +759,13 @@ fewer than 88 positions ahead of E, and P advances until it fits. A flit 88 or
 more positions ahead waits in a two-entry queue until E comes within reach,
 and is then decided against P. While P is held back or a flit waits in the
 queue, the release goes without the framer's ready, as "Release and the
-framer's ready" states. E steps toward the queue one position a cycle between
-decisions, and a third flit that arrives beyond the reach before the first
-leaves the queue is dropped and counted as a window drop, so that flit is later
-declared lost. Only in these cases does a decision depend on the pace of the
-rebuilder. They take an outage of 88 or more flits of the direction, or a run
-of more than 51 missing positions passed while flits are still held.
+framer's ready" states. E passes the owed positions toward the queue in steps
+of up to 50 positions, one step a cycle between decisions, and a third flit
+that arrives beyond the reach before the first leaves the queue is dropped and
+counted as a window drop, so that flit is later declared lost. Only in these
+cases does a decision depend on the pace of the rebuilder. They take an outage
+of 88 or more flits of the direction, or a run of more than 51 missing
+positions passed while flits are still held.
 
 The rebuilder keeps the far end's latest ``ack`` only while it is not behind
 E-1, and moves it with E. A stored ``ack`` that is not refreshed would
@@ -927,28 +928,51 @@ evicts its held output beat, and the checker counts the headers of that beat
 that it has not taken as unchecked (see "Transaction framer" and "Gaps,
 overruns and doubt"). Nothing is lost from the stream itself.
 
+The owed positions in front of a held flit are passed by the scan, which
+steps E over a whole run of them at once. A step passes every owed position
+up to the next bound or claimed position, P, the end of the run's reason or
+the run's length limit, and at most 50 positions (35 in the reduced build, 13
+at the proof sizes). It never steps in a cycle in which a flit record arrives
+or a decision takes the slot table's port. The marker can be shown in the
+cycle after the run's last step, and the release starts the held flit after
+the run in the cycle after the marker.
+
 A slot is busy from the beat 0 that takes it until the flit's decision frees
 it or the release has read its beat 3. Busy slots are therefore the held
 flits, the flits between beat 0 and their decision (two at most), and the
 flit being released. The number of busy slots never exceeds the window
 positions plus two (39 of 40 at full size, 10 of 20 in the reduced build), so
-every beat 0 finds a free slot. The bound follows from three facts:
+every beat 0 finds a free slot. The bound follows from four facts:
 
 * Held flits beyond P occupy at most W-1 positions (W is the number of window
   positions), because P itself is never held. With nothing to release, at most
   W+1 slots are busy.
-* A decision that moves P a whole window past E leaves W flits to release. The
-  release shows the marker, reads the first flit's metadata and its four beats
-  before the next two flits of the direction have both taken a slot, so at
-  most W+2 slots are busy.
 * An arriving flit writes the banks on four consecutive cycles, and the
   release reads a beat in every other cycle, because the last-row write gives
   way to it and the next flit's metadata is read beside the beats of the flit
   before. A released flit therefore needs four free cycles. At the fastest
   input, one valid beat per cycle, a direction's flits come 8 cycles apart,
   which leaves four free cycles a flit, so a drain keeps pace with the
-  arrivals. At 24 Gb/s on four lanes they come 9.07 cycles apart on average,
-  and a drain gains on them.
+  arrivals. At full rate they come 9.07 cycles apart on average, and a drain
+  gains on them.
+* A run that the scan passes in one step costs the release three cycles that
+  read no beat: the step, the marker, and the start of the next flit with its
+  metadata read. A drain that keeps pace reads the last beat of the flit
+  before the run in the last free cycle before the next arriving flit's four
+  write cycles. The decision of the flit that arrived last takes the first of
+  them, so the three cycles fall in the other three and the drain keeps its
+  pace. The positions that arrived while E waited at a missing flit with
+  nothing to release lie beyond the window of that wait and in front of a
+  flit fewer than T-S positions ahead (T tags, S slots), which is at most
+  T-S-W-1 positions and one step. Every other missing position came in a
+  flit time in which the release had flits to release and no flit took a
+  place in the window, which left it four free cycles.
+* A decision that moves P a whole window past E leaves at most W flits to
+  release. The release shows the marker of the missing position in front of
+  them, reads the first flit's metadata and its four beats before the next two
+  flits of the direction have both taken a slot, so at most W+2 slots are
+  busy. Every further owed position in front of the first flit takes the place
+  of a held flit in the window.
 
 A release without the ready runs at four cycles a flit when no beat is
 written, as a release with the ready does.
@@ -4565,9 +4589,9 @@ The distances that "Stream rebuilding" and "Release and the framer's ready"
 give at full size scale with these sizes. With W window positions, S hold
 slots and T tags, the release goes without the ready from E+W-3 and with
 three or fewer free slots, an owed gap more than T-S-W positions beyond E
-waits for E (51 at full size, 36 reduced, 14 at the proof sizes), and a
-flit T-S or more positions ahead of E waits in the park queue (88, 44 and
-22).
+waits for E (51 at full size, 36 reduced, 14 at the proof sizes), a flit T-S
+or more positions ahead of E waits in the park queue (88, 44 and 22), and a
+step of the scan passes at most T-S-W-1 positions (50, 35 and 13).
 
 Design notes
 ------------
@@ -4617,6 +4641,25 @@ made because a concrete case failed under the plan's rule.
        the rebuilder alone the pointer, its map and the step over the map take
        1,823 cells, and the rebuilder grows from 8,931 to 11,056 cells
        (``make synth SYNTH_TOP=blm_stream_rebuild SYNTH_HIERARCHY=in_place``).
+   * - The scan steps E over a whole run of owed positions at once, up to 50
+       positions a step
+     - With one position a cycle, the owed positions between held flits took
+       the release's free cycles. In the reduced build, with both directions
+       at one beat a cycle, 0.8% of flits with two or three symbol errors
+       ahead of the monitor and a far end 100 to 220 cycles away, E stepped
+       through 12 overflow positions after a drain while the flits behind
+       them waited and new flits kept arriving, and 11 of 20 slots were busy
+       against the bound of 10. A step reads the next 49 positions of the
+       decision pointer's map and stops at the first bound or claimed one, so
+       every position it passes is owed and unclaimed, and the late-replay
+       history marks them all as gapped in one write. The step length covers
+       every run that a wait at a missing flit can leave in front of held
+       flits. In synthesis of the rebuilder alone (``make synth
+       SYNTH_TOP=blm_stream_rebuild SYNTH_HIERARCHY=in_place
+       SDC=pnr/blm_unit.sdc``) this took the rebuilder from 14,936 to
+       16,276 cells: 685 in the scanner, for the lookahead over the map and
+       the limits of a step, and 599 in the rebuilder itself, for the
+       history marks and the step of E.
    * - A gap event is issued for each decision, in the cycle after it, and
        names the positions that the decision declared
      - One event per marker carried the cycle in which the marker was shown,
