@@ -349,9 +349,10 @@ Each line gives the issue and its reason.
 - `tb_coverage_park_full`: a flit 88 or more positions beyond E, beyond the
   reach of the rebuilder's tags, waits in a two-entry park queue until E
   comes within reach. Whether a third such flit finds the queue full depends
-  on how fast E steps toward the queue head, one position a cycle between
-  decisions, which the reference model does not follow (it has no park
-  queue), so it expects the dropped flit to be delivered. It takes an outage
+  on how fast E steps toward the queue head, up to 33 positions a step and
+  one step a cycle between decisions, which the reference model does not
+  follow (it has no park queue), so it expects the dropped flit to be
+  delivered. It takes an outage
   of 88 or more flits of one direction.
 - The owner proof's `point` task (the decision pointer's reach, at depth 30)
   has not finished: it reached step 28 in half an hour with the slot
@@ -446,10 +447,12 @@ Each line gives the issue and its reason.
   after the train.
 - At the fastest input, one valid beat a cycle, a drain finds just the four
   write-free cycles a flit needs, so the bound of W+2 busy hold slots rests
-  on the drain losing no cycle, for example to a metadata read that meets
-  the beat read's banks (design review G3). The bound checker asserts it in
-  every test, and no test yet drains a whole window at that rate with the
-  ready held low.
+  on the drain losing no cycle (design review G3). A cycle is lost when a
+  metadata read meets the beat read's banks, and when a wait at a missing
+  flit leaves two runs of different reasons back to back in front of held
+  flits, which take two steps and two markers. The bound checker asserts the
+  bound in every test, and no test yet drains a whole window at that rate
+  with the ready held low.
 - A gap event's time is fixed only within a window for lost gaps, and for a
   parked flit's overflow gaps it is not stated whether the park cycle or the
   cycle it leaves the queue applies (design review G5).
