@@ -204,8 +204,8 @@ class blm_env;
       end
       if (was_released) begin
         model.reset_all();
-        sb.on_reset("reset");
-        sb.shadow.on_reset("reset");
+        sb.on_reset("reset", now);
+        sb.shadow.on_reset("reset", now);
         txn_sb.on_reset("reset", now);
         flush_at = -1;
       end
@@ -241,8 +241,8 @@ class blm_env;
     if (was_released) watch_apb();
     if (was_released && now == flush_at) begin
       model.flush();
-      sb.on_reset("flush");
-      sb.shadow.on_reset("flush");
+      sb.on_reset("flush", now);
+      sb.shadow.on_reset("flush", now);
       txn_sb.on_reset("flush", now);
     end
 
@@ -582,8 +582,7 @@ class blm_env;
       $display("event %s: %0d seen, maximum latency %0d cycles", code.name(), sb.events_seen[code],
                sb.latency_max[code]);
     end
-    $display("gap events: %0d held to the declaration window, %0d of them late by up to %0d cycles; %0d held only to the marker's cycle",
-             sb.gap_ts_exact, sb.gap_ts_late, sb.gap_ts_late_most, sb.gap_ts_bounded);
+    $display("gap events: %0d matched to their decision in code, position, count and ts", sb.gap_ts_exact);
     for (int d = 0; d < NumDir; d++) begin
       $display("dir %0d: %0d replay records, %0d selective, %0d go-back, %0d timeout", d, sb.replays_seen[d],
                sb.replays_by_class[d][REPLAY_SELECTIVE], sb.replays_by_class[d][REPLAY_GOBACK],

@@ -60,6 +60,7 @@ class blm_deferred_ack;
   int dir;
   link_hdr_t hdr;
   longint ts;
+  longint taken;
 endclass
 
 class blm_ref_model;
@@ -70,9 +71,10 @@ class blm_ref_model;
   // Cycles before the run-out in which a stopping flit may or may not be in time
   localparam int TimerRace = 24;
 
-  // Slowest release the model allows, in cycles to start and cycles a flit
-  localparam int ReleaseStart = 16;
-  localparam int ReleaseSlow = 10;
+  // Cycles from the decoder's take of a flit to its decision, and to the rebuilder's take of the
+  // ack it carries
+  localparam int DecideLag = 17;
+  localparam int AckTakeLag = 15;
 
   // Outages and runs of bad flits that count as long
   localparam int LongOutageBeats = 4096;
@@ -170,17 +172,13 @@ class blm_ref_model;
   int e_seq[NumDir];
   blm_stream_item held[NumDir][int];
   bit gap_declared[NumDir][SeqMod];
-  longint gap_time[NumDir][SeqMod];
-  bit late_either[NumDir][SeqMod];
-  longint gap_shown_by[NumDir][SeqMod];
   bit far_nak_pending[NumDir];
   bit far_nak_unanswered[NumDir];
   nak_kind_e far_nak_kind[NumDir];
   int far_nak_seq[NumDir];
   int far_nak_high[NumDir];
 
-  // Time by which the DUT has shown every position passed so far, at a slow bound on the release
-  longint release_slow_end[NumDir];
+  // Rebuilder counts that the model leaves open, none under the current rules
   int ambiguous[NumDir];
 
   // Statistics by counter name
@@ -230,13 +228,9 @@ class blm_ref_model;
     e_known[d] = 0;
     outage[d] = 0;
     for (int i = 0; i < ReplayEntries; i++) table_valid[d][i] = 0;
-    for (int i = 0; i < SeqMod; i++) begin
-      gap_declared[d][i] = 0;
-      late_either[d][i] = 0;
-    end
+    for (int i = 0; i < SeqMod; i++) gap_declared[d][i] = 0;
     clear_naks(d);
     far_nak_pending[d] = 0;
-    release_slow_end[d] = 0;
   endfunction
 
   // Drop the NAK records of a direction and their timers
@@ -448,7 +442,8 @@ class blm_ref_model;
     decoded_rec[d] = waiting_rec[d][0];
     decoded_at[d] = now;
 
-    // Only a flit whose header names E of its direction holds back the ACK's gaps
+    // Only a flit whose header names E of its direction holds back the ACK's gaps, which are then
+    // declared at that flit's decision
     decoded = code.fec_decode(waiting_flit[d][0]);
     if (!names_waited_position(d, decoded)) begin
       apply_deferred(ready);
@@ -456,7 +451,7 @@ class blm_ref_model;
     end
     flit_arrival(d, waiting_flit[d].pop_front(), decoded, waiting_rec[d].pop_front(), waiting_ts[d].pop_front(),
                  waiting_epoch[d].pop_front());
-    apply_deferred(ready);
+    apply_deferred(ready, now + DecideLag);
   endfunction
 
   function bit names_waited_position(int d, blm_ref_code_pkg::fec_decode_t decoded);
@@ -467,19 +462,21 @@ class blm_ref_model;
     return 0;
   endfunction
 
-  function void apply_deferred(int count_ready);
+  function void apply_deferred(int count_ready, longint waited_decision = -1);
     blm_deferred_ack item;
     repeat (count_ready) begin
       item = deferred.pop_front();
-      rebuild_release(item.dir, item.hdr, item.ts);
+      rebuild_release(item.dir, item.hdr, item.ts, waited_decision < 0 ? item.taken : waited_decision);
     end
   endfunction
 
+  // Keep the ACK of the flit the decoder has just taken for direction o's rebuilder
   function void defer_ack(int o, link_hdr_t hdr, longint now);
     blm_deferred_ack item = new();
     item.dir = o;
     item.hdr = hdr;
     item.ts = now;
+    item.taken = decoded_at[1-o] + AckTakeLag;
     deferred.push_back(item);
   endfunction
 
@@ -660,7 +657,7 @@ class blm_ref_model;
       outage[o] = 0;
       sb.note_lost_window(o, lost_since[o], now);
       if (cfg.verbose) $display("[%0d] model: dir %0d placed from ACK %0d%s", now, o, hdr.ack, pick(long_loss[o], " after a long loss", ""));
-      rebuild_place(o, hdr.ack, now);
+      rebuild_place(o, hdr.ack, now, decoded_at[d] + AckTakeLag);
       return;
     end
     rebuild_ack(o, hdr, now);
@@ -889,30 +886,23 @@ class blm_ref_model;
 
   // Rebuild the stream
 
-  // Note when a released position leaves the DUT at the latest. Writes of arriving flits win the
-  // hold banks and may space the beats of a release, so the bound allows ten cycles a flit after a
-  // start of up to 16 cycles.
-  function void note_release(int d, longint now, int cycles_slow);
-    if (release_slow_end[d] < now + ReleaseStart) release_slow_end[d] = now + ReleaseStart;
-    release_slow_end[d] += cycles_slow;
-  endfunction
-
   function void deliver_held(int d, longint now);
     while (held[d].exists(e_seq[d])) begin
       sb.expect_item(held[d][e_seq[d]]);
       count(d, "rebuild_delivered");
-      note_release(d, now, ReleaseSlow);
       gap_declared[d][e_seq[d]] = 0;
-      late_either[d][e_seq[d]] = 0;
       held[d].delete(e_seq[d]);
       e_seq[d] = seq_dist(e_seq[d], -1);
     end
   endfunction
 
-  // Deliver or declare a gap for every position before limit
-  function void advance_to(int d, int limit, gap_reason_e reason, longint now);
+  // Deliver or declare a gap for every position before limit, as one decision taken in cycle
+  // decided. Its gap event names the first position it declares and how many, held flits apart.
+  function void advance_to(int d, int limit, gap_reason_e reason, longint now, longint decided);
     int first = -1;
     int length = 0;
+    int declared_first = -1;
+    int declared = 0;
 
     while (seq_ahead(limit, e_seq[d])) begin
       if (held[d].exists(e_seq[d])) begin
@@ -923,16 +913,21 @@ class blm_ref_model;
         continue;
       end
       if (first < 0) first = e_seq[d];
+      if (declared_first < 0) declared_first = e_seq[d];
       length++;
-      note_release(d, now, 1);
+      declared++;
       gap_declared[d][e_seq[d]] = 1;
-      late_either[d][e_seq[d]] = 0;
-      gap_time[d][e_seq[d]] = now;
-      gap_shown_by[d][e_seq[d]] = release_slow_end[d];
       e_seq[d] = seq_dist(e_seq[d], -1);
     end
     close_run(d, first, length, reason, now);
     deliver_held(d, now);
+
+    if (declared == 0) return;
+    sb.expect_gap_event(reason == GAP_LOST ? EV_GAP_LOST : EV_GAP_OVERFLOW, d, declared_first, declared, decided);
+    if (cfg.verbose) begin
+      $display("[%0d] model: dir %0d %s decision at %0d declares %0d positions from %0d", now, d, reason_name(reason),
+               decided, declared, declared_first);
+    end
   endfunction
 
   function void close_run(int d, int first, int length, gap_reason_e reason, longint now);
@@ -959,7 +954,7 @@ class blm_ref_model;
 
   // Place E again from the ACK that places a lost direction, behind one realign gap after a long
   // loss or when the far end is not within 256 positions behind E
-  function void rebuild_place(int o, int ack, longint now);
+  function void rebuild_place(int o, int ack, longint now, longint taken);
     blm_stream_item marker;
     int next = seq_dist(ack, -1);
 
@@ -971,20 +966,20 @@ class blm_ref_model;
     marker.seq = e_seq[o];
     marker.ts = now;
     sb.expect_item(marker);
+    sb.expect_gap_event(EV_GAP_REALIGN, o, e_seq[o], 1, taken);
     count(o, "rebuild_gap");
     count(o, "rebuild_window_drop", held[o].num());
     if (cfg.verbose) $display("[%0d] model: dir %0d realigns from E %0d to %0d, %0d held flits discarded", now, o, e_seq[o], next, held[o].num());
     held[o].delete();
-    release_slow_end[o] = 0;
     far_nak_pending[o] = 0;
     e_seq[o] = next;
   endfunction
 
   // Release and gap up to the far end's ACK, one decoded flit after the ACK. An ACK whose flit
   // arrived before the state was lost still counts.
-  function void rebuild_release(int o, link_hdr_t hdr, longint now);
+  function void rebuild_release(int o, link_hdr_t hdr, longint now, longint taken);
     if (!e_known[o]) return;
-    if (!seq_behind(hdr.ack, e_seq[o])) advance_to(o, seq_dist(hdr.ack, -1), GAP_LOST, now);
+    if (!seq_behind(hdr.ack, e_seq[o])) advance_to(o, seq_dist(hdr.ack, -1), GAP_LOST, now, taken);
   endfunction
 
   // Follow the far end's NAKs, ignored while the sequence state is unseeded or lost
@@ -1013,30 +1008,20 @@ class blm_ref_model;
     end
   endfunction
 
-  // Classify a flit behind E. Only the first copy after the marker is a late replay, and a copy
-  // that meets a marker not yet shown may be either, so the next copy may be the late one.
+  // Classify a flit behind P. The first copy of a position declared a gap within the 64 positions
+  // before P is a late replay, whether or not its marker has been shown, and every other copy is a
+  // duplicate.
   function void rebuild_behind(int d, int s, longint now);
-    bit recent = now - gap_time[d][s] < 48 || now <= gap_shown_by[d][s];
+    bit late = gap_declared[d][s] && seq_dist(e_seq[d], s) <= 64;
 
-    if (gap_declared[d][s] && seq_dist(e_seq[d], s) <= 64) begin
+    if (late) begin
       gap_declared[d][s] = 0;
       count(d, "rebuild_late_replay");
-      if (recent) begin
-        sb.expect_optional_event(EV_LATE_REPLAY, d, s);
-        late_either[d][s] = 1;
-        ambiguous[d]++;
-      end else begin
-        emit(EV_LATE_REPLAY, d, s, now);
-      end
-    end else if (late_either[d][s] && seq_dist(e_seq[d], s) <= 64) begin
-      late_either[d][s] = 0;
-      count(d, "rebuild_duplicate");
-      sb.expect_optional_event(EV_LATE_REPLAY, d, s);
-      ambiguous[d]++;
+      emit(EV_LATE_REPLAY, d, s, now);
     end else begin
       count(d, "rebuild_duplicate");
     end
-    if (cfg.verbose) $display("[%0d] model: dir %0d flit %0d behind E %0d%s", now, d, s, e_seq[d], pick(recent, ", gap recent", ""));
+    if (cfg.verbose) $display("[%0d] model: dir %0d flit %0d behind P %0d%s", now, d, s, e_seq[d], pick(late, ", late replay", ""));
   endfunction
 
   function void rebuild_flit(int d, link_hdr_t hdr, blm_ref_code_pkg::flit_t flit, flit_status_e status,
@@ -1095,7 +1080,7 @@ class blm_ref_model;
         $display("[%0d] model: dir %0d flit %0d beyond the window of E %0d, far NAK %s kind %0d seq %0d", now, d, s,
                  e_seq[d], pick(far_nak_pending[d], "pending", "none"), far_nak_kind[d], far_nak_seq[d]);
       end
-      advance_to(d, seq_dist(s, HoldWindow - 1), GAP_OVERFLOW, now);
+      advance_to(d, seq_dist(s, HoldWindow - 1), GAP_OVERFLOW, now, decoded_at[d] + DecideLag);
     end
     held[d][s] = item;
     deliver_held(d, now);

@@ -3,15 +3,11 @@
 typedef class blm_partner;
 typedef class blm_txn_scoreboard;
 
-// Gap marker shown on the stream and waiting for its event. A struct, because a new object would
-// draw from the thread's random numbers and change the traffic of every test.
+// Gap event the model expects from one decision
 typedef struct {
-  int dir;
-  int seq;
-  gap_reason_e reason;
-  longint shown_at;
-  longint decided_ts;
-} blm_gap_shown_t;
+  int count;
+  longint ts;
+} blm_gap_expect_t;
 
 class blm_scoreboard;
 
@@ -70,28 +66,20 @@ class blm_scoreboard;
   int first_abs[NumDir];
   bit truth_enabled[NumDir];
 
-  // Gap markers and gap events, matched one to one
+  // Positions named by the gap markers shown, by code, direction and first sequence
   longint gap_markers[string];
-  longint gap_events[string];
 
-  // Latest cycle after the arrival of the deciding flit in which an ack reaches the rebuilder, and
-  // in which a flit reaches its verdict ("Watermarks")
-  localparam int AckReachLast = 19;
-  localparam int DecideLast = 21;
+  // Gap events the model expects, by code, direction and first declared position. Those of
+  // decisions in the cycle before a flush may or may not come.
+  blm_gap_expect_t expected_gaps[string][$];
+  blm_gap_expect_t optional_gaps[string][$];
 
-  // Markers waiting for their gap event, the model's item that each marker took, every flit at the
-  // input, and the position after each item shown, which bounds E from below
-  blm_gap_shown_t gaps_shown[string][$];
-  blm_stream_item matched_model[NumDir];
-  blm_flit_rec arrivals_all[NumDir][$];
-  longint shown_cycle[NumDir][$];
-  int shown_next[NumDir][$];
+  // A gap event is issued in the cycle after its decision and reaches the event port two cycles
+  // later at the earliest
+  localparam int GapPresentFirst = 3;
 
-  // Gap events whose ts was held to the declaration window, or only to the marker's cycle
+  // Gap events matched exactly
   longint gap_ts_exact;
-  longint gap_ts_bounded;
-  longint gap_ts_late;
-  longint gap_ts_late_most;
 
   // Events presented since reset, and the ones the event log keeps
   longint presented;
@@ -151,8 +139,6 @@ class blm_scoreboard;
   // Note the NAKs on the link, as the monitor saw them where a test forged the header at the tap
   function void record_arrival(blm_flit_rec rec);
     link_hdr_t hdr = rec.hdr;
-    arrivals_all[rec.dir].push_back(rec);
-    if (arrivals_all[rec.dir].size() > 4096) void'(arrivals_all[rec.dir].pop_front());
     if (forged_tx[rec.dir].exists(rec.tx_index)) hdr = partners[rec.dir].code.get_header(rec.tap_view);
     if (rec.payload && rec.tap_good) good_arrivals[rec.dir].push_back(rec);
     if (rec.tap_good && hdr.nak != NAK_NONE) begin
@@ -223,6 +209,14 @@ class blm_scoreboard;
     expected_event_ts[key].push_back(ts);
   endfunction
 
+  // Expect the gap event of one decision, with its count saturated as the event carries it
+  function void expect_gap_event(event_code_e code, int dir, int seq, int count, longint ts);
+    blm_gap_expect_t entry;
+    entry.count = count > 255 ? 255 : count;
+    entry.ts = ts;
+    expected_gaps[event_key(code, dir, seq)].push_back(entry);
+  endfunction
+
   // Make one expected event optional again, when a later finding shows it may not come
   function void relax_event(event_code_e code, int dir, int seq);
     string key = event_key(code, dir, seq);
@@ -234,7 +228,7 @@ class blm_scoreboard;
 
   // Void the predictions not yet seen, because a reset or flush drops what the DUT held
 
-  function void on_reset(string why);
+  function void on_reset(string why, longint now);
     if (why == "reset") begin
       presented = 0;
       logged.delete();
@@ -245,8 +239,6 @@ class blm_scoreboard;
       expected_replays[d].delete();
       in_flit[d] = 0;
       next_beat[d] = 0;
-      shown_cycle[d].delete();
-      shown_next[d].delete();
       if (position_known[d]) exempt_from[d] = next_abs[d];
       position_known[d] = 0;
       realign_allowed[d] = 1;
@@ -259,9 +251,27 @@ class blm_scoreboard;
     expected_events.delete();
     expected_event_ts.delete();
     gap_markers.delete();
-    gap_events.delete();
-    gaps_shown.delete();
+    keep_gaps_issued(why, now);
     if (compare_model) $display("scoreboard: %s, predictions not yet seen are dropped", why);
+  endfunction
+
+  // Keep the gap events that a flush cannot stop. An event issued before the flush cycle waits in
+  // the merger and is still presented, one issued in the flush cycle may or may not be, and the
+  // flush clears the decisions of later cycles. A reset clears the merger too.
+  function void keep_gaps_issued(string why, longint now);
+    blm_gap_expect_t kept[string][$];
+    blm_gap_expect_t entry;
+    optional_gaps.delete();
+    if (why == "flush") begin
+      foreach (expected_gaps[key]) begin
+        foreach (expected_gaps[key][k]) begin
+          entry = expected_gaps[key][k];
+          if (entry.ts + 1 < now) kept[key].push_back(entry);
+          else if (entry.ts + 1 == now) optional_gaps[key].push_back(entry);
+        end
+      end
+    end
+    expected_gaps = kept;
   endfunction
 
   // Check a delivered flit against the ground truth
@@ -443,7 +453,6 @@ class blm_scoreboard;
     int ahead = -1;
 
     checks++;
-    matched_model[d] = null;
     if (expected_items[d].size() == 0) begin
       fail($sformatf("dir %0d at %0d: %s on the stream, the model expects nothing", d, now, item_text(dut)));
       return;
@@ -467,7 +476,6 @@ class blm_scoreboard;
       end
     end
     model = expected_items[d].pop_front();
-    matched_model[d] = model;
 
     if (dut.gap) return;
 
@@ -518,7 +526,6 @@ class blm_scoreboard;
         item.seq = beat.seq;
         item.ts = beat.ts;
         take_item(item, now);
-        keep_gap_shown(d, beat.seq, GAP_REALIGN, now);
         return;
       end
       if (beat.count == 0) begin
@@ -533,7 +540,6 @@ class blm_scoreboard;
         item.seq = seq_dist(beat.seq, -k);
         item.ts = beat.ts;
         take_item(item, now);
-        if (k == 0) keep_gap_shown(d, beat.seq, gap_reason_e'(beat.reason), now);
       end
       return;
     end
@@ -571,16 +577,6 @@ class blm_scoreboard;
   function void take_item(blm_stream_item item, longint now);
     int d = item.dir;
 
-    // Note the position after the item, which E has passed by this cycle
-    if (compare_model) begin
-      shown_cycle[d].push_back(now);
-      shown_next[d].push_back(item.gap && item.reason == GAP_REALIGN ? -1 : seq_dist(item.seq, -1));
-      if (shown_cycle[d].size() > 4096) begin
-        void'(shown_cycle[d].pop_front());
-        void'(shown_next[d].pop_front());
-      end
-    end
-
     if (!item.gap) begin
       delivered[d]++;
       if (!is_good(item.status)) begin
@@ -602,7 +598,7 @@ class blm_scoreboard;
     if (compare_model) compare_item(d, item, now);
   endfunction
 
-  // Expect one gap event per marker, counting the missing sequence numbers, or 1 for a realign
+  // Record the positions a marker names, or 1 for a realign
   function void note_gap_marker(int d, gap_reason_e reason, int seq, int count);
     event_code_e code = reason == GAP_LOST ? EV_GAP_LOST : reason == GAP_OVERFLOW ? EV_GAP_OVERFLOW : EV_GAP_REALIGN;
     string key = event_key(code, d, seq);
@@ -610,11 +606,10 @@ class blm_scoreboard;
     gap_markers[key] += reason == GAP_REALIGN ? 1 : (count > 255 ? 255 : count);
   endfunction
 
-  // Gap events report the monitor's own losses when their marker is shown, which a drain can hold
-  // back, so the reporting limit leaves them out
   function bit link_event(event_code_e code);
     return code inside {EV_FLIT_UNCORRECTABLE, EV_FLIT_MISCORRECTED, EV_FLIT_CRC_ERROR, EV_FLIT_RESERVED,
-                        EV_REPLAY_MISMATCH, EV_REPLAY_UNSENT, EV_NAK_NO_REPLAY, EV_ACK_UNSENT, EV_LATE_REPLAY};
+                        EV_REPLAY_MISMATCH, EV_REPLAY_UNSENT, EV_NAK_NO_REPLAY, EV_ACK_UNSENT, EV_LATE_REPLAY,
+                        EV_GAP_LOST, EV_GAP_OVERFLOW, EV_GAP_REALIGN};
   endfunction
 
   function void observe_event(event_t ev, longint now);
@@ -648,11 +643,8 @@ class blm_scoreboard;
       return;
     end
 
-    // Pair gap events with gap markers
     if (code inside {EV_GAP_LOST, EV_GAP_OVERFLOW, EV_GAP_REALIGN}) begin
-      if (!gap_events.exists(key)) gap_events[key] = 0;
-      gap_events[key] += ev.count;
-      if (compare_model) check_gap_time(ev, key, now);
+      check_gap_event(ev, key, now);
       return;
     end
 
@@ -788,127 +780,35 @@ class blm_scoreboard;
     timeout_doubts[d].delete();
   endfunction
 
-  // Keep a marker for the ts check of its event, with the arrival of the flit whose ack or
-  // overflow decided its first position as the model expects it
-  function void keep_gap_shown(int d, int seq, gap_reason_e reason, longint now);
-    blm_gap_shown_t entry;
-    event_code_e code = reason == GAP_LOST ? EV_GAP_LOST : reason == GAP_OVERFLOW ? EV_GAP_OVERFLOW : EV_GAP_REALIGN;
-    blm_stream_item model = matched_model[d];
-    entry.dir = d;
-    entry.seq = seq;
-    entry.reason = reason;
-    entry.shown_at = now;
-    entry.decided_ts = -1;
-    if (model != null && model.gap && model.reason == reason && (reason == GAP_REALIGN || model.seq == seq)) begin
-      entry.decided_ts = model.ts;
-    end
-    gaps_shown[event_key(code, d, seq)].push_back(entry);
-  endfunction
-
-  // Lowest value E can have had in a cycle: the position after the last item shown by then, or -1
-  // when no item is known since the last realign, reset or flush
-  function int e_lowest(int d, longint at);
-    for (int k = shown_cycle[d].size() - 1; k >= 0; k--) begin
-      if (shown_cycle[d][k] <= at) return shown_next[d][k];
-    end
-    return -1;
-  endfunction
-
-  // Arrival of the flit of direction d that arrived at a cycle, good at the monitor, or null
-  function blm_flit_rec arrival_at(int d, longint ts);
-    for (int k = arrivals_all[d].size() - 1; k >= 0; k--) begin
-      if (arrivals_all[d][k].arrival_ts == ts && arrivals_all[d][k].tap_good) return arrivals_all[d][k];
-      if (arrivals_all[d][k].arrival_ts < ts) break;
-    end
-    return null;
-  endfunction
-
-  // Last cycle in which the gaps of an ack that arrived at `decided` can be declared. They wait
-  // while a flit of the direction whose header names P is between the CRC checker and its
-  // verdict. P lies between E and the marker's first position, so every flit whose decoded
-  // header names a position in that range and that can be in that stretch counts.
-  function longint lost_window_end(int d, longint decided, int e_low, int seq);
-    longint last = decided + AckReachLast;
-    blm_ref_code_pkg::fec_decode_t decoded;
-    link_hdr_t hdr;
-    foreach (arrivals_all[d][k]) begin
-      blm_flit_rec rec = arrivals_all[d][k];
-      if (rec.arrival_ts < decided - DecideLast || rec.arrival_ts > decided + AckReachLast) continue;
-      decoded = partners[d].code.fec_decode(rec.tap_view);
-      hdr = partners[d].code.get_header(decoded.flit);
-      if (seq_dist(hdr.seq, e_low) > seq_dist(seq, e_low)) continue;
-      if (rec.arrival_ts + DecideLast > last) last = rec.arrival_ts + DecideLast;
-    end
-    return last;
-  endfunction
-
-  // Hold the ts of a gap event to the cycle in which the first position of its marker's run was
-  // declared, which "Events" requires, and to the marker's own cycle
-  function void check_gap_time(event_t ev, string key, longint now);
-    blm_gap_shown_t marker;
+  // Match a gap event exactly to the decision the model expects: code, direction, first position,
+  // count and decision cycle, presented from the third cycle after the decision on
+  function void check_gap_event(event_t ev, string key, longint now);
     event_code_e code = event_code_e'(ev.code);
     longint ts = longint'(ev.ts);
-    longint first;
-    longint last;
-    int e_low;
-    bit exact = 1;
-    string rule;
+    string text = $sformatf("event %s dir %0d seq %0d count %0d ts %0d at %0d", code.name(), ev.dir, ev.seq, ev.count,
+                            ts, now);
+    int index[$];
 
-    if (!gaps_shown.exists(key) || gaps_shown[key].size() == 0) begin
-      fail($sformatf("event %s dir %0d seq %0d ts %0d at %0d comes with no marker shown before it", code.name(), ev.dir,
-                     ev.seq, ts, now));
+    if (now - ts < GapPresentFirst) fail($sformatf("%s is presented before the third cycle after its decision", text));
+
+    if (expected_gaps.exists(key)) index = expected_gaps[key].find_first_index(x) with (x.ts == ts && x.count == ev.count);
+    if (index.size() > 0) begin
+      expected_gaps[key].delete(index[0]);
+      gap_ts_exact++;
       return;
     end
-    marker = gaps_shown[key].pop_front();
-    if (ts > marker.shown_at) begin
-      fail($sformatf("event %s dir %0d seq %0d has ts %0d, later than its marker, shown at %0d", code.name(), ev.dir,
-                     ev.seq, ts, marker.shown_at));
-    end
-
-    // Without the deciding flit only the marker's cycle bounds the ts
-    if (marker.decided_ts < 0) begin
-      gap_ts_bounded++;
+    if (optional_gaps.exists(key)) index = optional_gaps[key].find_first_index(x) with (x.ts == ts && x.count == ev.count);
+    if (index.size() > 0) begin
+      optional_gaps[key].delete(index[0]);
+      gap_ts_exact++;
       return;
     end
-    first = marker.decided_ts;
-    e_low = e_lowest(marker.dir, first);
-    case (marker.reason)
-      GAP_LOST: begin
-        last = first + AckReachLast;
-        rule = "the ack's arrival to 19 cycles after it";
-        if (e_low < 0 || seq_dist(marker.seq, e_low) > OwedGapReach) begin
-          exact = 0;
-          rule = "the ack's arrival to the marker, because the position may lie beyond the tags' reach";
-        end else begin
-          last = lost_window_end(marker.dir, first, e_low, marker.seq);
-          if (last > first + AckReachLast) rule = "the ack's arrival to the verdict of a copy that may be waited for";
-        end
-      end
-      GAP_OVERFLOW: begin
-        blm_flit_rec target = arrival_at(marker.dir, first);
-        last = first + DecideLast;
-        rule = "the arrival of the flit beyond the window to its verdict";
-        if (target == null || e_low < 0 || seq_dist(target.hdr.seq, e_low) >= StoreReach) begin
-          exact = 0;
-          rule = "the arrival of the flit beyond the window to the marker, because the flit may wait in the park queue";
-        end
-      end
-      default: begin
-        last = first + AckReachLast;
-        rule = "the placing ack's arrival to 19 cycles after it";
-      end
-    endcase
-    if (!exact) last = marker.shown_at;
-    if (exact) gap_ts_exact++;
-    else gap_ts_bounded++;
 
-    if (ts < first || ts > last) begin
-      if (ts > last) begin
-        gap_ts_late++;
-        if (ts - last > gap_ts_late_most) gap_ts_late_most = ts - last;
-      end
-      fail($sformatf("event %s dir %0d seq %0d count %0d has ts %0d, the declaration lies from %0d to %0d (%s), marker shown at %0d",
-                     code.name(), ev.dir, ev.seq, ev.count, ts, first, last, rule, marker.shown_at));
+    if (expected_gaps.exists(key) && expected_gaps[key].size() > 0) begin
+      fail($sformatf("%s, the model expects count %0d ts %0d", text, expected_gaps[key][0].count, expected_gaps[key][0].ts));
+      void'(expected_gaps[key].pop_front());
+    end else begin
+      fail($sformatf("%s is not expected", text));
     end
   endfunction
 
@@ -917,14 +817,11 @@ class blm_scoreboard;
     foreach (expected_events[key]) begin
       if (expected_events[key] != 0) fail($sformatf("event %s expected %0d more times", key, expected_events[key]));
     end
-    foreach (gap_markers[key]) begin
-      if (!gap_events.exists(key) || gap_events[key] != gap_markers[key]) begin
-        fail($sformatf("gap marker %s counts %0d, its events count %0d", key, gap_markers[key],
-                       gap_events.exists(key) ? gap_events[key] : 0));
+    foreach (expected_gaps[key]) begin
+      foreach (expected_gaps[key][k]) begin
+        fail($sformatf("gap event %s count %0d ts %0d never presented", key, expected_gaps[key][k].count,
+                       expected_gaps[key][k].ts));
       end
-    end
-    foreach (gap_events[key]) begin
-      if (!gap_markers.exists(key)) fail($sformatf("gap event %s has no marker on the stream", key));
     end
 
     for (int d = 0; d < NumDir; d++) begin
