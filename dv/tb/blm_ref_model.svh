@@ -173,7 +173,7 @@ class blm_ref_model;
   blm_stream_item held[NumDir][int];
   bit gap_declared[NumDir][SeqMod];
   bit far_nak_pending[NumDir];
-  bit far_nak_unanswered[NumDir];
+  bit far_nak_covering[NumDir];
   nak_kind_e far_nak_kind[NumDir];
   int far_nak_seq[NumDir];
   int far_nak_high[NumDir];
@@ -537,8 +537,6 @@ class blm_ref_model;
       miss(d);
       bad_run[d]++;
 
-      // A bad flit after a selective NAK may be the replay that the far receiver took
-      if (far_nak_kind[d] == NAK_SELECTIVE) far_nak_unanswered[d] = 0;
       if (seq_state[d] == SEQ_KNOWN && bad_run[d] > LostBadRun) lose_state(d, now);
       if (seq_state[d] == SEQ_LOST && !loss_ended[d] && bad_run[d] >= LongBadRun) long_loss[d] = 1;
       case (status)
@@ -590,6 +588,15 @@ class blm_ref_model;
     if (unsent && ack_exempt[d] != EXEMPT_NONE) begin
       unsent_either = ack_exempt[d] == EXEMPT_MAYBE || flit_epoch > loss_epoch[d];
       unsent = 0;
+    end
+
+    // End the cover of the far end's NAK at a new first copy that is not flagged, because it shows
+    // that a flit seen bad was not new, or after a go-back NAK at a replay ahead of N. The flit
+    // itself is decided without the cover.
+    if ((!hdr.replay && is_new && !unsent)
+        || (far_nak_kind[d] == NAK_GOBACK && hdr.replay && seq_ahead(hdr.seq, far_nak_seq[d]))) begin
+      if (far_nak_covering[d] && cfg.verbose) $display("[%0d] model: dir %0d flit %0d ends the NAK's cover", now, d, hdr.seq);
+      far_nak_covering[d] = 0;
     end
 
     match_flit(d, hdr, is_new, unsent, unsent_either, decoded.flit, rec, now, status);
@@ -947,7 +954,7 @@ class blm_ref_model;
   endfunction
 
   function bit nak_covers(int d, int e);
-    if (!far_nak_pending[d] || !far_nak_unanswered[d]) return 0;
+    if (!far_nak_pending[d] || !far_nak_covering[d]) return 0;
     if (far_nak_kind[d] == NAK_SELECTIVE) return far_nak_seq[d] == e;
     return !seq_behind(e, far_nak_seq[d]);
   endfunction
@@ -997,10 +1004,10 @@ class blm_ref_model;
 
     if (hdr.nak != NAK_NONE) begin
       far_nak_pending[o] = 1;
-      far_nak_unanswered[o] = 1;
+      far_nak_covering[o] = 1;
       far_nak_kind[o] = nak_kind_e'(hdr.nak);
       far_nak_seq[o] = seq_dist(hdr.ack, -1);
-      far_nak_high[o] = highest[o];
+      far_nak_high[o] = seq_behind(highest[o], far_nak_seq[o]) ? far_nak_seq[o] : highest[o];
       if (cfg.verbose) begin
         $display("[%0d] model: dir %0d rebuilder takes a %s NAK for %0d, highest %0d", now, o,
                  pick(hdr.nak == NAK_SELECTIVE, "selective", "go-back"), far_nak_seq[o], highest[o]);
@@ -1040,9 +1047,6 @@ class blm_ref_model;
     for (int k = 0; k < 8; k++) item.data[8*(CrcFirst+k)+:8] = now[63-8*k-:8];
     item.data[8*FecFirst+:8] = 8'(status);
     for (int k = FecFirst + 1; k < FlitBytes; k++) item.data[8*k+:8] = 8'h00;
-
-    // A good replay beyond P shows that the go-back train has passed P
-    if (far_nak_kind[d] == NAK_GOBACK && hdr.replay && e_known[d] && seq_ahead(s, e_seq[d])) far_nak_unanswered[d] = 0;
 
     // Drop every flit while the state is lost, and seed E from the first good flit sent for the
     // first time. An old copy is only a repeat.
