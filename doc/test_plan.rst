@@ -68,8 +68,9 @@ Environment
        link: a selective NAK pairs with one copy at most, and a copy sent for
        a NAK that the monitor saw pairs with a timeout only when the far end
        filled the NAKed flit from another copy. A copy that a test changes
-       at the tap is compared with what the monitor saw. The ``ts`` of every
-       gap event is held to the cycle that "Gap event times" below gives
+       at the tap is compared with what the monitor saw. Every gap event is
+       matched exactly to one decision of the model, as "Gap event times"
+       below describes
    * - Transaction model and scoreboard
      - Frames the rebuilt streams and checks their transactions from the
        specification's rules, and compares the framer's and checker's events
@@ -500,39 +501,40 @@ Tests
 Gap event times
 ---------------
 
-The scoreboard pairs every gap event with the marker of the same code,
-direction and first sequence, and fails it when its ``ts`` is later than the
-cycle in which the marker was shown. The reference model names the flit whose
-ACK or overflow decided the marker's first position, and the event's ``ts``
-must then lie in the window below, counted from that flit's arrival time a.
+The reference model issues one gap event for every decision that declares
+positions: an ``ack`` of the far end, a flit beyond the window and a realign.
+Its ``seq`` is the first position the decision declares, its ``count`` the
+number of positions declared without the held flits (saturating at 255), or 1
+for a realign, and its ``ts`` the cycle of the decision. The scoreboard
+matches every gap event to one expected event in code, direction, ``seq``,
+``count`` and ``ts``, fails an event that matches none, and fails an expected
+event that never comes. The event must be presented no earlier than three
+cycles after its ``ts`` (issued in the cycle after the decision and two
+cycles through the merger) and within the reporting limit of 64 cycles.
+
+The model takes the cycle of a decision from the cycle in which the shared
+decoder takes the deciding flit, as "Watermarks" gives the figures:
 
 .. list-table::
    :header-rows: 1
 
-   * - Reason
-     - Window of ``ts``
-   * - ``GAP_LOST``
-     - a to a + 19. When a flit of the direction whose decoded header names a
-       position from E to the marker's first position arrived between a - 21
-       and a + 19, the window ends 21 cycles after the latest such arrival,
-       because the gaps wait for that flit's verdict
-   * - ``GAP_OVERFLOW``
-     - a to a + 21, the verdict of the flit beyond the window
-   * - ``GAP_REALIGN``
-     - a to a + 19, a being the arrival of the flit whose ACK placed the
-       direction
+   * - Decision
+     - ``ts``
+   * - ``ack`` of the far end (``GAP_LOST``) and placing ``ack`` of a
+       realign (``GAP_REALIGN``)
+     - The decoder's take of the flit that carries it, plus 15
+   * - ``ack`` that waits for a copy of P still in the pipeline
+     - The decoder's take of that copy, plus 17
+   * - Flit beyond the window (``GAP_OVERFLOW``)
+     - The decoder's take of that flit, plus 17
 
-E is not seen at the ports, so the test takes the position after the last
-item shown by cycle a as its lowest value. Three checks are bounds only, from
-a to the marker's cycle: a lost gap whose first position lies more than the
-tags' reach (51 positions at full size) beyond that E, an overflow gap whose
-deciding flit lies 88 or more positions beyond it and so may wait in the park
-queue, and a marker whose deciding flit the model does not know. The log of
-every top-level test counts the events of each kind.
+A flit is ready for the decoder in the cycle of its last lane beat, and when
+both directions are ready the one not served last goes first.
 
-The copies counted for a lost gap are a superset of those the rebuilder
-waits for. The rebuilder waits only for a flit naming P, which the ports do not
-show, and only while that flit is between the CRC checker and its verdict.
+At a flush the events of decisions made before the flush cycle are still
+expected, an event issued in the flush cycle may or may not come, and later
+decisions are void. A reset voids every event not yet presented. The log of
+every top-level test counts the gap events it matched.
 
 Registers, configuration and modes under traffic
 ------------------------------------------------
