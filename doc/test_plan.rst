@@ -512,8 +512,10 @@ event that never comes. The event must be presented no earlier than three
 cycles after its ``ts`` (issued in the cycle after the decision and two
 cycles through the merger) and within the reporting limit of 64 cycles.
 
-The model takes the cycle of a decision from the cycle in which the shared
-decoder takes the deciding flit, as "Watermarks" gives the figures:
+The model takes the cycle of a decision from cycle D, in which the shared
+decoder reads beat 0 of the deciding flit. D is three cycles after the flit's
+arrival plus its wait for the decoder, which the model follows from the
+round-robin rule of "FEC".
 
 .. list-table::
    :header-rows: 1
@@ -522,19 +524,15 @@ decoder takes the deciding flit, as "Watermarks" gives the figures:
      - ``ts``
    * - ``ack`` of the far end (``GAP_LOST``) and placing ``ack`` of a
        realign (``GAP_REALIGN``)
-     - The decoder's take of the flit that carries it, plus 15
+     - D + 12 of the flit that carries it
    * - ``ack`` that waits for a copy of P still in the pipeline
-     - The decoder's take of that copy, plus 17
+     - D + 14 of that copy
    * - Flit beyond the window (``GAP_OVERFLOW``)
-     - The decoder's take of that flit, plus 17
+     - D + 14 of that flit
 
-A flit is ready for the decoder in the cycle of its last lane beat, and when
-both directions are ready the one not served last goes first.
-
-At a flush the events of decisions made before the flush cycle are still
-expected, an event issued in the flush cycle may or may not come, and later
-decisions are void. A reset voids every event not yet presented. The log of
-every top-level test counts the gap events it matched.
+At a flush the events issued before the flush cycle are still expected, and
+the events of later issue cycles are void. A reset voids every event not yet
+presented. The log of every top-level test counts the gap events it matched.
 
 Registers, configuration and modes under traffic
 ------------------------------------------------

@@ -71,10 +71,11 @@ class blm_ref_model;
   // Cycles before the run-out in which a stopping flit may or may not be in time
   localparam int TimerRace = 24;
 
-  // Cycles from the decoder's take of a flit to its decision, and to the rebuilder's take of the
-  // ack it carries
-  localparam int DecideLag = 17;
-  localparam int AckTakeLag = 15;
+  // Cycles from the model's decoder take of a flit to the decoder's read of its beat 0 (D), and
+  // from D to the rebuilder's take of the ack it carries and to its decision
+  localparam int DecodeRead = 3;
+  localparam int AckTakeLag = 12;
+  localparam int DecideLag = 14;
 
   // Outages and runs of bad flits that count as long
   localparam int LongOutageBeats = 4096;
@@ -451,7 +452,7 @@ class blm_ref_model;
     end
     flit_arrival(d, waiting_flit[d].pop_front(), decoded, waiting_rec[d].pop_front(), waiting_ts[d].pop_front(),
                  waiting_epoch[d].pop_front());
-    apply_deferred(ready, now + DecideLag);
+    apply_deferred(ready, now + DecodeRead + DecideLag);
   endfunction
 
   function bit names_waited_position(int d, blm_ref_code_pkg::fec_decode_t decoded);
@@ -476,7 +477,7 @@ class blm_ref_model;
     item.dir = o;
     item.hdr = hdr;
     item.ts = now;
-    item.taken = decoded_at[1-o] + AckTakeLag;
+    item.taken = decoded_at[1-o] + DecodeRead + AckTakeLag;
     deferred.push_back(item);
   endfunction
 
@@ -664,7 +665,7 @@ class blm_ref_model;
       outage[o] = 0;
       sb.note_lost_window(o, lost_since[o], now);
       if (cfg.verbose) $display("[%0d] model: dir %0d placed from ACK %0d%s", now, o, hdr.ack, pick(long_loss[o], " after a long loss", ""));
-      rebuild_place(o, hdr.ack, now, decoded_at[d] + AckTakeLag);
+      rebuild_place(o, hdr.ack, now, decoded_at[d] + DecodeRead + AckTakeLag);
       return;
     end
     rebuild_ack(o, hdr, now);
@@ -1084,7 +1085,7 @@ class blm_ref_model;
         $display("[%0d] model: dir %0d flit %0d beyond the window of E %0d, far NAK %s kind %0d seq %0d", now, d, s,
                  e_seq[d], pick(far_nak_pending[d], "pending", "none"), far_nak_kind[d], far_nak_seq[d]);
       end
-      advance_to(d, seq_dist(s, HoldWindow - 1), GAP_OVERFLOW, now, decoded_at[d] + DecideLag);
+      advance_to(d, seq_dist(s, HoldWindow - 1), GAP_OVERFLOW, now, decoded_at[d] + DecodeRead + DecideLag);
     end
     held[d][s] = item;
     deliver_held(d, now);

@@ -69,10 +69,8 @@ class blm_scoreboard;
   // Positions named by the gap markers shown, by code, direction and first sequence
   longint gap_markers[string];
 
-  // Gap events the model expects, by code, direction and first declared position. Those of
-  // decisions in the cycle before a flush may or may not come.
+  // Gap events the model expects, by code, direction and first declared position
   blm_gap_expect_t expected_gaps[string][$];
-  blm_gap_expect_t optional_gaps[string][$];
 
   // A gap event is issued in the cycle after its decision and reaches the event port two cycles
   // later at the earliest
@@ -256,18 +254,14 @@ class blm_scoreboard;
   endfunction
 
   // Keep the gap events that a flush cannot stop. An event issued before the flush cycle waits in
-  // the merger and is still presented, one issued in the flush cycle may or may not be, and the
-  // flush clears the decisions of later cycles. A reset clears the merger too.
+  // the merger and is still presented, and the flush drops the events of later issue cycles. A
+  // reset clears the merger too.
   function void keep_gaps_issued(string why, longint now);
     blm_gap_expect_t kept[string][$];
-    blm_gap_expect_t entry;
-    optional_gaps.delete();
     if (why == "flush") begin
       foreach (expected_gaps[key]) begin
         foreach (expected_gaps[key][k]) begin
-          entry = expected_gaps[key][k];
-          if (entry.ts + 1 < now) kept[key].push_back(entry);
-          else if (entry.ts + 1 == now) optional_gaps[key].push_back(entry);
+          if (expected_gaps[key][k].ts + 1 < now) kept[key].push_back(expected_gaps[key][k]);
         end
       end
     end
@@ -794,12 +788,6 @@ class blm_scoreboard;
     if (expected_gaps.exists(key)) index = expected_gaps[key].find_first_index(x) with (x.ts == ts && x.count == ev.count);
     if (index.size() > 0) begin
       expected_gaps[key].delete(index[0]);
-      gap_ts_exact++;
-      return;
-    end
-    if (optional_gaps.exists(key)) index = optional_gaps[key].find_first_index(x) with (x.ts == ts && x.count == ev.count);
-    if (index.size() > 0) begin
-      optional_gaps[key].delete(index[0]);
       gap_ts_exact++;
       return;
     end
