@@ -591,10 +591,11 @@ class blm_ref_model;
       unsent = 0;
     end
 
-    // End the cover of the far end's NAK at a new first copy that is not flagged, because it shows
-    // that a flit seen bad was not new, or after a go-back NAK at a replay ahead of N. The flit
-    // itself is decided without the cover.
-    if ((!hdr.replay && is_new && !unsent)
+    // End the cover of the far end's NAK at a first copy that shows bad flits since the highest
+    // sequence that were not new, one after a selective NAK and two after a go-back NAK, or after a
+    // go-back NAK at a replay ahead of N. The flit itself is decided without the cover.
+    if ((!hdr.replay && seq_state[d] == SEQ_KNOWN && seq_ahead(hdr.seq, highest[d])
+         && missed[d] >= (far_nak_kind[d] == NAK_GOBACK ? ahead + 1 : ahead))
         || (far_nak_kind[d] == NAK_GOBACK && hdr.replay && seq_ahead(hdr.seq, far_nak_seq[d]))) begin
       if (far_nak_covering[d] && cfg.verbose) $display("[%0d] model: dir %0d flit %0d ends the NAK's cover", now, d, hdr.seq);
       far_nak_covering[d] = 0;
