@@ -508,9 +508,9 @@ number of positions declared without the held flits (saturating at 255), or 1
 for a realign, and its ``ts`` the cycle of the decision. The scoreboard
 matches every gap event to one expected event in code, direction, ``seq``,
 ``count`` and ``ts``, fails an event that matches none, and fails an expected
-event that never comes. The event must be presented no earlier than three
-cycles after its ``ts`` (issued in the cycle after the decision and two
-cycles through the merger) and within the reporting limit of 64 cycles.
+event that never comes. The event must be presented no earlier than four
+cycles after its ``ts`` (issued two cycles after the decision and two cycles
+through the merger) and within the reporting limit of 64 cycles.
 
 The model takes the cycle of a decision from cycle D, in which the shared
 decoder reads beat 0 of the deciding flit. D is three cycles after the flit's

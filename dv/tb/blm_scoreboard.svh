@@ -72,9 +72,9 @@ class blm_scoreboard;
   // Gap events the model expects, by code, direction and first declared position
   blm_gap_expect_t expected_gaps[string][$];
 
-  // A gap event is issued in the cycle after its decision and reaches the event port two cycles
+  // A gap event is issued two cycles after its decision and reaches the event port two cycles
   // later at the earliest
-  localparam int GapPresentFirst = 3;
+  localparam int GapPresentFirst = 4;
 
   // Gap events matched exactly
   longint gap_ts_exact;
@@ -261,7 +261,7 @@ class blm_scoreboard;
     if (why == "flush") begin
       foreach (expected_gaps[key]) begin
         foreach (expected_gaps[key][k]) begin
-          if (expected_gaps[key][k].ts + 1 < now) kept[key].push_back(expected_gaps[key][k]);
+          if (expected_gaps[key][k].ts + 2 < now) kept[key].push_back(expected_gaps[key][k]);
         end
       end
     end
@@ -775,7 +775,7 @@ class blm_scoreboard;
   endfunction
 
   // Match a gap event exactly to the decision the model expects: code, direction, first position,
-  // count and decision cycle, presented from the third cycle after the decision on
+  // count and decision cycle, presented from the fourth cycle after the decision on
   function void check_gap_event(event_t ev, string key, longint now);
     event_code_e code = event_code_e'(ev.code);
     longint ts = longint'(ev.ts);
@@ -783,7 +783,7 @@ class blm_scoreboard;
                             ts, now);
     int index[$];
 
-    if (now - ts < GapPresentFirst) fail($sformatf("%s is presented before the third cycle after its decision", text));
+    if (now - ts < GapPresentFirst) fail($sformatf("%s is presented before the fourth cycle after its decision", text));
 
     if (expected_gaps.exists(key)) index = expected_gaps[key].find_first_index(x) with (x.ts == ts && x.count == ev.count);
     if (index.size() > 0) begin
