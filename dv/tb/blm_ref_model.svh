@@ -425,7 +425,8 @@ class blm_ref_model;
   endfunction
 
   // Give the decoder one waiting flit when it is free, four cycles a flit. The rebuilder acts on
-  // an ACK only after the next flit the decoder takes, so that a copy of E in that flit is kept.
+  // an ACK only after the next flit the decoder takes, so that a copy of E in that flit is kept,
+  // or once no flit can reach the decoder before the ACK is taken.
   function void serve_decoder(longint now);
     blm_ref_code_pkg::fec_decode_t decoded;
     int d;
@@ -435,7 +436,7 @@ class blm_ref_model;
     else if (waiting_ts[0].size() > 0) d = 0;
     else if (waiting_ts[1].size() > 0) d = 1;
     else begin
-      apply_deferred(deferred.size());
+      while (deferred.size() > 0 && deferred[0].taken < now + DecodeRead) apply_deferred(1);
       return;
     end
     tie_winner = 1 - d;
@@ -446,7 +447,7 @@ class blm_ref_model;
     // Only a flit whose header names E of its direction holds back the ACK's gaps, which are then
     // declared at that flit's decision
     decoded = code.fec_decode(waiting_flit[d][0]);
-    if (!names_waited_position(d, decoded)) begin
+    if (!names_waited_position(d, decoded, now)) begin
       apply_deferred(ready);
       ready = 0;
     end
@@ -455,10 +456,11 @@ class blm_ref_model;
     apply_deferred(ready, now + DecodeRead + DecideLag);
   endfunction
 
-  function bit names_waited_position(int d, blm_ref_code_pkg::fec_decode_t decoded);
+  // A flit read by the decoder no later than the cycle in which the ACK is taken is waited for
+  function bit names_waited_position(int d, blm_ref_code_pkg::fec_decode_t decoded, longint now);
     link_hdr_t hdr = code.get_header(decoded.flit);
     foreach (deferred[k]) begin
-      if (deferred[k].dir == d && e_known[d] && hdr.seq == e_seq[d]) return 1;
+      if (deferred[k].dir == d && e_known[d] && hdr.seq == e_seq[d] && now + DecodeRead <= deferred[k].taken) return 1;
     end
     return 0;
   endfunction
