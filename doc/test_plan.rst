@@ -530,6 +530,10 @@ round-robin rule of "FEC".
    * - Flit beyond the window (``GAP_OVERFLOW``)
      - D + 14 of that flit
 
+An ``ack`` waits for a copy of P when that copy is the next flit the decoder
+reads after the carrier and its beat 0 is read no later than the cycle in
+which the ``ack`` is taken.
+
 At a flush the events issued before the flush cycle are still expected, and
 the events of later issue cycles are void. A reset voids every event not yet
 presented. The log of every top-level test counts the gap events it matched.
