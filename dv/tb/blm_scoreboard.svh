@@ -72,9 +72,10 @@ class blm_scoreboard;
   // Gap events the model expects, by code, direction and first declared position
   blm_gap_expect_t expected_gaps[string][$];
 
-  // A gap event is issued two cycles after its decision and reaches the event port two cycles
-  // later at the earliest
+  // A gap event is issued two cycles after its decision, reaches the event port two cycles later
+  // at the earliest, and is presented within the reporting limit whatever a test allows others
   localparam int GapPresentFirst = 4;
+  localparam int GapPresentLast = 64;
 
   // Gap events matched exactly
   longint gap_ts_exact;
@@ -602,8 +603,7 @@ class blm_scoreboard;
 
   function bit link_event(event_code_e code);
     return code inside {EV_FLIT_UNCORRECTABLE, EV_FLIT_MISCORRECTED, EV_FLIT_CRC_ERROR, EV_FLIT_RESERVED,
-                        EV_REPLAY_MISMATCH, EV_REPLAY_UNSENT, EV_NAK_NO_REPLAY, EV_ACK_UNSENT, EV_LATE_REPLAY,
-                        EV_GAP_LOST, EV_GAP_OVERFLOW, EV_GAP_REALIGN};
+                        EV_REPLAY_MISMATCH, EV_REPLAY_UNSENT, EV_NAK_NO_REPLAY, EV_ACK_UNSENT, EV_LATE_REPLAY};
   endfunction
 
   function void observe_event(event_t ev, longint now);
@@ -775,7 +775,7 @@ class blm_scoreboard;
   endfunction
 
   // Match a gap event exactly to the decision the model expects: code, direction, first position,
-  // count and decision cycle, presented from the fourth cycle after the decision on
+  // count and decision cycle, presented from the fourth to the 64th cycle after the decision
   function void check_gap_event(event_t ev, string key, longint now);
     event_code_e code = event_code_e'(ev.code);
     longint ts = longint'(ev.ts);
@@ -784,6 +784,7 @@ class blm_scoreboard;
     int index[$];
 
     if (now - ts < GapPresentFirst) fail($sformatf("%s is presented before the fourth cycle after its decision", text));
+    if (now - ts > GapPresentLast) fail($sformatf("%s is presented more than 64 cycles after its decision", text));
 
     if (expected_gaps.exists(key)) index = expected_gaps[key].find_first_index(x) with (x.ts == ts && x.count == ev.count);
     if (index.size() > 0) begin
