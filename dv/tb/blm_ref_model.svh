@@ -61,6 +61,7 @@ class blm_deferred_ack;
   link_hdr_t hdr;
   longint ts;
   longint taken;
+  longint reach;
 endclass
 
 class blm_ref_model;
@@ -76,6 +77,11 @@ class blm_ref_model;
   localparam int DecodeRead = 3;
   localparam int AckTakeLag = 12;
   localparam int DecideLag = 14;
+
+  // Latest read of a copy of P, after the carrier's read and after a copy already waited for, that
+  // holds back an ACK's gaps
+  localparam int CopyWaitReach = 6;
+  localparam int CopyChainReach = 8;
 
   // Outages and runs of bad flits that count as long
   localparam int LongOutageBeats = 4096;
@@ -108,7 +114,8 @@ class blm_ref_model;
   longint waiting_ts[NumDir][$];
   int waiting_epoch[NumDir][$];
   longint decoder_free;
-  int tie_winner;
+  int chosen;
+  int last_served;
 
   // Last flit given to the decoder per direction
   blm_flit_rec decoded_rec[NumDir];
@@ -252,7 +259,8 @@ class blm_ref_model;
       waiting_epoch[d].delete();
     end
     decoder_free = 0;
-    tie_winner = 0;
+    chosen = 0;
+    last_served = 1;
   endfunction
 
   function void reset_all();
@@ -424,53 +432,67 @@ class blm_ref_model;
     end
   endfunction
 
-  // Give the decoder one waiting flit when it is free, four cycles a flit. The rebuilder acts on
-  // an ACK only after the next flit the decoder takes, so that a copy of E in that flit is kept,
-  // or once no flit can reach the decoder before the ACK is taken.
+  // Give the decoder one waiting flit when it is free, four cycles a flit. In the last cycle of a
+  // flit, and in every idle cycle, the decoder chooses for the next cycle the one direction that
+  // is ready, or else the direction it did not serve last, and it starts only a flit of the chosen
+  // direction. A flit is ready in the model's cycle of its arrival, three cycles before the
+  // decoder can read its beat 0.
   function void serve_decoder(longint now);
+    int other;
+    serve_chosen(now);
+    other = 1 - last_served;
+    if (now + 1 < decoder_free) return;
+    if (waiting_ts[other].size() > 0 || waiting_ts[last_served].size() == 0) chosen = other;
+    else chosen = last_served;
+  endfunction
+
+  function void serve_chosen(longint now);
     blm_ref_code_pkg::fec_decode_t decoded;
+    link_hdr_t hdr;
     int d;
-    int ready = deferred.size();
-    if (now < decoder_free) return;
-    if (waiting_ts[0].size() > 0 && waiting_ts[1].size() > 0) d = tie_winner;
-    else if (waiting_ts[0].size() > 0) d = 0;
-    else if (waiting_ts[1].size() > 0) d = 1;
-    else begin
-      while (deferred.size() > 0 && deferred[0].taken < now + DecodeRead) apply_deferred(1);
+    blm_deferred_ack waited[$];
+    blm_deferred_ack kept[$];
+
+    if (now < decoder_free || waiting_ts[chosen].size() == 0) begin
+      settle_deferred(now + DecodeRead);
       return;
     end
-    tie_winner = 1 - d;
+    d = chosen;
+    last_served = d;
     decoder_free = now + BeatsPerFlit;
     decoded_rec[d] = waiting_rec[d][0];
     decoded_at[d] = now;
 
-    // Only a flit whose header names E of its direction holds back the ACK's gaps, which are then
-    // declared at that flit's decision
+    // Let a copy of P that the decoder reads in time hold back the ACK's gaps, which are then
+    // declared at that copy's decision. Every other ACK of the direction goes first.
     decoded = code.fec_decode(waiting_flit[d][0]);
-    if (!names_waited_position(d, decoded, now)) begin
-      apply_deferred(ready);
-      ready = 0;
+    hdr = code.get_header(decoded.flit);
+    foreach (deferred[k]) begin
+      blm_deferred_ack item = deferred[k];
+      if (item.dir == d && e_known[d] && hdr.seq == e_seq[d] && now + DecodeRead <= item.reach) waited.push_back(item);
+      else if (item.dir == d || now + DecodeRead > item.reach) rebuild_release(item.dir, item.hdr, item.ts, item.taken);
+      else kept.push_back(item);
     end
+    deferred = kept;
+    foreach (waited[k]) deferred.push_back(waited[k]);
     flit_arrival(d, waiting_flit[d].pop_front(), decoded, waiting_rec[d].pop_front(), waiting_ts[d].pop_front(),
                  waiting_epoch[d].pop_front());
-    apply_deferred(ready, now + DecodeRead + DecideLag);
+
+    // Extend the wait to a further copy of the new P that the decoder reads while this one waits
+    foreach (waited[k]) begin
+      waited[k].taken = now + DecodeRead + DecideLag;
+      waited[k].reach = now + DecodeRead + CopyChainReach;
+    end
   endfunction
 
-  // A flit read by the decoder no later than the cycle in which the ACK is taken is waited for
-  function bit names_waited_position(int d, blm_ref_code_pkg::fec_decode_t decoded, longint now);
-    link_hdr_t hdr = code.get_header(decoded.flit);
+  // Apply the ACKs that no flit read from cycle read on can hold back any more
+  function void settle_deferred(longint read);
+    blm_deferred_ack kept[$];
     foreach (deferred[k]) begin
-      if (deferred[k].dir == d && e_known[d] && hdr.seq == e_seq[d] && now + DecodeRead <= deferred[k].taken) return 1;
+      if (read > deferred[k].reach) rebuild_release(deferred[k].dir, deferred[k].hdr, deferred[k].ts, deferred[k].taken);
+      else kept.push_back(deferred[k]);
     end
-    return 0;
-  endfunction
-
-  function void apply_deferred(int count_ready, longint waited_decision = -1);
-    blm_deferred_ack item;
-    repeat (count_ready) begin
-      item = deferred.pop_front();
-      rebuild_release(item.dir, item.hdr, item.ts, waited_decision < 0 ? item.taken : waited_decision);
-    end
+    deferred = kept;
   endfunction
 
   // Keep the ACK of the flit the decoder has just taken for direction o's rebuilder
@@ -480,6 +502,7 @@ class blm_ref_model;
     item.hdr = hdr;
     item.ts = now;
     item.taken = decoded_at[1-o] + DecodeRead + AckTakeLag;
+    item.reach = decoded_at[1-o] + DecodeRead + CopyWaitReach;
     deferred.push_back(item);
   endfunction
 
