@@ -513,9 +513,8 @@ cycles after its ``ts`` (issued two cycles after the decision and two cycles
 through the merger) and within the reporting limit of 64 cycles.
 
 The model takes the cycle of a decision from cycle D, in which the shared
-decoder reads beat 0 of the deciding flit. D is three cycles after the flit's
-arrival plus its wait for the decoder, which the model follows from the
-round-robin rule of "FEC".
+decoder reads beat 0 of the deciding flit. The model's decoder chooses its
+direction as "FEC" states, so D is exact.
 
 .. list-table::
    :header-rows: 1
@@ -525,14 +524,14 @@ round-robin rule of "FEC".
    * - ``ack`` of the far end (``GAP_LOST``) and placing ``ack`` of a
        realign (``GAP_REALIGN``)
      - D + 12 of the flit that carries it
-   * - ``ack`` that waits for a copy of P still in the pipeline
-     - D + 14 of that copy
+   * - ``ack`` that waits for copies of P still in the pipeline
+     - D + 14 of the last such copy
    * - Flit beyond the window (``GAP_OVERFLOW``)
      - D + 14 of that flit
 
-An ``ack`` waits for a copy of P when that copy is the next flit the decoder
-reads after the carrier and its beat 0 is read no later than the cycle in
-which the ``ack`` is taken.
+The copies of P that an ``ack`` waits for are those that "Stream rebuilding"
+names. The model does not follow a parked flit, so it does not time an ``ack``
+whose copy of P a parked flit passes.
 
 At a flush the events issued before the flush cycle are still expected, and
 the events of later issue cycles are void. A reset voids every event not yet
