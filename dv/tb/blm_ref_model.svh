@@ -60,7 +60,8 @@ class blm_deferred_ack;
   int dir;
   link_hdr_t hdr;
   longint ts;
-  longint taken;
+  longint take;
+  longint decided;
   longint reach;
 endclass
 
@@ -451,7 +452,6 @@ class blm_ref_model;
     link_hdr_t hdr;
     int d;
     blm_deferred_ack waited[$];
-    blm_deferred_ack kept[$];
 
     if (now < decoder_free || waiting_ts[chosen].size() == 0) begin
       settle_deferred(now + DecodeRead);
@@ -464,33 +464,49 @@ class blm_ref_model;
     decoded_at[d] = now;
 
     // Let a copy of P that the decoder reads in time hold back the ACK's gaps, which are then
-    // declared at that copy's decision. Every other ACK of the direction goes first.
+    // declared at that copy's decision
     decoded = code.fec_decode(waiting_flit[d][0]);
     hdr = code.get_header(decoded.flit);
-    foreach (deferred[k]) begin
-      blm_deferred_ack item = deferred[k];
-      if (item.dir == d && e_known[d] && hdr.seq == e_seq[d] && now + DecodeRead <= item.reach) waited.push_back(item);
-      else if (item.dir == d || now + DecodeRead > item.reach) rebuild_release(item.dir, item.hdr, item.ts, item.taken);
-      else kept.push_back(item);
-    end
-    deferred = kept;
-    foreach (waited[k]) deferred.push_back(waited[k]);
+    settle_deferred(now + DecodeRead, d, hdr.seq);
+    foreach (deferred[k]) if (deferred[k].dir == d) waited.push_back(deferred[k]);
     flit_arrival(d, waiting_flit[d].pop_front(), decoded, waiting_rec[d].pop_front(), waiting_ts[d].pop_front(),
                  waiting_epoch[d].pop_front());
 
     // Extend the wait to a further copy of the new P that the decoder reads while this one waits
     foreach (waited[k]) begin
-      waited[k].taken = now + DecodeRead + DecideLag;
+      waited[k].decided = now + DecodeRead + DecideLag;
       waited[k].reach = now + DecodeRead + CopyChainReach;
     end
   endfunction
 
-  // Apply the ACKs that no flit read from cycle read on can hold back any more
-  function void settle_deferred(longint read);
+  // Apply, in order per direction, the ACKs that a flit read in cycle read cannot hold back. A
+  // flit of direction dir naming P holds back the oldest ACK of its direction when it is read in
+  // reach, and every later one with it. ACKs taken by the cycle of an earlier ACK's decision join
+  // that decision with the latest of them, since the rebuilder keeps only the latest ACK, and an
+  // ACK that P has passed is dropped, as the rebuilder moves it with E.
+  function void settle_deferred(longint read, int dir = -1, int seq = -1);
     blm_deferred_ack kept[$];
+    bit held_back[NumDir];
+    bit consumed[int];
+    int latest;
+
     foreach (deferred[k]) begin
-      if (read > deferred[k].reach) rebuild_release(deferred[k].dir, deferred[k].hdr, deferred[k].ts, deferred[k].taken);
-      else kept.push_back(deferred[k]);
+      blm_deferred_ack item = deferred[k];
+      int o = item.dir;
+      if (consumed.exists(k) || !e_known[o] || seq_behind(item.hdr.ack, e_seq[o])) continue;
+      if (held_back[o] || (read <= item.reach && (o != dir || seq == e_seq[o]))) begin
+        held_back[o] = 1;
+        kept.push_back(item);
+        continue;
+      end
+      latest = k;
+      for (int m = k + 1; m < deferred.size(); m++) begin
+        if (deferred[m].dir != o) continue;
+        if (deferred[m].take > item.decided) break;
+        consumed[m] = 1;
+        latest = m;
+      end
+      rebuild_release(o, deferred[latest].hdr, deferred[latest].ts, item.decided);
     end
     deferred = kept;
   endfunction
@@ -501,7 +517,8 @@ class blm_ref_model;
     item.dir = o;
     item.hdr = hdr;
     item.ts = now;
-    item.taken = decoded_at[1-o] + DecodeRead + AckTakeLag;
+    item.take = decoded_at[1-o] + DecodeRead + AckTakeLag;
+    item.decided = item.take;
     item.reach = decoded_at[1-o] + DecodeRead + CopyWaitReach;
     deferred.push_back(item);
   endfunction
