@@ -60,6 +60,9 @@ class blm_deferred_ack;
   int dir;
   link_hdr_t hdr;
   longint ts;
+  longint take;
+  longint decided;
+  longint reach;
 endclass
 
 class blm_ref_model;
@@ -70,9 +73,16 @@ class blm_ref_model;
   // Cycles before the run-out in which a stopping flit may or may not be in time
   localparam int TimerRace = 24;
 
-  // Slowest release the model allows, in cycles to start and cycles a flit
-  localparam int ReleaseStart = 16;
-  localparam int ReleaseSlow = 10;
+  // Cycles from the model's decoder take of a flit to the decoder's read of its beat 0 (D), and
+  // from D to the rebuilder's take of the ack it carries and to its decision
+  localparam int DecodeRead = 3;
+  localparam int AckTakeLag = 12;
+  localparam int DecideLag = 14;
+
+  // Latest read of a copy of P, after the carrier's read and after a copy already waited for, that
+  // holds back an ACK's gaps
+  localparam int CopyWaitReach = 6;
+  localparam int CopyChainReach = 8;
 
   // Outages and runs of bad flits that count as long
   localparam int LongOutageBeats = 4096;
@@ -105,7 +115,8 @@ class blm_ref_model;
   longint waiting_ts[NumDir][$];
   int waiting_epoch[NumDir][$];
   longint decoder_free;
-  int tie_winner;
+  int chosen;
+  int last_served;
 
   // Last flit given to the decoder per direction
   blm_flit_rec decoded_rec[NumDir];
@@ -170,17 +181,13 @@ class blm_ref_model;
   int e_seq[NumDir];
   blm_stream_item held[NumDir][int];
   bit gap_declared[NumDir][SeqMod];
-  longint gap_time[NumDir][SeqMod];
-  bit late_either[NumDir][SeqMod];
-  longint gap_shown_by[NumDir][SeqMod];
   bit far_nak_pending[NumDir];
-  bit far_nak_unanswered[NumDir];
+  bit far_nak_covering[NumDir];
   nak_kind_e far_nak_kind[NumDir];
   int far_nak_seq[NumDir];
   int far_nak_high[NumDir];
 
-  // Time by which the DUT has shown every position passed so far, at a slow bound on the release
-  longint release_slow_end[NumDir];
+  // Rebuilder counts that the model leaves open, none under the current rules
   int ambiguous[NumDir];
 
   // Statistics by counter name
@@ -230,13 +237,9 @@ class blm_ref_model;
     e_known[d] = 0;
     outage[d] = 0;
     for (int i = 0; i < ReplayEntries; i++) table_valid[d][i] = 0;
-    for (int i = 0; i < SeqMod; i++) begin
-      gap_declared[d][i] = 0;
-      late_either[d][i] = 0;
-    end
+    for (int i = 0; i < SeqMod; i++) gap_declared[d][i] = 0;
     clear_naks(d);
     far_nak_pending[d] = 0;
-    release_slow_end[d] = 0;
   endfunction
 
   // Drop the NAK records of a direction and their timers
@@ -257,7 +260,8 @@ class blm_ref_model;
       waiting_epoch[d].delete();
     end
     decoder_free = 0;
-    tie_winner = 0;
+    chosen = 0;
+    last_served = 1;
   endfunction
 
   function void reset_all();
@@ -429,57 +433,93 @@ class blm_ref_model;
     end
   endfunction
 
-  // Give the decoder one waiting flit when it is free, four cycles a flit. The rebuilder acts on
-  // an ACK only after the next flit the decoder takes, so that a copy of E in that flit is kept.
+  // Give the decoder one waiting flit when it is free, four cycles a flit. In the last cycle of a
+  // flit, and in every idle cycle, the decoder chooses for the next cycle the one direction that
+  // is ready, or else the direction it did not serve last, and it starts only a flit of the chosen
+  // direction. A flit is ready in the model's cycle of its arrival, three cycles before the
+  // decoder can read its beat 0.
   function void serve_decoder(longint now);
+    int other;
+    serve_chosen(now);
+    other = 1 - last_served;
+    if (now + 1 < decoder_free) return;
+    if (waiting_ts[other].size() > 0 || waiting_ts[last_served].size() == 0) chosen = other;
+    else chosen = last_served;
+  endfunction
+
+  function void serve_chosen(longint now);
     blm_ref_code_pkg::fec_decode_t decoded;
+    link_hdr_t hdr;
     int d;
-    int ready = deferred.size();
-    if (now < decoder_free) return;
-    if (waiting_ts[0].size() > 0 && waiting_ts[1].size() > 0) d = tie_winner;
-    else if (waiting_ts[0].size() > 0) d = 0;
-    else if (waiting_ts[1].size() > 0) d = 1;
-    else begin
-      apply_deferred(deferred.size());
+    blm_deferred_ack waited[$];
+
+    if (now < decoder_free || waiting_ts[chosen].size() == 0) begin
+      settle_deferred(now + DecodeRead);
       return;
     end
-    tie_winner = 1 - d;
+    d = chosen;
+    last_served = d;
     decoder_free = now + BeatsPerFlit;
     decoded_rec[d] = waiting_rec[d][0];
     decoded_at[d] = now;
 
-    // Only a flit whose header names E of its direction holds back the ACK's gaps
+    // Let a copy of P that the decoder reads in time hold back the ACK's gaps, which are then
+    // declared at that copy's decision
     decoded = code.fec_decode(waiting_flit[d][0]);
-    if (!names_waited_position(d, decoded)) begin
-      apply_deferred(ready);
-      ready = 0;
-    end
+    hdr = code.get_header(decoded.flit);
+    settle_deferred(now + DecodeRead, d, hdr.seq);
+    foreach (deferred[k]) if (deferred[k].dir == d) waited.push_back(deferred[k]);
     flit_arrival(d, waiting_flit[d].pop_front(), decoded, waiting_rec[d].pop_front(), waiting_ts[d].pop_front(),
                  waiting_epoch[d].pop_front());
-    apply_deferred(ready);
+
+    // Extend the wait to a further copy of the new P that the decoder reads while this one waits
+    foreach (waited[k]) begin
+      waited[k].decided = now + DecodeRead + DecideLag;
+      waited[k].reach = now + DecodeRead + CopyChainReach;
+    end
   endfunction
 
-  function bit names_waited_position(int d, blm_ref_code_pkg::fec_decode_t decoded);
-    link_hdr_t hdr = code.get_header(decoded.flit);
+  // Apply, in order per direction, the ACKs that a flit read in cycle read cannot hold back. A
+  // flit of direction dir naming P holds back the oldest ACK of its direction when it is read in
+  // reach, and every later one with it. ACKs taken by the cycle of an earlier ACK's decision join
+  // that decision with the latest of them, since the rebuilder keeps only the latest ACK, and an
+  // ACK that P has passed is dropped, as the rebuilder moves it with E.
+  function void settle_deferred(longint read, int dir = -1, int seq = -1);
+    blm_deferred_ack kept[$];
+    bit held_back[NumDir];
+    bit consumed[int];
+    int latest;
+
     foreach (deferred[k]) begin
-      if (deferred[k].dir == d && e_known[d] && hdr.seq == e_seq[d]) return 1;
+      blm_deferred_ack item = deferred[k];
+      int o = item.dir;
+      if (consumed.exists(k) || !e_known[o] || seq_behind(item.hdr.ack, e_seq[o])) continue;
+      if (held_back[o] || (read <= item.reach && (o != dir || seq == e_seq[o]))) begin
+        held_back[o] = 1;
+        kept.push_back(item);
+        continue;
+      end
+      latest = k;
+      for (int m = k + 1; m < deferred.size(); m++) begin
+        if (deferred[m].dir != o) continue;
+        if (deferred[m].take > item.decided) break;
+        consumed[m] = 1;
+        latest = m;
+      end
+      rebuild_release(o, deferred[latest].hdr, deferred[latest].ts, item.decided);
     end
-    return 0;
+    deferred = kept;
   endfunction
 
-  function void apply_deferred(int count_ready);
-    blm_deferred_ack item;
-    repeat (count_ready) begin
-      item = deferred.pop_front();
-      rebuild_release(item.dir, item.hdr, item.ts);
-    end
-  endfunction
-
+  // Keep the ACK of the flit the decoder has just taken for direction o's rebuilder
   function void defer_ack(int o, link_hdr_t hdr, longint now);
     blm_deferred_ack item = new();
     item.dir = o;
     item.hdr = hdr;
     item.ts = now;
+    item.take = decoded_at[1-o] + DecodeRead + AckTakeLag;
+    item.decided = item.take;
+    item.reach = decoded_at[1-o] + DecodeRead + CopyWaitReach;
     deferred.push_back(item);
   endfunction
 
@@ -540,8 +580,6 @@ class blm_ref_model;
       miss(d);
       bad_run[d]++;
 
-      // A bad flit after a selective NAK may be the replay that the far receiver took
-      if (far_nak_kind[d] == NAK_SELECTIVE) far_nak_unanswered[d] = 0;
       if (seq_state[d] == SEQ_KNOWN && bad_run[d] > LostBadRun) lose_state(d, now);
       if (seq_state[d] == SEQ_LOST && !loss_ended[d] && bad_run[d] >= LongBadRun) long_loss[d] = 1;
       case (status)
@@ -593,6 +631,16 @@ class blm_ref_model;
     if (unsent && ack_exempt[d] != EXEMPT_NONE) begin
       unsent_either = ack_exempt[d] == EXEMPT_MAYBE || flit_epoch > loss_epoch[d];
       unsent = 0;
+    end
+
+    // End the cover of the far end's NAK at a first copy that shows bad flits since the highest
+    // sequence that were not new, one after a selective NAK and two after a go-back NAK, or after a
+    // go-back NAK at a replay ahead of N. The flit itself is decided without the cover.
+    if ((!hdr.replay && seq_state[d] == SEQ_KNOWN && seq_ahead(hdr.seq, highest[d])
+         && missed[d] >= (far_nak_kind[d] == NAK_GOBACK ? ahead + 1 : ahead))
+        || (far_nak_kind[d] == NAK_GOBACK && hdr.replay && seq_ahead(hdr.seq, far_nak_seq[d]))) begin
+      if (far_nak_covering[d] && cfg.verbose) $display("[%0d] model: dir %0d flit %0d ends the NAK's cover", now, d, hdr.seq);
+      far_nak_covering[d] = 0;
     end
 
     match_flit(d, hdr, is_new, unsent, unsent_either, decoded.flit, rec, now, status);
@@ -660,7 +708,7 @@ class blm_ref_model;
       outage[o] = 0;
       sb.note_lost_window(o, lost_since[o], now);
       if (cfg.verbose) $display("[%0d] model: dir %0d placed from ACK %0d%s", now, o, hdr.ack, pick(long_loss[o], " after a long loss", ""));
-      rebuild_place(o, hdr.ack, now);
+      rebuild_place(o, hdr.ack, now, decoded_at[d] + DecodeRead + AckTakeLag);
       return;
     end
     rebuild_ack(o, hdr, now);
@@ -889,30 +937,23 @@ class blm_ref_model;
 
   // Rebuild the stream
 
-  // Note when a released position leaves the DUT at the latest. Writes of arriving flits win the
-  // hold banks and may space the beats of a release, so the bound allows ten cycles a flit after a
-  // start of up to 16 cycles.
-  function void note_release(int d, longint now, int cycles_slow);
-    if (release_slow_end[d] < now + ReleaseStart) release_slow_end[d] = now + ReleaseStart;
-    release_slow_end[d] += cycles_slow;
-  endfunction
-
   function void deliver_held(int d, longint now);
     while (held[d].exists(e_seq[d])) begin
       sb.expect_item(held[d][e_seq[d]]);
       count(d, "rebuild_delivered");
-      note_release(d, now, ReleaseSlow);
       gap_declared[d][e_seq[d]] = 0;
-      late_either[d][e_seq[d]] = 0;
       held[d].delete(e_seq[d]);
       e_seq[d] = seq_dist(e_seq[d], -1);
     end
   endfunction
 
-  // Deliver or declare a gap for every position before limit
-  function void advance_to(int d, int limit, gap_reason_e reason, longint now);
+  // Deliver or declare a gap for every position before limit, as one decision taken in cycle
+  // decided. Its gap event names the first position it declares and how many, held flits apart.
+  function void advance_to(int d, int limit, gap_reason_e reason, longint now, longint decided);
     int first = -1;
     int length = 0;
+    int declared_first = -1;
+    int declared = 0;
 
     while (seq_ahead(limit, e_seq[d])) begin
       if (held[d].exists(e_seq[d])) begin
@@ -923,16 +964,21 @@ class blm_ref_model;
         continue;
       end
       if (first < 0) first = e_seq[d];
+      if (declared_first < 0) declared_first = e_seq[d];
       length++;
-      note_release(d, now, 1);
+      declared++;
       gap_declared[d][e_seq[d]] = 1;
-      late_either[d][e_seq[d]] = 0;
-      gap_time[d][e_seq[d]] = now;
-      gap_shown_by[d][e_seq[d]] = release_slow_end[d];
       e_seq[d] = seq_dist(e_seq[d], -1);
     end
     close_run(d, first, length, reason, now);
     deliver_held(d, now);
+
+    if (declared == 0) return;
+    sb.expect_gap_event(reason == GAP_LOST ? EV_GAP_LOST : EV_GAP_OVERFLOW, d, declared_first, declared, decided);
+    if (cfg.verbose) begin
+      $display("[%0d] model: dir %0d %s decision at %0d declares %0d positions from %0d", now, d, reason_name(reason),
+               decided, declared, declared_first);
+    end
   endfunction
 
   function void close_run(int d, int first, int length, gap_reason_e reason, longint now);
@@ -952,14 +998,14 @@ class blm_ref_model;
   endfunction
 
   function bit nak_covers(int d, int e);
-    if (!far_nak_pending[d] || !far_nak_unanswered[d]) return 0;
+    if (!far_nak_pending[d] || !far_nak_covering[d]) return 0;
     if (far_nak_kind[d] == NAK_SELECTIVE) return far_nak_seq[d] == e;
     return !seq_behind(e, far_nak_seq[d]);
   endfunction
 
   // Place E again from the ACK that places a lost direction, behind one realign gap after a long
   // loss or when the far end is not within 256 positions behind E
-  function void rebuild_place(int o, int ack, longint now);
+  function void rebuild_place(int o, int ack, longint now, longint taken);
     blm_stream_item marker;
     int next = seq_dist(ack, -1);
 
@@ -971,20 +1017,20 @@ class blm_ref_model;
     marker.seq = e_seq[o];
     marker.ts = now;
     sb.expect_item(marker);
+    sb.expect_gap_event(EV_GAP_REALIGN, o, e_seq[o], 1, taken);
     count(o, "rebuild_gap");
     count(o, "rebuild_window_drop", held[o].num());
     if (cfg.verbose) $display("[%0d] model: dir %0d realigns from E %0d to %0d, %0d held flits discarded", now, o, e_seq[o], next, held[o].num());
     held[o].delete();
-    release_slow_end[o] = 0;
     far_nak_pending[o] = 0;
     e_seq[o] = next;
   endfunction
 
   // Release and gap up to the far end's ACK, one decoded flit after the ACK. An ACK whose flit
   // arrived before the state was lost still counts.
-  function void rebuild_release(int o, link_hdr_t hdr, longint now);
+  function void rebuild_release(int o, link_hdr_t hdr, longint now, longint taken);
     if (!e_known[o]) return;
-    if (!seq_behind(hdr.ack, e_seq[o])) advance_to(o, seq_dist(hdr.ack, -1), GAP_LOST, now);
+    if (!seq_behind(hdr.ack, e_seq[o])) advance_to(o, seq_dist(hdr.ack, -1), GAP_LOST, now, taken);
   endfunction
 
   // Follow the far end's NAKs, ignored while the sequence state is unseeded or lost
@@ -1002,10 +1048,10 @@ class blm_ref_model;
 
     if (hdr.nak != NAK_NONE) begin
       far_nak_pending[o] = 1;
-      far_nak_unanswered[o] = 1;
+      far_nak_covering[o] = 1;
       far_nak_kind[o] = nak_kind_e'(hdr.nak);
       far_nak_seq[o] = seq_dist(hdr.ack, -1);
-      far_nak_high[o] = highest[o];
+      far_nak_high[o] = seq_behind(highest[o], far_nak_seq[o]) ? far_nak_seq[o] : highest[o];
       if (cfg.verbose) begin
         $display("[%0d] model: dir %0d rebuilder takes a %s NAK for %0d, highest %0d", now, o,
                  pick(hdr.nak == NAK_SELECTIVE, "selective", "go-back"), far_nak_seq[o], highest[o]);
@@ -1013,30 +1059,20 @@ class blm_ref_model;
     end
   endfunction
 
-  // Classify a flit behind E. Only the first copy after the marker is a late replay, and a copy
-  // that meets a marker not yet shown may be either, so the next copy may be the late one.
+  // Classify a flit behind P. The first copy of a position declared a gap within the 64 positions
+  // before P is a late replay, whether or not its marker has been shown, and every other copy is a
+  // duplicate.
   function void rebuild_behind(int d, int s, longint now);
-    bit recent = now - gap_time[d][s] < 48 || now <= gap_shown_by[d][s];
+    bit late = gap_declared[d][s] && seq_dist(e_seq[d], s) <= 64;
 
-    if (gap_declared[d][s] && seq_dist(e_seq[d], s) <= 64) begin
+    if (late) begin
       gap_declared[d][s] = 0;
       count(d, "rebuild_late_replay");
-      if (recent) begin
-        sb.expect_optional_event(EV_LATE_REPLAY, d, s);
-        late_either[d][s] = 1;
-        ambiguous[d]++;
-      end else begin
-        emit(EV_LATE_REPLAY, d, s, now);
-      end
-    end else if (late_either[d][s] && seq_dist(e_seq[d], s) <= 64) begin
-      late_either[d][s] = 0;
-      count(d, "rebuild_duplicate");
-      sb.expect_optional_event(EV_LATE_REPLAY, d, s);
-      ambiguous[d]++;
+      emit(EV_LATE_REPLAY, d, s, now);
     end else begin
       count(d, "rebuild_duplicate");
     end
-    if (cfg.verbose) $display("[%0d] model: dir %0d flit %0d behind E %0d%s", now, d, s, e_seq[d], pick(recent, ", gap recent", ""));
+    if (cfg.verbose) $display("[%0d] model: dir %0d flit %0d behind P %0d%s", now, d, s, e_seq[d], pick(late, ", late replay", ""));
   endfunction
 
   function void rebuild_flit(int d, link_hdr_t hdr, blm_ref_code_pkg::flit_t flit, flit_status_e status,
@@ -1055,9 +1091,6 @@ class blm_ref_model;
     for (int k = 0; k < 8; k++) item.data[8*(CrcFirst+k)+:8] = now[63-8*k-:8];
     item.data[8*FecFirst+:8] = 8'(status);
     for (int k = FecFirst + 1; k < FlitBytes; k++) item.data[8*k+:8] = 8'h00;
-
-    // A good replay beyond P shows that the go-back train has passed P
-    if (far_nak_kind[d] == NAK_GOBACK && hdr.replay && e_known[d] && seq_ahead(s, e_seq[d])) far_nak_unanswered[d] = 0;
 
     // Drop every flit while the state is lost, and seed E from the first good flit sent for the
     // first time. An old copy is only a repeat.
@@ -1095,7 +1128,7 @@ class blm_ref_model;
         $display("[%0d] model: dir %0d flit %0d beyond the window of E %0d, far NAK %s kind %0d seq %0d", now, d, s,
                  e_seq[d], pick(far_nak_pending[d], "pending", "none"), far_nak_kind[d], far_nak_seq[d]);
       end
-      advance_to(d, seq_dist(s, HoldWindow - 1), GAP_OVERFLOW, now);
+      advance_to(d, seq_dist(s, HoldWindow - 1), GAP_OVERFLOW, now, decoded_at[d] + DecodeRead + DecideLag);
     end
     held[d][s] = item;
     deliver_held(d, now);
