@@ -47,9 +47,6 @@ class blm_test_latency extends blm_test_base;
       end
       $display("latency: %s maximum %0d cycles over %0d events", codes[k].name(), env.sb.latency_max[codes[k]],
                env.sb.events_seen[codes[k]]);
-
-      // Leave gap events out of the limit, because they are presented when their marker is shown
-      if (codes[k] inside {EV_GAP_LOST, EV_GAP_OVERFLOW}) continue;
       if (env.sb.latency_max[codes[k]] > worst) worst = env.sb.latency_max[codes[k]];
     end
     $display("latency: worst link-level event %0d cycles (limit %0d)", worst, cfg.latency_limit);
