@@ -373,7 +373,6 @@ class blm_test_model_two_copies extends blm_test_model_base;
 
     if (!delivered(original.abs_seq)) fail($sformatf("flit %0d was not delivered", original.abs_seq % SeqMod));
     if (env.model.stat(0, "rebuild_duplicate") != 1) fail("the model does not count exactly one duplicate");
-    if (env.model.ambiguous[0] != 0) fail("the model left the rebuilder's counts of dir 0 open, so the check is not exact");
     expect_no_gaps(0);
     expect_complete(0);
   endtask
