@@ -112,9 +112,9 @@ class blm_test_coverage_park extends blm_test_review_base;
 
 endclass
 
-// The same at 24 Gb/s, where a flit arrives every nine cycles and a third flit 88 or more positions
-// beyond E finds the queue full. It is dropped, counted as a window drop, and declared a gap when
-// later flits push E past it.
+// The same at 24 Gb/s, where a flit arrives every nine cycles, so that a third flit 88 or more
+// positions beyond E may find the queue full. Such a flit is dropped, counted as a window drop, and
+// declared a gap when later flits push E past it.
 class blm_test_coverage_park_full extends blm_test_coverage_park;
 
   function new(virtual blm_tb_if vif);
