@@ -160,7 +160,8 @@ Tests
    * - ``tb_correction``
      - The correction target through the whole path
    * - ``tb_latency``
-     - The reporting target for link-level events, measured per event
+     - The reporting target for link-level events, gap events included,
+       measured per event from its ``ts``
    * - ``tb_modes``
      - Every width, reversal and rate, and a downshift from x4 to x2 to x1
        under traffic
@@ -213,6 +214,21 @@ Tests
        flits, so that the far end's ACK declares N+7 while N+1 to N+6 still
        wait to be released. At least 40 gap events must be held to their
        declaration window
+   * - ``tb_gap_time_drain``
+     - Three trials in dir 0, each losing L before both ends and L+30 at the
+       monitor alone, with the far end's NAK slow and its ACKs quick. The ACK
+       of L+30 arrives while the monitor still drains L+1 to L+29. Its gap
+       event must have count 1 and a ``ts`` 15 to 19 cycles after the ACK's
+       arrival, and be presented within 64 cycles of that ``ts``. At least one
+       marker of L+30 must be shown more than 64 cycles after its decision
+   * - ``tb_gap_time_merge``
+     - The same stimulus with L+34 to L+36 lost at the monitor alone. Each
+       ACK that extends the owed run must give its own gap event, whose
+       ``seq`` is the first position it declares, whose ``count`` is the
+       number of run positions its ACK covers first and whose ``ts`` is 15 to
+       19 cycles after that ACK's arrival. The events must cover the run
+       exactly once, and at least one marker must show the positions of
+       several events
    * - ``tb_goback_train_end``
      - Dir 0 at x4 with a beat every cycle and the far end's ACKs about 480
        cycles behind its flits. L and L+2 are lost before both ends, so the
@@ -887,11 +903,13 @@ for the outstanding-read table and the unit that keeps the windows.
        its position held when it leaves. Exactly one copy must be counted as a
        duplicate
    * - ``tb_coverage_park_full``
-     - The same as ``tb_coverage_park`` at 24 Gb/s, where a third flit finds
-       the queue full. It must be dropped and later declared an overflow gap.
-       Whether it does depends on how fast E steps toward the queue head.
-       The reference model has no park queue and expects that flit delivered,
-       so the test is a known failure and is left out of the coverage list
+     - The same as ``tb_coverage_park`` at 24 Gb/s, aimed at a third flit
+       that finds the queue full, which must be dropped and later declared an
+       overflow gap. E passes the owed positions toward the queue in steps of
+       up to 50, so the first parked flit leaves the queue before a third
+       flit arrives and none finds it full. The test is a known failure
+       because it does not reach its case, and it is left out of the
+       coverage list
    * - ``tb_coverage_seed_copy``
      - Both directions pause until the link is idle, the monitor is flushed,
        and direction 0 resumes behind ordered sets with a copy of its last
