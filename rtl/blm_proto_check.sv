@@ -501,7 +501,8 @@ module blm_proto_check
       watermark_q <= '0;
       sweep_bound_q <= '0;
     end else begin
-      applied_q <= clear_q ? '0 : applied_d;
+      // A clear applies nothing, so applied_d holds no valid header or mark in that cycle
+      applied_q <= applied_d;
       fresh_q <= clear_q ? '0 : fresh_d;
       plan_q <= plan_d;
       first_q <= first_d;
