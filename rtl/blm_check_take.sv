@@ -45,6 +45,7 @@ module blm_check_take
   } evicted_t;
 
   group_t   [         Entries-1:0]            ring_q;
+  group_t   [         Entries-1:0]            ring_n_q;
   logic                                       read_q;
   logic                                       write_q;
   logic     [                 1:0]            count_q;
@@ -271,19 +272,22 @@ module blm_check_take
 
   // Write the ring at its write pointer and retire served headers at its read pointer. The ring
   // and the record are empty by the clear, because the checker applies or drops every group first.
+  // Keep the ring inverted, so the flops' inverted outputs give the groups without inverters
+  assign ring_q = ~ring_n_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ring_q  <= '0;
+      ring_n_q <= '1;
       read_q  <= 1'b0;
       write_q <= 1'b0;
       count_q <= '0;
     end else begin
       for (int entry = 0; entry < Entries; entry++) begin
         if (load && write_q == 1'(entry)) begin
-          ring_q[entry] <= loaded;
+          ring_n_q[entry] <= ~loaded;
         end else if (read_q == 1'(entry) && count_q != '0) begin
-          ring_q[entry].hdr_valid <= ring_q[entry].hdr_valid & ~served;
-          if (head_applied) ring_q[entry].credited <= 1'b1;
+          ring_n_q[entry].hdr_valid <= ~(ring_q[entry].hdr_valid & ~served);
+          if (head_applied) ring_n_q[entry].credited <= 1'b0;
         end
       end
       if (load) write_q <= !write_q;
