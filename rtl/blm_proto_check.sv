@@ -83,6 +83,7 @@ module blm_proto_check
   logic          [     NumDir-1:0]               pop;
   logic          [     NumDir-1:0][   Lanes-1:0] fresh_d;
   waiting_t                                      waiting_q;
+  waiting_t                                      waiting_n_q;
   tag_access_t   [     NumDir-1:0][   Lanes-1:0] head_access;
   tag_access_t   [     NumDir-1:0][   Lanes-1:0] applied_access;
   logic          [     NumDir-1:0][TagBanks-1:0] waiting_holds;
@@ -97,9 +98,11 @@ module blm_proto_check
 
   // Check stage
   applied_t      [     NumDir-1:0]               applied_q;
+  applied_t      [     NumDir-1:0]               applied_n_q;
   logic          [     NumDir-1:0][   Lanes-1:0] fresh_q;
   logic          [     NumDir-1:0][TagBanks-1:0] access_waiting_q;
   credit_plan_t  [     NumDir-1:0]               plan_q;
+  credit_plan_t  [     NumDir-1:0]               plan_n_q;
   dir_t                                          first_q;
   logic          [     NumDir-1:0][TagBanks-1:0] access_valid_q;
   logic          [     NumDir-1:0][TagBanks-1:0] access_cpl_q;
@@ -151,8 +154,11 @@ module blm_proto_check
   logic          [     NumDir-1:0]               r2_flit_end_q;
   logic          [     NumDir-1:0]               r2_drop_end_q;
   wire_seq_t     [     NumDir-1:0]               r2_seq_q;
+  wire_seq_t     [     NumDir-1:0]               r2_seq_n_q;
   stamp_t        [     NumDir-1:0]               r2_stamp_q;
+  stamp_t        [     NumDir-1:0]               r2_stamp_n_q;
   count_t        [     NumDir-1:0]               r2_unchecked_q;
+  count_t        [     NumDir-1:0]               r2_unchecked_n_q;
   logic          [     NumDir-1:0][         2:0] r2_reuse_q;
   logic          [     NumDir-1:0][         2:0] r2_unexpected_q;
   logic          [     NumDir-1:0][         2:0] r2_length_q;
@@ -458,19 +464,21 @@ module blm_proto_check
     end
   end
 
-  // Keep the held headers of a parked group. Its contents stay for a cycle after its last
-  // header is served, because a new group parks only while the entry is empty, and the access
-  // stage reads them then.
+  // Keep the held headers of a parked group, inverted like the applied groups. Its contents stay
+  // for a cycle after its last header is served, because a new group parks only while the entry
+  // is empty, and the access stage reads them then.
+  assign waiting_q = ~waiting_n_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      waiting_q <= '0;
+      waiting_n_q <= '1;
     end else if (clear_q) begin
-      waiting_q.valid <= 1'b0;
-      waiting_q.lane_valid <= '0;
+      waiting_n_q.valid <= 1'b1;
+      waiting_n_q.lane_valid <= '1;
     end else if (park != '0) begin
       dir_t dir;
       dir = park[1] ? 1'b1 : 1'b0;
-      waiting_q <= '{
+      waiting_n_q <= ~waiting_t'{
           valid: 1'b1,
           dir: dir,
           lane_valid: lane_uses[dir] & ~served[dir],
@@ -481,16 +489,21 @@ module blm_proto_check
           ot: head[dir].ot
       };
     end else begin
-      waiting_q.lane_valid <= waiting_q.lane_valid & ~waiting_serve;
-      waiting_q.valid <= (waiting_q.lane_valid & ~waiting_serve) != '0;
+      waiting_n_q.lane_valid <= ~(waiting_q.lane_valid & ~waiting_serve);
+      waiting_n_q.valid <= (waiting_q.lane_valid & ~waiting_serve) == '0;
     end
   end
 
+  // Keep the applied groups and their plans inverted, so the flops' inverted outputs give them
+  // without inverters
+  assign applied_q = ~applied_n_q;
+  assign plan_q = ~plan_n_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      applied_q <= '0;
+      applied_n_q <= '1;
       fresh_q <= '0;
-      plan_q <= '0;
+      plan_n_q <= '1;
       first_q <= 1'b0;
       access_valid_q <= '0;
       access_lane_q <= '0;
@@ -502,9 +515,9 @@ module blm_proto_check
       sweep_bound_q <= '0;
     end else begin
       // A clear applies nothing, so applied_d holds no valid header or mark in that cycle
-      applied_q <= applied_d;
+      applied_n_q <= ~applied_d;
       fresh_q <= clear_q ? '0 : fresh_d;
-      plan_q <= plan_d;
+      plan_n_q <= ~plan_d;
       first_q <= first_d;
       access_valid_q <= clear_q ? '0 : access_valid_d;
       access_lane_q <= access_lane_d;
@@ -721,23 +734,28 @@ module blm_proto_check
     end
   end
 
-  // Line the table results up with the credit results, which come a cycle later
+  // Line the table results up with the credit results, which come a cycle later. The flit's
+  // fields are kept inverted, which saves the inverters between the two stages.
+  assign r2_seq_q = ~r2_seq_n_q;
+  assign r2_stamp_q = ~r2_stamp_n_q;
+  assign r2_unchecked_q = ~r2_unchecked_n_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       r2_flit_end_q <= '0;
       r2_drop_end_q <= '0;
-      r2_seq_q <= '0;
-      r2_stamp_q <= '0;
-      r2_unchecked_q <= '0;
+      r2_seq_n_q <= '1;
+      r2_stamp_n_q <= '1;
+      r2_unchecked_n_q <= '1;
       r2_reuse_q <= '0;
       r2_unexpected_q <= '0;
       r2_length_q <= '0;
     end else begin
       r2_flit_end_q <= r_flit_end_q;
       r2_drop_end_q <= r_drop_end_q;
-      r2_seq_q <= r_seq_q;
-      r2_stamp_q <= r_stamp_q;
-      r2_unchecked_q <= r_unchecked_q;
+      r2_seq_n_q <= ~r_seq_q;
+      r2_stamp_n_q <= ~r_stamp_q;
+      r2_unchecked_n_q <= ~r_unchecked_q;
       r2_reuse_q <= r_reuse_q;
       r2_unexpected_q <= r_unexpected_q;
       r2_length_q <= r_length;
