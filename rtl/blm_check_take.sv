@@ -45,7 +45,6 @@ module blm_check_take
   } evicted_t;
 
   group_t   [         Entries-1:0]            ring_q;
-  group_t   [         Entries-1:0]            ring_n_q;
   logic                                       read_q;
   logic                                       write_q;
   logic     [                 1:0]            count_q;
@@ -272,24 +271,67 @@ module blm_check_take
 
   // Write the ring at its write pointer and retire served headers at its read pointer. The ring
   // and the record are empty by the clear, because the checker applies or drops every group first.
-  // Keep the ring inverted, so the flops' inverted outputs give the groups without inverters
-  assign ring_q = ~ring_n_q;
+  for (genvar entry = 0; entry < Entries; entry++) begin : g_entry
+    logic               write;
+    logic               entry_clk;
+    group_t             stored_q;
+    logic               valid_n_q;
+    logic               credited_n_q;
+    logic   [Lanes-1:0] hdr_valid_n_q;
+    group_t             stored;
+
+    assign write = load && write_q == 1'(entry);
+
+    // Store the group through a clock gate rather than a hold multiplexer. The gate also opens
+    // during reset so that the fields take their reset values without a reset edge.
+    blm_clock_gate u_entry_gate (
+        .clk    (clk),
+        .en     (write || !rst_n),
+        .test_en(1'b0),
+        .gclk   (entry_clk)
+    );
+
+    always_ff @(posedge entry_clk or negedge rst_n) begin
+      if (!rst_n) begin
+        stored_q <= '0;
+      end else begin
+        stored_q <= loaded;
+      end
+    end
+
+    // Keep the marks that change at the head inverted, on the free-running clock
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        valid_n_q <= 1'b1;
+        credited_n_q <= 1'b1;
+        hdr_valid_n_q <= '1;
+      end else if (write) begin
+        valid_n_q <= !loaded.valid;
+        credited_n_q <= !loaded.credited;
+        hdr_valid_n_q <= ~loaded.hdr_valid;
+      end else if (read_q == 1'(entry) && count_q != '0) begin
+        hdr_valid_n_q <= hdr_valid_n_q | served;
+        if (head_applied) credited_n_q <= 1'b0;
+      end
+    end
+
+    // Merge the marks into the stored group
+    always_comb begin
+      stored = stored_q;
+      stored.valid = !valid_n_q;
+      stored.credited = !credited_n_q;
+      stored.hdr_valid = ~hdr_valid_n_q;
+    end
+
+    assign ring_q[entry] = stored;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ring_n_q <= '1;
       read_q  <= 1'b0;
       write_q <= 1'b0;
       count_q <= '0;
     end else begin
-      for (int entry = 0; entry < Entries; entry++) begin
-        if (load && write_q == 1'(entry)) begin
-          ring_n_q[entry] <= ~loaded;
-        end else if (read_q == 1'(entry) && count_q != '0) begin
-          ring_n_q[entry].hdr_valid <= ~(ring_q[entry].hdr_valid & ~served);
-          if (head_applied) ring_n_q[entry].credited <= 1'b0;
-        end
-      end
       if (load) write_q <= !write_q;
       if (pop_ring) read_q <= !read_q;
       count_q <= count_q + 2'(load) - 2'(pop_ring);

@@ -1,6 +1,7 @@
 // Checker sources with the table model of the unit test
 rtl/blm_pkg.sv
 rtl/blm_check_pkg.sv
+rtl/blm_clock_gate.sv
 rtl/blm_check_take.sv
 rtl/blm_check_ticks.sv
 rtl/blm_check_credit.sv
