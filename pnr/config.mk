@@ -34,6 +34,11 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY_LB_ADDON = 0.10
 
+# Timing repair
+# Repair hold to 20 ps, because detailed routing takes several picoseconds from paths that the
+# global route leaves at zero slack at the fast corner
+export HOLD_SLACK_MARGIN = 20
+
 # Hooks
 export PRE_CTS_TCL = $(dir $(DESIGN_CONFIG))reset_timing.tcl
 export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))hold_repair.tcl
