@@ -182,7 +182,9 @@ module blm_stream_rebuild
   logic late_mark_gap_q;
   logic [StepW-1:0] late_pass_q;
   logic [LateW-1:0] late_read_offset;
-  logic [LateSpan-1:0] late_pass_run;
+  logic [LateW-1:0] late_pass_first;
+  logic [LateW-1:0] late_pass_end;
+  logic late_pass_wrap;
   logic [LateSpan-1:0] late_pass_mask;
   logic late_clear_q;
   logic [LateW-1:0] late_clear_index_q;
@@ -620,21 +622,15 @@ module blm_stream_rebuild
     end
   end
 
-  // Mark the positions that a step passed after E as gapped, since none of them is bound or claimed
-  always_comb begin
-    late_pass_run = '0;
-    for (int index = 1; index <= Lookahead; index++) begin
-      late_pass_run[index] = index <= int'(late_pass_q);
-    end
-  end
+  // Mark the positions that a step passed after E as gapped, since none of them is bound or
+  // claimed. The range is the difference of two thermometer codes, inverted when it wraps.
+  assign late_pass_first = late_mark_index_q + 1'b1;
+  assign {late_pass_wrap, late_pass_end} = {1'b0, late_pass_first} + (LateW + 1)'(late_pass_q);
 
-  // Rotate by one index bit a stage, so the zeros above the step stay constant in the first stages
   always_comb begin
-    late_pass_mask = late_pass_run;
-    for (int bit_index = 0; bit_index < LateW; bit_index++) begin
-      if (late_mark_index_q[bit_index]) begin
-        late_pass_mask = (late_pass_mask << (1 << bit_index)) | (late_pass_mask >> (LateSpan - (1 << bit_index)));
-      end
+    for (int index = 0; index < LateSpan; index++) begin
+      late_pass_mask[index] = ((index < int'(late_pass_first)) != (index < int'(late_pass_end))) ^
+          late_pass_wrap;
     end
   end
 
