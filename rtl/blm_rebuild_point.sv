@@ -51,8 +51,6 @@ module blm_rebuild_point
   localparam seq_t WindowLast = seq_t'(HoldWindow - 1);
   localparam int unsigned SpanW = HoldWindow + 2;
   localparam int unsigned SpanCountW = $clog2(SpanW + 1);
-  localparam int unsigned SpanShiftW = $clog2(SpanW);
-  localparam seq_t MapSize = seq_t'(MapEntries);
   localparam int unsigned CountW = 8;
 
   if (Reach < 1 || MapEntries % LateSpan != 0) begin : g_bad_reach
@@ -116,7 +114,6 @@ module blm_rebuild_point
   seq_t declare_length;
   seq_t end_distance;
   logic [SpanW-1:0] span_held;
-  seq_t span_reach;
   logic [SpanW-1:0] span_known;
   logic [SpanW-1:0] span_mask;
   logic [SpanW-1:0] span_inside;
@@ -291,12 +288,14 @@ module blm_rebuild_point
   // declared stretch lie within the window and two more positions of P, because a flit bound
   // beyond the window moves P up to it before the next decision. Positions a whole tag span or
   // more beyond E alias other positions, and no flit is held there.
-  assign span_reach = MapSize - declared_distance;
-  assign span_known = (declared_distance >= MapSize) ? '0 : (span_reach >= seq_t'(SpanW)) ? '1 :
-      ~({SpanW{1'b1}} << span_reach[SpanShiftW-1:0]);
+  always_comb begin
+    for (int index = 0; index < SpanW; index++) begin
+      span_known[index] = declared_distance < seq_t'(MapEntries - index);
+      span_mask[index]  = declare_length > seq_t'(index);
+    end
+  end
+
   assign span_held = SpanW'(map_twice >> declare_first[TagW-1:0]) & span_known;
-  assign span_mask = (declare_length >= seq_t'(SpanW)) ? '1 :
-      ~({SpanW{1'b1}} << declare_length[SpanShiftW-1:0]);
   assign span_inside = span_held & span_mask;
 
   // Count the held positions inside the stretch, and find the first free one
