@@ -56,11 +56,7 @@ module blm_rebuild_release
     output logic release_rebuild_grant,
     output ts_t release_rebuild_record_ts,
     output stream_t rebuild_host_stream,
-    output order_t release_rebuild_ot,
-    output logic release_rebuild_gap_shown,
-    output seq_t release_rebuild_out_seq,
-    output logic [RunW-1:0] release_rebuild_out_count,
-    output gap_reason_e release_rebuild_out_reason
+    output order_t release_rebuild_ot
 );
 
   typedef logic [SlotW-1:0] slot_id_t;
@@ -430,9 +426,5 @@ module blm_rebuild_release
   assign release_rebuild_grant = beat_grant;
   assign release_rebuild_record_ts = record_ts;
   assign release_rebuild_ot = ot_q;
-  assign release_rebuild_gap_shown = gap_shown;
-  assign release_rebuild_out_seq = out_seq_q;
-  assign release_rebuild_out_count = out_count_q;
-  assign release_rebuild_out_reason = out_reason_q;
 
 endmodule

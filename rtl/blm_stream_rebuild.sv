@@ -40,7 +40,6 @@ module blm_stream_rebuild
   localparam int unsigned ParkW = $clog2(ParkDepth + 1);
   localparam int unsigned HeldW = $clog2(HoldSlots + 1);
   localparam int unsigned DropW = HeldW + 1;
-  localparam int unsigned RunW = SeqW + 1;
   localparam int unsigned CountW = 8;
   localparam int unsigned FloorHalfW = OrderW / 2;
   localparam logic [FloorHalfW-1:0] FloorLowBeforeWrap = {{(FloorHalfW - 1) {1'b1}}, 1'b0};
@@ -145,10 +144,6 @@ module blm_stream_rebuild
   logic release_advance;
   logic release_grant;
   ts_t record_ts;
-  logic gap_shown;
-  seq_t out_seq_q;
-  logic [RunW-1:0] out_count_q;
-  gap_reason_e out_reason_q;
   logic spare_valid;
   slot_id_t spare_slot;
   logic [HoldSlots-1:0] port_match;
@@ -473,11 +468,7 @@ module blm_stream_rebuild
       .release_rebuild_grant          (release_grant),
       .release_rebuild_record_ts      (record_ts),
       .rebuild_host_stream            (rebuild_host_stream),
-      .release_rebuild_ot             (release_ot),
-      .release_rebuild_gap_shown      (gap_shown),
-      .release_rebuild_out_seq        (out_seq_q),
-      .release_rebuild_out_count      (out_count_q),
-      .release_rebuild_out_reason     (out_reason_q)
+      .release_rebuild_ot             (release_ot)
   );
 
   // Share the slot lookup port between the decision and the release
@@ -857,10 +848,6 @@ module blm_stream_rebuild
 
   // The protocol checker still reads the bound under the name of the mark it replaces
   assign rebuild_frame_bound = TsW'(bound_q);
-
-  // Markers raise no events, so the release's marker fields are not read
-  logic unused_marker;
-  assign unused_marker = ^{gap_shown, out_seq_q, out_count_q, out_reason_q};
 
   // The configuration port keeps every unit on one interface, and the rebuilder uses none of it
   logic unused_inputs;
