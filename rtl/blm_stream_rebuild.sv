@@ -40,7 +40,6 @@ module blm_stream_rebuild
   localparam int unsigned ParkW = $clog2(ParkDepth + 1);
   localparam int unsigned HeldW = $clog2(HoldSlots + 1);
   localparam int unsigned DropW = HeldW + 1;
-  localparam int unsigned RunW = SeqW + 1;
   localparam int unsigned CountW = 8;
   localparam int unsigned FloorHalfW = OrderW / 2;
   localparam logic [FloorHalfW-1:0] FloorLowBeforeWrap = {{(FloorHalfW - 1) {1'b1}}, 1'b0};
@@ -145,10 +144,6 @@ module blm_stream_rebuild
   logic release_advance;
   logic release_grant;
   ts_t record_ts;
-  logic gap_shown;
-  seq_t out_seq_q;
-  logic [RunW-1:0] out_count_q;
-  gap_reason_e out_reason_q;
   logic spare_valid;
   slot_id_t spare_slot;
   logic [HoldSlots-1:0] port_match;
@@ -182,7 +177,9 @@ module blm_stream_rebuild
   logic late_mark_gap_q;
   logic [StepW-1:0] late_pass_q;
   logic [LateW-1:0] late_read_offset;
-  logic [LateSpan-1:0] late_pass_run;
+  logic [LateW-1:0] late_pass_first;
+  logic [LateW-1:0] late_pass_end;
+  logic late_pass_wrap;
   logic [LateSpan-1:0] late_pass_mask;
   logic late_clear_q;
   logic [LateW-1:0] late_clear_index_q;
@@ -471,11 +468,7 @@ module blm_stream_rebuild
       .release_rebuild_grant          (release_grant),
       .release_rebuild_record_ts      (record_ts),
       .rebuild_host_stream            (rebuild_host_stream),
-      .release_rebuild_ot             (release_ot),
-      .release_rebuild_gap_shown      (gap_shown),
-      .release_rebuild_out_seq        (out_seq_q),
-      .release_rebuild_out_count      (out_count_q),
-      .release_rebuild_out_reason     (out_reason_q)
+      .release_rebuild_ot             (release_ot)
   );
 
   // Share the slot lookup port between the decision and the release
@@ -620,21 +613,15 @@ module blm_stream_rebuild
     end
   end
 
-  // Mark the positions that a step passed after E as gapped, since none of them is bound or claimed
-  always_comb begin
-    late_pass_run = '0;
-    for (int index = 1; index <= Lookahead; index++) begin
-      late_pass_run[index] = index <= int'(late_pass_q);
-    end
-  end
+  // Mark the positions that a step passed after E as gapped, since none of them is bound or
+  // claimed. The range is the difference of two thermometer codes, inverted when it wraps.
+  assign late_pass_first = late_mark_index_q + 1'b1;
+  assign {late_pass_wrap, late_pass_end} = {1'b0, late_pass_first} + (LateW + 1)'(late_pass_q);
 
-  // Rotate by one index bit a stage, so the zeros above the step stay constant in the first stages
   always_comb begin
-    late_pass_mask = late_pass_run;
-    for (int bit_index = 0; bit_index < LateW; bit_index++) begin
-      if (late_mark_index_q[bit_index]) begin
-        late_pass_mask = (late_pass_mask << (1 << bit_index)) | (late_pass_mask >> (LateSpan - (1 << bit_index)));
-      end
+    for (int index = 0; index < LateSpan; index++) begin
+      late_pass_mask[index] = ((index < int'(late_pass_first)) != (index < int'(late_pass_end))) ^
+          late_pass_wrap;
     end
   end
 
@@ -861,10 +848,6 @@ module blm_stream_rebuild
 
   // The protocol checker still reads the bound under the name of the mark it replaces
   assign rebuild_frame_bound = TsW'(bound_q);
-
-  // Markers raise no events, so the release's marker fields are not read
-  logic unused_marker;
-  assign unused_marker = ^{gap_shown, out_seq_q, out_count_q, out_reason_q};
 
   // The configuration port keeps every unit on one interface, and the rebuilder uses none of it
   logic unused_inputs;
