@@ -611,6 +611,21 @@ in the known-issues list of the README.
      - low
      - It changes no limit.
      - ``tb_review_n21_class3_update``
+   * - N22
+     - A flush comes while a flit's last group without headers, or its entry
+       of unchecked headers, still waits in a group queue. The group is kept
+       across the clear and applied after it, from a flit taken before the
+       flush, and its order time falls behind a group of the other direction
+       (``a_order_first``). Seen once in 150 random flushes of two-direction
+       traffic in the reduced build.
+     - medium
+     - From the flush cycle on, each queue is worked off before the clear.
+       A group already begun finishes its accesses, a group without headers
+       and an entry of unchecked headers are applied in the order of the two
+       queue fronts, and a group with headers never begun is dropped with the
+       rest of its flit. The clear waits until both queues and the waiting
+       entry are empty (``a_clear_empty``).
+     - ``tb_flush_groups_reduced_s11``, ``check_flush_close_s1``
 
 Review of the hold room and the gap time
 ----------------------------------------
@@ -698,6 +713,19 @@ A case without a fix stands in the known-issues list of the README.
        cycle.
      - ``tb_gap_event_time_s1`` and the bound checker's ``a_gap_event``. The
        parked case is not written
+   * - G7
+     - The bound of W+2 busy slots left out the cycles in which E passes owed
+       positions in front of held flits, one a cycle. In the reduced build at
+       one beat a cycle, E stepped through the rest of an overflow run while
+       a later decision had moved P past eight more held flits, and 11 slots
+       were busy against the bound of 10.
+     - high
+     - E passes a whole owed run in one step of the scan, up to T-S-W-1
+       positions (50 at full size), and the derivation in "Release and the
+       framer's ready" counts the step, the marker and the start of the
+       next flit.
+     - ``tb_room_owed_run_reduced_s1``, ``tb_room_owed_random_reduced_s3``,
+       ``tb_room_owed_run_s1`` and the bound checker's ``a_busy_bound``
    * - G6
      - An ``ack`` is taken in the cycle in which the marker of the position
        before its first position is shown. Its positions are neither
