@@ -635,7 +635,7 @@ room in the hold slots, with its bound on busy slots, and the time that a gap
 event carries. The changed text of "Release and the framer's ready", "Stream
 rebuilding", "Events", "Reporting latency", "Sizes" and the design notes was
 reviewed on its own, with cases worked cycle by cycle at the fastest input
-that the PCS can deliver as well as at 24 Gb/s. G1, G2, G5 and G6 are mended.
+that the PCS can deliver as well as at 24 Gb/s. G1, G2, G5, G6 and G7 are mended.
 A case without a fix stands in the known-issues list of the README.
 
 .. list-table::
