@@ -338,14 +338,12 @@ Each line gives the issue and its reason.
   conditions are sampled. It accepts a release that a condition allows with
   any verdict time within the bound, every good flit counted from its
   arrival, and up to two cycles of sampling lag.
-- `tb_coverage_park_full`: a flit 88 or more positions beyond E, beyond the
-  reach of the rebuilder's tags, waits in a two-entry park queue until E
-  comes within reach. Whether a third such flit finds the queue full depends
-  on how fast E steps toward the queue head, up to 33 positions a step and
-  one step a cycle between decisions, which the reference model does not
-  follow (it has no park queue), so it expects the dropped flit to be
-  delivered. It takes an outage
-  of 88 or more flits of one direction.
+- `tb_coverage_park_full` fails on its own reach check. It hides 100 flits
+  of one direction to fill the rebuilder's two-entry park queue with flits
+  88 or more positions beyond E, but E now passes each owed run in one step,
+  so the first parked flit leaves the queue before a third arrives and the
+  queue never fills. The model and scoreboard report no error. The case of
+  a full park queue is not reached by any test.
 - The owner proof's `point` task (the decision pointer's reach, at depth 30)
   has not finished: it reached step 28 in half an hour with the slot
   properties assumed, and `make formal` runs it for half an hour as a listed
@@ -359,12 +357,10 @@ Each line gives the issue and its reason.
   arm that tests do reach, so no line exclusion can take it alone. The arm
   would also put the ticks between the two spans in doubt, which the
   specification does not.
-- `tb_mixed_txn_s11`, `_s12` and `_s13` passed before every source of
-  stimulus had a random generator of its own. Their new traffic reaches the
-  known faults of the soak seeds below (unexpected completions reported 70
-  to 95 cycles after their flit with no hold on the way, and a lost gap that
-  takes the base time of a later acknowledgement), so they are listed as
-  known.
+- `tb_mixed_txn_s11` and `_s12` passed before every source of stimulus had
+  a random generator of its own. Their new traffic reaches a known fault of
+  the soak seeds below (unexpected completions reported 70 to 95 cycles
+  after their flit with no hold on the way), so they are listed as known.
 - The rebuilder keeps one range of positions that an overflow passed before
   the far end's acknowledgement covered them. A later overflow run that does
   not continue that range replaces it, which is only right when E has passed
