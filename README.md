@@ -133,28 +133,29 @@ bounded task that is a known issue).
 
 Each figure names the make target that measured it. Synthesis figures are
 from the ASAP7 slow corner at 425 MHz (a 2,353 ps clock), before placement.
-Figures without a commit are from commit 5e70f30, or from later commits whose RTL and constraints are the same.
+Figures without a commit are from commit 0c02b37, whose RTL and constraints are
+the current ones.
 
 | Figure | Target | Result |
 | --- | --- | --- |
-| Tests | `make test` | 251 of 268 pass on commit 85b1da2, and each of the 17 failures is a known issue below |
+| Tests | `make test` | 268 of 281 pass, and each of the 13 failures is a known issue below |
 | Throughput: both directions at x4 and 24 Gb/s, back-to-back flits, one flit in 1,000 in error | `make test` (`tb_throughput`) | 200,043 flits delivered of 200,043 accepted by the far ends, none lost, duplicated or corrupted |
 | Correction: every single-symbol error of every interleave | `make test` (`fec_single`, `tb_correction`) | all corrected, in both directions |
 | Correction: 100,000 flits with two or three errors in one interleave | `make test` (`fec_multi`, `tb_correction`) | none delivered as good (66,980 uncorrectable, 33,019 miscorrected, 1 with a CRC error) |
-| Reporting latency of link-level events | `make test` (`tb_latency`) | 20 cycles at most, against 64 |
+| Reporting latency of link-level events, gap events included | `make test` (`tb_latency`) | 20 cycles at most, against 64, and gap events 4 cycles at most |
 | Reporting latency of checker violations on a link without holds, every width and rate, the other direction slow or stopped mid-flit | `make test` (`tb_order_latency_modes`) | 38 cycles at most, against 64 |
 | Reporting latency of checker violations with both directions at x4 and 24 Gb/s and 15.25 headers a flit | `make test` (`tb_order_full_rate`) | 59 cycles at most, against 64 |
 | Reporting latency after a direction idle or unaligned for 70,000 cycles | `make test` (`tb_order_idle`, `tb_order_unaligned`) | 39 cycles at most, against 64 |
 | Reporting latency of an unexpected completion after a reset in mid-traffic | `make test` (`tb_txn_check_reset_mid`) | 39 cycles at most, against 64 |
 | Reporting latency of held flits and of flits behind a drain | `make test` (`tb_order_drain_latency`, `tb_txn_review_r5`) | held flits up to 459 cycles after their own last beat, flits behind the drain up to 206 (dir 0) and 211 (dir 1), and held flit E+k up to 202 cycles after the replay's last beat |
-| Gap event times | `make test` (9194602, the rebuilder checker's `a_gap_event`, `a_realign_event` and `a_late_event` in every test) | every gap event leaves two cycles after its decision with the decision's cycle as `ts`, the first position it declares and the number it declares, held flits left out, and every realign and late-replay event matches its decision. Over all tests, 105,929 `EV_GAP_LOST`, 1,979 `EV_GAP_OVERFLOW` and 12 `EV_GAP_REALIGN` reach the event port at most 4, 5 and 4 cycles after their `ts` |
-| Busy hold slots, at most the window positions plus two (bound checker `a_busy_bound` in every test) | `make test` (`tb_room_slow_acks`, `tb_room_both_lossy`, `tb_hold_room_drain`, `tb_hold_room_random`, at both sizes) | at most 39 of 40 at full size and 10 of 20 in the reduced build, and every beat 0 finds a free slot |
-| Cells, whole design | `make synth` (9194602) | 126,554 cells, against under 120,000 required |
+| Gap event times | `make test` (`tb_gap_time_drain`, `tb_gap_time_merge`, `tb_gap_declare_reach`, the scoreboard in every test and the rebuilder checker's `a_gap_event`, `a_realign_event` and `a_late_event`) | every gap event leaves two cycles after its decision with the decision's cycle as `ts`, the first position it declares and the number it declares, held flits left out, and matches the reference model exactly in every test but `tb_coverage_park_full` |
+| Busy hold slots, at most the window positions plus two (bound checker `a_busy_bound` in every test) | `make test` (`tb_room_slow_acks`, `tb_room_both_lossy`, `tb_hold_room_drain`, `tb_hold_room_random`, `tb_room_owed_run`, `tb_room_owed_random`, at both sizes) | at most 39 of 40 at full size and 10 of 20 in the reduced build, and every beat 0 finds a free slot |
+| Cells, whole design | `make synth` | 124,705 cells, against under 120,000 required |
 | SRAM macros | `make synth` | 55.875 KiB in 24 macros (10 hold-buffer, 2 replay-table, 8 tag-data and 4 capture macros), against under 56 KiB |
-| Worst setup slack, ideal clocks and no buffering | `make synth` (9194602) | -273.7 ps (total -34,615 ps), from the rebuilder's stored `ack` through the count of a declared stretch into its event register |
-| Timing with the synthesis tool's layout estimate | `make synth` (9194602) | met with 20 ps to spare |
-| Recovery of the asynchronously reset flops, whole design | `make synth` (9194602) | worst slack +1,760.4 ps over 14,470 reset pins, with ideal clocks and the estimated buffer tree of the reset net. Removal is not timed |
-| Layout of twelve units at the reduced sizes | `make pnr` (commits in the layout table) | every net routed, no router DRC violation, and setup, hold, recovery and removal slack positive at both corners in all twelve, each on its current RTL and constraints but the stream rebuilder, laid out before its gap events changed |
+| Worst setup slack, ideal clocks and no buffering | `make synth` | -311.4 ps (total -29,063 ps), from the rebuilder's `expect_q` through the count of a declared stretch into its event register |
+| Timing with the synthesis tool's layout estimate | `make synth` | met with 62 ps to spare |
+| Recovery of the asynchronously reset flops, whole design | `make synth` | worst slack +1,760.5 ps over 14,501 reset pins, with ideal clocks and the estimated buffer tree of the reset net. Removal is not timed |
+| Layout of twelve units at the reduced sizes | `make pnr` (commits in the layout table) | every net routed, no router DRC violation, and setup, hold, recovery and removal slack positive at both corners in all twelve, each on its current RTL, constraints and layout settings |
 | Equivalence of the routed netlists | `make pnr-equiv` (commits in the layout table) | twelve of twelve equivalent |
 | Gate-level test of the full-size netlist | `make gls` | `smoke` passes, 5,941 cycles checked after reset with no unknown control output |
 | Rebuilder proofs at 8-flit buffers and 6-bit sequence numbers | `make formal` (9194602) | 11 of the 12 rebuilder tasks that `make ci` runs were run and pass: the owner slot properties for every depth by induction (`prove`), the order, data (three bytes) and progress `bmc` tasks, bounded at depths 28, 23 and 48, and every cover task. The reach of the decision pointer (`point`, depth 30), a known issue that reached step 28 in its 30 minutes on an earlier commit, was not run on this one. The uniqueness `bmc` task, outside CI, last passed in 78 minutes before the overflow-range fix and was not run again |
@@ -166,26 +167,26 @@ Figures without a commit are from commit 5e70f30, or from later commits whose RT
 
 Cells per unit from `make synth SYNTH_HIERARCHY=in_place`, which keeps each
 unit's logic inside its own border, against the budget in the
-specification's design notes. That run (9194602) totals 133,511 cells with a
-worst slack of -294.3 ps, and the layout estimate meets the clock with 34 ps
-to spare. The plain `make synth` lets logic move across unit borders and
-comes out 6,957 cells smaller.
+specification's design notes. That run totals 130,585 cells with a worst
+slack of -297.5 ps, and the layout estimate meets the clock with 28 ps to
+spare. The plain `make synth` lets logic move across unit borders and comes
+out 5,880 cells smaller.
 
 | Unit | Cells | Budget |
 | --- | --- | --- |
-| Lane aligners (2) | 8,688 + 8,697 | 18,000 |
-| FEC decoder | 8,679 | 9,000 |
-| CRC checker | 8,699 | 9,000 |
-| Link tracker | 1,767 | 2,000 |
-| Replay matchers (2) | 4,003 + 3,935 | 8,000 |
-| Stream rebuilders (2) | 11,664 + 11,609 | 8,000 |
-| Transaction framers (2) | 4,908 + 4,876 | 8,000 |
-| Protocol checker | 31,604 | 24,000 |
-| Trigger and filter | 4,964 | 5,000 |
-| Capture ring | 4,382 | 5,000 |
-| Register file and event merger | 11,065 + 3,466 | 12,000 |
-| Top level, timestamp and reset synchronizer | 505 | 2,000 |
-| Total | 133,511 | 110,000 planned, under 120,000 required |
+| Lane aligners (2) | 8,633 + 8,627 | 18,000 |
+| FEC decoder | 8,554 | 9,000 |
+| CRC checker | 7,869 | 9,000 |
+| Link tracker | 1,599 | 2,000 |
+| Replay matchers (2) | 3,418 + 3,395 | 8,000 |
+| Stream rebuilders (2) | 12,713 + 12,692 | 8,000 |
+| Transaction framers (2) | 4,876 + 4,896 | 8,000 |
+| Protocol checker | 28,947 | 24,000 |
+| Trigger and filter | 4,996 | 5,000 |
+| Capture ring | 4,342 | 5,000 |
+| Register file and event merger | 11,066 + 3,449 | 12,000 |
+| Top level, timestamp and reset synchronizer | 513 | 2,000 |
+| Total | 130,585 | 110,000 planned, under 120,000 required |
 
 Every unit is laid out from `pnr/blm_unit.sdc`, which gives every net
 between two units one arrival time after the clock edge. The receiving
@@ -206,58 +207,63 @@ in ps, at the slow (WC) and fast (BC) corners. Recovery and removal are the
 worst slack of the paths from the unit's `rst_n` over both corners. Layout
 cells include the port, hold and tie buffers of the flow, and the hold
 budgets of the constraints make the flow add hold buffers at inputs and
-outputs. After the clock tree, the flow repairs hold once more with a higher
-buffer limit (`pnr/hold_repair.tcl`), which the event merger needs because
-nearly all of its inputs go straight into gated flops. Each row gives the
-commit it ran on, whose RTL and constraints are the unit's current ones,
-except the stream rebuilder, whose gap events and decision pointer have
-changed since its layout and which has not been laid out again. The ten units
-laid out on e735064 have no port that the later change of the constraints
-(the stream's `ts` bits) names.
+outputs. Hold is repaired to 20 ps at both corners (`pnr/config.mk`), and
+after the clock tree the flow repairs hold once more with a higher buffer
+limit (`pnr/hold_repair.tcl`), which the event merger needs because nearly
+all of its inputs go straight into gated flops. Each row gives the commit it
+ran on, whose RTL, constraints and layout settings are the unit's current
+ones.
 
 | Unit | Synthesis cells | Layout cells | Die (um2) | Setup WC | Hold WC | Setup BC | Hold BC | Recovery | Removal | DRC | Equivalence | Commit |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| Lane aligner | 8,749 | 12,366 | 5,460.9 | 128.7 | 24.4 | 389.3 | 17.3 | 1,706.8 | 33.7 | 0 | equivalent | e735064 |
-| FEC decoder | 8,507 | 10,764 | 4,505.8 | 196.9 | 20.4 | 327.7 | 0.9 | 1,597.7 | 59.4 | 0 | equivalent | e735064 |
-| CRC checker | 7,514 | 10,079 | 3,314.7 | 54.3 | 42.6 | 86.7 | 4.0 | 1,493.8 | 27.9 | 0 | equivalent | e735064 |
-| Link tracker | 1,680 | 2,584 | 824.8 | 171.0 | 34.1 | 327.8 | 7.5 | 1,638.7 | 43.9 | 0 | equivalent | e735064 |
-| Replay matcher | 11,676 | 13,919 | 4,948.4 | 236.2 | 18.9 | 402.7 | 7.9 | 1,588.1 | 39.7 | 0 | equivalent | e735064 |
-| Capture (2 x 64x256 macros) | 2,701 | 5,426 | 9,528.3 | 94.9 | 59.0 | 398.4 | 28.2 | 1,463.0 | 49.6 | 0 | equivalent | e735064 |
-| Trigger | 4,929 | 6,421 | 2,317.9 | 275.2 | 23.9 | 431.0 | 6.5 | 1,445.9 | 68.1 | 0 | equivalent | e735064 |
-| Register file | 10,725 | 14,845 | 6,681.6 | 56.1 | 26.0 | 211.8 | 2.8 | 805.9 | 26.8 | 0 | equivalent | e735064 |
-| Stream rebuilder (5 x 64x256 macros) | 10,997 | 17,965 | 24,587.2 | 21.9 | 55.5 | 244.8 | 26.5 | 1,333.8 | 65.6 | 0 | equivalent | 5e70f30 |
-| Transaction framer | 4,838 | 8,280 | 2,589.0 | 197.3 | 29.0 | 275.6 | 25.9 | 1,777.2 | 33.9 | 0 | equivalent | cd6f83b |
-| Protocol checker (8 x 64x28 macros) | 30,128 | 37,506 | 14,620.4 | 67.3 | 36.2 | 361.4 | 13.2 | 1,202.8 | 62.9 | 0 | equivalent | e735064 |
-| Event merger (its default queue depths) | 4,889 | 9,390 | 2,861.2 | 248.1 | 19.3 | 421.0 | 16.7 | 1,621.5 | 27.8 | 0 | equivalent | e735064 |
+| Lane aligner | 8,695 | 13,094 | 5,401.8 | 106.3 | 44.1 | 389.5 | 25.3 | 1,703.0 | 35.7 | 0 | equivalent | 1726330 |
+| FEC decoder | 8,394 | 11,722 | 4,494.2 | 177.1 | 31.8 | 320.5 | 9.2 | 1,425.3 | 32.0 | 0 | equivalent | 1726330 |
+| CRC checker | 6,842 | 9,358 | 3,014.1 | 47.4 | 27.2 | 83.5 | 16.5 | 1,575.1 | 39.2 | 0 | equivalent | 1726330 |
+| Link tracker | 1,545 | 2,692 | 776.8 | 148.1 | 39.2 | 316.2 | 17.1 | 1,662.7 | 57.3 | 0 | equivalent | 1726330 |
+| Replay matcher | 11,135 | 13,721 | 4,831.2 | 215.0 | 28.3 | 401.8 | 16.3 | 1,615.1 | 32.3 | 0 | equivalent | 1726330 |
+| Capture (2 x 64x256 macros) | 2,616 | 4,784 | 9,515.8 | 126.9 | 67.3 | 402.0 | 28.8 | 1,296.3 | 58.0 | 0 | equivalent | 1726330 |
+| Trigger | 4,929 | 6,488 | 2,317.9 | 274.5 | 26.0 | 429.5 | 20.5 | 1,431.7 | 78.5 | 0 | equivalent | 1726330 |
+| Register file | 10,740 | 15,529 | 6,696.8 | 39.6 | 36.8 | 194.9 | 19.4 | 1,007.6 | 48.9 | 0 | equivalent | 1726330 |
+| Stream rebuilder (5 x 64x256 macros) | 9,714 | 16,813 | 23,944.8 | 57.8 | 36.3 | 271.7 | 31.1 | 1,290.2 | 62.8 | 0 | equivalent | 0c02b37 |
+| Transaction framer | 4,838 | 8,309 | 2,589.0 | 196.8 | 28.7 | 275.3 | 25.9 | 1,777.4 | 33.8 | 0 | equivalent | 1726330 |
+| Protocol checker (8 x 64x28 macros) | 27,603 | 35,738 | 14,129.8 | 22.4 | 30.9 | 386.1 | 16.7 | 856.7 | 69.6 | 0 | equivalent | 1726330 |
+| Event merger (its default queue depths) | 4,889 | 9,640 | 2,861.2 | 245.2 | 30.4 | 420.9 | 16.4 | 1,587.7 | 46.2 | 0 | equivalent | 1726330 |
 
 
 ## Known issues
 
 Each line gives the issue and its reason.
 
-- The block is over the required 120,000 cells: 126,554 by `make synth`. In
-  place (133,511 cells) the protocol checker takes 31,604 against its line
-  of 24,000 (tag tables, header takes, and the credit, report, order, bank
-  and waiting-entry logic), the two rebuilders 11,664 and 11,609 against
-  8,000 for both (in synthesis of the rebuilder alone, 11,123 cells, its
-  decision pointer takes 2,657, of which the declared frontier and the
-  count of held flits in a declared stretch take about 850), the register
-  file and event merger 11,065 and 3,466 against 12,000, and the framers
-  4,908 and 4,876 against 8,000. These are the third attempts at the
-  checker's line and at the block total.
+- The block is over the required 120,000 cells: 124,705 by `make synth`,
+  and also over the 123,775 it had before gap events carried their
+  declaration cycles. In place (130,585 cells) the protocol checker takes
+  28,947 against its line of 24,000 (tag tables, header takes, and the
+  credit, report, order, bank and waiting-entry logic), the two rebuilders
+  12,713 and 12,692 against 8,000 for both (the decision pointer with the
+  count of held flits in a declared stretch, the scan's step over a whole
+  owed run, the 64-position late history and the slot table's tag lookup),
+  the register file and event merger 11,066 and 3,449 against 12,000, and
+  the framers 4,876 and 4,896 against 8,000. The gap events per decision
+  removed the 46-entry queues of declaration times, about 4,100 cells per
+  rebuilder, the count of held flits added about 740 and the whole-run step
+  about 1,300 per rebuilder (each in synthesis of the rebuilder alone), and
+  clock-gated and inverted storage in the other units and in the checker
+  took part of that back. These are the fourth attempts at the checker's
+  line and at the block total.
 - Worst setup slack in synthesis, with ideal clocks and no buffering, is
-  -273.7 ps (-294.3 ps in place). The worst path runs from the rebuilder's
-  stored `ack` through the distances of the declared frontier, the held
+  -311.4 ps (-297.5 ps in place). The worst path runs from the rebuilder's
+  E (`expect_q`) through the distances of the declared frontier, the held
   positions of the stretch and their count into the gap event's register. A
   version that counts in a cycle of its own came out 250 cells larger in
   synthesis of the rebuilder alone, with no better worst slack. The
-  checker's credit count loop follows at -221.5 ps: a group's valid, order
-  and credit plan fan out to the 16-bit sums that feed the counts back.
-  Registering half of that loop would move credit results by a cycle, which
-  the specification's event timing does not allow. The synthesis tool's
-  layout estimate meets the clock with 20 ps to spare (34 ps in place). The
+  checker's credit count loop follows it: a group's valid, order and credit
+  plan fan out to the 16-bit sums that feed the counts back. Registering
+  half of that loop would move credit results by a cycle, which the
+  specification's event timing does not allow. The synthesis tool's layout
+  estimate meets the clock with 62 ps to spare (28 ps in place). The
   ideal-clock figure moves by about 100 ps between runs of the same RTL with
-  other seeds of the synthesis tool.
+  other seeds of the synthesis tool, and each unit meets the clock in its
+  layout.
 - The checker keeps pace with one-dword writes in both directions
   (`tb_txn_dense_writes`) and leaves no header unchecked at 15.25 headers a
   flit with random tags, but not with every mix within the specification's
@@ -380,9 +386,6 @@ Each line gives the issue and its reason.
   top level itself is not laid out. The hold budgets make the flow add hold buffers at the
   units' inputs and outputs, so layout cell counts are above the synthesis
   counts.
-- The stream rebuilder has not been laid out, and its routed netlist not
-  proved equivalent, since its gap events and decision pointer changed. Its
-  row in the layout table is from the RTL before that change.
 - Timing across unit borders is checked against the budgets of
   `pnr/blm_unit.sdc`, never on an assembled layout. The budgets add up to
   one period for setup and meet in the 0.05T hold budget at every border,
@@ -392,7 +395,7 @@ Each line gives the issue and its reason.
   ideal clocks, and hold across borders by no run.
 - The release of the synchronized reset is timed in parts. `make synth`
   times recovery at every asynchronously reset flop of the full-size block
-  (+1,612.8 ps worst), but with ideal clocks and its own estimate of the
+  (+1,760.5 ps worst), but with ideal clocks and its own estimate of the
   reset net's buffer tree, and it times no removal, because synthesis times
   no hold. Each unit's layout times recovery with the release at 0.2T after
   the edge and removal with the release at the edge, from its `rst_n`. The
