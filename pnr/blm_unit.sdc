@@ -60,7 +60,7 @@ set_arrival 0.6 fec_align_pop
 set_arrival 0.2 fec_crc_beat
 set_arrival 0.25 crc_down_beat
 
-# The rebuilder turns the far end's acknowledgement into a gap event in the same cycle
+# The rebuilder takes the far end's acknowledgement and NAK through logic into its registers
 set_arrival 0.2 track_ack
 
 # Events are formed late from the cycle's state and the timestamp, and the merger only queues them

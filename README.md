@@ -193,8 +193,8 @@ between two units one arrival time after the clock edge. The receiving
 unit takes it as its input delay and the sending unit gets the rest of the
 period as its output delay, so the two sides of every border add up to
 exactly one period, also along a chain through a unit that passes an input
-to an output through logic (the CRC checker's beat, the checker's take, the
-framer's bound and the rebuilder's gap events). Every sender keeps its old
+to an output through logic (the CRC checker's beat, the checker's take and
+the framer's bound). Every sender keeps its old
 value for 0.05T after the edge, and every receiver's hold check counts on
 that. The reset synchronizer and the timestamp are top-level flops, so the
 units meet hold and removal on their changes at the edge instead. Ports
