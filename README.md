@@ -160,7 +160,7 @@ the current ones.
 | Gate-level test of the full-size netlist | `make gls` | `smoke` passes, 5,941 cycles checked after reset with no unknown control output |
 | Rebuilder proofs at 8-flit buffers and 6-bit sequence numbers | `make formal` (9194602) | 11 of the 12 rebuilder tasks that `make ci` runs were run and pass: the owner slot properties for every depth by induction (`prove`), the order, data (three bytes) and progress `bmc` tasks, bounded at depths 28, 23 and 48, and every cover task. The reach of the decision pointer (`point`, depth 30), a known issue that reached step 28 in its 30 minutes on an earlier commit, was not run on this one. The uniqueness `bmc` task, outside CI, last passed in 78 minutes before the overflow-range fix and was not run again |
 | Matcher proofs at 8 entries and 6-bit sequence numbers | `make formal` | the bounded proof passes at depth 28 and the cover task reaches its cover points |
-| Line and branch coverage of the RTL | `make coverage` | 99.3% of lines (3,677 of 3,702) and 97.2% of branches (1,132 of 1,165) from 75 tests, and 52 of 52 cover-point bins. Every module has 90% of its lines and of its branches or more |
+| Line and branch coverage of the RTL | `make coverage` | 99.2% of lines (3,676 of 3,704) and 97.1% of branches (1,130 of 1,164) from 75 tests, and 52 of 52 cover-point bins. Every module has 90% of its lines and of its branches or more, except the branches of `blm_rebuild_scan` (32 of 38, 84.2%) |
 | Protocol models | `make model` | 6 of 6 configurations pass, and each of the 15 rejected rules fails with its expected check, with two checker threads and a 900-second limit (figures in "Replay model") |
 | Planted faults | `make mutants` | 30 rows (15 in control logic): 24 killed, 4 proved equivalent (M001, M007, M014 and M049), 2 waived with their reasons (M008 and M021) |
 | Soak, seeds 101 to 108 | `make soak` (c76a3a4) | 8 of 8 pass, 3,000,000 cycles of traffic each. With the checker compared, 5 of 8 pass and seeds 101, 102 and 108 are known issues below. Not run on the current RTL, whose stimulus generators give every seed other traffic |
@@ -356,6 +356,11 @@ Each line gives the issue and its reason.
   known issue and prints the last step it reached. The slot properties
   themselves are proved by induction in the `prove` task. The reach holds in
   every top-level test through the rebuilder's bound checker.
+- In `make coverage`, 6 of the 38 branches of `blm_rebuild_scan` are never
+  taken, among them limits of the step over an owed run (the end of the
+  overflow range, the run's length limit and P) that the coverage tests do
+  not reach. The bound checker's `a_step_behind_point` and `a_expect_moves`
+  check every step that is taken.
 - In `make coverage`, lines 160 to 165 of `blm_check_ticks`, which merge two
   spans of doubt, are never reached and stay counted as missed. The bound
   assertions `a_span_room` and `a_cause_near_bound` check in every test that
