@@ -357,9 +357,9 @@ Each line gives the issue and its reason.
   themselves are proved by induction in the `prove` task. The reach holds in
   every top-level test through the rebuilder's bound checker.
 - In `make coverage`, 6 of the 38 branches of `blm_rebuild_scan` are never
-  taken, among them limits of the step over an owed run (the end of the
-  overflow range, the run's length limit and P) that the coverage tests do
-  not reach. The bound checker's `a_step_behind_point` and `a_expect_moves`
+  taken, among them the limits of a step over an owed run at the run's
+  length limit and at the start of the overflow range while an
+  acknowledgement is active, which the coverage tests do not reach. The bound checker's `a_step_behind_point` and `a_expect_moves`
   check every step that is taken.
 - In `make coverage`, lines 160 to 165 of `blm_check_ticks`, which merge two
   spans of doubt, are never reached and stay counted as missed. The bound
