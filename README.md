@@ -109,9 +109,9 @@ multiply driven nets, line and branch coverage in Verilator, every proof but
 the longest, and the planted-fault table. A test marked `known:` in the test
 list, and a proof listed in `FORMAL_KNOWN` of the Makefile, still runs and
 its failure is printed, but it does not fail the run. On a clean clone on
-eight cores shared with a synthesis run, `make ci` took 40 minutes, of
-which coverage took 5 and formal 30 (all of it waiting on the owner proof's
-bounded task that is a known issue).
+eight cores, `make ci` took 42 minutes, of which coverage took 5 and formal
+30 (all of it waiting on the owner proof's bounded task that is a known
+issue).
 
 | Target | What it does |
 | --- | --- |
@@ -158,7 +158,7 @@ the current ones.
 | Layout of twelve units at the reduced sizes | `make pnr` (commits in the layout table) | every net routed, no router DRC violation, and setup, hold, recovery and removal slack positive at both corners in all twelve, each on its current RTL, constraints and layout settings |
 | Equivalence of the routed netlists | `make pnr-equiv` (commits in the layout table) | twelve of twelve equivalent |
 | Gate-level test of the full-size netlist | `make gls` | `smoke` passes, 5,941 cycles checked after reset with no unknown control output |
-| Rebuilder proofs at 8-flit buffers and 6-bit sequence numbers | `make formal` (9194602) | 11 of the 12 rebuilder tasks that `make ci` runs were run and pass: the owner slot properties for every depth by induction (`prove`), the order, data (three bytes) and progress `bmc` tasks, bounded at depths 28, 23 and 48, and every cover task. The reach of the decision pointer (`point`, depth 30), a known issue that reached step 28 in its 30 minutes on an earlier commit, was not run on this one. The uniqueness `bmc` task, outside CI, last passed in 78 minutes before the overflow-range fix and was not run again |
+| Rebuilder proofs at 8-flit buffers and 6-bit sequence numbers | `make formal` | 11 of the 12 rebuilder tasks that `make ci` runs pass: the owner slot properties for every depth by induction (`prove`), the order, data (three bytes) and progress `bmc` tasks, bounded at depths 28, 23 and 48, and every cover task. The reach of the decision pointer (`point`, depth 30) reached step 27 in its 30 minutes and is a known issue. The uniqueness `bmc` task, outside CI, last passed in 78 minutes before the overflow-range fix and was not run again |
 | Matcher proofs at 8 entries and 6-bit sequence numbers | `make formal` | the bounded proof passes at depth 28 and the cover task reaches its cover points |
 | Line and branch coverage of the RTL | `make coverage` | 99.2% of lines (3,676 of 3,704) and 97.1% of branches (1,130 of 1,164) from 75 tests, and 52 of 52 cover-point bins. Every module has 90% of its lines and of its branches or more, except the branches of `blm_rebuild_scan` (32 of 38, 84.2%) |
 | Protocol models | `make model` | 6 of 6 configurations pass, and each of the 15 rejected rules fails with its expected check, with two checker threads and a 900-second limit (figures in "Replay model") |
@@ -351,7 +351,7 @@ Each line gives the issue and its reason.
   queue never fills. The model and scoreboard report no error. The case of
   a full park queue is not reached by any test.
 - The owner proof's `point` task (the decision pointer's reach, at depth 30)
-  has not finished: it reached step 28 in half an hour with the slot
+  has not finished: it reached step 27 in half an hour with the slot
   properties assumed, and `make formal` runs it for half an hour as a listed
   known issue and prints the last step it reached. The slot properties
   themselves are proved by induction in the `prove` task. The reach holds in
