@@ -136,9 +136,10 @@ link partners are built to these rules.
   The retimer's own latency and the far end's turnaround are both larger in
   practice, so the rebuilder never gaps the first transmission of a flit while
   it is still in its pipeline. A replayed copy that the shared decoder takes
-  before the flit carrying the acknowledgement, or as the very next flit, is
-  waited for, and the flit is delivered from that copy. A later copy is
-  counted as a late replay of a lost flit.
+  before the flit carrying the acknowledgement, or as the very next flit,
+  read no more than 6 cycles after that flit's beat 0, is waited for, and the
+  flit is delivered from that copy. A later copy is counted as a late replay
+  of a lost flit.
 * Every flit's acknowledged sequence is the sender's latest accepted
   sequence at the time the flit is formed, so an acknowledgement never lags
   the flits that the far end has accepted. The checker's common order relies
