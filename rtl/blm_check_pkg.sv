@@ -154,9 +154,26 @@ package blm_check_pkg;
     return diff[TickW-1];
   endfunction
 
+  // Step of the tick period above the shortest one, 0 to 16. Bit 4 is set only for a step of 16,
+  // so the shifters below need no place for steps 17 to 31.
+  function automatic tick_shift_t tick_step(input tick_shift_t shift);
+    return shift - tick_shift_t'(TickShiftMin);
+  endfunction
+
+  // Tick of an order time, with every bit that the order time holds
+  function automatic wide_tick_t order_tick(input order_t time_value, input tick_shift_t shift);
+    tick_shift_t step;
+    wide_tick_t  above;
+    step  = tick_step(shift);
+    above = time_value[OrderW-1:TickShiftMin];
+    return step[4] ? (above >> 16) : (above >> step[3:0]);
+  endfunction
+
   // First order time of a tick that is counted at the shortest period
   function automatic order_t tick_start(input wide_tick_t tick, input tick_shift_t shift);
-    return {wide_tick_t'(tick << (shift - tick_shift_t'(TickShiftMin))), TickShiftMin'(0)};
+    tick_shift_t step;
+    step = tick_step(shift);
+    return {step[4] ? (tick << 16) : (tick << step[3:0]), TickShiftMin'(0)};
   endfunction
 
   // Bank a tag by its low bits, so runs of consecutive tags spread over the banks

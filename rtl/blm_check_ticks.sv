@@ -54,9 +54,7 @@ module blm_check_ticks
   tick_t       cause_tick;
 
   function automatic tick_t tick_of(input order_t time_value, input tick_shift_t amount);
-    order_t shifted;
-    shifted = time_value >> amount;
-    return shifted[TickW-1:0];
+    return tick_t'(order_tick(time_value, amount));
   endfunction
 
   function automatic doubt_span_t span_open(input tick_t tick);
@@ -105,7 +103,7 @@ module blm_check_ticks
       bound_high_q <= '0;
       bound_tick_q <= '0;
     end else begin
-      {bound_high_q, bound_tick_q} <= (OrderW - TickShiftMin)'(sweep_bound >> shift_q);
+      {bound_high_q, bound_tick_q} <= order_tick(sweep_bound, shift_q);
     end
   end
 
