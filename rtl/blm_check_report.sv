@@ -139,22 +139,17 @@ module blm_check_report
         end
       end
 
-      // Queue a flit with violations; a full queue adds it to the flit queued last. A clear
-      // drops what was collected for a flit that a flush cut off, and keeps the queue.
+      // Queue a flit with violations. The checker applies a flit's last group only when the
+      // queue has room for it and for every flit end still on its way, so the queue is never
+      // full here. A clear drops what was collected for a flit that a flush cut off, and keeps
+      // the queue.
       if (clear) begin
         acc_q <= '0;
       end else if (flit_end) begin
         acc_q <= '0;
         if (acc_next != '0) begin
-          if (count < DepthW'(ReportDepth)) begin
-            queue[count] = '{seq: flit_seq, stamp: flit_stamp, count: acc_next};
-            count = count + 1'b1;
-          end else begin
-            for (int code = 0; code < Codes; code++) begin
-              queue[ReportDepth-1].count[code] =
-                  add_saturate(queue[ReportDepth-1].count[code], acc_next[code]);
-            end
-          end
+          queue[count] = '{seq: flit_seq, stamp: flit_stamp, count: acc_next};
+          count = count + 1'b1;
         end
       end else begin
         acc_q <= acc_next;

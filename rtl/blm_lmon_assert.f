@@ -11,6 +11,7 @@ rtl/assert/blm_stream_rebuild_assert.sv
 rtl/assert/blm_txn_frame_assert.sv
 rtl/assert/blm_check_ticks_assert.sv
 rtl/assert/blm_check_tags_assert.sv
+rtl/assert/blm_check_report_assert.sv
 rtl/assert/blm_proto_check_assert.sv
 rtl/assert/blm_regs_ring_assert.sv
 rtl/assert/blm_stat_counters_assert.sv
