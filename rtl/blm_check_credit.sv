@@ -8,9 +8,12 @@ module blm_check_credit
     input  logic                              rst_n,
     input  logic                              clear,
     input  credit_t       [CreditClasses-1:0] pool,
-    input  applied_t                          own,
+    input  logic                              own_valid,
+    input  logic                              own_cause,
     input  credit_plan_t                      own_plan,
-    input  applied_t                          grant,
+    input  logic                              grant_valid,
+    input  logic                              grant_cause,
+    input  credit_t       [        Lanes-1:0] grant_limit,
     input  credit_plan_t                      grant_plan,
     input  logic                              own_first,
     output check_result_e [        Lanes-1:0] lane_result
@@ -60,11 +63,11 @@ module blm_check_credit
       own_any[k] = 1'b0;
       own_total[k] = '0;
       for (int lane = 0; lane < Lanes; lane++) begin
-        if (grant.valid && grant_plan.update[k][lane]) begin
+        if (grant_valid && grant_plan.update[k][lane]) begin
           grant_any[k]  = 1'b1;
-          grant_last[k] = grant.hdr[lane][15:0];
+          grant_last[k] = grant_limit[lane];
         end
-        if (own.valid && own_plan.consume[k][lane]) begin
+        if (own_valid && own_plan.consume[k][lane]) begin
           own_any[k]   = 1'b1;
           own_total[k] = own_plan.prefix[lane];
         end
@@ -132,7 +135,7 @@ module blm_check_credit
       lane_prefix_q <= '0;
     end else begin
       found_q <= found;
-      lane_use_q <= (clear || !own.valid) ? '0 : own_plan.use_credit;
+      lane_use_q <= (clear || !own_valid) ? '0 : own_plan.use_credit;
       lane_class_q <= own_plan.credit_class;
       lane_prefix_q <= own_plan.prefix;
     end
@@ -179,12 +182,12 @@ module blm_check_credit
       if (own_first) begin
         state = apply_grant(state, grant_any[k], grant_plan.first_seed[k], grant_last[k]);
       end
-      if (own.valid && own.cause) begin
+      if (own_valid && own_cause) begin
         state.base = BASE_NONE;
         state.consumed = 1'b0;
         state.fresh = 1'b0;
       end
-      if (grant.valid && grant.cause) state.limit_known = 1'b0;
+      if (grant_valid && grant_cause) state.limit_known = 1'b0;
       state_next[k] = state;
     end
   end

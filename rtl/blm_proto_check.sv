@@ -609,10 +609,15 @@ module blm_proto_check
   for (genvar dir = 0; dir < NumDir; dir++) begin : g_dir
     credit_t [CreditClasses-1:0] pool;
     credit_t [CreditClasses-1:0] granted_pool;
+    credit_t [        Lanes-1:0] grant_limit;
 
     for (genvar k = 0; k < CreditClasses; k++) begin : g_pool
       assign pool[k] = cfg_check.credit_pool[k][dir];
       assign granted_pool[k] = cfg_check.credit_pool[k][1-dir];
+    end
+
+    for (genvar lane = 0; lane < Lanes; lane++) begin : g_limit
+      assign grant_limit[lane] = applied_q[1-dir].hdr[lane][CreditLimitW-1:0];
     end
 
     // Plan the credits of the head ahead of its check, all in its first cycle
@@ -625,9 +630,12 @@ module blm_proto_check
         .rst_n      (rst_n),
         .clear      (clear_q),
         .pool       (pool),
-        .own        (applied_q[dir]),
+        .own_valid  (applied_q[dir].valid),
+        .own_cause  (applied_q[dir].cause),
         .own_plan   (plan_q[dir]),
-        .grant      (applied_q[1-dir]),
+        .grant_valid(applied_q[1-dir].valid),
+        .grant_cause(applied_q[1-dir].cause),
+        .grant_limit(grant_limit),
         .grant_plan (plan_q[1-dir]),
         .own_first  (first_q == dir_t'(dir)),
         .lane_result(credit_result[dir])
