@@ -5060,8 +5060,9 @@ made because a concrete case failed under the plan's rule.
        due tick of the timeout that it takes into a time after its flop, with
        one shifter for both tables. In synthesis of the checker alone
        (``make synth SYNTH_TOP=blm_proto_check SYNTH_HIERARCHY=in_place``)
-       each table went from 6,054 to about 5,130 cells, and the shared unit
-       takes about 790.
+       each table went from 6,054 to about 5,130 cells. The shared unit takes
+       about 710, because its shifters take only the steps of the tick
+       period from 2^8 to 2^24.
    * - A credit check compares the credits of the group up to the header with
        the room left below the limit
      - The credits of one group stay below 512, so ``(count + credits -
