@@ -41,14 +41,23 @@ module blm_check_report
       EV_LENGTH_ERROR
   };
 
+  localparam int unsigned PointerW = $clog2(ReportDepth);
+
   count_t      [      Codes-1:0] acc_q;
   count_t      [      Codes-1:0] acc_next;
   report_t     [ReportDepth-1:0] queue_q;
+  logic        [   PointerW-1:0] read_q;
+  logic        [   PointerW-1:0] write_q;
   logic        [     DepthW-1:0] count_q;
+  logic        [      Codes-1:0] shown_q;
+  logic                          push;
+  report_t                       head;
+  logic        [      Codes-1:0] head_left;
   logic        [      Codes-1:0] head_pick;
   event_code_e                   head_event;
   count_t                        head_count;
   logic                          head_any;
+  logic                          head_done;
   event_t                        event_q;
   stamp_t                        event_stamp_q;
 
@@ -69,20 +78,26 @@ module blm_check_report
 
   assign room = (DepthW + 1)'(count_q) + (DepthW + 1)'(ends_in_flight) < (DepthW + 1)'(ReportDepth);
 
-  // Show the head flit's codes in order, one a cycle
+  // Show the head flit's codes in order, one a cycle, and mark each one shown
+  assign head = queue_q[read_q];
+
   always_comb begin
+    for (int code = 0; code < Codes; code++) begin
+      head_left[code] = count_q != '0 && head.count[code] != '0 && !shown_q[code];
+    end
     head_any   = 1'b0;
     head_pick  = '0;
     head_event = EV_NONE;
     head_count = '0;
     for (int code = 0; code < Codes; code++) begin
-      if (count_q != '0 && queue_q[0].count[code] != '0 && !head_any) begin
+      if (head_left[code] && !head_any) begin
         head_any = 1'b1;
         head_pick[code] = 1'b1;
         head_event = CodeOrder[code];
-        head_count = queue_q[0].count[code];
+        head_count = head.count[code];
       end
     end
+    head_done = head_any && (head_left & ~head_pick) == '0;
   end
 
   // Show the event from a flop. Only the arrival stamp is held, and its upper time bits are
@@ -96,11 +111,11 @@ module blm_check_report
           valid: 1'b1,
           code: head_event,
           dir: Dir,
-          seq: seq_t'(queue_q[0].seq),
+          seq: seq_t'(head.seq),
           count: head_count,
           ts: '0
       };
-      event_stamp_q <= queue_q[0].stamp;
+      event_stamp_q <= head.stamp;
     end else begin
       event_q <= '0;
       event_stamp_q <= '0;
@@ -116,47 +131,53 @@ module blm_check_report
     end
   end
 
+  // Queue a flit with violations. The checker applies a flit's last group only when the queue
+  // has room for it and for every flit end still on its way, so the queue is never full here. A
+  // clear drops what was collected for a flit that a flush cut off, and keeps the queue.
+  assign push = !clear && flit_end && acc_next != '0;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      acc_q   <= '0;
-      queue_q <= '0;
-      count_q <= '0;
+      acc_q <= '0;
+    end else if (clear || flit_end) begin
+      acc_q <= '0;
     end else begin
-      report_t [ReportDepth-1:0] queue;
-      logic [DepthW-1:0] count;
-      queue = queue_q;
-      count = count_q;
-
-      // Retire the code shown, and the head once it has nothing left
-      if (count != '0) begin
-        for (int code = 0; code < Codes; code++) begin
-          if (head_pick[code]) queue[0].count[code] = '0;
-        end
-        if (queue[0].count == '0) begin
-          for (int index = 0; index < ReportDepth - 1; index++) queue[index] = queue[index+1];
-          queue[ReportDepth-1] = '0;
-          count = count - 1'b1;
-        end
-      end
-
-      // Queue a flit with violations. The checker applies a flit's last group only when the
-      // queue has room for it and for every flit end still on its way, so the queue is never
-      // full here. A clear drops what was collected for a flit that a flush cut off, and keeps
-      // the queue.
-      if (clear) begin
-        acc_q <= '0;
-      end else if (flit_end) begin
-        acc_q <= '0;
-        if (acc_next != '0) begin
-          queue[count] = '{seq: flit_seq, stamp: flit_stamp, count: acc_next};
-          count = count + 1'b1;
-        end
-      end else begin
-        acc_q <= acc_next;
-      end
-      queue_q <= queue;
-      count_q <= count;
+      acc_q <= acc_next;
     end
+  end
+
+  // Retire the head once its last code is shown
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_q  <= '0;
+      write_q <= '0;
+      count_q <= '0;
+      shown_q <= '0;
+    end else begin
+      if (push) write_q <= write_q + 1'b1;
+      if (head_done) read_q <= read_q + 1'b1;
+      count_q <= count_q + DepthW'(push) - DepthW'(head_done);
+      shown_q <= head_done ? '0 : shown_q | head_pick;
+    end
+  end
+
+  // Store each flit through a clock gate of its own. An entry is read only while it is queued.
+  for (genvar entry = 0; entry < ReportDepth; entry++) begin : g_entry
+    logic    entry_clk;
+    report_t stored_q;
+
+    blm_clock_gate u_entry_gate (
+        .clk    (clk),
+        .en     (push && write_q == PointerW'(entry)),
+        .test_en(1'b0),
+        .gclk   (entry_clk)
+    );
+
+    always_ff @(posedge entry_clk) begin
+      stored_q <= '{seq: flit_seq, stamp: flit_stamp, count: acc_next};
+    end
+
+    assign queue_q[entry] = stored_q;
   end
 
 endmodule
