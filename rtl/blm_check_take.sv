@@ -172,7 +172,16 @@ module blm_check_take
   // Load a group while the ring holds at most one and no eviction waits. The beat is taken with
   // its last group, so the take depends only on the held beat and the ring's count.
   assign room = count_q < 2'(Entries) && !evicted_q.valid;
-  assign last_group = gap_first ? (remaining_count == '0) : (remaining_count <= SlotCountW'(Lanes));
+  // A beat ends with this group when no remaining header ranks beyond the four it takes, which
+  // the ranks give sooner than the count of remaining headers
+  always_comb begin
+    logic beyond;
+    beyond = 1'b0;
+    for (int slot = 0; slot < FrameSlots; slot++) begin
+      beyond = beyond || (remaining[slot] && rank[slot] == RankW'(Lanes));
+    end
+    last_group = gap_first ? (remaining == '0) : !beyond;
+  end
   assign load = shown && room;
   assign check_frame_take = load && last_group;
   assign evict_now = shown && frame_check_evict;
