@@ -86,6 +86,7 @@ module blm_check_take
   logic                                       next_raised;
   order_t                                     record_ot;
   logic                                       last_passed;
+  logic                                       last_above_bound;
   logic                                       bound_fresh_q;
   order_t                                     bound_base;
 
@@ -127,17 +128,15 @@ module blm_check_take
       (room && group_index_q != GroupIndexW'(GroupSteps)) ? next_after : next_base;
 
   // The group before stops mattering once every later item lies three or more cycles above it,
-  // so a direction idle for longer than the modular compare reaches never raises a fresh beat
-  assign last_passed = !frame_check_beat.valid && order_not_after(
-      last_ot_q + order_t'(GroupSteps), frame_check_bound
-  );
+  // so a direction idle for longer than the modular compare reaches never raises a fresh beat.
+  // The compare is the one that bounds the groups behind the output below.
+  assign last_passed = !frame_check_beat.valid && !last_above_bound;
 
   // Bound the groups behind the framer's output. The last group's time keeps the bound from
   // falling when the framer shows nothing.
   assign bound_base = frame_check_bound - order_t'(GroupSteps);
-  assign rest_ot = bound_fresh_q ? '0 : (last_live_q && order_before(
-      bound_base, last_ot_q
-  )) ? last_ot_q : bound_base;
+  assign last_above_bound = order_before(bound_base, last_ot_q);
+  assign rest_ot = bound_fresh_q ? '0 : (last_live_q && last_above_bound) ? last_ot_q : bound_base;
 
   // Show the parts of the two bounds, so the order can compare with each part at once
   assign next_index = group_index_q;
