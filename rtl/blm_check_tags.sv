@@ -119,6 +119,7 @@ module blm_check_tags
   row_index_t                                      service_row_s1_q;
   tick_t                                           service_tick_s1_q;
   tick_t                                           service_tick_s2_q;
+  tick_t                                           service_early_s2;
   logic          [   TagBanks-1:0]                 sram_ce;
   logic          [   TagBanks-1:0]                 sram_we;
   row_index_t    [   TagBanks-1:0]                 sram_row;
@@ -305,6 +306,9 @@ module blm_check_tags
     service_tick_s2_q <= service_tick_s1_q;
   end
 
+  // A sweep timeout due at the tick before the bound's, shared by the banks
+  assign service_early_s2 = service_tick_s2_q - 1'b1;
+
   // Drive the data banks
   for (genvar bank = 0; bank < TagBanks; bank++) begin : g_sram
     always_comb begin
@@ -354,7 +358,7 @@ module blm_check_tags
     // Collect the timeout whose sequence the bank reads out now
     assign push_valid[bank] = access_s1_q[bank].timeout || service_s2_q.valid[bank];
     assign push_due[bank]   = access_s1_q[bank].timeout ? access_hold_s1_q[bank].due :
-        service_tick_s2_q - TickW'(service_s2_q.early[bank]);
+        service_s2_q.early[bank] ? service_early_s2 : service_tick_s2_q;
     assign push_doubt[bank] = span_covers(
         span_new, push_due[bank]
     ) || span_covers(
@@ -413,15 +417,36 @@ module blm_check_tags
     end
   end
 
+  // Write each slot through a clock gate of its own, from the one bank that lands on it
   for (genvar slot = 0; slot < QueueDepth; slot++) begin : g_queue
-    always_ff @(posedge clk) begin
+    logic         [TagBanks-1:0] lands;
+    logic                        slot_clk;
+    timer_entry_t                landing;
+    timer_entry_t                stored_q;
+
+    always_comb begin
+      landing = '0;
       for (int bank = 0; bank < TagBanks; bank++) begin
-        if (push_queue[bank] && queue_write_q + QueueW'(push_offset[bank]) == QueueW'(slot)) begin
-          queue_entry_q[slot].seq <= sram_rdata[bank].seq;
-          queue_entry_q[slot].due <= push_due[bank];
+        lands[bank] = push_queue[bank] &&
+            queue_write_q + QueueW'(push_offset[bank]) == QueueW'(slot);
+        if (lands[bank]) begin
+          landing = landing | timer_entry_t'{seq: sram_rdata[bank].seq, due: push_due[bank]};
         end
       end
     end
+
+    blm_clock_gate u_slot_gate (
+        .clk    (clk),
+        .en     (lands != '0),
+        .test_en(1'b0),
+        .gclk   (slot_clk)
+    );
+
+    always_ff @(posedge slot_clk) begin
+      stored_q <= landing;
+    end
+
+    assign queue_entry_q[slot] = stored_q;
   end
 
   // Count every timeout as it is found, in single-cycle pulses. A flush drops the queue but
