@@ -84,6 +84,12 @@ module blm_proto_check
   logic          [     NumDir-1:0][   Lanes-1:0] fresh_d;
   waiting_t                                      waiting_q;
   waiting_t                                      waiting_n_q;
+  logic                                          waiting_valid_n_q;
+  logic          [      Lanes-1:0]               waiting_lanes_n_q;
+  dir_t                                          park_dir;
+  logic                                          waiting_clk;
+  logic                                          bound_clk;
+  logic                                          flush_clk;
   tag_access_t   [     NumDir-1:0][   Lanes-1:0] head_access;
   tag_access_t   [     NumDir-1:0][   Lanes-1:0] applied_access;
   logic          [     NumDir-1:0][TagBanks-1:0] waiting_holds;
@@ -207,16 +213,30 @@ module blm_proto_check
     end
   end
 
-  // Register the flush time and the tick period, which reach many flops
+  // Register the tick period, which reaches many flops
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      clear_ot_q   <= '0;
       tick_shift_q <= tick_shift_t'(TickShiftMin);
       aging_on_q   <= 1'b0;
     end else begin
-      if (flush) clear_ot_q <= now[OrderW-1:0];
       tick_shift_q <= tick_shift_of(cfg_check.cpl_tick);
       aging_on_q   <= cfg_check.cpl_tick != '0;
+    end
+  end
+
+  // Note the time of a flush, through a gate that opens only then
+  blm_clock_gate u_flush_gate (
+      .clk    (clk),
+      .en     (flush || !rst_n),
+      .test_en(1'b0),
+      .gclk   (flush_clk)
+  );
+
+  always_ff @(posedge flush_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_ot_q <= '0;
+    end else begin
+      clear_ot_q <= now[OrderW-1:0];
     end
   end
 
@@ -466,31 +486,55 @@ module blm_proto_check
 
   // Keep the held headers of a parked group, inverted like the applied groups. Its contents stay
   // for a cycle after its last header is served, because a new group parks only while the entry
-  // is empty, and the access stage reads them then.
-  assign waiting_q = ~waiting_n_q;
+  // is empty, and the access stage reads them then. The contents load only when a group parks,
+  // through a clock gate, and the marks of the lanes still waiting change on the free clock.
+  always_comb begin
+    waiting_q = ~waiting_n_q;
+    waiting_q.valid = !waiting_valid_n_q;
+    waiting_q.lane_valid = ~waiting_lanes_n_q;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      waiting_n_q <= '1;
+      waiting_valid_n_q <= 1'b1;
+      waiting_lanes_n_q <= '1;
     end else if (clear_q) begin
-      waiting_n_q.valid <= 1'b1;
-      waiting_n_q.lane_valid <= '1;
+      waiting_valid_n_q <= 1'b1;
+      waiting_lanes_n_q <= '1;
     end else if (park != '0) begin
-      dir_t dir;
-      dir = park[1] ? 1'b1 : 1'b0;
+      waiting_valid_n_q <= 1'b0;
+      waiting_lanes_n_q <= ~(lane_uses[park_dir] & ~served[park_dir]);
+    end else begin
+      waiting_lanes_n_q <= ~(waiting_q.lane_valid & ~waiting_serve);
+      waiting_valid_n_q <= (waiting_q.lane_valid & ~waiting_serve) == '0;
+    end
+  end
+
+  assign park_dir = park[1] ? 1'b1 : 1'b0;
+
+  // The gate also opens during reset, so the contents take their reset value as the other
+  // gated registers do
+  blm_clock_gate u_waiting_gate (
+      .clk    (clk),
+      .en     ((park != '0 && !clear_q) || !rst_n),
+      .test_en(1'b0),
+      .gclk   (waiting_clk)
+  );
+
+  always_ff @(posedge waiting_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waiting_n_q <= '1;
+    end else begin
       waiting_n_q <= ~waiting_t'{
           valid: 1'b1,
-          dir: dir,
-          lane_valid: lane_uses[dir] & ~served[dir],
-          lane_table: lane_table[dir],
-          lane_bank: lane_bank[dir],
-          tag_access: head_access[dir],
-          seq: head[dir].seq,
-          ot: head[dir].ot
+          dir: park_dir,
+          lane_valid: '0,
+          lane_table: lane_table[park_dir],
+          lane_bank: lane_bank[park_dir],
+          tag_access: head_access[park_dir],
+          seq: head[park_dir].seq,
+          ot: head[park_dir].ot
       };
-    end else begin
-      waiting_n_q.lane_valid <= ~(waiting_q.lane_valid & ~waiting_serve);
-      waiting_n_q.valid <= (waiting_q.lane_valid & ~waiting_serve) == '0;
     end
   end
 
@@ -511,8 +555,6 @@ module blm_proto_check
       access_waiting_q <= '0;
       cause_valid_q <= 1'b0;
       cause_ot_q <= '0;
-      watermark_q <= '0;
-      sweep_bound_q <= '0;
     end else begin
       // A clear applies nothing, so applied_d holds no valid header or mark in that cycle
       applied_n_q <= ~applied_d;
@@ -525,18 +567,28 @@ module blm_proto_check
       access_waiting_q <= access_waiting_d;
       cause_valid_q <= !clear_q && (applied_d[0].cause || applied_d[1].cause);
       cause_ot_q <= applied_d[0].cause ? applied_d[0].ot : applied_d[1].ot;
-      // Keep the bound from before the flush until two cycles after the clear. The framers' bounds
-      // restart at 0 with the flush and the watermarks show 0 in the cycle after the clear, which
-      // is no time, and a bound that far behind would end the flush's doubt at once.
-      if (!settle && !clear_q && !clear_r_q) begin
-        watermark_q <= watermark;
-        sweep_bound_q <= order_min(
-            order_min(
-                watermark_q[0], watermark_q[1]
-            ),
-            waiting_q.valid ? waiting_q.ot : watermark_q[0]
-        );
-      end
+    end
+  end
+
+  // Keep the bound from before the flush until two cycles after the clear. The framers' bounds
+  // restart at 0 with the flush and the watermarks show 0 in the cycle after the clear, which is
+  // no time, and a bound that far behind would end the flush's doubt at once.
+  blm_clock_gate u_bound_gate (
+      .clk    (clk),
+      .en     ((!settle && !clear_q && !clear_r_q) || !rst_n),
+      .test_en(1'b0),
+      .gclk   (bound_clk)
+  );
+
+  always_ff @(posedge bound_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watermark_q   <= '0;
+      sweep_bound_q <= '0;
+    end else begin
+      watermark_q <= watermark;
+      sweep_bound_q <= order_min(
+          order_min(watermark_q[0], watermark_q[1]), waiting_q.valid ? waiting_q.ot : watermark_q[0]
+      );
     end
   end
 
