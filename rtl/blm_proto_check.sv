@@ -34,6 +34,9 @@ module blm_proto_check
     order_t                  ot;
   } waiting_t;
 
+  // Seeds of a credit plan, one per class
+  typedef credit_t [CreditClasses-1:0] class_seed_t;
+
   logic                                          settle;
   logic                                          settle_q;
   logic                                          pending;
@@ -108,7 +111,9 @@ module blm_proto_check
   logic          [     NumDir-1:0][   Lanes-1:0] fresh_q;
   logic          [     NumDir-1:0][TagBanks-1:0] access_waiting_q;
   credit_plan_t  [     NumDir-1:0]               plan_q;
-  credit_plan_t  [     NumDir-1:0]               plan_n_q;
+  logic          [     NumDir-1:0][   Lanes-1:0] pending_d;
+  logic          [     NumDir-1:0][   Lanes-1:0] pending_q;
+  class_seed_t   [     NumDir-1:0]               seed_n_q;
   dir_t                                          first_q;
   logic          [     NumDir-1:0][TagBanks-1:0] access_valid_q;
   logic          [     NumDir-1:0][TagBanks-1:0] access_cpl_q;
@@ -538,16 +543,16 @@ module blm_proto_check
     end
   end
 
-  // Keep the applied groups and their plans inverted, so the flops' inverted outputs give them
-  // without inverters
+  // Keep the applied groups and the seeds of their plans inverted, so the flops' inverted outputs
+  // give them without inverters
   assign applied_q = ~applied_n_q;
-  assign plan_q = ~plan_n_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       applied_n_q <= '1;
       fresh_q <= '0;
-      plan_n_q <= '1;
+      pending_q <= '0;
+      seed_n_q <= '1;
       first_q <= 1'b0;
       access_valid_q <= '0;
       access_lane_q <= '0;
@@ -559,7 +564,10 @@ module blm_proto_check
       // A clear applies nothing, so applied_d holds no valid header or mark in that cycle
       applied_n_q <= ~applied_d;
       fresh_q <= clear_q ? '0 : fresh_d;
-      plan_n_q <= ~plan_d;
+      pending_q <= pending_d;
+      for (int dir = 0; dir < NumDir; dir++) begin
+        seed_n_q[dir] <= ~plan_d[dir].first_seed;
+      end
       first_q <= first_d;
       access_valid_q <= clear_q ? '0 : access_valid_d;
       access_lane_q <= access_lane_d;
@@ -672,10 +680,16 @@ module blm_proto_check
       assign grant_limit[lane] = applied_q[1-dir].hdr[lane][CreditLimitW-1:0];
     end
 
-    // Plan the credits of the head ahead of its check, all in its first cycle
-    assign plan_d[dir] = credit_plan_of(
-        head[dir].credited ? '0 : head[dir].hdr_valid, head[dir].hdr, granted_pool
-    );
+    // Plan the credits of the head ahead of its check, all in its first cycle. Only the seeds,
+    // which take a subtraction, and the pending marks are registered, and the rest of the plan is
+    // formed again from the applied headers after the register.
+    assign pending_d[dir] = head[dir].credited ? '0 : head[dir].hdr_valid;
+    assign plan_d[dir] = credit_plan_of(pending_d[dir], head[dir].hdr, granted_pool);
+
+    always_comb begin
+      plan_q[dir] = credit_plan_of(pending_q[dir], applied_q[dir].hdr, granted_pool);
+      plan_q[dir].first_seed = ~seed_n_q[dir];
+    end
 
     blm_check_credit u_credit (
         .clk        (clk),
