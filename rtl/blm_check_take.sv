@@ -52,8 +52,10 @@ module blm_check_take
   logic     [      SlotCountW-1:0]            merge_q;
   logic                                       merge_valid_q;
   logic     [      FrameSlots-1:0]            taken_q;
+  logic                                       step_clk;
   logic     [     GroupIndexW-1:0]            group_index_q;
   order_t                                     last_ot_q;
+  logic                                       last_clk;
   logic                                       last_live_q;
 
   logic     [      FrameSlots-1:0]            remaining;
@@ -207,14 +209,22 @@ module blm_check_take
     loaded.ot = next_ot;
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  // Step through the beat behind a gate that opens only when the beat moves
+  blm_clock_gate u_step_gate (
+      .clk    (clk),
+      .en     (clear || leave || load || !rst_n),
+      .test_en(1'b0),
+      .gclk   (step_clk)
+  );
+
+  always_ff @(posedge step_clk or negedge rst_n) begin
     if (!rst_n) begin
       taken_q <= '0;
       group_index_q <= '0;
     end else if (clear || leave) begin
       taken_q <= '0;
       group_index_q <= '0;
-    end else if (load) begin
+    end else begin
       taken_q <= taken_q | load_slots;
       if (group_index_q != GroupIndexW'(GroupSteps)) group_index_q <= group_index_q + 1'b1;
     end
@@ -236,19 +246,31 @@ module blm_check_take
   // passes it, and a flush only keeps that.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      last_ot_q   <= '0;
       last_live_q <= 1'b1;
     end else if (clear) begin
-      last_ot_q   <= '0;
       last_live_q <= last_live_q && last_ot_q == '0;
-    end else if (record) begin
-      last_ot_q   <= record_ot;
-      last_live_q <= 1'b1;
-    end else if (load) begin
-      last_ot_q   <= next_ot;
+    end else if (record || load) begin
       last_live_q <= 1'b1;
     end else if (last_passed) begin
       last_live_q <= 1'b0;
+    end
+  end
+
+  // Load the time through a gate that opens only when it changes
+  blm_clock_gate u_last_gate (
+      .clk    (clk),
+      .en     (clear || record || load || !rst_n),
+      .test_en(1'b0),
+      .gclk   (last_clk)
+  );
+
+  always_ff @(posedge last_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_ot_q <= '0;
+    end else if (clear) begin
+      last_ot_q <= '0;
+    end else begin
+      last_ot_q <= record ? record_ot : next_ot;
     end
   end
 
