@@ -52,8 +52,10 @@ module blm_check_take
   logic     [      SlotCountW-1:0]            merge_q;
   logic                                       merge_valid_q;
   logic     [      FrameSlots-1:0]            taken_q;
+  logic                                       step_clk;
   logic     [     GroupIndexW-1:0]            group_index_q;
   order_t                                     last_ot_q;
+  logic                                       last_clk;
   logic                                       last_live_q;
 
   logic     [      FrameSlots-1:0]            remaining;
@@ -86,6 +88,7 @@ module blm_check_take
   logic                                       next_raised;
   order_t                                     record_ot;
   logic                                       last_passed;
+  logic                                       last_above_bound;
   logic                                       bound_fresh_q;
   order_t                                     bound_base;
 
@@ -127,17 +130,15 @@ module blm_check_take
       (room && group_index_q != GroupIndexW'(GroupSteps)) ? next_after : next_base;
 
   // The group before stops mattering once every later item lies three or more cycles above it,
-  // so a direction idle for longer than the modular compare reaches never raises a fresh beat
-  assign last_passed = !frame_check_beat.valid && order_not_after(
-      last_ot_q + order_t'(GroupSteps), frame_check_bound
-  );
+  // so a direction idle for longer than the modular compare reaches never raises a fresh beat.
+  // The compare is the one that bounds the groups behind the output below.
+  assign last_passed = !frame_check_beat.valid && !last_above_bound;
 
   // Bound the groups behind the framer's output. The last group's time keeps the bound from
   // falling when the framer shows nothing.
   assign bound_base = frame_check_bound - order_t'(GroupSteps);
-  assign rest_ot = bound_fresh_q ? '0 : (last_live_q && order_before(
-      bound_base, last_ot_q
-  )) ? last_ot_q : bound_base;
+  assign last_above_bound = order_before(bound_base, last_ot_q);
+  assign rest_ot = bound_fresh_q ? '0 : (last_live_q && last_above_bound) ? last_ot_q : bound_base;
 
   // Show the parts of the two bounds, so the order can compare with each part at once
   assign next_index = group_index_q;
@@ -172,7 +173,16 @@ module blm_check_take
   // Load a group while the ring holds at most one and no eviction waits. The beat is taken with
   // its last group, so the take depends only on the held beat and the ring's count.
   assign room = count_q < 2'(Entries) && !evicted_q.valid;
-  assign last_group = gap_first ? (remaining_count == '0) : (remaining_count <= SlotCountW'(Lanes));
+  // A beat ends with this group when no remaining header ranks beyond the four it takes, which
+  // the ranks give sooner than the count of remaining headers
+  always_comb begin
+    logic beyond;
+    beyond = 1'b0;
+    for (int slot = 0; slot < FrameSlots; slot++) begin
+      beyond = beyond || (remaining[slot] && rank[slot] == RankW'(Lanes));
+    end
+    last_group = gap_first ? (remaining == '0) : !beyond;
+  end
   assign load = shown && room;
   assign check_frame_take = load && last_group;
   assign evict_now = shown && frame_check_evict;
@@ -199,14 +209,22 @@ module blm_check_take
     loaded.ot = next_ot;
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  // Step through the beat behind a gate that opens only when the beat moves
+  blm_clock_gate u_step_gate (
+      .clk    (clk),
+      .en     (clear || leave || load || !rst_n),
+      .test_en(1'b0),
+      .gclk   (step_clk)
+  );
+
+  always_ff @(posedge step_clk or negedge rst_n) begin
     if (!rst_n) begin
       taken_q <= '0;
       group_index_q <= '0;
     end else if (clear || leave) begin
       taken_q <= '0;
       group_index_q <= '0;
-    end else if (load) begin
+    end else begin
       taken_q <= taken_q | load_slots;
       if (group_index_q != GroupIndexW'(GroupSteps)) group_index_q <= group_index_q + 1'b1;
     end
@@ -228,19 +246,31 @@ module blm_check_take
   // passes it, and a flush only keeps that.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      last_ot_q   <= '0;
       last_live_q <= 1'b1;
     end else if (clear) begin
-      last_ot_q   <= '0;
       last_live_q <= last_live_q && last_ot_q == '0;
-    end else if (record) begin
-      last_ot_q   <= record_ot;
-      last_live_q <= 1'b1;
-    end else if (load) begin
-      last_ot_q   <= next_ot;
+    end else if (record || load) begin
       last_live_q <= 1'b1;
     end else if (last_passed) begin
       last_live_q <= 1'b0;
+    end
+  end
+
+  // Load the time through a gate that opens only when it changes
+  blm_clock_gate u_last_gate (
+      .clk    (clk),
+      .en     (clear || record || load || !rst_n),
+      .test_en(1'b0),
+      .gclk   (last_clk)
+  );
+
+  always_ff @(posedge last_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_ot_q <= '0;
+    end else if (clear) begin
+      last_ot_q <= '0;
+    end else begin
+      last_ot_q <= record ? record_ot : next_ot;
     end
   end
 
