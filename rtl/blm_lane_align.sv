@@ -33,8 +33,6 @@ module blm_lane_align
   localparam int unsigned ChunkIndexW = $clog2(RowChunks);
   localparam int unsigned PositionW = $clog2(FlitChunks);
   localparam int unsigned RowIndexW = PositionW - ChunkIndexW;
-  localparam int unsigned RouteChunks = NumLanes;
-  localparam int unsigned RouteBytes = RouteChunks * LaneBytes;
 
   // Gearbox FIFO of two flit slots
   localparam int unsigned FifoSlots = 2;
@@ -50,89 +48,97 @@ module blm_lane_align
 
   typedef logic [ChunkW-1:0] chunk_t;
 
+  // Lane mappings, one-hot
+  typedef struct packed {
+    logic x4_reversed;
+    logic x4;
+    logic x2_reversed;
+    logic x2;
+    logic x1;
+  } route_t;
+
   // Input stage
-  logic                                         valid_s0;
-  logic                                         os_s0;
-  logic                                         sod_s0;
-  logic           [   NumLanes-1:0][ LaneW-1:0] lanes_s0;
-  mode_t                                        mode_s0;
-  align_verdict_t                               verdict_s0;
-  logic                                         enable_s0;
-  ts_t                                          now_s0;
+  logic                                        valid_s0;
+  logic                                        os_s0;
+  logic                                        sod_s0;
+  logic           [   NumLanes-1:0][LaneW-1:0] lanes_s0;
+  mode_t                                       mode_s0;
+  align_verdict_t                              verdict_s0;
+  logic                                        enable_s0;
+  ts_t                                         now_s0;
 
   // Alignment state
-  logic                                         aligned;
-  logic                                         confirmed;
-  logic                                         good_seen;
-  logic                                         os_seen;
-  mode_t                                        mode_held;
-  logic           [  PositionW-1:0]             flit_position;
-  logic           [       RunW-1:0]             uncorrectable_run;
-  logic           [  InFlightW-1:0]             in_flight;
-  logic           [  InFlightW-1:0]             stale;
+  logic                                        aligned;
+  logic                                        confirmed;
+  logic                                        good_seen;
+  logic                                        os_seen;
+  mode_t                                       mode_held;
+  logic           [  PositionW-1:0]            flit_position;
+  logic           [       RunW-1:0]            uncorrectable_run;
+  logic           [  InFlightW-1:0]            in_flight;
+  logic           [  InFlightW-1:0]            stale;
 
   // Beat decode
-  logic                                         data_beat_s0;
-  logic                                         os_beat_s0;
-  logic           [  PositionW-1:0]             beat_chunks_s0;
-  logic           [ChunkIndexW-1:0]             chunk_mask_s0;
+  logic                                        data_beat_s0;
+  logic                                        os_beat_s0;
+  logic           [  PositionW-1:0]            beat_chunks_s0;
+  logic           [ChunkIndexW-1:0]            chunk_mask_s0;
 
   // Alignment decisions
-  logic                                         inside_flit;
-  logic                                         beat_break;
-  logic                                         verdict_counts;
-  logic           [       RunW-1:0]             run_next;
-  logic                                         run_limit_hit;
-  logic                                         verdict_break;
-  logic                                         lose;
-  logic                                         stay_aligned;
-  logic                                         acquire;
-  logic                                         accept;
-  logic           [  PositionW-1:0]             position_base;
-  logic           [  InFlightW-1:0]             in_flight_next;
+  logic                                        inside_flit;
+  logic                                        beat_break;
+  logic                                        verdict_counts;
+  logic           [       RunW-1:0]            run_next;
+  logic                                        run_limit_hit;
+  logic                                        verdict_break;
+  logic                                        lose;
+  logic                                        stay_aligned;
+  logic                                        acquire;
+  logic                                        accept;
+  logic           [  PositionW-1:0]            position_base;
+  logic           [  InFlightW-1:0]            in_flight_next;
 
   // Assembly register
-  logic           [ RouteBytes-1:0][       7:0] route_s0;
-  logic           [RouteChunks-1:0][ChunkW-1:0] route_chunk_s0;
-  chunk_t         [  RowChunks-1:0]             chunk_in_s0;
-  logic           [  RowChunks-1:0]             chunk_write_s0;
-  logic                                         row_done_s0;
-  logic                                         flit_done_s0;
-  logic           [      BeatW-1:0]             assembly_row_s1;
-  logic                                         row_done_s1;
-  logic           [  RowIndexW-1:0]             row_index_s1;
+  route_t                                      route_s0;
+  chunk_t         [  RowChunks-1:0]            chunk_in_s0;
+  logic           [  RowChunks-1:0]            chunk_write_s0;
+  logic                                        row_done_s0;
+  logic                                        flit_done_s0;
+  logic           [      BeatW-1:0]            assembly_row_s1;
+  logic                                        row_done_s1;
+  logic           [  RowIndexW-1:0]            row_index_s1;
 
   // Gearbox FIFO
-  logic           [  FifoSlots-1:0]             slot_full;
-  logic                                         rd_slot;
-  logic           [  RowIndexW-1:0]             rd_beat;
-  logic                                         wr_slot;
-  logic                                         drop;
-  logic                                         row_free;
-  logic                                         row_write;
-  logic                                         last_row;
-  logic                                         commit;
-  logic                                         overflow;
-  logic                                         pop;
-  logic                                         pop_last;
-  logic           [   FifoRows-1:0]             read_select;
-  logic           [   FifoRows-1:0]             fifo_row_write;
-  beat_data_t                                   fifo_data         [ FifoRows];
-  ts_t                                          slot_ts           [FifoSlots];
+  logic           [  FifoSlots-1:0]            slot_full;
+  logic                                        rd_slot;
+  logic           [  RowIndexW-1:0]            rd_beat;
+  logic                                        wr_slot;
+  logic                                        drop;
+  logic                                        row_free;
+  logic                                        row_write;
+  logic                                        last_row;
+  logic                                        commit;
+  logic                                        overflow;
+  logic                                        pop;
+  logic                                        pop_last;
+  logic           [   FifoRows-1:0]            read_select;
+  logic           [   FifoRows-1:0]            fifo_row_write;
+  beat_data_t                                  fifo_data         [ FifoRows];
+  ts_t                                         slot_ts           [FifoSlots];
 
   // Events waiting behind a higher-priority one
-  logic           [EventCountW-1:0]             acquired_pending;
-  logic           [EventCountW-1:0]             overflow_pending;
-  logic           [EventCountW-1:0]             acquired_total;
-  logic           [EventCountW-1:0]             overflow_total;
-  logic                                         event_valid;
-  event_code_e                                  event_code;
-  logic           [EventCountW-1:0]             event_count;
-  logic                                         acquired_late;
-  logic                                         event_valid_q;
-  event_code_e                                  event_code_q;
-  logic           [EventCountW-1:0]             event_count_q;
-  ts_t                                          event_ts_n;
+  logic           [EventCountW-1:0]            acquired_pending;
+  logic           [EventCountW-1:0]            overflow_pending;
+  logic           [EventCountW-1:0]            acquired_total;
+  logic           [EventCountW-1:0]            overflow_total;
+  logic                                        event_valid;
+  event_code_e                                 event_code;
+  logic           [EventCountW-1:0]            event_count;
+  logic                                        acquired_late;
+  logic                                        event_valid_q;
+  event_code_e                                 event_code_q;
+  logic           [EventCountW-1:0]            event_count_q;
+  ts_t                                         event_ts_n;
 
   // Register the PCS beat, mode and verdict of one cycle together
   always_ff @(posedge clk or negedge rst_n) begin
@@ -169,7 +175,7 @@ module blm_lane_align
 
   // Classify the beat
   assign data_beat_s0 = valid_s0 & ~os_s0;
-  assign os_beat_s0   = valid_s0 & os_s0;
+  assign os_beat_s0 = valid_s0 & os_s0;
 
   // Size the beat in chunks
   always_comb begin
@@ -278,35 +284,32 @@ module blm_lane_align
     end
   end
 
-  // Map logical lanes to physical lanes and interleave their bytes in stream order
-  always_comb begin
-    for (int k = 0; k < RouteBytes; k++) begin
-      int unsigned lane;
-      int unsigned slot;
-      if (mode_s0.width == WIDTH_X1 && k < LaneBytes) begin
-        lane = 0;
-        slot = k;
-      end else if (mode_s0.width == WIDTH_X2 && k < 2 * LaneBytes) begin
-        lane = mode_s0.reverse ? 1 - (k % 2) : k % 2;
-        slot = k / 2;
-      end else begin
-        lane = mode_s0.reverse ? NumLanes - 1 - (k % NumLanes) : k % NumLanes;
-        slot = k / NumLanes;
-      end
-      route_s0[k] = lanes_s0[lane][8*slot+:8];
-    end
-  end
-
-  assign route_chunk_s0 = route_s0;
+  // Pick the lane mapping
+  // The reserved width takes the x4 mapping, because it never writes the row.
+  assign route_s0 = '{
+          x4_reversed: mode_s0.width[1] & mode_s0.reverse,
+          x4: mode_s0.width[1] & ~mode_s0.reverse,
+          x2_reversed: (mode_s0.width == WIDTH_X2) & mode_s0.reverse,
+          x2: (mode_s0.width == WIDTH_X2) & ~mode_s0.reverse,
+          x1: mode_s0.width == WIDTH_X1
+      };
 
   // Place the beat's chunks at the fill position of the row
+  // Each row chunk takes its bytes from the lanes in stream order, so a beat of w lanes repeats
+  // every w chunks, and reversal puts logical lane i on physical lane w-1-i.
   for (genvar chunk = 0; chunk < RowChunks; chunk++) begin : g_chunk_in
+    localparam int unsigned First2 = LaneBytes * (chunk % 2);
+    localparam int unsigned First4 = LaneBytes * (chunk % 4);
+
     always_comb begin
-      case (mode_s0.width)
-        WIDTH_X4: chunk_in_s0[chunk] = route_chunk_s0[chunk%4];
-        WIDTH_X2: chunk_in_s0[chunk] = route_chunk_s0[chunk%2];
-        default:  chunk_in_s0[chunk] = route_chunk_s0[0];
-      endcase
+      for (int unsigned b = 0; b < LaneBytes; b++) begin
+        chunk_in_s0[chunk][8*b+:8] =
+            ({8{route_s0.x1}} & lanes_s0[0][8*b+:8]) |
+            ({8{route_s0.x2}} & lanes_s0[(First2+b)%2][8*((First2+b)/2)+:8]) |
+            ({8{route_s0.x2_reversed}} & lanes_s0[1-(First2+b)%2][8*((First2+b)/2)+:8]) |
+            ({8{route_s0.x4}} & lanes_s0[(First4+b)%4][8*((First4+b)/4)+:8]) |
+            ({8{route_s0.x4_reversed}} & lanes_s0[3-(First4+b)%4][8*((First4+b)/4)+:8]);
+      end
     end
 
     assign chunk_write_s0[chunk] = accept &
@@ -317,6 +320,9 @@ module blm_lane_align
   assign flit_done_s0 = row_done_s0 & (position_base[PositionW-1:ChunkIndexW] == LastRow);
 
   // Assemble the row, one clock gate per chunk
+  // The register holds the complement of the row, so the lane selection loads it from the input
+  // flops' inverted outputs and the FIFO rows load its own inverted output, with no inverter
+  // per bit on either side.
   for (genvar chunk = 0; chunk < RowChunks; chunk++) begin : g_assembly
     logic   chunk_clk;
     chunk_t chunk_data;
@@ -329,10 +335,10 @@ module blm_lane_align
     );
 
     always_ff @(posedge chunk_clk) begin
-      chunk_data <= chunk_in_s0[chunk];
+      chunk_data <= ~chunk_in_s0[chunk];
     end
 
-    assign assembly_row_s1[chunk*ChunkW+:ChunkW] = chunk_data;
+    assign assembly_row_s1[chunk*ChunkW+:ChunkW] = ~chunk_data;
   end
 
   // Pass the row completion on to the FIFO
@@ -409,7 +415,7 @@ module blm_lane_align
   // Write FIFO rows, one clock gate per row
   for (genvar row = 0; row < FifoRows; row++) begin : g_fifo
     logic       row_clk;
-    beat_data_t row_data_n;
+    beat_data_t row_data;
 
     assign fifo_row_write[row] = row_write & ({wr_slot, row_index_s1} == FifoRowW'(row));
 
@@ -420,18 +426,17 @@ module blm_lane_align
         .gclk   (row_clk)
     );
 
-    // Store the row inverted because the library's flops only have an inverting output,
-    // so neither the assembly register nor the read multiplexer needs an inverter per bit
     always_ff @(posedge row_clk) begin
-      row_data_n <= ~assembly_row_s1;
+      row_data <= assembly_row_s1;
     end
 
-    assign fifo_data[row] = ~row_data_n;
+    assign fifo_data[row] = row_data;
   end
 
   // Keep one timestamp per slot, written with the flit's last row a cycle before its commit.
   // The slot is then empty or leaves in that cycle, and a flit that does not commit leaves its
-  // time in an empty slot, where nothing reads it.
+  // time in an empty slot, where nothing reads it. The time is kept inverted, like the event's,
+  // so both load one inverted copy of the input and the slot select drives the port directly.
   for (genvar slot = 0; slot < FifoSlots; slot++) begin : g_slot_ts
     logic ts_write;
     logic ts_clk;
@@ -448,14 +453,15 @@ module blm_lane_align
     );
 
     always_ff @(posedge ts_clk) begin
-      ts_data <= now_s0;
+      ts_data <= ~now_s0;
     end
 
-    assign slot_ts[slot] = ts_data;
+    assign slot_ts[slot] = ~ts_data;
   end
 
   // Present the oldest whole flit
-  assign align_fec_ready = (slot_full[rd_slot] & (rd_beat == '0)) | slot_full[~rd_slot];
+  // A lone full slot is always the head, so the ready needs no head pointer.
+  assign align_fec_ready = ((|slot_full) & (rd_beat == '0)) | (&slot_full);
   always_comb begin
     align_fec_data = '0;
     for (int row = 0; row < FifoRows; row++) begin
