@@ -186,11 +186,15 @@ module blm_replay_match
   replay_class_e                     rec_replay_class_q;
   flit_status_e                      rec_status_q;
   signature_t                        rec_signature_q;
+  link_hdr_t                         rec_hdr_n_q;
   link_hdr_t                         rec_hdr_q;
+  ts_t                               rec_ts_n_q;
   ts_t                               rec_ts_q;
   logic                              replay_valid_q;
   logic                              replay_content_ok_q;
+  seq_t                              replay_nak_seq_n_q;
   seq_t                              replay_nak_seq_q;
+  ts_t                               replay_pair_ts_n_q;
   ts_t                               replay_pair_ts_q;
   logic                              event_valid_q;
   event_code_e                       event_code_q;
@@ -746,7 +750,8 @@ module blm_replay_match
   end
 
   // Flit record, replay record and flit event, zero between pulses because the top ORs both
-  // directions
+  // directions. The wide fields are kept as their complement, so that the outputs take the flops'
+  // inverted outputs with no inverter per bit.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rec_valid_q <= 1'b0;
@@ -754,12 +759,12 @@ module blm_replay_match
       rec_replay_class_q <= REPLAY_SELECTIVE;
       rec_status_q <= FLIT_CLEAN;
       rec_signature_q <= '0;
-      rec_hdr_q <= '0;
-      rec_ts_q <= '0;
+      rec_hdr_n_q <= '1;
+      rec_ts_n_q <= '1;
       replay_valid_q <= 1'b0;
       replay_content_ok_q <= 1'b0;
-      replay_nak_seq_q <= '0;
-      replay_pair_ts_q <= '0;
+      replay_nak_seq_n_q <= '1;
+      replay_pair_ts_n_q <= '1;
       event_valid_q <= 1'b0;
     end else if (flush || !flit_here) begin
       rec_valid_q <= 1'b0;
@@ -767,12 +772,12 @@ module blm_replay_match
       rec_replay_class_q <= REPLAY_SELECTIVE;
       rec_status_q <= FLIT_CLEAN;
       rec_signature_q <= '0;
-      rec_hdr_q <= '0;
-      rec_ts_q <= '0;
+      rec_hdr_n_q <= '1;
+      rec_ts_n_q <= '1;
       replay_valid_q <= 1'b0;
       replay_content_ok_q <= 1'b0;
-      replay_nak_seq_q <= '0;
-      replay_pair_ts_q <= '0;
+      replay_nak_seq_n_q <= '1;
+      replay_pair_ts_n_q <= '1;
       event_valid_q <= 1'b0;
     end else begin
       rec_valid_q <= 1'b1;
@@ -780,12 +785,12 @@ module blm_replay_match
       rec_replay_class_q <= flit_replay ? pair_class : REPLAY_NONE;
       rec_status_q <= track_flit.status;
       rec_signature_q <= track_flit.signature;
-      rec_hdr_q <= track_flit.hdr;
-      rec_ts_q <= track_flit.ts;
+      rec_hdr_n_q <= ~track_flit.hdr;
+      rec_ts_n_q <= ~track_flit.ts;
       replay_valid_q <= flit_replay;
       replay_content_ok_q <= flit_replay && flit_content_ok;
-      replay_nak_seq_q <= flit_replay ? pair_seq : '0;
-      replay_pair_ts_q <= flit_replay ? pair_ts : '0;
+      replay_nak_seq_n_q <= flit_replay ? ~pair_seq : '1;
+      replay_pair_ts_n_q <= flit_replay ? ~pair_ts : '1;
       event_valid_q <= cfg_check.seq_en && (flit_mismatch || flit_unsent);
     end
   end
@@ -850,6 +855,11 @@ module blm_replay_match
   end
 
   // Drive the records
+  assign rec_hdr_q = ~rec_hdr_n_q;
+  assign rec_ts_q = ~rec_ts_n_q;
+  assign replay_nak_seq_q = ~replay_nak_seq_n_q;
+  assign replay_pair_ts_q = ~replay_pair_ts_n_q;
+
   assign match_rec = '{
           valid: rec_valid_q,
           dir: Dir & rec_valid_q,
