@@ -33,10 +33,6 @@ module blm_fec_dec
   localparam symbol_t LastByteOffset[Interleaves] = '{8'd0, 8'd2, 8'd1};
 
   // Byte j of beat b belongs to interleave (b + j) mod 3, so phase j mod 3 rotates with the beat
-  function automatic int unsigned phase_of(input int unsigned interleave, input beat_idx_t idx);
-    return (interleave + Interleaves - (int'(idx) % Interleaves)) % Interleaves;
-  endfunction
-
   function automatic int unsigned interleave_of(input int unsigned phase, input beat_idx_t idx);
     return (phase + int'(idx)) % Interleaves;
   endfunction
@@ -216,24 +212,16 @@ module blm_fec_dec
       .weighted(beat_weighted)
   );
 
-  // Decode the beat's phases with its terms, so the fold's selects come straight from flops
-  logic                                    sum_first_s0;
-  logic [Interleaves-1:0][Interleaves-1:0] sum_phase_s0;
-
   always_ff @(posedge clk) begin
     beat_parity_s0   <= beat_parity;
     beat_weighted_s0 <= beat_weighted;
-    sum_first_s0     <= (read_idx == '0);
-    for (int unsigned interleave = 0; interleave < Interleaves; interleave++) begin
-      for (int unsigned phase = 0; phase < Interleaves; phase++) begin
-        sum_phase_s0[interleave][phase] <= (phase_of(interleave, read_idx) == phase);
-      end
-    end
   end
 
   // Fold the stage 0 beat into the sums of the beats before it. The register on the terms keeps
   // the fold out of the cycle of the read select and the syndrome tree, and the sums are still
-  // complete when the last beat is in stage 0.
+  // complete when the last beat is in stage 0. The sums are kept by phase. Interleave i lies in
+  // phase (i - b) mod 3 of beat b, so its sums move down one phase from one beat to the next, and
+  // phase i holds interleave i at beat 3.
   symbol_set_t scaled_short;
   symbol_set_t scaled_long;
   symbol_set_t parity_sum;
@@ -241,91 +229,89 @@ module blm_fec_dec
   symbol_set_t parity_before;
   symbol_set_t weighted_before;
 
-  // Scale the running S1 by the symbols this beat adds to the interleave
-  for (genvar interleave = 0; interleave < Interleaves; interleave++) begin : g_scale
+  assign parity_sum   = parity_before ^ beat_parity_s0;
+  assign weighted_sum = weighted_before ^ beat_weighted_s0;
+
+  // Scale the running S1 by the symbols the next beat adds to the interleave, one more in phase 0
+  for (genvar phase = 0; phase < Interleaves; phase++) begin : g_scale
     blm_gf_const_mul #(
         .EXPONENT(PhaseShortBytes)
     ) u_short (
-        .value  (weighted_before[interleave]),
-        .product(scaled_short[interleave])
+        .value  (weighted_sum[(phase+1)%Interleaves]),
+        .product(scaled_short[phase])
     );
 
-    blm_gf_const_mul #(
-        .EXPONENT(1)
-    ) u_long (
-        .value  (scaled_short[interleave]),
-        .product(scaled_long[interleave])
-    );
+    if (phase == 0) begin : g_long
+      blm_gf_const_mul #(
+          .EXPONENT(1)
+      ) u_long (
+          .value  (scaled_short[phase]),
+          .product(scaled_long[phase])
+      );
+    end else begin : g_short
+      assign scaled_long[phase] = scaled_short[phase];
+    end
   end
 
-  // Restart at beat 0, otherwise fold the beat's phase into its interleave
-  always_comb begin
-    for (int unsigned interleave = 0; interleave < Interleaves; interleave++) begin
-      symbol_t phase_parity;
-      symbol_t phase_weighted;
-      phase_parity   = '0;
-      phase_weighted = '0;
+  // Restart the sums as beat 0 is read, else move them down one phase
+  always_ff @(posedge clk) begin
+    if (read_idx == '0) begin
+      parity_before   <= '0;
+      weighted_before <= '0;
+    end else begin
       for (int unsigned phase = 0; phase < Interleaves; phase++) begin
-        phase_parity   |= beat_parity_s0[phase] & {SymbolW{sum_phase_s0[interleave][phase]}};
-        phase_weighted |= beat_weighted_s0[phase] & {SymbolW{sum_phase_s0[interleave][phase]}};
-      end
-      if (sum_first_s0) begin
-        parity_sum[interleave]   = phase_parity;
-        weighted_sum[interleave] = phase_weighted;
-      end else begin
-        parity_sum[interleave] = parity_before[interleave] ^ phase_parity;
-        if (sum_phase_s0[interleave][0]) begin
-          weighted_sum[interleave] = scaled_long[interleave] ^ phase_weighted;
-        end else begin
-          weighted_sum[interleave] = scaled_short[interleave] ^ phase_weighted;
-        end
+        parity_before[phase]   <= parity_sum[(phase+1)%Interleaves];
+        weighted_before[phase] <= scaled_long[phase];
       end
     end
   end
 
-  always_ff @(posedge clk) begin
-    parity_before   <= parity_sum;
-    weighted_before <= weighted_sum;
-  end
+  // Error degree from the syndrome ratio. Each logarithm is 17 * high + low modulo 255. The high
+  // parts are subtracted modulo 15 as the last beat is folded in, and the low parts are
+  // subtracted and joined to that difference in the cycles that correct the flit's beats.
+  typedef logic [Interleaves-1:0][3:0] log_high_set_t;
 
-  // Error degree from the syndrome ratio, held while the flit's beats are corrected
-  symbol_set_t                   parity_log;
-  symbol_set_t                   weighted_log;
-  symbol_set_t                   degree_next;
-  logic        [Interleaves-1:0] candidate_next;
-  logic        [Interleaves-1:0] failed_next;
-  symbol_set_t                   degree_s1;
-  symbol_set_t                   value_s1;
-  logic        [Interleaves-1:0] candidate_s1;
-  logic        [Interleaves-1:0] failed_s1;
+  log_high_set_t                   parity_log_high;
+  symbol_set_t                     parity_log_low;
+  log_high_set_t                   weighted_log_high;
+  symbol_set_t                     weighted_log_low;
+  log_high_set_t                   high_difference;
+  logic          [Interleaves-1:0] candidate_next;
+  logic          [Interleaves-1:0] failed_next;
+  log_high_set_t                   high_difference_s1;
+  symbol_set_t                     parity_log;
+  symbol_set_t                     weighted_log;
+  symbol_set_t                     degree_s1;
+  symbol_set_t                     value_s1;
+  logic          [Interleaves-1:0] candidate_s1;
+  logic          [Interleaves-1:0] failed_s1;
 
   for (genvar interleave = 0; interleave < Interleaves; interleave++) begin : g_log
     blm_gf_log_rom u_parity_log (
-        .value    (parity_sum[interleave]),
-        .log_value(parity_log[interleave])
+        .value   (parity_sum[interleave]),
+        .log_high(parity_log_high[interleave]),
+        .log_low (parity_log_low[interleave])
     );
 
     blm_gf_log_rom u_weighted_log (
-        .value    (weighted_sum[interleave]),
-        .log_value(weighted_log[interleave])
+        .value   (weighted_sum[interleave]),
+        .log_high(weighted_log_high[interleave]),
+        .log_low (weighted_log_low[interleave])
     );
   end
 
-  // Subtract logs modulo 255. A borrow wraps by adding 255, which is one less modulo 256, so the
-  // wrapped value is formed beside the difference as w + ~p rather than by a second subtraction.
+  // Subtract the high parts and flag zero syndromes
   always_comb begin
     for (int unsigned interleave = 0; interleave < Interleaves; interleave++) begin
-      logic [SymbolW:0] difference;
-      symbol_t wrapped;
+      logic [4:0] high_step;
       logic parity_zero;
       logic weighted_zero;
-      difference = {1'b0, weighted_log[interleave]} - {1'b0, parity_log[interleave]};
-      wrapped = weighted_log[interleave] + ~parity_log[interleave];
-      degree_next[interleave] = difference[SymbolW] ? wrapped : difference[SymbolW-1:0];
-      parity_zero                = (parity_sum[interleave] == '0);
-      weighted_zero              = (weighted_sum[interleave] == '0);
+      high_step = {1'b0, weighted_log_high[interleave]} - {1'b0, parity_log_high[interleave]};
+      high_difference[interleave] = high_step[4] ? high_step[3:0] + 4'd15 : high_step[3:0];
+      parity_zero = (parity_sum[interleave] == '0);
+      weighted_zero = (weighted_sum[interleave] == '0);
       candidate_next[interleave] = !parity_zero && !weighted_zero;
-      failed_next[interleave]    = parity_zero != weighted_zero;
+      failed_next[interleave] = parity_zero != weighted_zero;
     end
   end
 
@@ -343,31 +329,56 @@ module blm_fec_dec
   );
 
   always_ff @(posedge tail_clk) begin
-    candidate_s1 <= candidate_next;
-    failed_s1    <= failed_next;
-    degree_s1    <= degree_next;
-    value_s1     <= parity_sum;
-    ts_n_s1      <= ~ts_s0;
+    candidate_s1       <= candidate_next;
+    failed_s1          <= failed_next;
+    high_difference_s1 <= high_difference;
+    parity_log         <= parity_log_low;
+    weighted_log       <= weighted_log_low;
+    value_s1           <= parity_sum;
+    ts_n_s1            <= ~ts_s0;
+  end
+
+  // Subtract logs modulo 255 as 17 * h + w - p, which lies between -254 and 492. Below zero it
+  // wraps by adding 255, which is one less modulo 256, and from 255 up by subtracting 255, which
+  // is one more.
+  always_comb begin
+    for (int unsigned interleave = 0; interleave < Interleaves; interleave++) begin
+      logic [  SymbolW:0] difference;
+      logic [SymbolW+1:0] sum;
+      difference = {1'b0, weighted_log[interleave]} - {1'b0, parity_log[interleave]};
+      sum = {difference[SymbolW], difference} +
+          {2'b00, high_difference_s1[interleave], high_difference_s1[interleave]};
+      if (sum[SymbolW+1]) begin
+        degree_s1[interleave] = sum[SymbolW-1:0] - 1'b1;
+      end else if (sum >= 10'd255) begin
+        degree_s1[interleave] = sum[SymbolW-1:0] + 1'b1;
+      end else begin
+        degree_s1[interleave] = sum[SymbolW-1:0];
+      end
+    end
   end
 
   // Correction of the beat in the last line stage
   logic        [Interleaves-1:0] fixed;
   logic        [Interleaves-1:0] applied;
   logic                          uncorrectable;
-  symbol_set_t                   position;
   symbol_set_t                   phase_value;
   logic        [  BeatBytes-1:0] hit;
   beat_data_t                    correction;
   fec_result_e                   result;
   logic        [            1:0] symbols;
 
-  // Map each interleave's degree to its flit byte
+  // Degree that puts an interleave's error on flit byte p. The byte is 255 - offset - 3 * degree
+  // modulo 256, and 171 is the inverse of 3 modulo 256.
+  function automatic symbol_t degree_at(input symbol_t offset, input int unsigned flit_byte);
+    return symbol_t'((171 * (511 - int'(offset) - flit_byte)) % 256);
+  endfunction
+
+  // Take the degrees that fall inside each interleave
   always_comb begin
     for (int unsigned interleave = 0; interleave < Interleaves; interleave++) begin
       fixed[interleave] = candidate_s1[interleave] &&
           (degree_s1[interleave] < InterleaveLength[interleave]);
-      position[interleave] = symbol_t'(8'd255 - LastByteOffset[interleave]) -
-          symbol_t'(3 * degree_s1[interleave]);
     end
   end
 
@@ -381,9 +392,15 @@ module blm_fec_dec
     end
     for (int unsigned byte_index = 0; byte_index < BeatBytes; byte_index++) begin
       hit[byte_index] = 1'b0;
-      for (int unsigned interleave = 0; interleave < Interleaves; interleave++) begin
-        if (applied[interleave] && (position[interleave] == {last_idx, 6'(byte_index)})) begin
-          hit[byte_index] = 1'b1;
+      for (int unsigned idx = 0; idx < BeatsPerFlit; idx++) begin
+        for (int unsigned interleave = 0; interleave < Interleaves; interleave++) begin
+          symbol_t target;
+          target = degree_at(LastByteOffset[interleave], BeatBytes * idx + byte_index);
+          // An applied degree lies inside its interleave, so other degrees need no compare
+          if ((target < InterleaveLength[interleave]) && (last_idx == beat_idx_t'(idx)) &&
+              applied[interleave] && (degree_s1[interleave] == target)) begin
+            hit[byte_index] = 1'b1;
+          end
         end
       end
       correction[8*byte_index+:8] = hit[byte_index] ? phase_value[byte_index%Interleaves] : '0;

@@ -14,7 +14,7 @@ module blm_fec_syndrome
   localparam int unsigned PhaseBytes[Interleaves] = '{22, 21, 21};
 
   // Horner chains of this many bytes keep the adder depth within the cycle
-  localparam int unsigned ChainBytes = 8;
+  localparam int unsigned ChainBytes = 12;
 
   function automatic logic [7:0] times_alpha(input logic [7:0] value);
     return {value[6:0], 1'b0} ^ (PrimitivePoly[7:0] & {8{value[7]}});
