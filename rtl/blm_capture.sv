@@ -81,33 +81,77 @@ module blm_capture
   assign stop_command = ctrl_write && regs_cap_req.wdata[1];
 
   // Configuration
-  logic [9:0] pre_q;
-  logic [9:0] post_q;
+  localparam int unsigned CfgW = 10;
+  localparam int unsigned CfgLanes = 2;
+
+  logic [CfgW-1:0] pre_q;
+  logic [CfgW-1:0] post_q;
   logic [RowW-1:0] window_row_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pre_q        <= PreReset;
-      post_q       <= PostReset;
-      window_row_q <= '0;
-    end else if (regs_cap_req.write && (block == BlockCapture)) begin
-      if (word == WordPre && regs_cap_req.wstrb[0]) begin
-        pre_q[7:0] <= regs_cap_req.wdata[7:0];
+  // Bits of a field that fall into a byte lane
+  function automatic int unsigned lane_bits(input int unsigned width, input int unsigned lane);
+    if (width <= 8 * lane) return 0;
+    return (width - 8 * lane < 8) ? width - 8 * lane : 8;
+  endfunction
+
+  // Write each byte lane through its own clock gate, so no flop needs a hold multiplexer. The
+  // gates also open during reset, so the lanes take their reset values without a reset edge.
+  for (genvar lane = 0; lane < CfgLanes; lane++) begin : g_cfg_lane
+    localparam int unsigned DepthBits = lane_bits(CfgW, lane);
+    localparam int unsigned RowBits = lane_bits(RowW, lane);
+
+    logic lane_write;
+    logic pre_clk;
+    logic post_clk;
+
+    assign lane_write = regs_cap_req.write && (block == BlockCapture) &&
+        regs_cap_req.wstrb[lane];
+
+    blm_clock_gate u_pre_gate (
+        .clk    (clk),
+        .en     ((lane_write && (word == WordPre)) || !rst_n),
+        .test_en(1'b0),
+        .gclk   (pre_clk)
+    );
+
+    blm_clock_gate u_post_gate (
+        .clk    (clk),
+        .en     ((lane_write && (word == WordPost)) || !rst_n),
+        .test_en(1'b0),
+        .gclk   (post_clk)
+    );
+
+    always_ff @(posedge pre_clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pre_q[8*lane+:DepthBits] <= PreReset[8*lane+:DepthBits];
+      end else begin
+        pre_q[8*lane+:DepthBits] <= regs_cap_req.wdata[8*lane+:DepthBits];
       end
-      if (word == WordPre && regs_cap_req.wstrb[1]) begin
-        pre_q[9:8] <= regs_cap_req.wdata[9:8];
+    end
+
+    always_ff @(posedge post_clk or negedge rst_n) begin
+      if (!rst_n) begin
+        post_q[8*lane+:DepthBits] <= PostReset[8*lane+:DepthBits];
+      end else begin
+        post_q[8*lane+:DepthBits] <= regs_cap_req.wdata[8*lane+:DepthBits];
       end
-      if (word == WordPost && regs_cap_req.wstrb[0]) begin
-        post_q[7:0] <= regs_cap_req.wdata[7:0];
-      end
-      if (word == WordPost && regs_cap_req.wstrb[1]) begin
-        post_q[9:8] <= regs_cap_req.wdata[9:8];
-      end
-      if (word == WordWindowRow) begin
-        for (int unsigned bit_index = 0; bit_index < RowW; bit_index++) begin
-          if (regs_cap_req.wstrb[bit_index/8]) begin
-            window_row_q[bit_index] <= regs_cap_req.wdata[bit_index];
-          end
+    end
+
+    if (RowBits > 0) begin : g_row
+      logic row_clk;
+
+      blm_clock_gate u_row_gate (
+          .clk    (clk),
+          .en     ((lane_write && (word == WordWindowRow)) || !rst_n),
+          .test_en(1'b0),
+          .gclk   (row_clk)
+      );
+
+      always_ff @(posedge row_clk or negedge rst_n) begin
+        if (!rst_n) begin
+          window_row_q[8*lane+:RowBits] <= '0;
+        end else begin
+          window_row_q[8*lane+:RowBits] <= regs_cap_req.wdata[8*lane+:RowBits];
         end
       end
     end
@@ -272,9 +316,11 @@ module blm_capture
   logic [     TailW:0]                  tail_read_ptr_q;
   logic                                 tail_pop;
 
+  // Keep the tails inverted, so the write data select takes the flops' inverted outputs and the
+  // inverters sit once on the shared beat input
   for (genvar entry = 0; entry < Tails; entry++) begin : g_tail
     logic                   tail_clk;
-    logic [8*TailBytes-1:0] bytes_q;
+    logic [8*TailBytes-1:0] bytes_n_q;
 
     blm_clock_gate u_tail_gate (
         .clk    (clk),
@@ -284,10 +330,10 @@ module blm_capture
     );
 
     always_ff @(posedge tail_clk) begin
-      bytes_q <= crc_down_beat.data[HalfBits+:8*TailBytes];
+      bytes_n_q <= ~crc_down_beat.data[HalfBits+:8*TailBytes];
     end
 
-    assign tail_q[entry] = bytes_q;
+    assign tail_q[entry] = ~bytes_n_q;
   end
 
   for (genvar entry = Tails; entry < 2 ** TailW; entry++) begin : g_tail_pad
@@ -357,13 +403,17 @@ module blm_capture
       .gclk   (meta_clk)
   );
 
+  // Keep the metadata inverted like the tails. The record is an OR of both directions, so the
+  // inversion comes free on the way in.
+  localparam int unsigned MetaW = SlotW + 16 + SignatureW + TsW;
+
+  logic [MetaW-1:0] meta_n_q;
+
   always_ff @(posedge meta_clk) begin
-    meta_slot_q      <= record_slot;
-    meta_flags_q     <= record_flags;
-    meta_replay_q    <= record_replay;
-    meta_signature_q <= record.signature;
-    meta_ts_q        <= record.ts;
+    meta_n_q <= ~{record_slot, record_flags, record_replay, record.signature, record.ts};
   end
+
+  assign {meta_slot_q, meta_flags_q, meta_replay_q, meta_signature_q, meta_ts_q} = ~meta_n_q;
 
   // Record layouts, byte j of a half row at [8j +: 8]
   logic [HalfBits-1:0] header_record;
