@@ -23,6 +23,48 @@ module blm_regs_ring #(
   localparam int unsigned HighW = Width - LowW;
   localparam logic [IndexW-1:0] LastIndex = IndexW'(Counters - 1);
 
+  // A single-step low part of five to seven bits steps along a de Bruijn sequence, which needs no
+  // carry chain, and a read turns the state back into a count through a table. Below five bits
+  // the table costs more than the carry chain saves, and above seven it grows too large.
+  localparam bit LowSequence = (StepW == 1) && (LowW >= 5) && (LowW <= 7);
+  localparam int unsigned LowStates = LowSequence ? 1 << LowW : 1;
+
+  typedef logic [LowW-1:0] low_t;
+  typedef low_t [LowStates-1:0] low_table_t;
+
+  // Feedback taps of a maximal shift register of each width
+  function automatic low_t low_taps();
+    case (LowW)
+      5: return low_t'(7'h12);
+      6: return low_t'(7'h21);
+      default: return low_t'(7'h41);
+    endcase
+  endfunction
+
+  localparam low_t LowTaps = low_taps();
+  localparam low_t LowLast = low_t'(1) << (LowW - 1);
+
+  // Step the sequence: shift left and feed back the taps, with the all-zero state taken in after
+  // a one followed by zeros
+  function automatic low_t low_step(input low_t state);
+    return low_t'(state << 1) | low_t'((^(state & LowTaps)) ^ (low_t'(state << 1) == '0));
+  endfunction
+
+  // Number every state by its distance from zero
+  function automatic low_table_t low_counts();
+    low_table_t counts;
+    low_t       state;
+    counts = '0;
+    state  = '0;
+    for (int unsigned count = 0; count < LowStates; count++) begin
+      counts[state] = low_t'(count);
+      state = low_step(state);
+    end
+    return counts;
+  endfunction
+
+  localparam low_table_t LowCount = low_counts();
+
   logic                           ring_clk;
   logic                           shadow_clk;
   logic                           turn;
@@ -38,6 +80,8 @@ module blm_regs_ring #(
   logic [Counters-1:0][HighW-1:0] ring_q;
 
   logic [   HighW-1:0]            service_high;
+  logic [   HighW-1:0]            service_inc;
+  logic                           service_full;
   logic [     HighW:0]            service_sum;
   logic                           service_carry;
   logic                           service_cleared;
@@ -53,6 +97,7 @@ module blm_regs_ring #(
   logic [   HighW-1:0]            read_stored;
   logic [   HighW-1:0]            read_high;
   logic [    LowW-1:0]            read_low_n;
+  logic [    LowW-1:0]            read_low;
   logic                           read_carry_n;
   logic                           read_cleared;
   logic [  IndexW-1:0]            read_index_q;
@@ -98,7 +143,12 @@ module blm_regs_ring #(
 
   assign service_cleared = clear_left_q != '0;
   assign service_high = LastIndex[0] ? ~ring_q[Counters-1] : ring_q[Counters-1];
-  assign service_sum = {1'b0, service_cleared ? '0 : service_high} + (HighW + 1)'(service_carry);
+
+  // Find saturation from the stored bits rather than the carry out of the sum, and zero a cleared
+  // high part after the sum, to keep the clear off the carry chain
+  assign service_inc = service_high + HighW'(service_carry);
+  assign service_full = service_carry && !service_cleared && (service_high == '1);
+  assign service_sum = {service_full, service_cleared ? HighW'(service_carry) : service_inc};
 
   // Count each low part locally and pass its wraps to the ring as carries
   for (genvar k = 0; k < Counters; k++) begin : g_counter
@@ -107,8 +157,10 @@ module blm_regs_ring #(
     logic [  LowW:0] low_sum;
     logic [LowW-1:0] count_n_q;
 
-    // A single-step counter is clocked only on a step or a clear, so it adds a constant 1
-    if (StepW == 1) begin : g_single
+    // A single-step counter is clocked only on a step or a clear, so it moves on by one
+    if (LowSequence) begin : g_sequence
+      assign low_sum = {~low_n_q[k] == LowLast, low_step(~low_n_q[k])};
+    end else if (StepW == 1) begin : g_single
       assign low_sum = {1'b0, ~low_n_q[k]} + (LowW + 1)'(1);
     end else begin : g_multi
       assign low_sum = {1'b0, ~low_n_q[k]} + (LowW + 1)'(stat_ring_step[k]);
@@ -268,6 +320,12 @@ module blm_regs_ring #(
   // Add the carry still on its way to the high part, and saturate
   assign read_sum_high = {1'b0, read_cleared_q ? '0 : read_high} + (HighW + 1)'(!read_carry_n);
 
-  assign ring_stat_value = read_sum_high[HighW] ? '1 : {read_sum_high[HighW-1:0], ~read_low_n};
+  if (LowSequence) begin : g_low_count
+    assign read_low = LowCount[~read_low_n];
+  end else begin : g_low_binary
+    assign read_low = ~read_low_n;
+  end
+
+  assign ring_stat_value = read_sum_high[HighW] ? '1 : {read_sum_high[HighW-1:0], read_low};
 
 endmodule

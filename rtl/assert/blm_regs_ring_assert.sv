@@ -5,6 +5,9 @@ module blm_regs_ring_assert #(
     parameter  int unsigned Width    = 48,
     parameter  int unsigned StepW    = 1,
     parameter  int unsigned LowW     = 4,
+    // A low part kept as a shift register state, and the register's feedback taps
+    parameter  bit          LowSequence = 1'b0,
+    parameter  logic [LowW-1:0] LowTaps = '0,
     localparam int unsigned HighW    = Width - LowW,
     localparam int unsigned IndexW   = $clog2(Counters)
 ) (
@@ -35,6 +38,33 @@ module blm_regs_ring_assert #(
   logic [Counters-1:0]            low_wrap;
   logic [Counters-1:0]            high_full;
   logic [   Width-1:0]            selected_shadow;
+
+  localparam int unsigned LowStates = 1 << LowW;
+
+  // Count the steps of the low part's shift register from zero to each state. The register
+  // shifts left, feeds back the parity of its taps and takes in the all-zero state after a one
+  // followed by zeros.
+  function automatic logic [LowStates-1:0][LowW-1:0] sequence_counts();
+    logic [LowStates-1:0][LowW-1:0] counts;
+    logic [     LowW-1:0]           state;
+    logic                           feedback;
+    counts = '0;
+    state  = '0;
+    for (int unsigned count = 0; count < LowStates; count++) begin
+      counts[state] = LowW'(count);
+      feedback = ^(state & LowTaps);
+      if (state[LowW-2:0] == '0) feedback = !feedback;
+      state = {state[LowW-2:0], feedback};
+    end
+    return counts;
+  endfunction
+
+  localparam logic [LowStates-1:0][LowW-1:0] SequenceCount = sequence_counts();
+
+  // Give the count that a stored low part stands for
+  function automatic logic [LowW-1:0] low_count(input logic [LowW-1:0] low);
+    return LowSequence ? SequenceCount[low] : low;
+  endfunction
 
   // Rebuild a counter from the high part at its ring position and its own low part
   function automatic logic [Width-1:0] counter_value(input logic [HighW-1:0] stored,
@@ -72,7 +102,7 @@ module blm_regs_ring_assert #(
           live_position, int'(clear_left_q)
         ),
         !carry_n_q[k],
-        ~low_n_q[k]
+        low_count(~low_n_q[k])
       );
       shadow_value[k] = counter_value(
         ~shadow_ring_n_q[shadow_position],
@@ -81,11 +111,12 @@ module blm_regs_ring_assert #(
           shadow_position, int'(shadow_clear_left_q)
         ),
         shadow_carry_q[k],
-        shadow_low_q[k]
+        low_count(shadow_low_q[k])
       );
       sum = {1'b0, live_value[k]} + (Width + 1)'(stat_ring_step[k]);
       expected_value[k] = sum[Width] ? '1 : sum[Width-1:0];
-      low_wrap[k] = (({1'b0, ~low_n_q[k]} + (LowW + 1)'(stat_ring_step[k])) >> LowW) != '0;
+      low_wrap[k] = (({1'b0, low_count(~low_n_q[k])} + (LowW + 1)'(stat_ring_step[k])) >> LowW)
+          != '0;
       high_full[k] = !clear_waits(live_position, int'(clear_left_q)) &&
           (((live_position % 2 == 1) ? ~ring_q[live_position] : ring_q[live_position]) == '1);
     end
@@ -198,10 +229,12 @@ module blm_regs_ring_assert #(
 endmodule
 
 bind blm_regs_ring blm_regs_ring_assert #(
-    .Counters(Counters),
-    .Width   (Width),
-    .StepW   (StepW),
-    .LowW    (LowW)
+    .Counters   (Counters),
+    .Width      (Width),
+    .StepW      (StepW),
+    .LowW       (LowW),
+    .LowSequence(LowSequence),
+    .LowTaps    (LowTaps)
 ) u_regs_ring_assert (
     .clk                (clk),
     .rst_n              (rst_n),
