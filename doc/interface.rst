@@ -3218,8 +3218,8 @@ Statistics
 Every field of the units' statistics outputs drives its own live counter. The
 increments come straight from the units, several counters can move in one
 cycle, and some add more than one at a time (the meaning column gives the
-largest step). A unit's pulse is registered once on entry, so it reaches its
-live counter at the second clock edge after the pulse. Every counter
+largest step). A snapshot or a clear sees a unit's pulse as an increment of
+its live counter at the second clock edge after the pulse. Every counter
 saturates: a counter at all ones stays there. The bits of a register above
 its counter's width read as 0.
 

@@ -141,6 +141,9 @@ module blm_apb_regs
   logic                                  flush_q;
   logic                                  snapshot;
   logic                                  clear_stats;
+  logic                                  ctrl_setup;
+  logic                                  snapshot_setup;
+  logic                                  clear_setup;
   logic          [                  7:0] uncorr_limit_q;
   logic          [                 15:0] reseed_cycles_q;
   logic          [           TimerW-1:0] nak_timeout_q;
@@ -155,15 +158,23 @@ module blm_apb_regs
   logic          [        CheckBits-1:0] check_ctrl_n_q;
   logic [PoolClasses-1:0][NumDir-1:0][CreditLimitW-1:0] credit_pool_n_q;
 
-  // Unit inputs, registered once
+  // Interrupt causes in the units' statistics pulses, before the check enables
+  typedef struct packed {
+    logic [NumDir-1:0] align_lost;
+    logic [NumDir-1:0] gap;
+    logic [NumDir-1:0] event_lost;
+    logic              flit_error;
+    logic              ack_unsent;
+    logic              sequence_error;
+    logic              framing_error;
+    logic              credit_overflow;
+    logic              tag_error;
+  } stat_cause_t;
+
+  // Unit status and interrupt causes, registered once
   align_status_t [           NumDir-1:0] align_status_s1;
-  align_stat_t   [           NumDir-1:0] align_stat_s1;
-  crc_stat_t     [           NumDir-1:0] crc_stat_s1;
-  track_stat_t   [           NumDir-1:0] track_stat_s1;
-  rebuild_stat_t [           NumDir-1:0] rebuild_stat_s1;
-  match_stat_t   [           NumDir-1:0] match_stat_s1;
-  frame_stat_t   [           NumDir-1:0] frame_stat_s1;
-  check_stat_t   [           NumDir-1:0] check_stat_s1;
+  stat_cause_t                           stat_cause;
+  stat_cause_t                           stat_cause_s1;
   logic                                  trig_fired_s1;
   logic                                  cap_stopped_s1;
 
@@ -209,6 +220,11 @@ module blm_apb_regs
   assign ctrl_write = write_access && (word == WordCtrl) && pstrb[0];
   assign snapshot = ctrl_write && pwdata[CtrlSnapshot];
   assign clear_stats = ctrl_write && pwdata[CtrlClearStats];
+
+  // Decode them again in the setup phase for the counters that act a cycle ahead
+  assign ctrl_setup = unit_setup && pwrite && (word == WordCtrl) && pstrb[0];
+  assign snapshot_setup = ctrl_setup && pwdata[CtrlSnapshot];
+  assign clear_setup = ctrl_setup && pwdata[CtrlClearStats];
 
   // Keep the configuration inverted behind gated clocks. Every byte then loads the one shared
   // inverted write data without a hold mux, and its inverted output gives the true value.
@@ -429,57 +445,57 @@ module blm_apb_regs
     end
   end
 
-  // Register the unit inputs
+  // Gather the interrupt causes of both directions
+  always_comb begin
+    stat_cause = '0;
+    for (int unsigned d = 0; d < NumDir; d++) begin
+      stat_cause.align_lost[d] = align_regs_stat[d].lost;
+      stat_cause.gap[d] = rebuild_regs_stat[d].gap;
+      stat_cause.event_lost[d] = check_regs_stat[d].event_lost;
+      stat_cause.flit_error |= crc_regs_stat[d].uncorrectable || crc_regs_stat[d].miscorrected;
+      stat_cause.ack_unsent |= track_regs_stat[d].ack_unsent;
+      stat_cause.sequence_error |= match_regs_stat[d].mismatch || match_regs_stat[d].unsent ||
+          match_regs_stat[d].nak_no_replay;
+      stat_cause.framing_error |= frame_regs_stat[d].framing_error;
+      stat_cause.credit_overflow |= check_regs_stat[d].credit_overflow != '0;
+      stat_cause.tag_error |= (check_regs_stat[d].tag_reuse != '0) ||
+          (check_regs_stat[d].unexpected != '0) || (check_regs_stat[d].length_error != '0) ||
+          check_regs_stat[d].timeout;
+    end
+  end
+
+  // Register the alignment status and the interrupt causes. The statistics counters take the
+  // units' pulses themselves.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       align_status_s1 <= '0;
-      align_stat_s1   <= '0;
-      crc_stat_s1     <= '0;
-      track_stat_s1   <= '0;
-      rebuild_stat_s1 <= '0;
-      match_stat_s1   <= '0;
-      frame_stat_s1   <= '0;
-      check_stat_s1   <= '0;
+      stat_cause_s1   <= '0;
       trig_fired_s1   <= 1'b0;
       cap_stopped_s1  <= 1'b0;
     end else begin
       align_status_s1 <= align_regs_status;
-      align_stat_s1   <= align_regs_stat;
-      crc_stat_s1     <= crc_regs_stat;
-      track_stat_s1   <= track_regs_stat;
-      rebuild_stat_s1 <= rebuild_regs_stat;
-      match_stat_s1   <= match_regs_stat;
-      frame_stat_s1   <= frame_regs_stat;
-      check_stat_s1   <= check_regs_stat;
+      stat_cause_s1   <= stat_cause;
       trig_fired_s1   <= trig_regs_fired;
       cap_stopped_s1  <= cap_regs_stopped;
     end
   end
 
-  // Collect interrupt causes
+  // Collect interrupt causes, applying the check enables as they are now
   always_comb begin
     irq_set = '0;
     irq_set[IrqEventLogged] = log_push;
-    irq_set[IrqEventLost] = (merge_regs_lost != '0) || log_lost || check_stat_s1[0].event_lost ||
-        check_stat_s1[1].event_lost;
+    irq_set[IrqEventLost] = (merge_regs_lost != '0) || log_lost ||
+        (stat_cause_s1.event_lost != '0);
+    irq_set[IrqAlignLost+:NumDir] = stat_cause_s1.align_lost;
+    irq_set[IrqGap+:NumDir] = stat_cause_s1.gap;
+    irq_set[IrqFlitError] = stat_cause_s1.flit_error;
+    irq_set[IrqAckUnsent] = check_ctrl_q[CheckSeqEn] && stat_cause_s1.ack_unsent;
     irq_set[IrqTriggerFired] = trig_fired_s1;
     irq_set[IrqCaptureStopped] = cap_stopped_s1;
-    for (int unsigned d = 0; d < NumDir; d++) begin
-      irq_set[IrqAlignLost+d] = align_stat_s1[d].lost;
-      irq_set[IrqGap+d] = rebuild_stat_s1[d].gap;
-      irq_set[IrqFlitError] = irq_set[IrqFlitError] || crc_stat_s1[d].uncorrectable
-          || crc_stat_s1[d].miscorrected;
-      irq_set[IrqAckUnsent] = irq_set[IrqAckUnsent] || (check_ctrl_q[CheckSeqEn]
-          && track_stat_s1[d].ack_unsent);
-      irq_set[IrqSequence] = irq_set[IrqSequence] || (check_ctrl_q[CheckSeqEn]
-          && (match_stat_s1[d].mismatch || match_stat_s1[d].unsent
-          || match_stat_s1[d].nak_no_replay));
-      irq_set[IrqProtocol] = irq_set[IrqProtocol] || frame_stat_s1[d].framing_error
-          || (check_ctrl_q[CheckCreditEn] && (check_stat_s1[d].credit_overflow != '0))
-          || (check_ctrl_q[CheckTagEn] && ((check_stat_s1[d].tag_reuse != '0)
-          || (check_stat_s1[d].unexpected != '0) || (check_stat_s1[d].length_error != '0)
-          || check_stat_s1[d].timeout));
-    end
+    irq_set[IrqSequence] = check_ctrl_q[CheckSeqEn] && stat_cause_s1.sequence_error;
+    irq_set[IrqProtocol] = stat_cause_s1.framing_error ||
+        (check_ctrl_q[CheckCreditEn] && stat_cause_s1.credit_overflow) ||
+        (check_ctrl_q[CheckTagEn] && stat_cause_s1.tag_error);
   end
 
   // Let a new cause win over a write-1-to-clear in the same cycle
@@ -588,30 +604,32 @@ module blm_apb_regs
       lost_increment = lost_increment + LostW'(merge_regs_lost[s]);
     end
     for (int unsigned d = 0; d < NumDir; d++) begin
-      lost_increment = lost_increment + LostW'(check_stat_s1[d].event_lost);
+      lost_increment = lost_increment + LostW'(stat_cause_s1.event_lost[d]);
     end
   end
 
   blm_stat_counters #(
       .LostW(LostW)
   ) u_stat_counters (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .now               (now),
-      .align_regs_stat   (align_stat_s1),
-      .crc_regs_stat     (crc_stat_s1),
-      .track_regs_stat   (track_stat_s1),
-      .rebuild_regs_stat (rebuild_stat_s1),
-      .match_regs_stat   (match_stat_s1),
-      .frame_regs_stat   (frame_stat_s1),
-      .check_regs_stat   (check_stat_s1),
-      .regs_stat_lost    (lost_increment),
-      .regs_stat_snapshot(snapshot),
-      .regs_stat_clear   (clear_stats),
-      .regs_stat_sample  (transfer_pending),
-      .regs_stat_word    (word),
-      .stat_regs_rdata   (stat_regs_rdata),
-      .stat_regs_hit     (stat_regs_hit)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .now                     (now),
+      .align_regs_stat         (align_regs_stat),
+      .crc_regs_stat           (crc_regs_stat),
+      .track_regs_stat         (track_regs_stat),
+      .rebuild_regs_stat       (rebuild_regs_stat),
+      .match_regs_stat         (match_regs_stat),
+      .frame_regs_stat         (frame_regs_stat),
+      .check_regs_stat         (check_regs_stat),
+      .regs_stat_lost          (lost_increment),
+      .regs_stat_snapshot      (snapshot),
+      .regs_stat_clear         (clear_stats),
+      .regs_stat_snapshot_setup(snapshot_setup),
+      .regs_stat_clear_setup   (clear_setup),
+      .regs_stat_sample        (transfer_pending),
+      .regs_stat_word          (word),
+      .stat_regs_rdata         (stat_regs_rdata),
+      .stat_regs_hit           (stat_regs_hit)
   );
 
   // Pack the alignment status, one byte per direction

@@ -100,12 +100,13 @@ module blm_capture
     localparam int unsigned DepthBits = lane_bits(CfgW, lane);
     localparam int unsigned RowBits = lane_bits(RowW, lane);
 
-    logic lane_write;
-    logic pre_clk;
-    logic post_clk;
+    logic                 lane_write;
+    logic                 pre_clk;
+    logic                 post_clk;
+    logic [DepthBits-1:0] pre_byte_q;
+    logic [DepthBits-1:0] post_byte_q;
 
-    assign lane_write = regs_cap_req.write && (block == BlockCapture) &&
-        regs_cap_req.wstrb[lane];
+    assign lane_write = regs_cap_req.write && (block == BlockCapture) && regs_cap_req.wstrb[lane];
 
     blm_clock_gate u_pre_gate (
         .clk    (clk),
@@ -123,22 +124,26 @@ module blm_capture
 
     always_ff @(posedge pre_clk or negedge rst_n) begin
       if (!rst_n) begin
-        pre_q[8*lane+:DepthBits] <= PreReset[8*lane+:DepthBits];
+        pre_byte_q <= PreReset[8*lane+:DepthBits];
       end else begin
-        pre_q[8*lane+:DepthBits] <= regs_cap_req.wdata[8*lane+:DepthBits];
+        pre_byte_q <= regs_cap_req.wdata[8*lane+:DepthBits];
       end
     end
 
     always_ff @(posedge post_clk or negedge rst_n) begin
       if (!rst_n) begin
-        post_q[8*lane+:DepthBits] <= PostReset[8*lane+:DepthBits];
+        post_byte_q <= PostReset[8*lane+:DepthBits];
       end else begin
-        post_q[8*lane+:DepthBits] <= regs_cap_req.wdata[8*lane+:DepthBits];
+        post_byte_q <= regs_cap_req.wdata[8*lane+:DepthBits];
       end
     end
 
+    assign pre_q[8*lane+:DepthBits]  = pre_byte_q;
+    assign post_q[8*lane+:DepthBits] = post_byte_q;
+
     if (RowBits > 0) begin : g_row
-      logic row_clk;
+      logic               row_clk;
+      logic [RowBits-1:0] row_byte_q;
 
       blm_clock_gate u_row_gate (
           .clk    (clk),
@@ -149,11 +154,13 @@ module blm_capture
 
       always_ff @(posedge row_clk or negedge rst_n) begin
         if (!rst_n) begin
-          window_row_q[8*lane+:RowBits] <= '0;
+          row_byte_q <= '0;
         end else begin
-          window_row_q[8*lane+:RowBits] <= regs_cap_req.wdata[8*lane+:RowBits];
+          row_byte_q <= regs_cap_req.wdata[8*lane+:RowBits];
         end
       end
+
+      assign window_row_q[8*lane+:RowBits] = row_byte_q;
     end
   end
 

@@ -47,7 +47,9 @@ module blm_regs_ring #(
   // Step the sequence: shift left and feed back the taps, with the all-zero state taken in after
   // a one followed by zeros
   function automatic low_t low_step(input low_t state);
-    return low_t'(state << 1) | low_t'((^(state & LowTaps)) ^ (low_t'(state << 1) == '0));
+    logic feedback;
+    feedback = (^(state & LowTaps)) ^ (low_t'(state << 1) == '0);
+    return low_t'(state << 1) | low_t'(feedback);
   endfunction
 
   // Number every state by its distance from zero

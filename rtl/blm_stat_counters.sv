@@ -18,6 +18,8 @@ module blm_stat_counters
     input  logic          [ LostW-1:0] regs_stat_lost,
     input  logic                       regs_stat_snapshot,
     input  logic                       regs_stat_clear,
+    input  logic                       regs_stat_snapshot_setup,
+    input  logic                       regs_stat_clear_setup,
     input  logic                       regs_stat_sample,
     input  logic          [       9:0] regs_stat_word,
     output logic          [      31:0] stat_regs_rdata,
@@ -273,28 +275,53 @@ module blm_stat_counters
     assign step[d][CntCheckUnverifiable] = StepW'(check_regs_stat[d].unverifiable);
   end
 
-  // Place each counter in its ring, direction 0 first
+  // Place each counter in its ring, direction 0 first. EVENT_LOST counts losses in the cycle
+  // after they happen, so its ring registers the units' pulses and acts on a snapshot or a clear
+  // as the write completes. Every other ring takes the pulses as they come and acts a cycle
+  // earlier, as the write leaves its setup phase, which gives the same counts.
   for (genvar r = 0; r < Rings; r++) begin : g_ring
     localparam int unsigned Counters = ring_counters(r);
     localparam int unsigned PerDir = ring_rank(ring_e'(r), DirCounters);
     localparam int unsigned RingW = RingWidth[r];
     localparam int unsigned RingStep = RingStepW[r];
+    localparam int unsigned UnitCounters = NumDir * PerDir;
 
-    logic [Counters-1:0][RingStep-1:0] ring_step;
-    logic [   RingW-1:0]               value;
+    logic [    Counters-1:0][RingStep-1:0] ring_step;
+    logic [UnitCounters-1:0][RingStep-1:0] unit_step;
+    logic [       RingW-1:0]               value;
+    logic                                  ring_snapshot;
+    logic                                  ring_clear;
 
     for (genvar d = 0; d < NumDir; d++) begin : g_dir
       for (genvar c = 0; c < DirCounters; c++) begin : g_counter
         if (CounterRing[c] == ring_e'(r)) begin : g_member
-          assign ring_step[d*PerDir+ring_rank(ring_e'(r), c)] = step[d][c][RingStep-1:0];
+          assign unit_step[d*PerDir+ring_rank(ring_e'(r), c)] = step[d][c][RingStep-1:0];
         end
       end
     end
 
     if (r == LostRing) begin : g_lost
-      assign ring_step[LostIndex] = RingStep'(regs_stat_lost);
+      logic [UnitCounters-1:0][RingStep-1:0] unit_step_s1;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          unit_step_s1 <= '0;
+        end else begin
+          unit_step_s1 <= unit_step;
+        end
+      end
+
+      assign ring_step = {RingStep'(regs_stat_lost), unit_step_s1};
+      assign ring_snapshot = regs_stat_snapshot;
+      assign ring_clear = regs_stat_clear;
+    end else begin : g_setup
+      assign ring_step = unit_step;
+      assign ring_snapshot = regs_stat_snapshot_setup;
+      assign ring_clear = regs_stat_clear_setup;
     end
 
+    // A ring that takes its snapshot in the setup phase of the CTRL write skips that transfer's
+    // sample, which reads no counter
     blm_regs_ring #(
         .Counters(Counters),
         .Width   (RingW),
@@ -303,9 +330,9 @@ module blm_stat_counters
         .clk               (clk),
         .rst_n             (rst_n),
         .stat_ring_step    (ring_step),
-        .stat_ring_clear   (regs_stat_clear),
-        .stat_ring_snapshot(regs_stat_snapshot),
-        .stat_ring_sample  (regs_stat_sample),
+        .stat_ring_clear   (ring_clear),
+        .stat_ring_snapshot(ring_snapshot),
+        .stat_ring_sample  (regs_stat_sample && !regs_stat_snapshot_setup),
         .stat_ring_index   (read_index[$clog2(Counters)-1:0]),
         .ring_stat_value   (value)
     );

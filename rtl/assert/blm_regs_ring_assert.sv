@@ -39,7 +39,7 @@ module blm_regs_ring_assert #(
   logic [Counters-1:0]            high_full;
   logic [   Width-1:0]            selected_shadow;
 
-  localparam int unsigned LowStates = 1 << LowW;
+  localparam int unsigned LowStates = LowSequence ? 1 << LowW : 1;
 
   // Count the steps of the low part's shift register from zero to each state. The register
   // shifts left, feeds back the parity of its taps and takes in the all-zero state after a one
