@@ -292,9 +292,6 @@ module blm_capture
   // Allocate a spare at beat 0 and give one back with every record
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int unsigned entry = 0; entry < Spares; entry++) begin
-        spare_slot_q[entry] <= slot_t'(RingSlots + entry);
-      end
       spare_whole_q <= '0;
       spare_read_q  <= '0;
       spare_alloc_q <= '0;
@@ -309,11 +306,31 @@ module blm_capture
       end
       if (record.valid) begin
         spare_read_q <= spare_read_q + 1'b1;
-        if (commit_full) begin
-          spare_slot_q[read_entry] <= map_oldest;
-        end
       end
     end
+  end
+
+  // Swap the oldest ring slot into the spare of a kept record, through a clock gate per spare
+  for (genvar entry = 0; entry < Spares; entry++) begin : g_spare
+    logic  spare_clk;
+    slot_t slot_q;
+
+    blm_clock_gate u_spare_gate (
+        .clk    (clk),
+        .en     ((commit_full && (read_entry == SpareW'(entry))) || !rst_n),
+        .test_en(1'b0),
+        .gclk   (spare_clk)
+    );
+
+    always_ff @(posedge spare_clk or negedge rst_n) begin
+      if (!rst_n) begin
+        slot_q <= slot_t'(RingSlots + entry);
+      end else begin
+        slot_q <= map_oldest;
+      end
+    end
+
+    assign spare_slot_q[entry] = slot_q;
   end
 
   // Keep the tail bytes of beat 3 until the record's row 3 upper half is written
@@ -684,6 +701,7 @@ module blm_capture
   // Read back registers in the setup phase; window data comes straight from the macros
   logic     [      31:0] read_data;
   reg_rsp_t              rsp_q;
+  reg_rsp_t              rsp_n_q;
   logic                  window_q;
   logic     [MacroW-1:0] window_macro_q;
   logic     [       2:0] window_word_q;
@@ -723,20 +741,23 @@ module blm_capture
       .gclk   (rsp_clk)
   );
 
+  // Hold the response inverted, so the bus takes it from the flops' inverted outputs
   always_ff @(posedge rsp_clk or negedge rst_n) begin
     if (!rst_n) begin
-      rsp_q          <= '0;
+      rsp_n_q        <= '1;
       window_q       <= 1'b0;
       window_macro_q <= '0;
       window_word_q  <= '0;
     end else begin
-      rsp_q.rdata    <= read_data;
-      rsp_q.err      <= !listed || (is_window && armed_q);
+      rsp_n_q.rdata  <= ~read_data;
+      rsp_n_q.err    <= listed && !(is_window && armed_q);
       window_q       <= window_read;
       window_macro_q <= window_macro;
       window_word_q  <= word[2:0];
     end
   end
+
+  assign rsp_q = ~rsp_n_q;
 
   always_comb begin
     cap_regs_rsp = rsp_q;
