@@ -676,12 +676,22 @@ module blm_apb_regs
     endcase
   end
 
-  // Sample read data while the transfer waits, so the access phase drives a flop
-  always_ff @(posedge clk or negedge rst_n) begin
+  // Sample read data while the transfer waits, so the access phase drives a flop. The gate
+  // opens during reset too, so the flops take their reset values without a reset edge.
+  logic sample_clk;
+
+  blm_clock_gate u_sample_gate (
+      .clk    (clk),
+      .en     (transfer_pending || !rst_n),
+      .test_en(1'b0),
+      .gclk   (sample_clk)
+  );
+
+  always_ff @(posedge sample_clk or negedge rst_n) begin
     if (!rst_n) begin
       prdata_q <= '0;
       error_q  <= 1'b0;
-    end else if (transfer_pending) begin
+    end else begin
       prdata_q <= pwrite ? '0 : read_data;
       error_q  <= !read_hit && !trig_block && !cap_block;
     end

@@ -642,9 +642,7 @@ module blm_capture
       stopped_pulse_q <= 1'b0;
       write_pos_q     <= '0;
       trigger_pos_q   <= '0;
-      post_limit_q    <= '0;
       post_count_q    <= '0;
-      dropped_q       <= '0;
     end else if (flush) begin
       armed_q         <= 1'b0;
       taking_q        <= 1'b0;
@@ -666,7 +664,6 @@ module blm_capture
       write_pos_q     <= '0;
       trigger_pos_q   <= '0;
       post_count_q    <= '0;
-      dropped_q       <= '0;
     end else begin
       stopped_pulse_q <= finish;
       if (finish) begin
@@ -685,14 +682,44 @@ module blm_capture
       if (fire_taken) begin
         triggered_q   <= 1'b1;
         trigger_pos_q <= write_pos_q;
-        post_limit_q  <= {post_rows, 1'b0};
       end
       if (fire_taken || triggered_q) begin
         post_count_q <= post_count_next;
       end
-      if (record_dropped && (dropped_q != '1)) begin
-        dropped_q <= dropped_q + 1'b1;
-      end
+    end
+  end
+
+  // Latch the post-trigger limit and count dropped flits through clock gates of their own
+  logic limit_clk;
+  logic dropped_clk;
+
+  blm_clock_gate u_limit_gate (
+      .clk    (clk),
+      .en     ((fire_taken && !flush && !arm) || !rst_n),
+      .test_en(1'b0),
+      .gclk   (limit_clk)
+  );
+
+  always_ff @(posedge limit_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      post_limit_q <= '0;
+    end else begin
+      post_limit_q <= {post_rows, 1'b0};
+    end
+  end
+
+  blm_clock_gate u_dropped_gate (
+      .clk    (clk),
+      .en     (((arm || (record_dropped && (dropped_q != '1))) && !flush) || !rst_n),
+      .test_en(1'b0),
+      .gclk   (dropped_clk)
+  );
+
+  always_ff @(posedge dropped_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dropped_q <= '0;
+    end else begin
+      dropped_q <= arm ? '0 : dropped_q + 1'b1;
     end
   end
 
