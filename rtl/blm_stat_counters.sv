@@ -88,7 +88,7 @@ module blm_stat_counters
   } ring_e;
 
   localparam int unsigned RingWidth[Rings] = '{48, 32, 25, 16, 16};
-  localparam int unsigned RingStepW[Rings] = '{1, 6, 1, 1, 5};
+  localparam int unsigned RingStepW[Rings] = '{1, 6, 1, 1, 4};
 
   localparam ring_e CounterRing[DirCounters] = '{
       RING_WIDE,
@@ -186,19 +186,16 @@ module blm_stat_counters
     return rank;
   endfunction
 
-  // Size each ring, the fault ring of multiple steps also taking EVENT_LOST
-  function automatic int unsigned ring_counters(input int unsigned r);
-    return NumDir * ring_rank(ring_e'(r), DirCounters) + ((r == int'(RING_FAULT_MULTI)) ? 1 : 0);
+  // Size each ring for both directions
+  function automatic int unsigned ring_counters(input ring_e ring);
+    return NumDir * ring_rank(ring, DirCounters);
   endfunction
-
-  localparam int unsigned LostRing = int'(RING_FAULT_MULTI);
-  localparam int unsigned LostIndex = ring_counters(LostRing) - 1;
 
   // Size the read index for the largest ring
   function automatic int unsigned largest_ring();
     int unsigned largest = 0;
     for (int unsigned r = 0; r < Rings; r++) begin
-      if (ring_counters(r) > largest) largest = ring_counters(r);
+      if (ring_counters(ring_e'(r)) > largest) largest = ring_counters(ring_e'(r));
     end
     return largest;
   endfunction
@@ -211,6 +208,7 @@ module blm_stat_counters
   localparam logic [5:0] WordSnapshotTimeLo = 6'h00;
   localparam logic [5:0] WordSnapshotTimeHi = 6'h01;
   localparam logic [5:0] WordEventLost = 6'h02;
+  localparam int unsigned LostCountW = 16;
 
   logic  [NumDir-1:0][DirCounters-1:0][StepW-1:0] step;
   logic  [ Rings-1:0][      WideW-1:0]            ring_value;
@@ -219,14 +217,18 @@ module blm_stat_counters
   ring_e                                          read_ring;
   logic                                           read_upper;
   logic                                           read_time;
+  logic                                           read_lost;
   logic                                           read_upper_q;
   logic                                           read_time_q;
+  logic                                           read_lost_q;
   logic                                           read_hit_q;
   logic  [ WideW-1:0]                             selected_value;
   logic  [ WordW-1:0]                             counter_word;
   logic  [ WordW-1:0]                             time_word;
   logic                                           shadow_clk;
   ts_t                                            snapshot_time_q;
+  logic  [LostCountW-1:0]                         lost_count_q;
+  logic  [LostCountW-1:0]                         lost_shadow_q;
   logic  [       3:0]                             block;
   logic  [       5:0]                             offset;
 
@@ -275,53 +277,28 @@ module blm_stat_counters
     assign step[d][CntCheckUnverifiable] = StepW'(check_regs_stat[d].unverifiable);
   end
 
-  // Place each counter in its ring, direction 0 first. EVENT_LOST counts losses in the cycle
-  // after they happen, so its ring registers the units' pulses and acts on a snapshot or a clear
-  // as the write completes. Every other ring takes the pulses as they come and acts a cycle
-  // earlier, as the write leaves its setup phase, which gives the same counts.
+  // Place each counter in its ring, direction 0 first. The rings take the units' pulses as they
+  // come and act on a snapshot or a clear a cycle ahead, as the CTRL write leaves its setup
+  // phase, which gives the counts that the pulses registered once would give at the write's
+  // completion.
   for (genvar r = 0; r < Rings; r++) begin : g_ring
-    localparam int unsigned Counters = ring_counters(r);
+    localparam int unsigned Counters = ring_counters(ring_e'(r));
     localparam int unsigned PerDir = ring_rank(ring_e'(r), DirCounters);
     localparam int unsigned RingW = RingWidth[r];
     localparam int unsigned RingStep = RingStepW[r];
-    localparam int unsigned UnitCounters = NumDir * PerDir;
 
-    logic [    Counters-1:0][RingStep-1:0] ring_step;
-    logic [UnitCounters-1:0][RingStep-1:0] unit_step;
-    logic [       RingW-1:0]               value;
-    logic                                  ring_snapshot;
-    logic                                  ring_clear;
+    logic [Counters-1:0][RingStep-1:0] ring_step;
+    logic [   RingW-1:0]               value;
 
     for (genvar d = 0; d < NumDir; d++) begin : g_dir
       for (genvar c = 0; c < DirCounters; c++) begin : g_counter
         if (CounterRing[c] == ring_e'(r)) begin : g_member
-          assign unit_step[d*PerDir+ring_rank(ring_e'(r), c)] = step[d][c][RingStep-1:0];
+          assign ring_step[d*PerDir+ring_rank(ring_e'(r), c)] = step[d][c][RingStep-1:0];
         end
       end
     end
 
-    if (r == LostRing) begin : g_lost
-      logic [UnitCounters-1:0][RingStep-1:0] unit_step_s1;
-
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          unit_step_s1 <= '0;
-        end else begin
-          unit_step_s1 <= unit_step;
-        end
-      end
-
-      assign ring_step = {RingStep'(regs_stat_lost), unit_step_s1};
-      assign ring_snapshot = regs_stat_snapshot;
-      assign ring_clear = regs_stat_clear;
-    end else begin : g_setup
-      assign ring_step = unit_step;
-      assign ring_snapshot = regs_stat_snapshot_setup;
-      assign ring_clear = regs_stat_clear_setup;
-    end
-
-    // A ring that takes its snapshot in the setup phase of the CTRL write skips that transfer's
-    // sample, which reads no counter
+    // Skip the sample of the CTRL write that takes the snapshot, which reads no counter
     blm_regs_ring #(
         .Counters(Counters),
         .Width   (RingW),
@@ -330,8 +307,8 @@ module blm_stat_counters
         .clk               (clk),
         .rst_n             (rst_n),
         .stat_ring_step    (ring_step),
-        .stat_ring_clear   (ring_clear),
-        .stat_ring_snapshot(ring_snapshot),
+        .stat_ring_clear   (regs_stat_clear_setup),
+        .stat_ring_snapshot(regs_stat_snapshot_setup),
         .stat_ring_sample  (regs_stat_sample && !regs_stat_snapshot_setup),
         .stat_ring_index   (read_index[$clog2(Counters)-1:0]),
         .ring_stat_value   (value)
@@ -340,7 +317,32 @@ module blm_stat_counters
     assign ring_value[r] = WideW'(value);
   end
 
-  // Record the time of the snapshot
+  // Count lost events apart from the rings. A loss reaches the bank only in the cycle after it
+  // happens, too late for the setup phase, so this counter acts on a snapshot or a clear as the
+  // write completes.
+  logic                lost_clk;
+  logic [LostCountW:0] lost_sum;
+
+  assign lost_sum = {1'b0, lost_count_q} + (LostCountW + 1)'(regs_stat_lost);
+
+  blm_clock_gate u_lost_gate (
+      .clk    (clk),
+      .en     (regs_stat_clear || (regs_stat_lost != '0) || !rst_n),
+      .test_en(1'b0),
+      .gclk   (lost_clk)
+  );
+
+  always_ff @(posedge lost_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lost_count_q <= '0;
+    end else if (regs_stat_clear) begin
+      lost_count_q <= '0;
+    end else begin
+      lost_count_q <= lost_sum[LostCountW] ? '1 : lost_sum[LostCountW-1:0];
+    end
+  end
+
+  // Record the time of the snapshot and the lost events
   blm_clock_gate u_shadow_gate (
       .clk    (clk),
       .en     (regs_stat_snapshot || !rst_n),
@@ -351,8 +353,10 @@ module blm_stat_counters
   always_ff @(posedge shadow_clk or negedge rst_n) begin
     if (!rst_n) begin
       snapshot_time_q <= '0;
+      lost_shadow_q   <= '0;
     end else begin
       snapshot_time_q <= now;
+      lost_shadow_q   <= lost_count_q;
     end
   end
 
@@ -366,6 +370,7 @@ module blm_stat_counters
     read_index = '0;
     read_upper = 1'b0;
     read_time = 1'b0;
+    read_lost = 1'b0;
 
     for (int unsigned d = 0; d < NumDir; d++) begin
       for (int unsigned c = 0; c < DirCounters; c++) begin
@@ -393,8 +398,7 @@ module blm_stat_counters
         end
         WordEventLost: begin
           stat_regs_hit = 1'b1;
-          read_ring = ring_e'(LostRing);
-          read_index = IndexW'(LostIndex);
+          read_lost = 1'b1;
         end
         default: ;
       endcase
@@ -407,13 +411,15 @@ module blm_stat_counters
       read_ring_q  <= '0;
       read_upper_q <= 1'b0;
       read_time_q  <= 1'b0;
+      read_lost_q  <= 1'b0;
       read_hit_q   <= 1'b0;
     end else if (regs_stat_sample) begin
       for (int unsigned r = 0; r < Rings; r++) begin
-        read_ring_q[r] <= stat_regs_hit && !read_time && (read_ring == ring_e'(r));
+        read_ring_q[r] <= stat_regs_hit && !read_time && !read_lost && (read_ring == ring_e'(r));
       end
       read_upper_q <= read_upper;
       read_time_q  <= read_time;
+      read_lost_q  <= read_lost;
       read_hit_q   <= stat_regs_hit;
     end
   end
@@ -430,6 +436,7 @@ module blm_stat_counters
       : selected_value[WordW-1:0];
   assign time_word = read_upper_q ? snapshot_time_q[TsW-1:WordW] : snapshot_time_q[WordW-1:0];
 
-  assign stat_regs_rdata = counter_word | ({WordW{read_time_q}} & time_word);
+  assign stat_regs_rdata = counter_word | ({WordW{read_time_q}} & time_word) |
+      ({WordW{read_lost_q}} & WordW'(lost_shadow_q));
 
 endmodule
