@@ -57,6 +57,7 @@ module blm_trigger
   logic     [     CountW-1:0]             count_q;
   logic                                   fire_q;
   logic     [Comparators-1:0]             match_q;
+  logic     [Comparators-1:0]             match_position_q;
 
   // Register access
   logic     [            5:0]             word;
@@ -71,7 +72,9 @@ module blm_trigger
   reg_rsp_t                               rsp_q;
 
   assign word = regs_trig_req.addr[7:2];
-  assign cmp_index = CmpIndexW'((word - WordCmpFirst) >> 2);
+  // Comparator k sits at position k + 1 (modulo 8) of the match unit, so the word's address
+  // bits pick its position without a subtraction
+  assign cmp_index = word[CmpIndexW+1:2];
   assign cmp_word = word[1:0];
   assign state_index = StateW'((word - WordStateFirst) >> 1);
   assign state_word = word[0];
@@ -177,8 +180,12 @@ module blm_trigger
       .match_rec       (match_rec),
       .check_trig_txn  (check_trig_txn),
       .merge_trig_event(merge_trig_event),
-      .match_q         (match_q)
+      .match_q         (match_position_q)
   );
+
+  for (genvar k = 0; k < Comparators; k++) begin : g_match
+    assign match_q[k] = match_position_q[(k+1)%Comparators];
+  end
 
   // Evaluate the current state's condition once per cycle
   logic [Comparators-1:0] cond_set;

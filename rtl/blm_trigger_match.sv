@@ -159,10 +159,10 @@ module blm_trigger_match
 
   // Store each comparator through one clock gate, so that no flop needs a hold multiplexer. The
   // gate also opens during reset, so that the registers take their reset values without a reset
-  // edge.
+  // edge. The select is kept inverted, so its decode and readback take the inverted outputs.
   for (genvar c = 0; c < Comparators; c++) begin : g_store
     logic            store_clk;
-    logic [SelW-1:0] sel_store_q;
+    logic [SelW-1:0] sel_n_q;
     logic [    31:0] reject1_store_q;
     logic [    31:0] reject0_store_q;
     logic            never_store_q;
@@ -177,19 +177,19 @@ module blm_trigger_match
     // The reset settings match every record of direction 0
     always_ff @(posedge store_clk or negedge rst_n) begin
       if (!rst_n) begin
-        sel_store_q     <= '0;
+        sel_n_q         <= '1;
         reject1_store_q <= '0;
         reject0_store_q <= '0;
         never_store_q   <= 1'b0;
       end else begin
-        sel_store_q     <= sel_next;
+        sel_n_q         <= ~sel_next;
         reject1_store_q <= reject1_next;
         reject0_store_q <= reject0_next;
         never_store_q   <= never;
       end
     end
 
-    assign sel_q[c]     = sel_store_q;
+    assign sel_q[c]     = ~sel_n_q;
     assign reject1_q[c] = reject1_store_q;
     assign reject0_q[c] = reject0_store_q;
     assign never_q[c]   = never_store_q;
