@@ -641,7 +641,6 @@ module blm_capture
       full_q          <= 1'b0;
       stopped_pulse_q <= 1'b0;
       write_pos_q     <= '0;
-      trigger_pos_q   <= '0;
       post_count_q    <= '0;
     end else if (flush) begin
       armed_q         <= 1'b0;
@@ -651,7 +650,6 @@ module blm_capture
       wrapped_q       <= 1'b0;
       stopped_pulse_q <= 1'b0;
       write_pos_q     <= '0;
-      trigger_pos_q   <= '0;
       post_count_q    <= '0;
     end else if (arm) begin
       armed_q         <= 1'b1;
@@ -662,7 +660,6 @@ module blm_capture
       full_q          <= trig_cap_filter.full;
       stopped_pulse_q <= 1'b0;
       write_pos_q     <= '0;
-      trigger_pos_q   <= '0;
       post_count_q    <= '0;
     end else begin
       stopped_pulse_q <= finish;
@@ -680,8 +677,7 @@ module blm_capture
         end
       end
       if (fire_taken) begin
-        triggered_q   <= 1'b1;
-        trigger_pos_q <= write_pos_q;
+        triggered_q <= 1'b1;
       end
       if (fire_taken || triggered_q) begin
         post_count_q <= post_count_next;
@@ -689,9 +685,26 @@ module blm_capture
     end
   end
 
-  // Latch the post-trigger limit and count dropped flits through clock gates of their own
+  // Latch the trigger row, the post-trigger limit and the dropped count through clock gates of
+  // their own
+  logic trigger_clk;
   logic limit_clk;
   logic dropped_clk;
+
+  blm_clock_gate u_trigger_gate (
+      .clk    (clk),
+      .en     (flush || arm || fire_taken || !rst_n),
+      .test_en(1'b0),
+      .gclk   (trigger_clk)
+  );
+
+  always_ff @(posedge trigger_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trigger_pos_q <= '0;
+    end else begin
+      trigger_pos_q <= (flush || arm) ? '0 : write_pos_q;
+    end
+  end
 
   blm_clock_gate u_limit_gate (
       .clk    (clk),

@@ -114,10 +114,11 @@ module blm_regs_ring #(
   // its carry, so the ring then turns until the next clear.
   assign turn = (~carry_n_q != '0) || (clear_left_q != '0);
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  // Step the phase on the ring's own gated clock
+  always_ff @(posedge ring_clk or negedge rst_n) begin
     if (!rst_n) begin
       phase_q <= '0;
-    end else if (turn) begin
+    end else begin
       phase_q <= (phase_q == LastIndex) ? '0 : phase_q + IndexW'(1);
     end
   end
