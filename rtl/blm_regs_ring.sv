@@ -44,8 +44,8 @@ module blm_regs_ring #(
   localparam low_t LowTaps = low_taps();
   localparam low_t LowLast = low_t'(1) << (LowW - 1);
 
-  // Step the sequence: shift left and feed back the taps, with the all-zero state taken in after
-  // a one followed by zeros
+  // Shift the state left and feed back the parity of its taps, taking in the all-zero state
+  // after a one followed by zeros
   function automatic low_t low_step(input low_t state);
     logic feedback;
     feedback = (^(state & LowTaps)) ^ (low_t'(state << 1) == '0);
