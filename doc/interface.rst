@@ -5184,20 +5184,23 @@ made because a concrete case failed under the plan's rule.
        its share of the read multiplexer. A shadow that keeps only the change
        since the snapshot would need as many bits as a copy, because the
        shadows must hold for as long as you wait before the next snapshot, so
-       the copy stays and the widths shrink instead. The live counters keep
-       their high parts in one ring per width and step, which takes the
-       carries of narrow local low parts one counter a cycle, and the snapshot
-       copies the rings, the low parts and the pending carries. A carry that
-       finds its high part at all ones stays pending, and that pair reads as a
-       saturated counter, so no counter keeps a saturation flag. Sizing the
-       fault and violation counters for half a second at one a cycle gave
-       them 25 to 32 bits, although software reads and clears them and only
-       needs to know how often the link failed. At 16 bits the counter bank
-       went from 10,661 to 9,413 cells in the in-place synthesis of the whole
-       block (``make synth SYNTH_HIERARCHY=in_place``). Each counter also
-       keeps a low part, its carry and its share of the ring's selection,
-       about 40 cells whatever its width, so narrower counters save less than
-       the bit count suggests.
+       the copy stays and the widths shrink instead. The live counters other
+       than EVENT_LOST keep their high parts in one ring per width and step,
+       which takes the carries of narrow local low parts one counter a cycle,
+       and the snapshot copies the rings, the low parts and the pending
+       carries. A low part of five to seven bits that steps by one counts
+       along a shift register sequence, which a table turns back into a count
+       when it is read. A carry that finds its high part at all ones stays
+       pending, and that pair reads as a saturated counter, so no counter
+       keeps a saturation flag. Sizing the fault and violation counters for
+       half a second at one a cycle gave them 25 to 32 bits, although software
+       reads and clears them and only needs to know how often the link failed.
+       At 16 bits the counter bank went from 10,661 to 9,413 cells in the
+       in-place synthesis of the whole block
+       (``make synth SYNTH_HIERARCHY=in_place``). Each counter also keeps a
+       low part, its carry and its share of the ring's selection, about 40
+       cells whatever its width, so narrower counters save less than the bit
+       count suggests.
    * - The checker takes groups of headers into a queue of two per direction
        and applies them from there
      - The framer stalls on ``check_frame_take``. Deciding the take from the
