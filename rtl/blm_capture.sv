@@ -81,35 +81,86 @@ module blm_capture
   assign stop_command = ctrl_write && regs_cap_req.wdata[1];
 
   // Configuration
-  logic [9:0] pre_q;
-  logic [9:0] post_q;
+  localparam int unsigned CfgW = 10;
+  localparam int unsigned CfgLanes = 2;
+
+  logic [CfgW-1:0] pre_q;
+  logic [CfgW-1:0] post_q;
   logic [RowW-1:0] window_row_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pre_q        <= PreReset;
-      post_q       <= PostReset;
-      window_row_q <= '0;
-    end else if (regs_cap_req.write && (block == BlockCapture)) begin
-      if (word == WordPre && regs_cap_req.wstrb[0]) begin
-        pre_q[7:0] <= regs_cap_req.wdata[7:0];
+  // Bits of a field that fall into a byte lane
+  function automatic int unsigned lane_bits(input int unsigned width, input int unsigned lane);
+    if (width <= 8 * lane) return 0;
+    return (width - 8 * lane < 8) ? width - 8 * lane : 8;
+  endfunction
+
+  // Write each byte lane through its own clock gate, so no flop needs a hold multiplexer. The
+  // gates also open during reset, so the lanes take their reset values without a reset edge.
+  for (genvar lane = 0; lane < CfgLanes; lane++) begin : g_cfg_lane
+    localparam int unsigned DepthBits = lane_bits(CfgW, lane);
+    localparam int unsigned RowBits = lane_bits(RowW, lane);
+
+    logic                 lane_write;
+    logic                 pre_clk;
+    logic                 post_clk;
+    logic [DepthBits-1:0] pre_byte_q;
+    logic [DepthBits-1:0] post_byte_q;
+
+    assign lane_write = regs_cap_req.write && (block == BlockCapture) && regs_cap_req.wstrb[lane];
+
+    blm_clock_gate u_pre_gate (
+        .clk    (clk),
+        .en     ((lane_write && (word == WordPre)) || !rst_n),
+        .test_en(1'b0),
+        .gclk   (pre_clk)
+    );
+
+    blm_clock_gate u_post_gate (
+        .clk    (clk),
+        .en     ((lane_write && (word == WordPost)) || !rst_n),
+        .test_en(1'b0),
+        .gclk   (post_clk)
+    );
+
+    always_ff @(posedge pre_clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pre_byte_q <= PreReset[8*lane+:DepthBits];
+      end else begin
+        pre_byte_q <= regs_cap_req.wdata[8*lane+:DepthBits];
       end
-      if (word == WordPre && regs_cap_req.wstrb[1]) begin
-        pre_q[9:8] <= regs_cap_req.wdata[9:8];
+    end
+
+    always_ff @(posedge post_clk or negedge rst_n) begin
+      if (!rst_n) begin
+        post_byte_q <= PostReset[8*lane+:DepthBits];
+      end else begin
+        post_byte_q <= regs_cap_req.wdata[8*lane+:DepthBits];
       end
-      if (word == WordPost && regs_cap_req.wstrb[0]) begin
-        post_q[7:0] <= regs_cap_req.wdata[7:0];
-      end
-      if (word == WordPost && regs_cap_req.wstrb[1]) begin
-        post_q[9:8] <= regs_cap_req.wdata[9:8];
-      end
-      if (word == WordWindowRow) begin
-        for (int unsigned bit_index = 0; bit_index < RowW; bit_index++) begin
-          if (regs_cap_req.wstrb[bit_index/8]) begin
-            window_row_q[bit_index] <= regs_cap_req.wdata[bit_index];
-          end
+    end
+
+    assign pre_q[8*lane+:DepthBits]  = pre_byte_q;
+    assign post_q[8*lane+:DepthBits] = post_byte_q;
+
+    if (RowBits > 0) begin : g_row
+      logic               row_clk;
+      logic [RowBits-1:0] row_byte_q;
+
+      blm_clock_gate u_row_gate (
+          .clk    (clk),
+          .en     ((lane_write && (word == WordWindowRow)) || !rst_n),
+          .test_en(1'b0),
+          .gclk   (row_clk)
+      );
+
+      always_ff @(posedge row_clk or negedge rst_n) begin
+        if (!rst_n) begin
+          row_byte_q <= '0;
+        end else begin
+          row_byte_q <= regs_cap_req.wdata[8*lane+:RowBits];
         end
       end
+
+      assign window_row_q[8*lane+:RowBits] = row_byte_q;
     end
   end
 
@@ -241,9 +292,6 @@ module blm_capture
   // Allocate a spare at beat 0 and give one back with every record
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int unsigned entry = 0; entry < Spares; entry++) begin
-        spare_slot_q[entry] <= slot_t'(RingSlots + entry);
-      end
       spare_whole_q <= '0;
       spare_read_q  <= '0;
       spare_alloc_q <= '0;
@@ -258,11 +306,31 @@ module blm_capture
       end
       if (record.valid) begin
         spare_read_q <= spare_read_q + 1'b1;
-        if (commit_full) begin
-          spare_slot_q[read_entry] <= map_oldest;
-        end
       end
     end
+  end
+
+  // Swap the oldest ring slot into the spare of a kept record, through a clock gate per spare
+  for (genvar entry = 0; entry < Spares; entry++) begin : g_spare
+    logic  spare_clk;
+    slot_t slot_q;
+
+    blm_clock_gate u_spare_gate (
+        .clk    (clk),
+        .en     ((commit_full && (read_entry == SpareW'(entry))) || !rst_n),
+        .test_en(1'b0),
+        .gclk   (spare_clk)
+    );
+
+    always_ff @(posedge spare_clk or negedge rst_n) begin
+      if (!rst_n) begin
+        slot_q <= slot_t'(RingSlots + entry);
+      end else begin
+        slot_q <= map_oldest;
+      end
+    end
+
+    assign spare_slot_q[entry] = slot_q;
   end
 
   // Keep the tail bytes of beat 3 until the record's row 3 upper half is written
@@ -272,9 +340,11 @@ module blm_capture
   logic [     TailW:0]                  tail_read_ptr_q;
   logic                                 tail_pop;
 
+  // Keep the tails inverted, so the write data select takes the flops' inverted outputs and the
+  // inverters sit once on the shared beat input
   for (genvar entry = 0; entry < Tails; entry++) begin : g_tail
     logic                   tail_clk;
-    logic [8*TailBytes-1:0] bytes_q;
+    logic [8*TailBytes-1:0] bytes_n_q;
 
     blm_clock_gate u_tail_gate (
         .clk    (clk),
@@ -284,10 +354,10 @@ module blm_capture
     );
 
     always_ff @(posedge tail_clk) begin
-      bytes_q <= crc_down_beat.data[HalfBits+:8*TailBytes];
+      bytes_n_q <= ~crc_down_beat.data[HalfBits+:8*TailBytes];
     end
 
-    assign tail_q[entry] = bytes_q;
+    assign tail_q[entry] = ~bytes_n_q;
   end
 
   for (genvar entry = Tails; entry < 2 ** TailW; entry++) begin : g_tail_pad
@@ -357,13 +427,17 @@ module blm_capture
       .gclk   (meta_clk)
   );
 
+  // Keep the metadata inverted like the tails. The record is an OR of both directions, so the
+  // inversion comes free on the way in.
+  localparam int unsigned MetaW = SlotW + 16 + SignatureW + TsW;
+
+  logic [MetaW-1:0] meta_n_q;
+
   always_ff @(posedge meta_clk) begin
-    meta_slot_q      <= record_slot;
-    meta_flags_q     <= record_flags;
-    meta_replay_q    <= record_replay;
-    meta_signature_q <= record.signature;
-    meta_ts_q        <= record.ts;
+    meta_n_q <= ~{record_slot, record_flags, record_replay, record.signature, record.ts};
   end
+
+  assign {meta_slot_q, meta_flags_q, meta_replay_q, meta_signature_q, meta_ts_q} = ~meta_n_q;
 
   // Record layouts, byte j of a half row at [8j +: 8]
   logic [HalfBits-1:0] header_record;
@@ -567,10 +641,7 @@ module blm_capture
       full_q          <= 1'b0;
       stopped_pulse_q <= 1'b0;
       write_pos_q     <= '0;
-      trigger_pos_q   <= '0;
-      post_limit_q    <= '0;
       post_count_q    <= '0;
-      dropped_q       <= '0;
     end else if (flush) begin
       armed_q         <= 1'b0;
       taking_q        <= 1'b0;
@@ -579,7 +650,6 @@ module blm_capture
       wrapped_q       <= 1'b0;
       stopped_pulse_q <= 1'b0;
       write_pos_q     <= '0;
-      trigger_pos_q   <= '0;
       post_count_q    <= '0;
     end else if (arm) begin
       armed_q         <= 1'b1;
@@ -590,9 +660,7 @@ module blm_capture
       full_q          <= trig_cap_filter.full;
       stopped_pulse_q <= 1'b0;
       write_pos_q     <= '0;
-      trigger_pos_q   <= '0;
       post_count_q    <= '0;
-      dropped_q       <= '0;
     end else begin
       stopped_pulse_q <= finish;
       if (finish) begin
@@ -609,16 +677,62 @@ module blm_capture
         end
       end
       if (fire_taken) begin
-        triggered_q   <= 1'b1;
-        trigger_pos_q <= write_pos_q;
-        post_limit_q  <= {post_rows, 1'b0};
+        triggered_q <= 1'b1;
       end
       if (fire_taken || triggered_q) begin
         post_count_q <= post_count_next;
       end
-      if (record_dropped && (dropped_q != '1)) begin
-        dropped_q <= dropped_q + 1'b1;
-      end
+    end
+  end
+
+  // Latch the trigger row, the post-trigger limit and the dropped count through clock gates of
+  // their own
+  logic trigger_clk;
+  logic limit_clk;
+  logic dropped_clk;
+
+  blm_clock_gate u_trigger_gate (
+      .clk    (clk),
+      .en     (flush || arm || fire_taken || !rst_n),
+      .test_en(1'b0),
+      .gclk   (trigger_clk)
+  );
+
+  always_ff @(posedge trigger_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trigger_pos_q <= '0;
+    end else begin
+      trigger_pos_q <= (flush || arm) ? '0 : write_pos_q;
+    end
+  end
+
+  blm_clock_gate u_limit_gate (
+      .clk    (clk),
+      .en     ((fire_taken && !flush && !arm) || !rst_n),
+      .test_en(1'b0),
+      .gclk   (limit_clk)
+  );
+
+  always_ff @(posedge limit_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      post_limit_q <= '0;
+    end else begin
+      post_limit_q <= {post_rows, 1'b0};
+    end
+  end
+
+  blm_clock_gate u_dropped_gate (
+      .clk    (clk),
+      .en     (((arm || (record_dropped && (dropped_q != '1))) && !flush) || !rst_n),
+      .test_en(1'b0),
+      .gclk   (dropped_clk)
+  );
+
+  always_ff @(posedge dropped_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dropped_q <= '0;
+    end else begin
+      dropped_q <= arm ? '0 : dropped_q + 1'b1;
     end
   end
 
@@ -627,6 +741,7 @@ module blm_capture
   // Read back registers in the setup phase; window data comes straight from the macros
   logic     [      31:0] read_data;
   reg_rsp_t              rsp_q;
+  reg_rsp_t              rsp_n_q;
   logic                  window_q;
   logic     [MacroW-1:0] window_macro_q;
   logic     [       2:0] window_word_q;
@@ -666,20 +781,23 @@ module blm_capture
       .gclk   (rsp_clk)
   );
 
+  // Hold the response inverted, so the bus takes it from the flops' inverted outputs
   always_ff @(posedge rsp_clk or negedge rst_n) begin
     if (!rst_n) begin
-      rsp_q          <= '0;
+      rsp_n_q        <= '1;
       window_q       <= 1'b0;
       window_macro_q <= '0;
       window_word_q  <= '0;
     end else begin
-      rsp_q.rdata    <= read_data;
-      rsp_q.err      <= !listed || (is_window && armed_q);
+      rsp_n_q.rdata  <= ~read_data;
+      rsp_n_q.err    <= listed && !(is_window && armed_q);
       window_q       <= window_read;
       window_macro_q <= window_macro;
       window_word_q  <= word[2:0];
     end
   end
+
+  assign rsp_q = ~rsp_n_q;
 
   always_comb begin
     cap_regs_rsp = rsp_q;
