@@ -276,15 +276,32 @@ module blm_hold_banks
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (rebuild_banks_write && rebuild_banks_write_idx == 2'd3) begin
-      pend_slot_q  <= rebuild_banks_write_slot;
-      pend_bytes_q <= write_hi_row[KeepW-1:0];
-    end
-    if (pend_valid_q && !pend_meta_q && rebuild_banks_meta) begin
-      pend_ts_q <= rebuild_banks_meta_ts;
-      pend_status_q <= rebuild_banks_meta_status;
-    end
+  // Load row 7 and its metadata through clock gates, which take the place of hold multiplexers
+  logic pend_row_clk;
+  logic pend_meta_clk;
+
+  blm_clock_gate u_pend_row_gate (
+      .clk    (clk),
+      .en     (rebuild_banks_write && rebuild_banks_write_idx == 2'd3),
+      .test_en(1'b0),
+      .gclk   (pend_row_clk)
+  );
+
+  blm_clock_gate u_pend_meta_gate (
+      .clk    (clk),
+      .en     (pend_valid_q && !pend_meta_q && rebuild_banks_meta),
+      .test_en(1'b0),
+      .gclk   (pend_meta_clk)
+  );
+
+  always_ff @(posedge pend_row_clk) begin
+    pend_slot_q  <= rebuild_banks_write_slot;
+    pend_bytes_q <= write_hi_row[KeepW-1:0];
+  end
+
+  always_ff @(posedge pend_meta_clk) begin
+    pend_ts_q <= rebuild_banks_meta_ts;
+    pend_status_q <= rebuild_banks_meta_status;
   end
 
   // Steer the read data, zero without a grant

@@ -17,6 +17,7 @@ module blm_hold_slots
     input  logic                           rebuild_slots_bind,
     input  logic                           rebuild_slots_free,
     input  logic [     TagW-1:0]           rebuild_slots_tag,
+    input  logic [     TagW-1:0]           rebuild_slots_hold_tag,
     input  logic [    SlotW-1:0]           rebuild_slots_release_slot,
     input  logic                           rebuild_slots_releasing,
     input  logic                           rebuild_slots_released,
@@ -101,12 +102,23 @@ module blm_hold_slots
       end
     end
 
-    // Write the tag with the flit, because a parked flit binds later under the same tag
-    always_ff @(posedge clk) begin
-      if (rebuild_slots_hold && decide_onehot[slot]) begin
-        tag_q[slot] <= rebuild_slots_tag;
-      end
+    // Write the tag with the flit, because a parked flit binds later under the same tag. The
+    // tag is stored through a clock gate of its own instead of a hold multiplexer.
+    logic tag_clk;
+    tag_t slot_tag_q;
+
+    blm_clock_gate u_tag_gate (
+        .clk    (clk),
+        .en     (rebuild_slots_hold && decide_onehot[slot]),
+        .test_en(1'b0),
+        .gclk   (tag_clk)
+    );
+
+    always_ff @(posedge tag_clk) begin
+      slot_tag_q <= rebuild_slots_hold_tag;
     end
+
+    assign tag_q[slot] = slot_tag_q;
 
     // Compare the tag of every bound slot with the one looked up
     assign slots_rebuild_match[slot] = bound_q[slot] && (tag_q[slot] == rebuild_slots_tag);

@@ -336,16 +336,37 @@ module blm_rebuild_decide
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (park_push) begin
-      park_seq_q[park_count_q]  <= flit_seq;
-      park_slot_q[park_count_q] <= rebuild_decide_head_slot;
-    end else if (park_pop) begin
-      for (int i = 0; i + 1 < ParkDepth; i++) begin
-        park_seq_q[i]  <= park_seq_q[i+1];
-        park_slot_q[i] <= park_slot_q[i+1];
+  // Load each queue entry through a clock gate. A push and a pop never meet, because a flit is
+  // decided and a parked flit leaves the queue in different cycles.
+  for (genvar entry = 0; entry < ParkDepth; entry++) begin : g_park
+    logic entry_push;
+    logic entry_clk;
+    seq_t entry_seq_q;
+    slot_id_t entry_slot_q;
+
+    assign entry_push = park_push && park_count_q == ParkW'(entry);
+
+    blm_clock_gate u_park_gate (
+        .clk    (clk),
+        .en     (entry_push || (park_pop && entry + 1 < ParkDepth)),
+        .test_en(1'b0),
+        .gclk   (entry_clk)
+    );
+
+    if (entry + 1 < ParkDepth) begin : g_shift
+      always_ff @(posedge entry_clk) begin
+        entry_seq_q  <= entry_push ? flit_seq : park_seq_q[entry+1];
+        entry_slot_q <= entry_push ? rebuild_decide_head_slot : park_slot_q[entry+1];
+      end
+    end else begin : g_last
+      always_ff @(posedge entry_clk) begin
+        entry_seq_q  <= flit_seq;
+        entry_slot_q <= rebuild_decide_head_slot;
       end
     end
+
+    assign park_seq_q[entry]  = entry_seq_q;
+    assign park_slot_q[entry] = entry_slot_q;
   end
 
   assign duplicate = (decide == ACT_DUPLICATE) || (unpark == ACT_DUPLICATE);

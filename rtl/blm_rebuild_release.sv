@@ -264,18 +264,37 @@ module blm_rebuild_release
   assign read_periods = now[TsW-1:AncientShift] - read_ts[TsW-1:AncientShift];
   assign read_ancient = read_periods > (TsW - AncientShift)'(1);
 
-  // The flit's time moves over only after the previous flit's beat 3 has been shown with its own
-  always_ff @(posedge clk) begin
-    if (ts_load_q && ts_ahead_q) begin
-      next_ts_q <= read_ts;
-      next_corrected_q <= read_status == FLIT_CORRECTED;
-      next_ancient_q <= read_ancient;
-    end
+  // Load the times through clock gates. The flit's time moves over only after the previous flit's
+  // beat 3 has been shown with its own.
+  logic next_ts_clk;
+  logic release_ts_clk;
+
+  blm_clock_gate u_next_ts_gate (
+      .clk    (clk),
+      .en     (ts_load_q && ts_ahead_q),
+      .test_en(1'b0),
+      .gclk   (next_ts_clk)
+  );
+
+  blm_clock_gate u_release_ts_gate (
+      .clk    (clk),
+      .en     ((ts_load_q && !ts_ahead_q) || switch_q),
+      .test_en(1'b0),
+      .gclk   (release_ts_clk)
+  );
+
+  always_ff @(posedge next_ts_clk) begin
+    next_ts_q <= read_ts;
+    next_corrected_q <= read_status == FLIT_CORRECTED;
+    next_ancient_q <= read_ancient;
+  end
+
+  always_ff @(posedge release_ts_clk) begin
     if (ts_load_q && !ts_ahead_q) begin
       release_ts_q <= read_ts;
       release_corrected_q <= read_status == FLIT_CORRECTED;
       release_ancient_q <= read_ancient;
-    end else if (switch_q) begin
+    end else begin
       release_ts_q <= next_ts_q;
       release_corrected_q <= next_corrected_q;
       release_ancient_q <= next_ancient_q;
@@ -339,39 +358,64 @@ module blm_rebuild_release
 
   // Restart from now minus OrderLag at a flush, and follow it while the rebuilder is idle. Every
   // later item's base time is at least that, so the raise is unchanged.
-  always_ff @(posedge clk or negedge rst_n) begin
+  logic ot_raise;
+  logic ot_clk;
+
+  assign ot_raise = (beat_grant || rebuild_release_run_open ||
+                     (rebuild_release_gap_emit && !rebuild_release_emit_run)) && !item_kept;
+
+  blm_clock_gate u_ot_gate (
+      .clk    (clk),
+      .en     (flush || ot_raise || rebuild_release_floor_take || !rst_n),
+      .test_en(1'b0),
+      .gclk   (ot_clk)
+  );
+
+  always_ff @(posedge ot_clk or negedge rst_n) begin
     if (!rst_n) begin
       ot_q <= '0;
-    end else if (flush) begin
-      ot_q <= rebuild_release_floor;
-    end else if ((beat_grant || rebuild_release_run_open ||
-                  (rebuild_release_gap_emit && !rebuild_release_emit_run)) && !item_kept) begin
+    end else if (ot_raise && !flush) begin
       ot_q <= item_base;
-    end else if (rebuild_release_floor_take) begin
+    end else begin
       ot_q <= rebuild_release_floor;
     end
   end
 
-  // Register stream control
+  // Register stream control, with the fields of an item loaded through a clock gate
+  logic out_clk;
+
+  blm_clock_gate u_out_gate (
+      .clk    (clk),
+      .en     (((beat_grant || rebuild_release_gap_emit) && !flush) || !rst_n),
+      .test_en(1'b0),
+      .gclk   (out_clk)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_valid_q <= 1'b0;
+    end else if (flush) begin
+      out_valid_q <= 1'b0;
+    end else begin
+      out_valid_q <= beat_grant || rebuild_release_gap_emit;
+    end
+  end
+
+  always_ff @(posedge out_clk or negedge rst_n) begin
+    if (!rst_n) begin
       out_kind_q <= STREAM_FLIT;
       out_idx_q <= '0;
       out_seq_q <= '0;
       out_count_q <= '0;
       out_reason_q <= GAP_NONE;
-    end else if (flush) begin
-      out_valid_q <= 1'b0;
     end else begin
-      out_valid_q <= beat_grant || rebuild_release_gap_emit;
       if (beat_grant) begin
         out_kind_q <= STREAM_FLIT;
         out_idx_q <= release_idx_q;
         out_seq_q <= release_seq_q;
         out_count_q <= '0;
         out_reason_q <= GAP_NONE;
-      end else if (rebuild_release_gap_emit) begin
+      end else begin
         out_kind_q <= STREAM_GAP;
         out_idx_q <= '0;
         out_seq_q <= rebuild_release_emit_run ? rebuild_release_run_start : rebuild_release_realign_seq;

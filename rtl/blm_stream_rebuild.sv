@@ -550,6 +550,7 @@ module blm_stream_rebuild
       .rebuild_slots_bind        (bind_en),
       .rebuild_slots_free        (flit_frees || park_frees),
       .rebuild_slots_tag         (port_tag),
+      .rebuild_slots_hold_tag    (flit_seq[TagW-1:0]),
       .rebuild_slots_release_slot(release_slot_q),
       .rebuild_slots_releasing   (release_active_q),
       .rebuild_slots_released    (release_done),
@@ -695,10 +696,17 @@ module blm_stream_rebuild
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (event_d.valid) begin
-      event_q <= event_d;
-    end
+  logic event_clk;
+
+  blm_clock_gate u_event_gate (
+      .clk    (clk),
+      .en     (event_d.valid),
+      .test_en(1'b0),
+      .gclk   (event_clk)
+  );
+
+  always_ff @(posedge event_clk) begin
+    event_q <= event_d;
   end
 
   always_comb begin
@@ -760,10 +768,19 @@ module blm_stream_rebuild
   // gap after the transactions of a flit that acknowledges it.
   assign ack_valid_q = scan_ack_valid_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  logic ack_base_clk;
+
+  blm_clock_gate u_ack_base_gate (
+      .clk    (clk),
+      .en     ((ack_taken && !ack_active) || !rst_n),
+      .test_en(1'b0),
+      .gclk   (ack_base_clk)
+  );
+
+  always_ff @(posedge ack_base_clk or negedge rst_n) begin
     if (!rst_n) begin
       ack_base_q <= '0;
-    end else if (ack_taken && !ack_active) begin
+    end else begin
       ack_base_q <= track_ack.ts[OrderW-1:0];
     end
   end
@@ -772,17 +789,36 @@ module blm_stream_rebuild
   // its target is pending. A run takes its time in the cycle after its first step, since nothing
   // else is shown before its marker and the marker is shown two cycles after that step at the
   // earliest.
-  always_ff @(posedge clk or negedge rst_n) begin
+  logic ovf_base_clk;
+  logic realign_base_clk;
+
+  blm_clock_gate u_ovf_base_gate (
+      .clk    (clk),
+      .en     ((ovf_update && !ovf_active) || !rst_n),
+      .test_en(1'b0),
+      .gclk   (ovf_base_clk)
+  );
+
+  blm_clock_gate u_realign_base_gate (
+      .clk    (clk),
+      .en     ((realign_now && !realign_pending_q) || !rst_n),
+      .test_en(1'b0),
+      .gclk   (realign_base_clk)
+  );
+
+  always_ff @(posedge ovf_base_clk or negedge rst_n) begin
     if (!rst_n) begin
-      ovf_base_q     <= '0;
+      ovf_base_q <= '0;
+    end else begin
+      ovf_base_q <= record_ts[OrderW-1:0];
+    end
+  end
+
+  always_ff @(posedge realign_base_clk or negedge rst_n) begin
+    if (!rst_n) begin
       realign_base_q <= '0;
     end else begin
-      if (ovf_update && !ovf_active) begin
-        ovf_base_q <= record_ts[OrderW-1:0];
-      end
-      if (realign_now && !realign_pending_q) begin
-        realign_base_q <= track_ack.ts[OrderW-1:0];
-      end
+      realign_base_q <= track_ack.ts[OrderW-1:0];
     end
   end
 

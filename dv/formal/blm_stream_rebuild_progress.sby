@@ -13,11 +13,13 @@ bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang -D FORMAL -D BLM_FORMAL --top blm_stream_rebuild_progress_fv blm_pkg.sv blm_ram_sp.sv blm_hold_banks.sv blm_hold_slots.sv blm_rebuild_arrival.sv blm_rebuild_decide.sv blm_rebuild_scan.sv blm_rebuild_point.sv blm_rebuild_release.sv blm_stream_rebuild.sv blm_fv_pkg.sv blm_stream_rebuild_stim.sv blm_stream_rebuild_bench.sv blm_stream_rebuild_progress_fv.sv
+read_slang -D FORMAL -D BLM_FORMAL -U SYNTHESIS --top blm_stream_rebuild_progress_fv blm_pkg.sv blm_clock_gate.sv blm_ram_sp.sv blm_hold_banks.sv blm_hold_slots.sv blm_rebuild_arrival.sv blm_rebuild_decide.sv blm_rebuild_scan.sv blm_rebuild_point.sv blm_rebuild_release.sv blm_stream_rebuild.sv blm_fv_pkg.sv blm_stream_rebuild_stim.sv blm_stream_rebuild_bench.sv blm_stream_rebuild_progress_fv.sv
 prep -top blm_stream_rebuild_progress_fv
+formalff -declockgate
 
 [files]
 rtl/blm_pkg.sv
+rtl/blm_clock_gate.sv
 rtl/blm_ram_sp.sv
 rtl/blm_hold_banks.sv
 rtl/blm_hold_slots.sv
