@@ -8,7 +8,6 @@ module blm_rebuild_decide
     localparam int unsigned GroupW = (SlotGroups > 1) ? $clog2(SlotGroups) : 1,
     localparam int unsigned SlotW = GroupW + 3,
     localparam int unsigned MapEntries = RebuildTags,
-    localparam int unsigned TagW = $clog2(MapEntries),
     localparam int unsigned Reach = MapEntries - HoldSlots - HoldWindow,
     localparam int unsigned ParkDepth = 2,
     localparam int unsigned ParkW = $clog2(ParkDepth + 1),
@@ -51,7 +50,6 @@ module blm_rebuild_decide
     output logic decide_rebuild_seed,
     output logic decide_rebuild_ovf_update,
     output logic decide_rebuild_port_busy,
-    output logic [TagW-1:0] decide_rebuild_find_tag,
     output logic decide_rebuild_park_candidate,
     output logic decide_rebuild_park_in_reach,
     output logic [ParkW-1:0] decide_rebuild_park_count,
@@ -73,7 +71,6 @@ module blm_rebuild_decide
   localparam seq_t LateFirst = seq_t'(SeqSpace - LateSpan);
 
   typedef logic [SlotW-1:0] slot_id_t;
-  typedef logic [TagW-1:0] tag_t;
 
   typedef enum logic [3:0] {
     ACT_NONE,
@@ -123,7 +120,6 @@ module blm_rebuild_decide
   logic flit_beyond;
   logic seed_now;
   logic park_reach_q;
-  tag_t find_tag;
   logic port_busy;
   logic [ParkW-1:0] park_count_q;
   seq_t [ParkDepth-1:0] park_seq_q;
@@ -225,7 +221,6 @@ module blm_rebuild_decide
   assign park_candidate = park_turn && !rebuild_decide_declare && park_in_reach &&
       !rebuild_decide_realign;
   assign port_busy = record_s1_q || flit_here || park_turn;
-  assign find_tag = (record_s1_q || flit_here) ? flit_seq[TagW-1:0] : park_seq_q[0][TagW-1:0];
 
   // Sort the flit. While the state is unknown only a fresh copy may seed, so older copies are
   // dropped as duplicates.
@@ -394,7 +389,6 @@ module blm_rebuild_decide
   assign decide_rebuild_seed = seed_now;
   assign decide_rebuild_ovf_update = ovf_update;
   assign decide_rebuild_port_busy = port_busy;
-  assign decide_rebuild_find_tag = find_tag;
   assign decide_rebuild_park_candidate = park_candidate;
   assign decide_rebuild_park_in_reach = park_in_reach;
   assign decide_rebuild_park_count = park_count_q;

@@ -17,11 +17,13 @@ module blm_rebuild_point
     input  logic                rebuild_point_realign,
     input  seq_t                rebuild_point_place_target,
     input  logic                rebuild_point_ack_active,
-    input  seq_t                rebuild_point_ack_seq,
+    input  seq_t                rebuild_point_ack_next,
+    input  seq_t                rebuild_point_ack_distance,
     input  logic                rebuild_point_copy_queued,
     input  logic                rebuild_point_deciding,
     input  logic                rebuild_point_ovf_active,
-    input  seq_t                rebuild_point_ovf_seq,
+    input  seq_t                rebuild_point_ovf_first,
+    input  seq_t                rebuild_point_ovf_distance,
     input  logic                rebuild_point_bind,
     input  logic                rebuild_point_claim,
     input  logic [    TagW-1:0] rebuild_point_look_tag,
@@ -41,8 +43,9 @@ module blm_rebuild_point
     output logic                point_rebuild_overflow_ahead,
     output logic [LateSpan-1:0] point_rebuild_unclaimed,
     output logic [MapEntries-1:0] point_rebuild_map,
-    output seq_t point_rebuild_ovf_from,
-    output seq_t point_rebuild_ovf_to
+    output seq_t point_rebuild_lead,
+    output seq_t point_rebuild_to_lead,
+    output seq_t point_rebuild_from_lag
 );
 
   localparam int unsigned ScanW = HoldSlots + 1;
@@ -71,7 +74,10 @@ module blm_rebuild_point
   logic [MapEntries-1:0] map_d;
   seq_t point_q;
   seq_t point_d;
+  seq_t point_lead;
   seq_t point_distance;
+  seq_t to_lead;
+  seq_t from_lag;
   seq_t ack_distance;
   seq_t ovf_distance;
   seq_t ack_reach;
@@ -153,13 +159,13 @@ module blm_rebuild_point
   // Start from P, or from E after a jump, and pass the gaps owed to the far end's ack and to the
   // overflow target. An owed gap more than Reach positions beyond E waits for E, so that no bound
   // position lies a whole tag span from another. The ack waits while a copy of P is on its way.
-  assign point_distance = ahead_or_equal(
-      seq_diff(point_q, rebuild_point_expect)
-  ) ? seq_diff(
-      point_q, rebuild_point_expect
-  ) : '0;
-  assign ack_distance = seq_diff(rebuild_point_ack_seq + 1'b1, rebuild_point_expect);
-  assign ovf_distance = seq_diff(rebuild_point_ovf_seq - WindowLast, rebuild_point_expect);
+  // The scanner's distances from E to the ack and to the overflow target give those from E to the
+  // positions after them. Both are read only while the ack or the target is active, and neither
+  // then wraps.
+  assign point_lead = seq_diff(point_q, rebuild_point_expect);
+  assign point_distance = ahead_or_equal(point_lead) ? point_lead : '0;
+  assign ack_distance = rebuild_point_ack_distance + 1'b1;
+  assign ovf_distance = rebuild_point_ovf_distance - WindowLast;
   assign ack_applies = rebuild_point_ack_active && !rebuild_point_copy_queued;
   assign ack_capped = ack_distance > ReachSize;
   assign ovf_capped = ovf_distance > ReachSize;
@@ -169,12 +175,11 @@ module blm_rebuild_point
   // Pick the farthest position itself rather than add its distance back to E, which keeps an
   // adder off the path to the overflow range
   assign reach_place = rebuild_point_expect + ReachSize;
-  assign point_place = ahead_or_equal(seq_diff(point_q, rebuild_point_expect)) ? point_q :
-      rebuild_point_expect;
+  assign point_place = ahead_or_equal(point_lead) ? point_q : rebuild_point_expect;
   assign ack_place = !ack_applies ? rebuild_point_expect :
-      (ack_capped ? reach_place : rebuild_point_ack_seq + 1'b1);
+      (ack_capped ? reach_place : rebuild_point_ack_next);
   assign ovf_place = !rebuild_point_ovf_active ? rebuild_point_expect :
-      (ovf_capped ? reach_place : rebuild_point_ovf_seq - WindowLast);
+      (ovf_capped ? reach_place : rebuild_point_ovf_first);
   assign ack_wins = ack_reach > point_distance;
   assign lead_distance = ack_wins ? ack_reach : point_distance;
   assign lead_place = ack_wins ? ack_place : point_place;
@@ -202,11 +207,9 @@ module blm_rebuild_point
   // the same positions again a whole sequence space later.
   assign ovf_passes = rebuild_point_ovf_active && ovf_reach > point_distance && ovf_reach > ack_reach;
   assign ovf_from = lead_place;
-  assign ovf_range_ahead = ovf_range_q && seq_diff(
-      ovf_to_q, rebuild_point_expect
-  ) != '0 && ahead_or_equal(
-      seq_diff(ovf_to_q, rebuild_point_expect)
-  );
+  assign to_lead = seq_diff(ovf_to_q, rebuild_point_expect);
+  assign from_lag = seq_diff(rebuild_point_expect, ovf_from_q);
+  assign ovf_range_ahead = ovf_range_q && to_lead != '0 && ahead_or_equal(to_lead);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -280,8 +283,8 @@ module blm_rebuild_point
   assign declare = (declare_lost || declare_ovf) && !rebuild_point_seed && !rebuild_point_realign &&
       !rebuild_point_deciding;
   assign end_distance = (ovf_declare > ack_declare) ? ovf_declare : ack_declare;
-  assign declare_end = (ovf_declare > ack_declare) ? rebuild_point_ovf_seq - WindowLast :
-      rebuild_point_ack_seq + 1'b1;
+  assign declare_end = (ovf_declare > ack_declare) ? rebuild_point_ovf_first :
+      rebuild_point_ack_next;
   assign declare_length = end_distance - declared_distance;
 
   // Read the held positions from the first position of the stretch. The held positions of a
@@ -364,15 +367,12 @@ module blm_rebuild_point
   assign point_rebuild_gap_count = gap_count;
   assign point_rebuild_look_set = map_q[rebuild_point_look_tag];
   assign point_rebuild_map = map_q;
-  assign point_rebuild_ovf_from = ovf_from_q;
-  assign point_rebuild_ovf_to = ovf_to_q;
   assign point_rebuild_expect_claimed = map_q[expect_tag];
   assign point_rebuild_capped = (ack_applies && ack_capped) || (rebuild_point_ovf_active && ovf_capped);
   assign point_rebuild_overflow_ahead = ovf_range_ahead;
-  assign point_rebuild_expect_overflow = ovf_range_q && seq_diff(
-      rebuild_point_expect, ovf_from_q
-  ) < seq_diff(
-      ovf_to_q, ovf_from_q
-  );
+  assign point_rebuild_expect_overflow = ovf_range_q && from_lag < seq_diff(ovf_to_q, ovf_from_q);
+  assign point_rebuild_lead = point_lead;
+  assign point_rebuild_to_lead = to_lead;
+  assign point_rebuild_from_lag = from_lag;
 
 endmodule

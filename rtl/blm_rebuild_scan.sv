@@ -40,13 +40,18 @@ module blm_rebuild_scan
     input logic rebuild_scan_go,
     input logic [HoldSlots-1:0] rebuild_scan_bound,
     input logic [MapEntries-1:0] rebuild_scan_map,
-    input seq_t rebuild_scan_ovf_from,
-    input seq_t rebuild_scan_ovf_to,
+    input seq_t rebuild_scan_point_lead,
+    input seq_t rebuild_scan_to_lead,
+    input seq_t rebuild_scan_from_lag,
     output logic scan_rebuild_nak_covers,
     output seq_t scan_rebuild_ovf_seq,
+    output seq_t scan_rebuild_ovf_first,
+    output seq_t scan_rebuild_ovf_distance,
     output logic scan_rebuild_ovf_active,
     output logic scan_rebuild_ack_valid,
     output seq_t scan_rebuild_ack_seq,
+    output seq_t scan_rebuild_ack_next,
+    output seq_t scan_rebuild_ack_distance,
     output logic scan_rebuild_ack_active,
     output logic scan_rebuild_ack_take,
     output logic scan_rebuild_nak_valid,
@@ -115,6 +120,8 @@ module blm_rebuild_scan
   logic scan_jump;
   seq_t jump_target;
   logic jump_far;
+  seq_t ack_next;
+  seq_t ovf_first;
   logic scan_active_q;
   seq_t scan_start_q;
   gap_reason_e scan_reason_q;
@@ -278,10 +285,11 @@ module blm_rebuild_scan
   end
 
   // Count the positions before P, before the end of the overflow range or before its start, and up
-  // to the ack, from the one after E. Adding the inverse of E subtracts E and one more.
-  assign point_room = clip_room(rebuild_scan_point + ~rebuild_scan_expect);
-  assign to_room = clip_room(rebuild_scan_ovf_to + ~rebuild_scan_expect);
-  assign from_room = clip_room(rebuild_scan_ovf_from + ~rebuild_scan_expect);
+  // to the ack, from the one after E. The distance from the range's start back to E, inverted,
+  // is the distance from E to it less one.
+  assign point_room = clip_room(rebuild_scan_point_lead - 1'b1);
+  assign to_room = clip_room(rebuild_scan_to_lead - 1'b1);
+  assign from_room = clip_room(~rebuild_scan_from_lag);
   assign ack_room = clip_room(ack_distance);
 
   always_comb begin
@@ -308,7 +316,9 @@ module blm_rebuild_scan
 
   // Jump over an empty window. A jump to the ack waits until no overflow gap lies ahead, since all
   // its positions take one reason.
-  assign jump_target = ack_active ? ack_seq_q + 1'b1 : ovf_seq_q - WindowLast;
+  assign ack_next = ack_seq_q + 1'b1;
+  assign ovf_first = ovf_seq_q - WindowLast;
+  assign jump_target = ack_active ? ack_next : ovf_first;
   assign jump_far = ack_active ? (ack_distance >= LateSize - 1'b1) :
       (ovf_distance >= LateSize + WindowLast);
   assign scan_jump = scan_step && (rebuild_scan_bound == '0) && (rebuild_scan_park_count == '0) && jump_far &&
@@ -368,9 +378,13 @@ module blm_rebuild_scan
   // Drive the outputs
   assign scan_rebuild_nak_covers = nak_covers;
   assign scan_rebuild_ovf_seq = ovf_seq_q;
+  assign scan_rebuild_ovf_first = ovf_first;
+  assign scan_rebuild_ovf_distance = ovf_distance;
   assign scan_rebuild_ovf_active = ovf_active;
   assign scan_rebuild_ack_valid = ack_valid_q;
   assign scan_rebuild_ack_seq = ack_seq_q;
+  assign scan_rebuild_ack_next = ack_next;
+  assign scan_rebuild_ack_distance = ack_distance;
   assign scan_rebuild_ack_active = ack_active;
   assign scan_rebuild_ack_take = ack_take;
   assign scan_rebuild_nak_valid = nak_valid_q;

@@ -95,7 +95,6 @@ module blm_stream_rebuild
   logic claim_en;
   logic ovf_update;
   logic port_busy;
-  tag_t find_tag;
   logic park_candidate;
   logic [ParkW-1:0] park_count_q;
   slot_id_t [ParkDepth-1:0] park_slot_q;
@@ -119,8 +118,13 @@ module blm_stream_rebuild
   logic [StepW-1:0] scan_step_extra;
   logic [StepW-1:0] step_extra;
   logic [MapEntries-1:0] point_map;
-  seq_t ovf_from;
-  seq_t ovf_to;
+  seq_t point_lead;
+  seq_t to_lead;
+  seq_t from_lag;
+  seq_t ack_next;
+  seq_t ack_distance;
+  seq_t ovf_first;
+  seq_t ovf_distance;
   logic scan_jump;
   seq_t jump_target;
   logic scan_active_q;
@@ -155,7 +159,6 @@ module blm_stream_rebuild
   seq_t expect_d;
   logic expect_en;
   logic find_hit;
-  tag_t port_tag;
   logic [HeldW-1:0] held_count_q;
   logic [HeldW-1:0] held_count;
   logic [1:0] queued_slots;
@@ -287,7 +290,6 @@ module blm_stream_rebuild
       .decide_rebuild_seed          (seed_now),
       .decide_rebuild_ovf_update    (ovf_update),
       .decide_rebuild_port_busy     (port_busy),
-      .decide_rebuild_find_tag      (find_tag),
       .decide_rebuild_park_candidate(park_candidate),
       .decide_rebuild_park_in_reach (park_in_reach),
       .decide_rebuild_park_count    (park_count_q),
@@ -337,13 +339,18 @@ module blm_stream_rebuild
       .rebuild_scan_go             (release_go),
       .rebuild_scan_bound          (slot_bound),
       .rebuild_scan_map            (point_map),
-      .rebuild_scan_ovf_from       (ovf_from),
-      .rebuild_scan_ovf_to         (ovf_to),
+      .rebuild_scan_point_lead     (point_lead),
+      .rebuild_scan_to_lead        (to_lead),
+      .rebuild_scan_from_lag       (from_lag),
       .scan_rebuild_nak_covers     (nak_covers),
       .scan_rebuild_ovf_seq        (ovf_seq_q),
+      .scan_rebuild_ovf_first      (ovf_first),
+      .scan_rebuild_ovf_distance   (ovf_distance),
       .scan_rebuild_ovf_active     (ovf_active),
       .scan_rebuild_ack_valid      (scan_ack_valid_q),
       .scan_rebuild_ack_seq        (ack_seq_q),
+      .scan_rebuild_ack_next       (ack_next),
+      .scan_rebuild_ack_distance   (ack_distance),
       .scan_rebuild_ack_active     (ack_active),
       .scan_rebuild_ack_take       (ack_taken),
       .scan_rebuild_nak_valid      (nak_valid_q),
@@ -377,11 +384,13 @@ module blm_stream_rebuild
       .rebuild_point_realign        (realign_now),
       .rebuild_point_place_target   (place_target),
       .rebuild_point_ack_active     (ack_active),
-      .rebuild_point_ack_seq        (ack_seq_q),
+      .rebuild_point_ack_next       (ack_next),
+      .rebuild_point_ack_distance   (ack_distance),
       .rebuild_point_copy_queued    (point_queued),
       .rebuild_point_deciding       (flit_here),
       .rebuild_point_ovf_active     (ovf_active),
-      .rebuild_point_ovf_seq        (ovf_seq_q),
+      .rebuild_point_ovf_first      (ovf_first),
+      .rebuild_point_ovf_distance   (ovf_distance),
       .rebuild_point_bind           (bind_en),
       .rebuild_point_claim          (claim_en),
       .rebuild_point_look_tag       (late_seq[TagW-1:0]),
@@ -401,8 +410,9 @@ module blm_stream_rebuild
       .point_rebuild_overflow_ahead (overflow_ahead),
       .point_rebuild_unclaimed      (late_unclaimed),
       .point_rebuild_map            (point_map),
-      .point_rebuild_ovf_from       (ovf_from),
-      .point_rebuild_ovf_to         (ovf_to)
+      .point_rebuild_lead           (point_lead),
+      .point_rebuild_to_lead        (to_lead),
+      .point_rebuild_from_lag       (from_lag)
   );
 
   assign step_extra = scan_step_extra;
@@ -471,9 +481,9 @@ module blm_stream_rebuild
       .release_rebuild_ot             (release_ot)
   );
 
-  // Share the slot lookup port between the decision and the release
-  assign find_hit   = |port_match;
-  assign port_tag   = port_busy ? find_tag : look_tag;
+  // Look up the release's position. The decision takes the port in its cycles, and the release
+  // then learns nothing.
+  assign find_hit = |port_match;
 
   // Look up the late history for the flit or for the first parked flit. The lookup sees the
   // update still pending from last cycle.
@@ -549,7 +559,7 @@ module blm_stream_rebuild
       .rebuild_slots_hold        (flit_stores),
       .rebuild_slots_bind        (bind_en),
       .rebuild_slots_free        (flit_frees || park_frees),
-      .rebuild_slots_tag         (port_tag),
+      .rebuild_slots_tag         (look_tag),
       .rebuild_slots_hold_tag    (flit_seq[TagW-1:0]),
       .rebuild_slots_release_slot(release_slot_q),
       .rebuild_slots_releasing   (release_active_q),

@@ -47,8 +47,6 @@ module blm_stream_rebuild_assert
     input logic        [    ParkW-1:0]            park_count_q,
     input logic        [ParkDepth-1:0][SlotW-1:0] park_slot_q,
     input logic                                   bind_en,
-    input logic                                   find_hit,
-    input logic        [     TagW-1:0]            find_tag,
     input logic        [    SlotW-1:0]            bind_slot,
     input logic                                   late_en,
     input logic        [          1:0][LateW-1:0] late_look_index,
@@ -138,6 +136,7 @@ module blm_stream_rebuild_assert
   order_t    bound_most_q;
   order_t    bound_most;
   logic      stream_seen_q;
+  logic      decide_hit;
   ts_t       stream_ot_q;
   ts_t       beat_base;
   ts_t       decide_lag;
@@ -190,6 +189,16 @@ module blm_stream_rebuild_assert
     queued_slots = 0;
     for (int i = 0; i < 2; i++) begin
       if (i < int'(queue_count_q) && queue_has_slot_q[i]) queued_slots++;
+    end
+  end
+
+  // Look the decided position up among the bound slots
+  always_comb begin
+    decide_hit = 1'b0;
+    for (int i = 0; i < HoldSlots; i++) begin
+      if (slot_bound[i] && slot_tag[i] == late_seq[TagW-1:0]) begin
+        decide_hit = 1'b1;
+      end
     end
   end
 
@@ -402,7 +411,7 @@ module blm_stream_rebuild_assert
   a_bound_owned :
   assert property (bound_owned);
   a_bind_new_position :
-  assert property (bind_en && !seed_now |-> !find_hit);
+  assert property (bind_en && !seed_now |-> !decide_hit);
 
   // Sizing: a slot is always free at beat 0 and the queues never overflow. Busy slots stay within
   // the window, the flit being decided and one arrival, which leaves a slot free in every build.
@@ -518,7 +527,7 @@ module blm_stream_rebuild_assert
   ) < seq_t'(Reach + HoldWindow)));
   a_hit_current :
   assert property (record_s2_q && !flit_behind && (flit_in_map || flit_in_window) |->
-                   point_look_set == find_hit);
+                   point_look_set == decide_hit);
 
   // At every decision P is not behind E, and runs no further ahead than the tags allow
   a_point_reach :
