@@ -18,12 +18,12 @@ module blm_rebuild_point
     input  seq_t                rebuild_point_place_target,
     input  logic                rebuild_point_ack_active,
     input  seq_t                rebuild_point_ack_next,
-    input  seq_t                rebuild_point_ack_distance,
+    input  seq_t                rebuild_point_ack_seq,
     input  logic                rebuild_point_copy_queued,
     input  logic                rebuild_point_deciding,
     input  logic                rebuild_point_ovf_active,
     input  seq_t                rebuild_point_ovf_first,
-    input  seq_t                rebuild_point_ovf_distance,
+    input  seq_t                rebuild_point_ovf_seq,
     input  logic                rebuild_point_bind,
     input  logic                rebuild_point_claim,
     input  logic [    TagW-1:0] rebuild_point_look_tag,
@@ -107,6 +107,12 @@ module blm_rebuild_point
   seq_t front_q;
   seq_t front_d;
   seq_t front_distance;
+  seq_t front_lead;
+  seq_t point_over_front;
+  logic first_at_expect;
+  seq_t ack_length;
+  seq_t ovf_length;
+  logic end_at_ovf;
   logic front_stale;
   logic front_behind_point;
   seq_t declared_distance;
@@ -118,14 +124,19 @@ module blm_rebuild_point
   logic declare;
   seq_t declare_end;
   seq_t declare_length;
-  seq_t end_distance;
   logic [SpanW-1:0] span_held;
   logic [SpanW-1:0] span_known;
   logic [SpanW-1:0] span_mask;
   logic [SpanW-1:0] span_inside;
   logic [SpanCountW-1:0] span_count;
-  seq_t span_skip;
+  logic [SpanCountW-1:0] span_skip;
   seq_t gap_first;
+  logic [SpanCountW:0] first_low;
+  logic [SeqW-SpanCountW-1:0] first_high;
+  logic [SeqW-SpanCountW-1:0] first_high_next;
+  logic [SpanCountW:0] length_low;
+  logic [SeqW-SpanCountW-1:0] length_high;
+  logic [SeqW-SpanCountW-1:0] length_high_less;
   seq_t gap_length;
   logic [CountW-1:0] gap_count;
 
@@ -159,13 +170,10 @@ module blm_rebuild_point
   // Start from P, or from E after a jump, and pass the gaps owed to the far end's ack and to the
   // overflow target. An owed gap more than Reach positions beyond E waits for E, so that no bound
   // position lies a whole tag span from another. The ack waits while a copy of P is on its way.
-  // The scanner's distances from E to the ack and to the overflow target give those from E to the
-  // positions after them. Both are read only while the ack or the target is active, and neither
-  // then wraps.
   assign point_lead = seq_diff(point_q, rebuild_point_expect);
   assign point_distance = ahead_or_equal(point_lead) ? point_lead : '0;
-  assign ack_distance = rebuild_point_ack_distance + 1'b1;
-  assign ovf_distance = rebuild_point_ovf_distance - WindowLast;
+  assign ack_distance = seq_diff(rebuild_point_ack_seq + 1'b1, rebuild_point_expect);
+  assign ovf_distance = seq_diff(rebuild_point_ovf_seq - WindowLast, rebuild_point_expect);
   assign ack_applies = rebuild_point_ack_active && !rebuild_point_copy_queued;
   assign ack_capped = ack_distance > ReachSize;
   assign ovf_capped = ovf_distance > ReachSize;
@@ -266,12 +274,20 @@ module blm_rebuild_point
   // Track the declared frontier, the first position that no decision has declared and P has not
   // passed. A decision declares the positions from the frontier up to its own end, including those
   // beyond the reach of the tags that P passes later.
-  assign front_stale = !ahead_or_equal(seq_diff(front_q, rebuild_point_expect));
-  assign front_distance = front_stale ? '0 : seq_diff(front_q, rebuild_point_expect);
-  assign front_behind_point = point_distance > front_distance;
+  assign front_lead = seq_diff(front_q, rebuild_point_expect);
+  assign front_stale = !ahead_or_equal(front_lead);
+  assign front_distance = front_stale ? '0 : front_lead;
+
+  // Compare P with the frontier directly rather than their distances from E, so the start of the
+  // stretch is known early. Both distances lie below half the sequence space, so their difference
+  // is the difference of the two positions.
+  assign point_over_front = seq_diff(point_q, front_q);
+  assign front_behind_point = ahead_or_equal(point_lead) && point_lead != '0 && (front_stale ||
+      (point_over_front != '0 && ahead_or_equal(point_over_front)));
+  assign first_at_expect = !front_behind_point && front_distance == '0;
   assign declared_distance = front_behind_point ? point_distance : front_distance;
-  assign declare_first = front_behind_point ? point_place :
-      (front_distance == '0 ? rebuild_point_expect : front_q);
+  assign declare_first = front_behind_point ? point_q :
+      (first_at_expect ? rebuild_point_expect : front_q);
 
   // Find what a decision adds beyond the frontier
   assign ack_declare = ack_applies ? ack_distance : '0;
@@ -282,10 +298,17 @@ module blm_rebuild_point
   // happens only when an ack stops waiting because P passed the copy's position.
   assign declare = (declare_lost || declare_ovf) && !rebuild_point_seed && !rebuild_point_realign &&
       !rebuild_point_deciding;
-  assign end_distance = (ovf_declare > ack_declare) ? ovf_declare : ack_declare;
-  assign declare_end = (ovf_declare > ack_declare) ? rebuild_point_ovf_first :
-      rebuild_point_ack_next;
-  assign declare_length = end_distance - declared_distance;
+  assign end_at_ovf = ovf_declare > ack_declare;
+  assign declare_end = end_at_ovf ? rebuild_point_ovf_first : rebuild_point_ack_next;
+
+  // Form the stretch's length from its two ends for each start and end at once, which keeps the
+  // distances from E and their comparison off the count. The length is read only when the
+  // decision declares.
+  assign ack_length = front_behind_point ? seq_diff(rebuild_point_ack_next, point_q) :
+      (first_at_expect ? ack_distance : seq_diff(rebuild_point_ack_next, front_q));
+  assign ovf_length = front_behind_point ? seq_diff(rebuild_point_ovf_first, point_q) :
+      (first_at_expect ? ovf_distance : seq_diff(rebuild_point_ovf_first, front_q));
+  assign declare_length = end_at_ovf ? ovf_length : ack_length;
 
   // Read the held positions from the first position of the stretch. The held positions of a
   // declared stretch lie within the window and two more positions of P, because a flit bound
@@ -310,17 +333,27 @@ module blm_rebuild_point
   end
 
   always_comb begin
-    span_skip = seq_t'(SpanW);
+    span_skip = SpanCountW'(SpanW);
     for (int index = SpanW - 1; index >= 0; index--) begin
       if (!span_held[index]) begin
-        span_skip = seq_t'(index);
+        span_skip = SpanCountW'(index);
       end
     end
   end
 
-  // Name the first declared position and count the declared ones, held flits left out
-  assign gap_first = declare_first + span_skip;
-  assign gap_length = declare_length - seq_t'(span_count);
+  // Name the first declared position and count the declared ones, held flits left out. The skip
+  // and the count touch the low bits alone, and the high bits are picked from copies formed
+  // beside them, so no carry runs from the count through the whole width.
+  assign first_low = {1'b0, declare_first[SpanCountW-1:0]} + {1'b0, span_skip};
+  assign first_high = declare_first[SeqW-1:SpanCountW];
+  assign first_high_next = first_high + 1'b1;
+  assign gap_first = {first_low[SpanCountW] ? first_high_next : first_high,
+                      first_low[SpanCountW-1:0]};
+  assign length_low = {1'b0, declare_length[SpanCountW-1:0]} - {1'b0, span_count};
+  assign length_high = declare_length[SeqW-1:SpanCountW];
+  assign length_high_less = length_high - 1'b1;
+  assign gap_length = {length_low[SpanCountW] ? length_high_less : length_high,
+                       length_low[SpanCountW-1:0]};
   assign gap_count = (gap_length > seq_t'({CountW{1'b1}})) ? '1 : CountW'(gap_length);
 
   always_comb begin
@@ -362,7 +395,9 @@ module blm_rebuild_point
   assign point_rebuild_front = front_q;
   assign point_rebuild_declare = declare;
   assign point_rebuild_declare_lost = declare_lost;
-  assign point_rebuild_gap = declare && gap_length != '0;
+  // A stretch longer than the span, or a free position inside it, leaves positions to declare
+  assign point_rebuild_gap = declare && (declare_length > seq_t'(SpanW) ||
+      (span_mask & ~span_held) != '0);
   assign point_rebuild_gap_first = gap_first;
   assign point_rebuild_gap_count = gap_count;
   assign point_rebuild_look_set = map_q[rebuild_point_look_tag];

@@ -46,12 +46,10 @@ module blm_rebuild_scan
     output logic scan_rebuild_nak_covers,
     output seq_t scan_rebuild_ovf_seq,
     output seq_t scan_rebuild_ovf_first,
-    output seq_t scan_rebuild_ovf_distance,
     output logic scan_rebuild_ovf_active,
     output logic scan_rebuild_ack_valid,
     output seq_t scan_rebuild_ack_seq,
     output seq_t scan_rebuild_ack_next,
-    output seq_t scan_rebuild_ack_distance,
     output logic scan_rebuild_ack_active,
     output logic scan_rebuild_ack_take,
     output logic scan_rebuild_nak_valid,
@@ -379,12 +377,10 @@ module blm_rebuild_scan
   assign scan_rebuild_nak_covers = nak_covers;
   assign scan_rebuild_ovf_seq = ovf_seq_q;
   assign scan_rebuild_ovf_first = ovf_first;
-  assign scan_rebuild_ovf_distance = ovf_distance;
   assign scan_rebuild_ovf_active = ovf_active;
   assign scan_rebuild_ack_valid = ack_valid_q;
   assign scan_rebuild_ack_seq = ack_seq_q;
   assign scan_rebuild_ack_next = ack_next;
-  assign scan_rebuild_ack_distance = ack_distance;
   assign scan_rebuild_ack_active = ack_active;
   assign scan_rebuild_ack_take = ack_take;
   assign scan_rebuild_nak_valid = nak_valid_q;

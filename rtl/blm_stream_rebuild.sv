@@ -122,9 +122,7 @@ module blm_stream_rebuild
   seq_t to_lead;
   seq_t from_lag;
   seq_t ack_next;
-  seq_t ack_distance;
   seq_t ovf_first;
-  seq_t ovf_distance;
   logic scan_jump;
   seq_t jump_target;
   logic scan_active_q;
@@ -156,6 +154,10 @@ module blm_stream_rebuild
   tag_t [HoldSlots-1:0] slot_tag;
   logic seeded_q;
   seq_t expect_q;
+  // Give the decision pointer a copy of E of its own, because E reaches nearly every distance of
+  // the rebuilder and its load set the path to the gap event. The keep attribute stops synthesis
+  // from joining the equal copies again.
+  (* keep *) seq_t expect_point_q;
   seq_t expect_d;
   logic expect_en;
   logic find_hit;
@@ -345,12 +347,10 @@ module blm_stream_rebuild
       .scan_rebuild_nak_covers     (nak_covers),
       .scan_rebuild_ovf_seq        (ovf_seq_q),
       .scan_rebuild_ovf_first      (ovf_first),
-      .scan_rebuild_ovf_distance   (ovf_distance),
       .scan_rebuild_ovf_active     (ovf_active),
       .scan_rebuild_ack_valid      (scan_ack_valid_q),
       .scan_rebuild_ack_seq        (ack_seq_q),
       .scan_rebuild_ack_next       (ack_next),
-      .scan_rebuild_ack_distance   (ack_distance),
       .scan_rebuild_ack_active     (ack_active),
       .scan_rebuild_ack_take       (ack_taken),
       .scan_rebuild_nak_valid      (nak_valid_q),
@@ -378,19 +378,19 @@ module blm_stream_rebuild
       .clk                          (clk),
       .rst_n                        (rst_n),
       .flush                        (flush),
-      .rebuild_point_expect         (expect_q),
+      .rebuild_point_expect         (expect_point_q),
       .rebuild_point_seed           (seed_now),
       .rebuild_point_seed_seq       (flit_seq),
       .rebuild_point_realign        (realign_now),
       .rebuild_point_place_target   (place_target),
       .rebuild_point_ack_active     (ack_active),
       .rebuild_point_ack_next       (ack_next),
-      .rebuild_point_ack_distance   (ack_distance),
+      .rebuild_point_ack_seq        (ack_seq_q),
       .rebuild_point_copy_queued    (point_queued),
       .rebuild_point_deciding       (flit_here),
       .rebuild_point_ovf_active     (ovf_active),
       .rebuild_point_ovf_first      (ovf_first),
-      .rebuild_point_ovf_distance   (ovf_distance),
+      .rebuild_point_ovf_seq        (ovf_seq_q),
       .rebuild_point_bind           (bind_en),
       .rebuild_point_claim          (claim_en),
       .rebuild_point_look_tag       (late_seq[TagW-1:0]),
@@ -536,15 +536,18 @@ module blm_stream_rebuild
     if (!rst_n) begin
       seeded_q <= 1'b0;
       expect_q <= '0;
+      expect_point_q <= '0;
     end else if (flush) begin
       seeded_q <= 1'b0;
       expect_q <= '0;
+      expect_point_q <= '0;
     end else begin
       if (seed_now) begin
         seeded_q <= 1'b1;
       end
       if (expect_en) begin
         expect_q <= expect_d;
+        expect_point_q <= expect_d;
       end
     end
   end
