@@ -1013,7 +1013,7 @@ steps E over a whole run of them at once. A step passes every owed position
 up to the next bound or claimed position, P, the end of the run's reason or
 the run's length limit, and at most 50 positions (35 in the reduced build, 13
 at the proof sizes). It never steps in a cycle in which a flit record arrives
-or a decision takes the slot table's port. The marker can be shown in the
+or a decision holds the release's slot lookup. The marker can be shown in the
 cycle after the run's last step, and the release starts the held flit after
 the run in the cycle after the marker.
 

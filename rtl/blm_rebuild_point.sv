@@ -11,6 +11,7 @@ module blm_rebuild_point
     input  logic                clk,
     input  logic                rst_n,
     input  logic                flush,
+    input  logic [    TagW-1:0] rebuild_point_expect_tag,
     input  seq_t                rebuild_point_expect,
     input  logic                rebuild_point_seed,
     input  seq_t                rebuild_point_seed_seq,
@@ -140,7 +141,7 @@ module blm_rebuild_point
   seq_t gap_length;
   logic [CountW-1:0] gap_count;
 
-  assign expect_tag = rebuild_point_expect[TagW-1:0];
+  assign expect_tag = rebuild_point_expect_tag;
 
   // Keep one bit per tag: set when a slot binds its position or a late replay claims an owed gap,
   // cleared when E passes the position

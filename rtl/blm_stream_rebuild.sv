@@ -154,9 +154,9 @@ module blm_stream_rebuild
   tag_t [HoldSlots-1:0] slot_tag;
   logic seeded_q;
   seq_t expect_q;
-  // Give the decision pointer a copy of E of its own, because E reaches nearly every distance of
-  // the rebuilder and its load set the path to the gap event. The keep attribute stops synthesis
-  // from joining the equal copies again.
+  // Give the decision pointer's distances a copy of E of their own, because E reaches nearly every
+  // distance of the rebuilder and its load set the path to the gap event. The map still clears
+  // the tag of E itself. The keep attribute stops synthesis from joining the equal copies again.
   (* keep *) seq_t expect_point_q;
   seq_t expect_d;
   logic expect_en;
@@ -378,6 +378,7 @@ module blm_stream_rebuild
       .clk                          (clk),
       .rst_n                        (rst_n),
       .flush                        (flush),
+      .rebuild_point_expect_tag     (expect_q[TagW-1:0]),
       .rebuild_point_expect         (expect_point_q),
       .rebuild_point_seed           (seed_now),
       .rebuild_point_seed_seq       (flit_seq),
@@ -709,17 +710,10 @@ module blm_stream_rebuild
     end
   end
 
-  logic event_clk;
-
-  blm_clock_gate u_event_gate (
-      .clk    (clk),
-      .en     (event_d.valid),
-      .test_en(1'b0),
-      .gclk   (event_clk)
-  );
-
-  always_ff @(posedge event_clk) begin
-    event_q <= event_d;
+  always_ff @(posedge clk) begin
+    if (event_d.valid) begin
+      event_q <= event_d;
+    end
   end
 
   always_comb begin
