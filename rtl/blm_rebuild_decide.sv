@@ -8,7 +8,6 @@ module blm_rebuild_decide
     localparam int unsigned GroupW = (SlotGroups > 1) ? $clog2(SlotGroups) : 1,
     localparam int unsigned SlotW = GroupW + 3,
     localparam int unsigned MapEntries = RebuildTags,
-    localparam int unsigned TagW = $clog2(MapEntries),
     localparam int unsigned Reach = MapEntries - HoldSlots - HoldWindow,
     localparam int unsigned ParkDepth = 2,
     localparam int unsigned ParkW = $clog2(ParkDepth + 1),
@@ -51,7 +50,6 @@ module blm_rebuild_decide
     output logic decide_rebuild_seed,
     output logic decide_rebuild_ovf_update,
     output logic decide_rebuild_port_busy,
-    output logic [TagW-1:0] decide_rebuild_find_tag,
     output logic decide_rebuild_park_candidate,
     output logic decide_rebuild_park_in_reach,
     output logic [ParkW-1:0] decide_rebuild_park_count,
@@ -73,7 +71,6 @@ module blm_rebuild_decide
   localparam seq_t LateFirst = seq_t'(SeqSpace - LateSpan);
 
   typedef logic [SlotW-1:0] slot_id_t;
-  typedef logic [TagW-1:0] tag_t;
 
   typedef enum logic [3:0] {
     ACT_NONE,
@@ -123,7 +120,6 @@ module blm_rebuild_decide
   logic flit_beyond;
   logic seed_now;
   logic park_reach_q;
-  tag_t find_tag;
   logic port_busy;
   logic [ParkW-1:0] park_count_q;
   seq_t [ParkDepth-1:0] park_seq_q;
@@ -225,7 +221,6 @@ module blm_rebuild_decide
   assign park_candidate = park_turn && !rebuild_decide_declare && park_in_reach &&
       !rebuild_decide_realign;
   assign port_busy = record_s1_q || flit_here || park_turn;
-  assign find_tag = (record_s1_q || flit_here) ? flit_seq[TagW-1:0] : park_seq_q[0][TagW-1:0];
 
   // Sort the flit. While the state is unknown only a fresh copy may seed, so older copies are
   // dropped as duplicates.
@@ -336,16 +331,37 @@ module blm_rebuild_decide
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (park_push) begin
-      park_seq_q[park_count_q]  <= flit_seq;
-      park_slot_q[park_count_q] <= rebuild_decide_head_slot;
-    end else if (park_pop) begin
-      for (int i = 0; i + 1 < ParkDepth; i++) begin
-        park_seq_q[i]  <= park_seq_q[i+1];
-        park_slot_q[i] <= park_slot_q[i+1];
+  // Load each queue entry through a clock gate. A push and a pop never meet, because a flit is
+  // decided and a parked flit leaves the queue in different cycles.
+  for (genvar entry = 0; entry < ParkDepth; entry++) begin : g_park
+    logic entry_push;
+    logic entry_clk;
+    seq_t entry_seq_q;
+    slot_id_t entry_slot_q;
+
+    assign entry_push = park_push && park_count_q == ParkW'(entry);
+
+    blm_clock_gate u_park_gate (
+        .clk    (clk),
+        .en     (entry_push || (park_pop && entry + 1 < ParkDepth)),
+        .test_en(1'b0),
+        .gclk   (entry_clk)
+    );
+
+    if (entry + 1 < ParkDepth) begin : g_shift
+      always_ff @(posedge entry_clk) begin
+        entry_seq_q  <= entry_push ? flit_seq : park_seq_q[entry+1];
+        entry_slot_q <= entry_push ? rebuild_decide_head_slot : park_slot_q[entry+1];
+      end
+    end else begin : g_last
+      always_ff @(posedge entry_clk) begin
+        entry_seq_q  <= flit_seq;
+        entry_slot_q <= rebuild_decide_head_slot;
       end
     end
+
+    assign park_seq_q[entry]  = entry_seq_q;
+    assign park_slot_q[entry] = entry_slot_q;
   end
 
   assign duplicate = (decide == ACT_DUPLICATE) || (unpark == ACT_DUPLICATE);
@@ -373,7 +389,6 @@ module blm_rebuild_decide
   assign decide_rebuild_seed = seed_now;
   assign decide_rebuild_ovf_update = ovf_update;
   assign decide_rebuild_port_busy = port_busy;
-  assign decide_rebuild_find_tag = find_tag;
   assign decide_rebuild_park_candidate = park_candidate;
   assign decide_rebuild_park_in_reach = park_in_reach;
   assign decide_rebuild_park_count = park_count_q;

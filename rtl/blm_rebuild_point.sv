@@ -11,16 +11,19 @@ module blm_rebuild_point
     input  logic                clk,
     input  logic                rst_n,
     input  logic                flush,
+    input  logic [    TagW-1:0] rebuild_point_expect_tag,
     input  seq_t                rebuild_point_expect,
     input  logic                rebuild_point_seed,
     input  seq_t                rebuild_point_seed_seq,
     input  logic                rebuild_point_realign,
     input  seq_t                rebuild_point_place_target,
     input  logic                rebuild_point_ack_active,
+    input  seq_t                rebuild_point_ack_next,
     input  seq_t                rebuild_point_ack_seq,
     input  logic                rebuild_point_copy_queued,
     input  logic                rebuild_point_deciding,
     input  logic                rebuild_point_ovf_active,
+    input  seq_t                rebuild_point_ovf_first,
     input  seq_t                rebuild_point_ovf_seq,
     input  logic                rebuild_point_bind,
     input  logic                rebuild_point_claim,
@@ -41,8 +44,9 @@ module blm_rebuild_point
     output logic                point_rebuild_overflow_ahead,
     output logic [LateSpan-1:0] point_rebuild_unclaimed,
     output logic [MapEntries-1:0] point_rebuild_map,
-    output seq_t point_rebuild_ovf_from,
-    output seq_t point_rebuild_ovf_to
+    output seq_t point_rebuild_lead,
+    output seq_t point_rebuild_to_lead,
+    output seq_t point_rebuild_from_lag
 );
 
   localparam int unsigned ScanW = HoldSlots + 1;
@@ -71,7 +75,10 @@ module blm_rebuild_point
   logic [MapEntries-1:0] map_d;
   seq_t point_q;
   seq_t point_d;
+  seq_t point_lead;
   seq_t point_distance;
+  seq_t to_lead;
+  seq_t from_lag;
   seq_t ack_distance;
   seq_t ovf_distance;
   seq_t ack_reach;
@@ -101,6 +108,12 @@ module blm_rebuild_point
   seq_t front_q;
   seq_t front_d;
   seq_t front_distance;
+  seq_t front_lead;
+  seq_t point_over_front;
+  logic first_at_expect;
+  seq_t ack_length;
+  seq_t ovf_length;
+  logic end_at_ovf;
   logic front_stale;
   logic front_behind_point;
   seq_t declared_distance;
@@ -112,18 +125,23 @@ module blm_rebuild_point
   logic declare;
   seq_t declare_end;
   seq_t declare_length;
-  seq_t end_distance;
   logic [SpanW-1:0] span_held;
   logic [SpanW-1:0] span_known;
   logic [SpanW-1:0] span_mask;
   logic [SpanW-1:0] span_inside;
   logic [SpanCountW-1:0] span_count;
-  seq_t span_skip;
+  logic [SpanCountW-1:0] span_skip;
   seq_t gap_first;
+  logic [SpanCountW:0] first_low;
+  logic [SeqW-SpanCountW-1:0] first_high;
+  logic [SeqW-SpanCountW-1:0] first_high_next;
+  logic [SpanCountW:0] length_low;
+  logic [SeqW-SpanCountW-1:0] length_high;
+  logic [SeqW-SpanCountW-1:0] length_high_less;
   seq_t gap_length;
   logic [CountW-1:0] gap_count;
 
-  assign expect_tag = rebuild_point_expect[TagW-1:0];
+  assign expect_tag = rebuild_point_expect_tag;
 
   // Keep one bit per tag: set when a slot binds its position or a late replay claims an owed gap,
   // cleared when E passes the position
@@ -153,11 +171,8 @@ module blm_rebuild_point
   // Start from P, or from E after a jump, and pass the gaps owed to the far end's ack and to the
   // overflow target. An owed gap more than Reach positions beyond E waits for E, so that no bound
   // position lies a whole tag span from another. The ack waits while a copy of P is on its way.
-  assign point_distance = ahead_or_equal(
-      seq_diff(point_q, rebuild_point_expect)
-  ) ? seq_diff(
-      point_q, rebuild_point_expect
-  ) : '0;
+  assign point_lead = seq_diff(point_q, rebuild_point_expect);
+  assign point_distance = ahead_or_equal(point_lead) ? point_lead : '0;
   assign ack_distance = seq_diff(rebuild_point_ack_seq + 1'b1, rebuild_point_expect);
   assign ovf_distance = seq_diff(rebuild_point_ovf_seq - WindowLast, rebuild_point_expect);
   assign ack_applies = rebuild_point_ack_active && !rebuild_point_copy_queued;
@@ -169,12 +184,11 @@ module blm_rebuild_point
   // Pick the farthest position itself rather than add its distance back to E, which keeps an
   // adder off the path to the overflow range
   assign reach_place = rebuild_point_expect + ReachSize;
-  assign point_place = ahead_or_equal(seq_diff(point_q, rebuild_point_expect)) ? point_q :
-      rebuild_point_expect;
+  assign point_place = ahead_or_equal(point_lead) ? point_q : rebuild_point_expect;
   assign ack_place = !ack_applies ? rebuild_point_expect :
-      (ack_capped ? reach_place : rebuild_point_ack_seq + 1'b1);
+      (ack_capped ? reach_place : rebuild_point_ack_next);
   assign ovf_place = !rebuild_point_ovf_active ? rebuild_point_expect :
-      (ovf_capped ? reach_place : rebuild_point_ovf_seq - WindowLast);
+      (ovf_capped ? reach_place : rebuild_point_ovf_first);
   assign ack_wins = ack_reach > point_distance;
   assign lead_distance = ack_wins ? ack_reach : point_distance;
   assign lead_place = ack_wins ? ack_place : point_place;
@@ -202,11 +216,9 @@ module blm_rebuild_point
   // the same positions again a whole sequence space later.
   assign ovf_passes = rebuild_point_ovf_active && ovf_reach > point_distance && ovf_reach > ack_reach;
   assign ovf_from = lead_place;
-  assign ovf_range_ahead = ovf_range_q && seq_diff(
-      ovf_to_q, rebuild_point_expect
-  ) != '0 && ahead_or_equal(
-      seq_diff(ovf_to_q, rebuild_point_expect)
-  );
+  assign to_lead = seq_diff(ovf_to_q, rebuild_point_expect);
+  assign from_lag = seq_diff(rebuild_point_expect, ovf_from_q);
+  assign ovf_range_ahead = ovf_range_q && to_lead != '0 && ahead_or_equal(to_lead);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -263,12 +275,20 @@ module blm_rebuild_point
   // Track the declared frontier, the first position that no decision has declared and P has not
   // passed. A decision declares the positions from the frontier up to its own end, including those
   // beyond the reach of the tags that P passes later.
-  assign front_stale = !ahead_or_equal(seq_diff(front_q, rebuild_point_expect));
-  assign front_distance = front_stale ? '0 : seq_diff(front_q, rebuild_point_expect);
-  assign front_behind_point = point_distance > front_distance;
+  assign front_lead = seq_diff(front_q, rebuild_point_expect);
+  assign front_stale = !ahead_or_equal(front_lead);
+  assign front_distance = front_stale ? '0 : front_lead;
+
+  // Compare P with the frontier directly rather than their distances from E, so the start of the
+  // stretch is known early. Both distances lie below half the sequence space, so their difference
+  // is the difference of the two positions.
+  assign point_over_front = seq_diff(point_q, front_q);
+  assign front_behind_point = ahead_or_equal(point_lead) && point_lead != '0 && (front_stale ||
+      (point_over_front != '0 && ahead_or_equal(point_over_front)));
+  assign first_at_expect = !front_behind_point && front_distance == '0;
   assign declared_distance = front_behind_point ? point_distance : front_distance;
-  assign declare_first = front_behind_point ? point_place :
-      (front_distance == '0 ? rebuild_point_expect : front_q);
+  assign declare_first = front_behind_point ? point_q :
+      (first_at_expect ? rebuild_point_expect : front_q);
 
   // Find what a decision adds beyond the frontier
   assign ack_declare = ack_applies ? ack_distance : '0;
@@ -279,10 +299,17 @@ module blm_rebuild_point
   // happens only when an ack stops waiting because P passed the copy's position.
   assign declare = (declare_lost || declare_ovf) && !rebuild_point_seed && !rebuild_point_realign &&
       !rebuild_point_deciding;
-  assign end_distance = (ovf_declare > ack_declare) ? ovf_declare : ack_declare;
-  assign declare_end = (ovf_declare > ack_declare) ? rebuild_point_ovf_seq - WindowLast :
-      rebuild_point_ack_seq + 1'b1;
-  assign declare_length = end_distance - declared_distance;
+  assign end_at_ovf = ovf_declare > ack_declare;
+  assign declare_end = end_at_ovf ? rebuild_point_ovf_first : rebuild_point_ack_next;
+
+  // Form the stretch's length from its two ends for each start and end at once, which keeps the
+  // distances from E and their comparison off the count. The length is read only when the
+  // decision declares.
+  assign ack_length = front_behind_point ? seq_diff(rebuild_point_ack_next, point_q) :
+      (first_at_expect ? ack_distance : seq_diff(rebuild_point_ack_next, front_q));
+  assign ovf_length = front_behind_point ? seq_diff(rebuild_point_ovf_first, point_q) :
+      (first_at_expect ? ovf_distance : seq_diff(rebuild_point_ovf_first, front_q));
+  assign declare_length = end_at_ovf ? ovf_length : ack_length;
 
   // Read the held positions from the first position of the stretch. The held positions of a
   // declared stretch lie within the window and two more positions of P, because a flit bound
@@ -307,17 +334,27 @@ module blm_rebuild_point
   end
 
   always_comb begin
-    span_skip = seq_t'(SpanW);
+    span_skip = SpanCountW'(SpanW);
     for (int index = SpanW - 1; index >= 0; index--) begin
       if (!span_held[index]) begin
-        span_skip = seq_t'(index);
+        span_skip = SpanCountW'(index);
       end
     end
   end
 
-  // Name the first declared position and count the declared ones, held flits left out
-  assign gap_first = declare_first + span_skip;
-  assign gap_length = declare_length - seq_t'(span_count);
+  // Name the first declared position and count the declared ones, held flits left out. The skip
+  // and the count touch the low bits alone, and the high bits are picked from copies formed
+  // beside them, so no carry runs from the count through the whole width.
+  assign first_low = {1'b0, declare_first[SpanCountW-1:0]} + {1'b0, span_skip};
+  assign first_high = declare_first[SeqW-1:SpanCountW];
+  assign first_high_next = first_high + 1'b1;
+  assign gap_first = {first_low[SpanCountW] ? first_high_next : first_high,
+                      first_low[SpanCountW-1:0]};
+  assign length_low = {1'b0, declare_length[SpanCountW-1:0]} - {1'b0, span_count};
+  assign length_high = declare_length[SeqW-1:SpanCountW];
+  assign length_high_less = length_high - 1'b1;
+  assign gap_length = {length_low[SpanCountW] ? length_high_less : length_high,
+                       length_low[SpanCountW-1:0]};
   assign gap_count = (gap_length > seq_t'({CountW{1'b1}})) ? '1 : CountW'(gap_length);
 
   always_comb begin
@@ -359,20 +396,19 @@ module blm_rebuild_point
   assign point_rebuild_front = front_q;
   assign point_rebuild_declare = declare;
   assign point_rebuild_declare_lost = declare_lost;
-  assign point_rebuild_gap = declare && gap_length != '0;
+  // A stretch longer than the span, or a free position inside it, leaves positions to declare
+  assign point_rebuild_gap = declare && (declare_length > seq_t'(SpanW) ||
+      (span_mask & ~span_held) != '0);
   assign point_rebuild_gap_first = gap_first;
   assign point_rebuild_gap_count = gap_count;
   assign point_rebuild_look_set = map_q[rebuild_point_look_tag];
   assign point_rebuild_map = map_q;
-  assign point_rebuild_ovf_from = ovf_from_q;
-  assign point_rebuild_ovf_to = ovf_to_q;
   assign point_rebuild_expect_claimed = map_q[expect_tag];
   assign point_rebuild_capped = (ack_applies && ack_capped) || (rebuild_point_ovf_active && ovf_capped);
   assign point_rebuild_overflow_ahead = ovf_range_ahead;
-  assign point_rebuild_expect_overflow = ovf_range_q && seq_diff(
-      rebuild_point_expect, ovf_from_q
-  ) < seq_diff(
-      ovf_to_q, ovf_from_q
-  );
+  assign point_rebuild_expect_overflow = ovf_range_q && from_lag < seq_diff(ovf_to_q, ovf_from_q);
+  assign point_rebuild_lead = point_lead;
+  assign point_rebuild_to_lead = to_lead;
+  assign point_rebuild_from_lag = from_lag;
 
 endmodule
