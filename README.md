@@ -133,7 +133,7 @@ issue).
 
 Each figure names the make target that measured it. Synthesis figures are
 from the ASAP7 slow corner at 425 MHz (a 2,353 ps clock), before placement.
-Figures without a commit are from commit 0c02b37, whose RTL and constraints are
+Figures without a commit are from commit 6e2e62c, whose RTL and constraints are
 the current ones.
 
 | Figure | Target | Result |
@@ -150,43 +150,43 @@ the current ones.
 | Reporting latency of held flits and of flits behind a drain | `make test` (`tb_order_drain_latency`, `tb_txn_review_r5`) | held flits up to 459 cycles after their own last beat, flits behind the drain up to 206 (dir 0) and 211 (dir 1), and held flit E+k up to 202 cycles after the replay's last beat |
 | Gap event times | `make test` (`tb_gap_time_drain`, `tb_gap_time_merge`, `tb_gap_declare_reach`, the scoreboard in every test and the rebuilder checker's `a_gap_event`, `a_realign_event` and `a_late_event`) | every gap event leaves two cycles after its decision with the decision's cycle as `ts`, the first position it declares and the number it declares, held flits left out, and matches the reference model exactly in every test but `tb_coverage_park_full` |
 | Busy hold slots, at most the window positions plus two (bound checker `a_busy_bound` in every test) | `make test` (`tb_room_slow_acks`, `tb_room_both_lossy`, `tb_hold_room_drain`, `tb_hold_room_random`, `tb_room_owed_run`, `tb_room_owed_random`, at both sizes) | at most 39 of 40 at full size and 10 of 20 in the reduced build, and every beat 0 finds a free slot |
-| Cells, whole design | `make synth` | 124,705 cells, against under 120,000 required |
+| Cells, whole design | `make synth` | 119,225 cells, against under 120,000 required |
 | SRAM macros | `make synth` | 55.875 KiB in 24 macros (10 hold-buffer, 2 replay-table, 8 tag-data and 4 capture macros), against under 56 KiB |
-| Worst setup slack, ideal clocks and no buffering | `make synth` | -311.4 ps (total -29,063 ps), from the rebuilder's `expect_q` through the count of a declared stretch into its event register |
-| Timing with the synthesis tool's layout estimate | `make synth` | met with 62 ps to spare |
-| Recovery of the asynchronously reset flops, whole design | `make synth` | worst slack +1,760.5 ps over 14,501 reset pins, with ideal clocks and the estimated buffer tree of the reset net. Removal is not timed |
+| Worst setup slack, ideal clocks and no buffering | `make synth` | -280.2 ps (total -16,711 ps), from the checker's applied groups (`applied_n_q`) through the credit sums into a credit unit's state, and -242.6 ps on the rebuilder's path from its copy of E (`expect_point_q`) into the gap event register |
+| Timing with the synthesis tool's layout estimate | `make synth` | met with 46 ps to spare |
+| Recovery of the asynchronously reset flops, whole design | `make synth` | worst slack +1,760.7 ps over 14,011 reset pins, with ideal clocks and the estimated buffer tree of the reset net. Removal is not timed |
 | Layout of twelve units at the reduced sizes | `make pnr` (commits in the layout table) | every net routed, no router DRC violation, and setup, hold, recovery and removal slack positive at both corners in all twelve, each on its current RTL, constraints and layout settings |
 | Equivalence of the routed netlists | `make pnr-equiv` (commits in the layout table) | twelve of twelve equivalent |
 | Gate-level test of the full-size netlist | `make gls` | `smoke` passes, 5,941 cycles checked after reset with no unknown control output |
 | Rebuilder proofs at 8-flit buffers and 6-bit sequence numbers | `make formal` | 11 of the 12 rebuilder tasks that `make ci` runs pass: the owner slot properties for every depth by induction (`prove`), the order, data (three bytes) and progress `bmc` tasks, bounded at depths 28, 23 and 48, and every cover task. The reach of the decision pointer (`point`, depth 30) reached step 27 in its 30 minutes and is a known issue. The uniqueness `bmc` task, outside CI, last passed in 78 minutes before the overflow-range fix and was not run again |
 | Matcher proofs at 8 entries and 6-bit sequence numbers | `make formal` | the bounded proof passes at depth 28 and the cover task reaches its cover points |
-| Line and branch coverage of the RTL | `make coverage` | 99.2% of lines (3,676 of 3,704) and 97.1% of branches (1,130 of 1,164) from 75 tests, and 52 of 52 cover-point bins. Every module has 90% of its lines and of its branches or more, except the branches of `blm_rebuild_scan` (32 of 38, 84.2%) |
+| Line and branch coverage of the RTL | `make coverage` | 99.1% of lines (3,712 of 3,744) and 96.7% of branches (1,126 of 1,165) from 75 tests, and 52 of 52 cover-point bins. Every module has 90% of its lines and of its branches or more, except the branches of `blm_rebuild_scan` (32 of 38, 84.2%) and the lines of `blm_rebuild_decide` (75 of 86, 87.2%) |
 | Protocol models | `make model` | 6 of 6 configurations pass, and each of the 15 rejected rules fails with its expected check, with two checker threads and a 900-second limit (figures in "Replay model") |
 | Planted faults | `make mutants` | 30 rows (15 in control logic): 24 killed, 4 proved equivalent (M001, M007, M014 and M049), 2 waived with their reasons (M008 and M021) |
 | Soak, seeds 101 to 108 | `make soak` (c76a3a4) | 8 of 8 pass, 3,000,000 cycles of traffic each. With the checker compared, 5 of 8 pass and seeds 101, 102 and 108 are known issues below. Not run on the current RTL, whose stimulus generators give every seed other traffic |
 
 Cells per unit from `make synth SYNTH_HIERARCHY=in_place`, which keeps each
 unit's logic inside its own border, against the budget in the
-specification's design notes. That run totals 130,585 cells with a worst
-slack of -297.5 ps, and the layout estimate meets the clock with 28 ps to
+specification's design notes. That run totals 124,208 cells with a worst
+slack of -282.7 ps, and the layout estimate meets the clock with 24 ps to
 spare. The plain `make synth` lets logic move across unit borders and comes
-out 5,880 cells smaller.
+out 4,983 cells smaller.
 
 | Unit | Cells | Budget |
 | --- | --- | --- |
-| Lane aligners (2) | 8,633 + 8,627 | 18,000 |
-| FEC decoder | 8,554 | 9,000 |
-| CRC checker | 7,869 | 9,000 |
-| Link tracker | 1,599 | 2,000 |
-| Replay matchers (2) | 3,418 + 3,395 | 8,000 |
-| Stream rebuilders (2) | 12,713 + 12,692 | 8,000 |
-| Transaction framers (2) | 4,876 + 4,896 | 8,000 |
-| Protocol checker | 28,947 | 24,000 |
-| Trigger and filter | 4,996 | 5,000 |
-| Capture ring | 4,342 | 5,000 |
-| Register file and event merger | 11,066 + 3,449 | 12,000 |
-| Top level, timestamp and reset synchronizer | 513 | 2,000 |
-| Total | 130,585 | 110,000 planned, under 120,000 required |
+| Lane aligners (2) | 8,210 + 8,186 | 18,000 |
+| FEC decoder | 7,334 | 9,000 |
+| CRC checker | 7,979 | 9,000 |
+| Link tracker | 1,614 | 2,000 |
+| Replay matchers (2) | 3,213 + 3,215 | 8,000 |
+| Stream rebuilders (2) | 11,838 + 11,806 | 8,000 |
+| Transaction framers (2) | 4,894 + 4,896 | 8,000 |
+| Protocol checker | 27,438 | 24,000 |
+| Trigger and filter | 4,931 | 5,000 |
+| Capture ring | 4,050 | 5,000 |
+| Register file and event merger | 10,686 + 3,421 | 12,000 |
+| Top level, timestamp and reset synchronizer | 497 | 2,000 |
+| Total | 124,208 | 110,000 planned, under 120,000 required |
 
 Every unit is laid out from `pnr/blm_unit.sdc`, which gives every net
 between two units one arrival time after the clock edge. The receiving
@@ -216,17 +216,17 @@ ones.
 
 | Unit | Synthesis cells | Layout cells | Die (um2) | Setup WC | Hold WC | Setup BC | Hold BC | Recovery | Removal | DRC | Equivalence | Commit |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| Lane aligner | 8,695 | 13,094 | 5,401.8 | 106.3 | 44.1 | 389.5 | 25.3 | 1,703.0 | 35.7 | 0 | equivalent | 1726330 |
-| FEC decoder | 8,394 | 11,722 | 4,494.2 | 177.1 | 31.8 | 320.5 | 9.2 | 1,425.3 | 32.0 | 0 | equivalent | 1726330 |
+| Lane aligner | 8,191 | 11,722 | 5,404.0 | 111.4 | 41.2 | 396.0 | 25.8 | 1,080.6 | 35.0 | 0 | equivalent | bf68235 |
+| FEC decoder | 7,353 | 10,719 | 4,261.6 | 182.5 | 36.7 | 319.1 | 7.7 | 1,684.7 | 37.9 | 0 | equivalent | bf68235 |
 | CRC checker | 6,842 | 9,358 | 3,014.1 | 47.4 | 27.2 | 83.5 | 16.5 | 1,575.1 | 39.2 | 0 | equivalent | 1726330 |
 | Link tracker | 1,545 | 2,692 | 776.8 | 148.1 | 39.2 | 316.2 | 17.1 | 1,662.7 | 57.3 | 0 | equivalent | 1726330 |
-| Replay matcher | 11,135 | 13,721 | 4,831.2 | 215.0 | 28.3 | 401.8 | 16.3 | 1,615.1 | 32.3 | 0 | equivalent | 1726330 |
-| Capture (2 x 64x256 macros) | 2,616 | 4,784 | 9,515.8 | 126.9 | 67.3 | 402.0 | 28.8 | 1,296.3 | 58.0 | 0 | equivalent | 1726330 |
-| Trigger | 4,929 | 6,488 | 2,317.9 | 274.5 | 26.0 | 429.5 | 20.5 | 1,431.7 | 78.5 | 0 | equivalent | 1726330 |
-| Register file | 10,740 | 15,529 | 6,696.8 | 39.6 | 36.8 | 194.9 | 19.4 | 1,007.6 | 48.9 | 0 | equivalent | 1726330 |
-| Stream rebuilder (5 x 64x256 macros) | 9,714 | 16,813 | 23,944.8 | 57.8 | 36.3 | 271.7 | 31.1 | 1,290.2 | 62.8 | 0 | equivalent | 0c02b37 |
+| Replay matcher | 10,946 | 13,630 | 4,809.1 | 219.8 | 34.7 | 398.7 | 15.8 | 1,492.7 | 48.9 | 0 | equivalent | bf68235 |
+| Capture (2 x 64x256 macros) | 2,279 | 4,830 | 9,485.2 | 110.1 | 52.4 | 398.6 | 28.1 | 1,603.7 | 61.2 | 0 | equivalent | bf68235 |
+| Trigger | 4,922 | 6,516 | 2,317.7 | 278.3 | 32.6 | 434.3 | 17.6 | 1,366.6 | 65.7 | 0 | equivalent | bf68235 |
+| Register file | 10,449 | 14,683 | 6,537.0 | 27.6 | 34.3 | 194.7 | 18.5 | 1,020.9 | 56.4 | 0 | equivalent | bf68235 |
+| Stream rebuilder (5 x 64x256 macros) | 9,116 | 18,311 | 23,824.5 | 7.1 | 39.6 | 227.6 | 22.7 | 1,029.7 | 105.5 | 0 | equivalent | 6e2e62c |
 | Transaction framer | 4,838 | 8,309 | 2,589.0 | 196.8 | 28.7 | 275.3 | 25.9 | 1,777.4 | 33.8 | 0 | equivalent | 1726330 |
-| Protocol checker (8 x 64x28 macros) | 27,603 | 35,738 | 14,129.8 | 22.4 | 30.9 | 386.1 | 16.7 | 856.7 | 69.6 | 0 | equivalent | 1726330 |
+| Protocol checker (8 x 64x28 macros) | 26,184 | 35,442 | 13,626.6 | 73.7 | 39.6 | 374.1 | 18.7 | 1,222.0 | 31.8 | 0 | equivalent | bf68235 |
 | Event merger (its default queue depths) | 4,889 | 9,640 | 2,861.2 | 245.2 | 30.4 | 420.9 | 16.4 | 1,587.7 | 46.2 | 0 | equivalent | 1726330 |
 
 
@@ -234,36 +234,29 @@ ones.
 
 Each line gives the issue and its reason.
 
-- The block is over the required 120,000 cells: 124,705 by `make synth`,
-  and also over the 123,775 it had before gap events carried their
-  declaration cycles. In place (130,585 cells) the protocol checker takes
-  28,947 against its line of 24,000 (tag tables, header takes, and the
-  credit, report, order, bank and waiting-entry logic), the two rebuilders
-  12,713 and 12,692 against 8,000 for both (the decision pointer with the
-  count of held flits in a declared stretch, the scan's step over a whole
-  owed run, the 64-position late history and the slot table's tag lookup),
-  the register file and event merger 11,066 and 3,449 against 12,000, and
-  the framers 4,876 and 4,896 against 8,000. The gap events per decision
-  removed the 46-entry queues of declaration times, about 4,100 cells per
-  rebuilder, the count of held flits added about 740 and the whole-run step
-  about 1,300 per rebuilder (each in synthesis of the rebuilder alone), and
-  clock-gated and inverted storage in the other units and in the checker
-  took part of that back. These are the fourth attempts at the checker's
-  line and at the block total.
+- The protocol checker and the rebuilders are over their lines in the
+  specification's design notes, although the block is under 120,000 cells.
+  In place the checker takes 27,438 against 24,000 (tag tables, header
+  takes, and the credit, report, order, bank and waiting-entry logic), and
+  the two rebuilders 11,838 and 11,806 against 8,000 for both (the decision
+  pointer and its map, the scan's step over a whole owed run, the
+  64-position late history and the slot table). The block total of
+  `make synth` is 775 cells under the limit, and a change in one unit moves
+  the cells of others by up to a few hundred, so each change needs its own
+  `make synth`.
 - Worst setup slack in synthesis, with ideal clocks and no buffering, is
-  -311.4 ps (-297.5 ps in place). The worst path runs from the rebuilder's
-  E (`expect_q`) through the distances of the declared frontier, the held
-  positions of the stretch and their count into the gap event's register. A
-  version that counts in a cycle of its own came out 250 cells larger in
-  synthesis of the rebuilder alone, with no better worst slack. The
-  checker's credit count loop follows it: a group's valid, order and credit
-  plan fan out to the 16-bit sums that feed the counts back. Registering
-  half of that loop would move credit results by a cycle, which the
-  specification's event timing does not allow. The synthesis tool's layout
-  estimate meets the clock with 62 ps to spare (28 ps in place). The
-  ideal-clock figure moves by about 100 ps between runs of the same RTL with
-  other seeds of the synthesis tool, and each unit meets the clock in its
-  layout.
+  -280.2 ps (-282.7 ps in place). The worst path is the checker's credit
+  count loop: a group's valid, order and credit plan fan out to the 16-bit
+  sums that feed the counts back. Registering half of that loop would move
+  credit results by a cycle, which the specification's event timing does not
+  allow. The rebuilder's path from its copy of E through the distances of
+  the declared frontier, the held positions of the stretch and their count
+  into the gap event's register follows at -242.6 ps. The synthesis tool's
+  layout estimate meets the clock with 46 ps to spare (24 ps in place). The
+  ideal-clock figure moves by 100 to 200 ps between runs of nearly the same
+  RTL, because synthesis trades spare time for area, and each unit meets the
+  clock in its layout (the rebuilder with 7.1 ps to spare at the slow
+  corner).
 - The checker keeps pace with one-dword writes in both directions
   (`tb_txn_dense_writes`) and leaves no header unchecked at 15.25 headers a
   flit with random tags, but not with every mix within the specification's
@@ -361,6 +354,11 @@ Each line gives the issue and its reason.
   length limit and at the start of the overflow range while an
   acknowledgement is active, which the coverage tests do not reach. The bound checker's `a_step_behind_point` and `a_expect_moves`
   check every step that is taken.
+- In `make coverage`, 11 of the 86 lines of `blm_rebuild_decide` are never
+  reached: the park queue's arms for a flit that finds the queue full, that
+  is late or behind E when it leaves the queue, and the entry load of a
+  full queue. No coverage test fills the park queue (see
+  `tb_coverage_park_full` above).
 - In `make coverage`, lines 160 to 165 of `blm_check_ticks`, which merge two
   spans of doubt, are never reached and stay counted as missed. The bound
   assertions `a_span_room` and `a_cause_near_bound` check in every test that
@@ -400,7 +398,7 @@ Each line gives the issue and its reason.
   ideal clocks, and hold across borders by no run.
 - The release of the synchronized reset is timed in parts. `make synth`
   times recovery at every asynchronously reset flop of the full-size block
-  (+1,760.5 ps worst), but with ideal clocks and its own estimate of the
+  (+1,760.7 ps worst), but with ideal clocks and its own estimate of the
   reset net's buffer tree, and it times no removal, because synthesis times
   no hold. Each unit's layout times recovery with the release at 0.2T after
   the edge and removal with the release at the edge, from its `rst_n`. The
@@ -454,12 +452,18 @@ Each line gives the issue and its reason.
   reset value of a capture register that is loaded before every read, and
   its equivalence proof could not be run with the ring macros as black
   boxes. Rows whose lines are gone left the table and new rows were drawn in
-  their place (M047, drawn again as M051, and M051, drawn again as M052).
+  their place (M047, drawn again as M051, M051, drawn again as M052, M010,
+  drawn again as M053, and M017, drawn again as M054). M054 survived its
+  drawn test, `tb_reset_s1`, and is caught by `tb_regs_reset_values_s1`.
   M045, M046 and M052 survived their drawn test and are caught by
   `check_overrun_s1`, `tb_txn_requester_mismatch_s1` and `check_events_s1`,
   and M049 is proved equivalent. M033 is
   caught only by `regs_evlog_ts`, a unit test of the event log with
   timestamps above 2^32.
+- No test shows the cycle in which a snapshot or a clear takes a unit's
+  statistics pulse. A register file that took them one cycle late passed
+  every test and was found only by comparing it cycle by cycle with the
+  register file before the counters' inputs lost their registers.
 - Counter saturation and carries between the halves of a 48-bit counter
   cannot be reached at full width in simulation time. The ring counters are
   checked at narrow widths by their unit tests.
