@@ -355,9 +355,10 @@ Each line gives the issue and its reason.
   acknowledgement is active, which the coverage tests do not reach. The bound checker's `a_step_behind_point` and `a_expect_moves`
   check every step that is taken.
 - In `make coverage`, 11 of the 86 lines of `blm_rebuild_decide` are never
-  reached: the park queue's arms for a flit that finds the queue full, that
-  is late or behind E when it leaves the queue, and the entry load of a
-  full queue. No coverage test fills the park queue (see
+  reached: the late replay of a flit owed a gap ahead of P, a flit that
+  finds the park queue full, a parked flit that is behind E or already
+  bound when it leaves the queue, and the load of the queue's second entry.
+  The coverage tests park at most one flit at a time (see
   `tb_coverage_park_full` above).
 - In `make coverage`, lines 160 to 165 of `blm_check_ticks`, which merge two
   spans of doubt, are never reached and stay counted as missed. The bound
