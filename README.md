@@ -109,7 +109,7 @@ multiply driven nets, line and branch coverage in Verilator, every proof but
 the longest, and the planted-fault table. A test marked `known:` in the test
 list, and a proof listed in `FORMAL_KNOWN` of the Makefile, still runs and
 its failure is printed, but it does not fail the run. On a clean clone on
-eight cores, `make ci` took 42 minutes, of which coverage took 5 and formal
+eight cores, `make ci` took 43 minutes, of which coverage took 5 and formal
 30 (all of it waiting on the owner proof's bounded task that is a known
 issue).
 
