@@ -1,5 +1,10 @@
 // Link monitor environment
 
+// Shapes each transmission after its partner builds it and before the channel applies it
+virtual class blm_flit_shaper;
+  pure virtual function void shape(blm_flit_rec rec);
+endclass
+
 class blm_env;
 
   // Matcher configuration and counters, at 0x88 onwards in each statistics block
@@ -40,6 +45,9 @@ class blm_env;
   longint event_lost_at_log;
   bit traffic_on;
 
+  // Hook of a test on every transmission, which may force errors or masks on it by its index
+  blm_flit_shaper shaper;
+
   function new(blm_tb_cfg cfg, virtual blm_tb_if vif);
     this.cfg = cfg;
     this.vif = vif;
@@ -71,6 +79,7 @@ class blm_env;
     if (rec.payload) begin
       copy = partners[dir].copies[rec.abs_seq]++;
     end
+    if (shaper != null) shaper.shape(rec);
     channels[dir].acquiring = !model.aligned[dir] || !model.confirmed[dir];
     channels[dir].apply(rec, copy);
     sb.record_tx(rec);
