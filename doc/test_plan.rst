@@ -804,6 +804,22 @@ other test.
        in consecutive cycles, both with the marker beat's cycle as ts, and
        the first acquisition of each direction after reset carries the cycle
        of its first data beat
+   * - ``tb_event_lost_flit``
+     - Both directions at one beat a cycle. Every idle flit is changed at the
+       tap into a CRC error, an FEC error, a reserved flit or a replay with
+       other content, the trigger fires once for every ARM written four cycles
+       apart, and a new flit of each direction is lost every 600 cycles, so the
+       flits held behind it drain back to back. Every new flit carries checker
+       violations in the first half and every second one a broken start in the
+       second half. For each code of the CRC checker, tracker, matchers,
+       framers and trigger, its counter (the trigger's pulses for
+       ``EV_TRIGGER``) minus its presented events gives its losses in the
+       merger, and each presented event must have a count of 1. The checker's
+       losses are the predicted events that never come, and the counts of its
+       presented and lost events must add up to the CHECK counters. EVENT_LOST
+       must read exactly the log's losses plus all of these, the merger must
+       lose at least one event, and IRQ_STATUS.EVENT_LOST must be set. No
+       aligner, rebuilder, timer or overrun event may arise
 
 Coverage
 --------
