@@ -84,6 +84,23 @@ class blm_scoreboard;
   longint presented;
   event_t logged[$];
 
+  // Events presented and the counts they carry, by code and direction, and the largest count seen
+  longint events_by_dir[event_code_e][NumDir];
+  longint counts_by_dir[event_code_e][NumDir];
+  int count_peak[event_code_e];
+
+  // A flood test lets the merger lose events. Expected events and gap events that never come are
+  // then counted here by code and direction instead of failing, and the test accounts for them.
+  bit loss_allowed;
+  longint missed_events[event_code_e][NumDir];
+  longint missed_gap_events[event_code_e][NumDir];
+  event_code_e expected_code[string];
+  int expected_dir[string];
+
+  // Timer events wait behind every event shown by a flit, so a flood test lets them pass the
+  // reporting limit, which binds the violations that flits show
+  bit timer_wait_allowed;
+
   // Scoreboard of the framer's and checker's events
   blm_txn_scoreboard txn;
 
@@ -203,6 +220,8 @@ class blm_scoreboard;
 
   function void expect_event(event_code_e code, int dir, int seq, longint ts);
     string key = event_key(code, dir, seq);
+    expected_code[key] = code;
+    expected_dir[key] = dir;
     if (!expected_events.exists(key)) expected_events[key] = 0;
     expected_events[key]++;
     expected_event_ts[key].push_back(ts);
@@ -214,6 +233,8 @@ class blm_scoreboard;
     entry.count = count > 255 ? 255 : count;
     entry.ts = ts;
     expected_gaps[event_key(code, dir, seq)].push_back(entry);
+    expected_code[event_key(code, dir, seq)] = code;
+    expected_dir[event_key(code, dir, seq)] = dir;
   endfunction
 
   // Make one expected event optional again, when a later finding shows it may not come
@@ -620,6 +641,14 @@ class blm_scoreboard;
     key = event_key(code, ev.dir, ev.seq);
     if (!events_seen.exists(code)) events_seen[code] = 0;
     events_seen[code] += ev.count;
+    if (!events_by_dir.exists(code)) begin
+      events_by_dir[code] = '{0, 0};
+      counts_by_dir[code] = '{0, 0};
+      count_peak[code] = 0;
+    end
+    events_by_dir[code][ev.dir]++;
+    counts_by_dir[code][ev.dir] += ev.count;
+    if (ev.count > count_peak[code]) count_peak[code] = ev.count;
     if (cfg.verbose) $display("[%0d] event %s dir %0d seq %0d count %0d ts %0d", now, code.name(), ev.dir, ev.seq, ev.count, ev.ts);
 
     if (ev.count == 0) fail($sformatf("event %s at %0d has count 0", code.name(), now));
@@ -627,7 +656,7 @@ class blm_scoreboard;
     // Measure latency from the event's own timestamp
     latency = now - longint'(ev.ts);
     if (!latency_max.exists(code) || latency > latency_max[code]) latency_max[code] = latency;
-    if (link_event(code) && latency > cfg.latency_limit) begin
+    if (link_event(code) && latency > cfg.latency_limit && !(timer_wait_allowed && code == EV_NAK_NO_REPLAY)) begin
       fail($sformatf("event %s dir %0d seq %0d reported %0d cycles after its ts %0d", code.name(), ev.dir,
                      ev.seq, latency, ev.ts));
     end
@@ -801,13 +830,25 @@ class blm_scoreboard;
     end
   endfunction
 
+  function void note_missed(ref longint missed[event_code_e][NumDir], input string key, longint times);
+    event_code_e code = expected_code[key];
+    if (!missed.exists(code)) missed[code] = '{0, 0};
+    missed[code][expected_dir[key]] += times;
+  endfunction
+
   // Run the end checks
   function void final_checks();
     foreach (expected_events[key]) begin
-      if (expected_events[key] != 0) fail($sformatf("event %s expected %0d more times", key, expected_events[key]));
+      if (expected_events[key] == 0) continue;
+      if (loss_allowed) note_missed(missed_events, key, expected_events[key]);
+      else fail($sformatf("event %s expected %0d more times", key, expected_events[key]));
     end
     foreach (expected_gaps[key]) begin
       foreach (expected_gaps[key][k]) begin
+        if (loss_allowed) begin
+          note_missed(missed_gap_events, key, 1);
+          continue;
+        end
         fail($sformatf("gap event %s count %0d ts %0d never presented", key, expected_gaps[key][k].count,
                        expected_gaps[key][k].ts));
       end

@@ -378,7 +378,7 @@ class blm_txn_model;
             ot_error($sformatf("dir %0d gap marker at %0d shown %0d: ot %0d below the item before it (%0d)", d,
                                   item.seq, item.shown_at, item.ot[0], last));
           end
-          check_marker_bound(d, item);
+          check_marker_bound(d, item, last);
         end
         last = item.ot[0];
         continue;
@@ -395,17 +395,18 @@ class blm_txn_model;
     end
   endfunction
 
-  // A marker of unknown base lies no later than beat 0 of the first flit of the other direction
-  // shown after it
-  function void check_marker_bound(int d, blm_txn_item marker);
-    foreach (items[1-d][n]) begin
-      blm_txn_item other = items[1-d][n];
-      if (other.gap || other.beat_shown[0] <= marker.shown_at) continue;
-      if (marker.ot[0] > other.ot_seen[0]) begin
-        ot_error($sformatf("dir %0d gap marker at %0d shown %0d: ot %0d above beat 0 of dir %0d flit %0d (ot %0d)", d,
-                              marker.seq, marker.shown_at, marker.ot[0], 1 - d, other.seq, other.ot_seen[0]));
-      end
-      return;
+  // A marker of unknown base lies at least MarkerLead cycles before it is shown, unless the item
+  // before it in its own stream lifts it. Its base is the deciding flit's arrival minus 7, and the
+  // rebuilder decides at D+12 (an ack) or D+14 (a flit beyond the window), D being at least the
+  // arrival plus 3. The other direction gives no bound, because its flits may be shown long after
+  // they arrive while the checker is busy.
+  localparam int MarkerLead = 22;
+
+  function void check_marker_bound(int d, blm_txn_item marker, longint last);
+    longint limit = marker.shown_at - MarkerLead > last ? marker.shown_at - MarkerLead : last;
+    if (marker.ot[0] > limit) begin
+      ot_error($sformatf("dir %0d gap marker at %0d shown %0d: ot %0d above %0d, the latest its decision allows", d,
+                            marker.seq, marker.shown_at, marker.ot[0], limit));
     end
   endfunction
 
