@@ -804,6 +804,22 @@ other test.
        in consecutive cycles, both with the marker beat's cycle as ts, and
        the first acquisition of each direction after reset carries the cycle
        of its first data beat
+   * - ``tb_event_lost_merge``
+     - Both directions at x4 with a beat every cycle, and every flit with a
+       credit overdraft, tag reuses, an unexpected completion and a long
+       completion, so that the checkers keep the merger busy. Start-of-data
+       markers cut flits, NAKs of flits lost at the far receivers run out a
+       NAK_TIMEOUT of 48 cycles, reads are never answered, and at the end
+       flits are lost at the monitor alone. Events are lost in the queues of
+       the aligners, the NAK timers, the completion timer and the checkers
+       of both directions. For a code whose events carry a count of 1, the
+       events lost are its counter less the counts presented. For the
+       checkers and the gap events they are the events that the models
+       predict and that never came, and the counters less the counts
+       presented must equal what those events carry. EVENT_LOST must equal
+       all these losses plus the events that the full log refused,
+       IRQ_STATUS.EVENT_LOST must be set, and the test fails when the
+       merging queues lose no event
 
 Coverage
 --------

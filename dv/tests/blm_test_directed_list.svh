@@ -154,6 +154,10 @@ function automatic blm_test_base make_directed_test(string name, virtual blm_tb_
       blm_test_match_second_goback test = new(vif);
       return test;
     end
+    "event_lost_merge": begin
+      blm_test_event_lost_merge test = new(vif);
+      return test;
+    end
     default: return make_txn_test(name, vif);
   endcase
 endfunction

@@ -25,6 +25,7 @@ package blm_tests_pkg;
   `include "blm_test_mixed.svh"
   `include "blm_test_txn.svh"
   `include "blm_test_flush_doubt.svh"
+  `include "blm_test_event_lost_merge.svh"
   `include "blm_test_trigger_base.svh"
   `include "blm_test_capture.svh"
   `include "blm_test_trigger.svh"
