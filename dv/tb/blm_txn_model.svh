@@ -396,10 +396,11 @@ class blm_txn_model;
   endfunction
 
   // A marker of unknown base lies at least MarkerLead cycles before it is shown, unless the item
-  // before it in its own stream lifts it. Its base is the deciding flit's arrival minus 7, and the
-  // rebuilder decides at D+12 (an ack) or D+14 (a flit beyond the window), D being at least the
-  // arrival plus 3. The other direction gives no bound, because its flits may be shown long after
-  // they arrive while the checker is busy.
+  // before it in its own stream lifts it. Its base is the deciding flit's arrival minus 7 ("Order
+  // times"), and the rebuilder decides at D+12 for an ack or D+14 for a flit beyond the window, D
+  // being at least the arrival plus 3 ("Stream rebuilding"). The flits of the other direction give
+  // no bound: the first one shown after the marker need not be the deciding flit, and may have
+  // arrived before it and waited for the framer's ready while the checker was busy.
   localparam int MarkerLead = 22;
 
   function void check_marker_bound(int d, blm_txn_item marker, longint last);
