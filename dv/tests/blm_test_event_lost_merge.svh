@@ -291,6 +291,14 @@ class blm_test_event_lost_merge extends blm_test_txn_base;
                          pairings[k].counter, counter[code][d]));
         end
       end
+      if (code == EV_COMPLETION_TIMEOUT) begin
+        for (int d = 0; d < NumDir; d++) begin
+          if (lost[code][d] != missed(code, d)) begin
+            fail($sformatf("%s dir %0d: %0d lost by the counter, the transaction model misses %0d", code.name(), d,
+                           lost[code][d], missed(code, d)));
+          end
+        end
+      end
       if (env.sb.count_peak.exists(code) && pairings[k].merging && env.sb.count_peak[code] >= 255) begin
         fail($sformatf("a presented %s carries a saturated count, so its losses cannot be told", code.name()));
       end
@@ -330,8 +338,16 @@ class blm_test_event_lost_merge extends blm_test_txn_base;
       end
     end
 
-    // Refuse overruns and triggers, which have no exact count here
+    // Refuse saturated counters, overruns, realigns and triggers, which have no exact count here
+    foreach (counter[code]) begin
+      for (int d = 0; d < NumDir; d++) begin
+        if (counter[code][d] == 65535) fail($sformatf("the counter of %s dir %0d is saturated", code.name(), d));
+      end
+    end
     for (int d = 0; d < NumDir; d++) begin
+      if (env.sb.gap_seqs[d][GAP_REALIGN] != 0 || shown(EV_GAP_REALIGN, d, 1) != 0 || lost[EV_GAP_REALIGN][d] != 0) begin
+        fail($sformatf("dir %0d lost its sequence state, and the flood is meant to keep it", d));
+      end
       if (unchecked[d] != 0 || shown(EV_CHECK_OVERRUN, d, 1) != 0) begin
         fail($sformatf("dir %0d left %0d headers unchecked in %0d overrun events, which this test cannot account for",
                        d, unchecked[d], shown(EV_CHECK_OVERRUN, d, 1)));
