@@ -364,6 +364,9 @@ class blm_test_event_lost_merge extends blm_test_txn_base;
       end
     end
     log_lost = env.sb.presented > EvlogDepth ? env.sb.presented - EvlogDepth : 0;
+    if (env.event_lost_at_log != (log_lost > 65535 ? 65535 : log_lost)) begin
+      fail("events were presented after the end checks read EVENT_LOST and emptied the log");
+    end
     expected = log_lost + merger_lost;
     if (expected > 65535) expected = 65535;
     $display("%s: %0d events presented, %0d refused by the full log, %0d lost in the merger (%0d of them in merging queues)",
