@@ -188,23 +188,28 @@ class blm_test_event_lost_merge extends blm_test_txn_base;
     super.body();
   endtask
 
+  function void add_pairing(event_code_e code, string counter, logic [11:0] offset, bit merging);
+    blm_lost_pairing pairing = new(code, counter, offset, merging);
+    pairings.push_back(pairing);
+  endfunction
+
   // Pair each count-1 code with its counter, at the offsets of dir 0
   function void add_pairings();
     pairings.delete();
-    pairings.push_back(new(EV_ALIGN_LOST, "ALIGN_LOST", 12'h010, 1));
-    pairings.push_back(new(EV_ALIGN_ACQUIRED, "ALIGN_ACQUIRED", 12'h00C, 1));
-    pairings.push_back(new(EV_GEARBOX_OVERFLOW, "ALIGN_OVERFLOW", 12'h014, 1));
-    pairings.push_back(new(EV_LATE_REPLAY, "REBUILD_LATE_REPLAY", 12'h084, 1));
-    pairings.push_back(new(EV_NAK_NO_REPLAY, "MATCH_NAK_NO_REPLAY", 12'h09C, 1));
-    pairings.push_back(new(EV_COMPLETION_TIMEOUT, "CHECK_TIMEOUT", 12'h0C0, 1));
-    pairings.push_back(new(EV_FLIT_UNCORRECTABLE, "CRC_UNCORRECTABLE", 12'h02C, 0));
-    pairings.push_back(new(EV_FLIT_MISCORRECTED, "CRC_MISCORRECTED", 12'h030, 0));
-    pairings.push_back(new(EV_FLIT_CRC_ERROR, "CRC_ERROR", 12'h034, 0));
-    pairings.push_back(new(EV_FLIT_RESERVED, "TRACK_RESERVED", 12'h054, 0));
-    pairings.push_back(new(EV_ACK_UNSENT, "TRACK_ACK_UNSENT", 12'h064, 0));
-    pairings.push_back(new(EV_REPLAY_MISMATCH, "MATCH_MISMATCH", 12'h094, 0));
-    pairings.push_back(new(EV_REPLAY_UNSENT, "MATCH_UNSENT", 12'h098, 0));
-    pairings.push_back(new(EV_FRAMING_ERROR, "FRAME_ERROR", 12'h0A8, 0));
+    add_pairing(EV_ALIGN_LOST, "ALIGN_LOST", 12'h010, 1);
+    add_pairing(EV_ALIGN_ACQUIRED, "ALIGN_ACQUIRED", 12'h00C, 1);
+    add_pairing(EV_GEARBOX_OVERFLOW, "ALIGN_OVERFLOW", 12'h014, 1);
+    add_pairing(EV_LATE_REPLAY, "REBUILD_LATE_REPLAY", 12'h084, 1);
+    add_pairing(EV_NAK_NO_REPLAY, "MATCH_NAK_NO_REPLAY", 12'h09C, 1);
+    add_pairing(EV_COMPLETION_TIMEOUT, "CHECK_TIMEOUT", 12'h0C0, 1);
+    add_pairing(EV_FLIT_UNCORRECTABLE, "CRC_UNCORRECTABLE", 12'h02C, 0);
+    add_pairing(EV_FLIT_MISCORRECTED, "CRC_MISCORRECTED", 12'h030, 0);
+    add_pairing(EV_FLIT_CRC_ERROR, "CRC_ERROR", 12'h034, 0);
+    add_pairing(EV_FLIT_RESERVED, "TRACK_RESERVED", 12'h054, 0);
+    add_pairing(EV_ACK_UNSENT, "TRACK_ACK_UNSENT", 12'h064, 0);
+    add_pairing(EV_REPLAY_MISMATCH, "MATCH_MISMATCH", 12'h094, 0);
+    add_pairing(EV_REPLAY_UNSENT, "MATCH_UNSENT", 12'h098, 0);
+    add_pairing(EV_FRAMING_ERROR, "FRAME_ERROR", 12'h0A8, 0);
   endfunction
 
   function longint shown(event_code_e code, int d, bit events = 0);
