@@ -834,8 +834,9 @@ other test.
        predict and that never came, and the counters less the counts
        presented must equal what those events carry. EVENT_LOST must equal
        all these losses plus the events that the full log refused,
-       IRQ_STATUS.EVENT_LOST must be set, and the test fails when the
-       merging queues lose no event
+       IRQ_STATUS.EVENT_LOST must be set, and the test fails when the queue
+       of either aligner, either NAK timer, the completion timer or either
+       checker loses no event, or when the trigger fires
 
 Coverage
 --------

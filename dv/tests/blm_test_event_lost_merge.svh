@@ -44,6 +44,7 @@ class blm_test_event_lost_merge extends blm_test_txn_base;
   int cuts[NumDir];
   int far_losses[NumDir];
   int abandon_first[NumDir];
+  longint trigger_pulses;
 
   blm_lost_pairing pairings[$];
 
@@ -78,6 +79,7 @@ class blm_test_event_lost_merge extends blm_test_txn_base;
   // Keep rule breaks and tag reuses waiting in both partners
   virtual function void on_cycle();
     super.on_cycle();
+    if (vif.released === 1'b1 && vif.lmon_host_trigger === 1'b1) trigger_pulses++;
     if (!flood) return;
     for (int d = 0; d < NumDir; d++) begin
       blm_txn_engine side = engine(d);
@@ -360,6 +362,7 @@ class blm_test_event_lost_merge extends blm_test_txn_base;
       if (shown(EV_TRIGGER, d, 1) != 0) fail($sformatf("%0d EV_TRIGGER presented, the trigger was never armed",
                                                        shown(EV_TRIGGER, d, 1)));
     end
+    if (trigger_pulses != 0) fail($sformatf("the trigger fired %0d times, it was never armed", trigger_pulses));
 
     // Add up and compare
     foreach (lost[code]) begin
@@ -384,6 +387,20 @@ class blm_test_event_lost_merge extends blm_test_txn_base;
     end
     if (irq_status[1] !== 1'b1) fail("IRQ_STATUS.EVENT_LOST is clear");
     if (merging_lost == 0) fail("the merging queues lost no event, so the flood did not fill them");
+
+    // Require a loss in each merging queue that the flood fills
+    begin
+      longint timer_lost = lost[EV_COMPLETION_TIMEOUT][0] + lost[EV_COMPLETION_TIMEOUT][1];
+      for (int d = 0; d < NumDir; d++) begin
+        longint align_lost = lost[EV_ALIGN_LOST][d] + lost[EV_ALIGN_ACQUIRED][d] + lost[EV_GEARBOX_OVERFLOW][d];
+        longint checker_lost = 0;
+        foreach (checker_codes[c]) checker_lost += lost[checker_codes[c]][d];
+        if (align_lost == 0) fail($sformatf("the aligner queue of dir %0d lost no event", d));
+        if (lost[EV_NAK_NO_REPLAY][d] == 0) fail($sformatf("the NAK timer queue of dir %0d lost no event", d));
+        if (checker_lost == 0) fail($sformatf("the checker queue of dir %0d lost no event", d));
+      end
+      if (timer_lost == 0) fail("the completion timer queue lost no event");
+    end
   endtask
 
   function bit merging_code(event_code_e code);
