@@ -2099,8 +2099,8 @@ event reaches ``lmon_host_event`` two cycles after its unit issues it when
 every queue is empty, and repeats issued in consecutive cycles are then
 presented as separate events. The merger serves the queues round robin, with
 events shown by flits ahead of timer events. An event that finds its queue
-full is counted in ``EVENT_LOST`` and raises the event-lost interrupt. No
-event is dropped without being counted.
+full is counted in ``EVENT_LOST``, once whatever its count, and raises the
+event-lost interrupt. No event is dropped without being counted.
 
 .. list-table:: Merger queues
    :header-rows: 1
