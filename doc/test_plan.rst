@@ -817,9 +817,12 @@ other test.
        merger, and each presented event must have a count of 1. The checker's
        losses are the predicted events that never come, and the counts of its
        presented and lost events must add up to the CHECK counters. EVENT_LOST
-       must read exactly the log's losses plus all of these, the merger must
-       lose at least one event, and IRQ_STATUS.EVENT_LOST must be set. No
-       aligner, rebuilder, timer or overrun event may arise
+       must read exactly the log's losses plus all of these, the checker
+       queue of each direction must lose at least one event, and
+       IRQ_STATUS.EVENT_LOST must be set. No aligner, rebuilder, timer or
+       overrun event may arise. The queues of the CRC checker, tracker,
+       matchers, framers and trigger lose no event in this flood, so their
+       rows hold with nothing lost
    * - ``tb_event_lost_merge``
      - Both directions at x4 with a beat every cycle, and every flit with a
        credit overdraft, tag reuses, an unexpected completion and a long

@@ -467,6 +467,11 @@ class blm_test_event_lost_flit extends blm_test_txn_base;
       fail($sformatf("EVENT_LOST reads %0d, expected %0d", data, expected));
     end
     if (merger_lost == 0) fail("the merger lost no event, so the flood was too weak");
+    for (int d = 0; d < NumDir; d++) begin
+      longint lost_here = 0;
+      foreach (checker_codes[c]) lost_here += checker_lost[c][d];
+      if (lost_here == 0) fail($sformatf("the checker queue of dir %0d lost no event", d));
+    end
     if (pulses == 0 || forged[0][ForgeReplay] == 0 || forged[1][ForgeReplay] == 0) fail("the flood missed a source");
 
     read_reg(RegIrqStatus, data, slverr);
