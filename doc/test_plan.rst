@@ -804,6 +804,42 @@ other test.
        in consecutive cycles, both with the marker beat's cycle as ts, and
        the first acquisition of each direction after reset carries the cycle
        of its first data beat
+   * - ``tb_event_lost_flit``
+     - Both directions at one beat a cycle. Every idle flit is changed at the
+       tap into a CRC error, an FEC error, a reserved flit or a replay with
+       other content, the trigger fires once for every ARM written four cycles
+       apart, and a new flit of each direction is lost every 600 cycles, so the
+       flits held behind it drain back to back. Every new flit carries checker
+       violations in the first half and every second one a broken start in the
+       second half. For each code of the CRC checker, tracker, matchers,
+       framers and trigger, its counter (the trigger's pulses for
+       ``EV_TRIGGER``) minus its presented events gives its losses in the
+       merger, and each presented event must have a count of 1. The checker's
+       losses are the predicted events that never come, and the counts of its
+       presented and lost events must add up to the CHECK counters. EVENT_LOST
+       must read exactly the log's losses plus all of these, the checker
+       queue of each direction must lose at least one event, and
+       IRQ_STATUS.EVENT_LOST must be set. No aligner, rebuilder, timer or
+       overrun event may arise. The queues of the CRC checker, tracker,
+       matchers, framers and trigger lose no event in this flood, so their
+       rows hold with nothing lost
+   * - ``tb_event_lost_merge``
+     - Both directions at x4 with a beat every cycle, and every flit with a
+       credit overdraft, tag reuses, an unexpected completion and a long
+       completion, so that the checkers keep the merger busy. Start-of-data
+       markers cut flits, NAKs of flits lost at the far receivers run out a
+       NAK_TIMEOUT of 48 cycles, reads are never answered, and at the end
+       flits are lost at the monitor alone. Events are lost in the queues of
+       the aligners, the NAK timers, the completion timer and the checkers
+       of both directions. For a code whose events carry a count of 1, the
+       events lost are its counter less the counts presented. For the
+       checkers and the gap events they are the events that the models
+       predict and that never came, and the counters less the counts
+       presented must equal what those events carry. EVENT_LOST must equal
+       all these losses plus the events that the full log refused,
+       IRQ_STATUS.EVENT_LOST must be set, and the test fails when the queue
+       of either aligner, either NAK timer, the completion timer or either
+       checker loses no event, or when the trigger fires
 
 Coverage
 --------
