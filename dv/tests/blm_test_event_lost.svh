@@ -250,12 +250,17 @@ class blm_test_event_lost_flit extends blm_test_txn_base;
     foreach (codes[c]) begin
       for (int d = 0; d < NumDir; d++) begin
         string prefix = $sformatf("%s/%0d/", codes[c].name(), d);
+        string keys[$];
         unpresented[c][d] = 0;
         foreach (env.sb.expected_events[key]) begin
-          if (key.len() < prefix.len() || key.substr(0, prefix.len() - 1) != prefix) continue;
-          unpresented[c][d] += env.sb.expected_events[key];
-          env.sb.expected_events[key] = 0;
-          env.sb.expected_event_ts[key].delete();
+          if (key.len() >= prefix.len() && key.substr(0, prefix.len() - 1) == prefix) keys.push_back(key);
+        end
+
+        // Empty the time queues outside the walk, which Verilator reads as constant
+        foreach (keys[k]) begin
+          unpresented[c][d] += env.sb.expected_events[keys[k]];
+          env.sb.expected_events[keys[k]] = 0;
+          env.sb.expected_event_ts[keys[k]] = {};
         end
       end
     end
