@@ -396,7 +396,7 @@ class blm_test_event_lost_merge extends blm_test_txn_base;
         longint checker_lost = 0;
         foreach (checker_codes[c]) checker_lost += lost[checker_codes[c]][d];
         if (align_lost == 0) fail($sformatf("the aligner queue of dir %0d lost no event", d));
-        if (lost[EV_NAK_NO_REPLAY][d] == 0) fail($sformatf("the NAK timer queue of dir %0d lost no event", d));
+        if (lost[EV_NAK_NO_REPLAY][d] == 0) fail($sformatf("no EV_NAK_NO_REPLAY of dir %0d was lost", d));
         if (checker_lost == 0) fail($sformatf("the checker queue of dir %0d lost no event", d));
       end
       if (timer_lost == 0) fail("the completion timer queue lost no event");
