@@ -840,6 +840,21 @@ other test.
        IRQ_STATUS.EVENT_LOST must be set, and the test fails when the queue
        of either aligner, either NAK timer, the completion timer or either
        checker loses no event, or when the trigger fires
+   * - ``tb_event_lost_shared``
+     - Both directions at one beat a cycle, every new flit with checker
+       violations, and the trigger firing once for every ARM written four
+       cycles apart. Every 600 cycles a new flit of each direction is lost
+       before the monitor, and 300 cycles later flits N and N+2 of each
+       direction are lost at the far receiver alone, which answers with a
+       selective and then a go-back NAK. Every replayed copy of a flit that
+       the monitor already has gets a CRC error at the tap, so the shared
+       decoder sees a run of bad flits from both directions while the
+       checkers keep the merger busy. In every fourth round, broken starts
+       for 40 cycles add both framers. The losses of each code are found and
+       held to the counters as in ``tb_event_lost_flit``, EVENT_LOST must
+       read exactly the log's losses plus all of them, and
+       IRQ_STATUS.EVENT_LOST must be set. The test fails when the queue of
+       the CRC checker, the trigger or either checker loses no event
 
 Coverage
 --------

@@ -102,6 +102,10 @@ class blm_test_event_lost_flit extends blm_test_txn_base;
   // Predictions of the reference model that no presented event carried, per code and direction
   longint unpresented[Codes][NumDir];
 
+  // Losses in the merger found by the end checks, per code and direction
+  longint lost[Codes][NumDir];
+  longint checker_lost[CheckerCodes][NumDir];
+
   function new(virtual blm_tb_if vif);
     super.new("event_lost_flit", vif);
   endfunction
@@ -125,7 +129,7 @@ class blm_test_event_lost_flit extends blm_test_txn_base;
   endfunction
 
   // Change one idle transmission at the tap, or break the start of a new one
-  function void shape(blm_flit_rec rec);
+  virtual function void shape(blm_flit_rec rec);
     int d = rec.dir;
     int kind;
 
@@ -341,14 +345,12 @@ class blm_test_event_lost_flit extends blm_test_txn_base;
   virtual task check();
     longint counter[Codes][NumDir];
     longint presented[Codes][NumDir];
-    longint lost[Codes][NumDir];
     longint value;
     longint acquired;
     longint other_counts;
     longint merger_lost = 0;
     longint framing_lost = 0;
     longint framing_unseen = 0;
-    longint checker_lost[CheckerCodes][NumDir] = '{default: 0};
     longint checker_lost_count[CheckerCodes][NumDir] = '{default: 0};
     longint at_log;
     longint expected;
@@ -356,6 +358,7 @@ class blm_test_event_lost_flit extends blm_test_txn_base;
     bit slverr;
 
     super.check();
+    checker_lost = '{default: 0};
     if (seen_events.size() != env.sb.presented) begin
       fail($sformatf("%0d events presented since reset, but %0d seen while the test watched", env.sb.presented,
                      seen_events.size()));
