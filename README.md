@@ -138,11 +138,11 @@ the current ones.
 
 | Figure | Target | Result |
 | --- | --- | --- |
-| Tests | `make test` | 270 of 283 pass, and each of the 13 failures is a known issue below |
+| Tests | `make test` | 271 of 284 pass, and each of the 13 failures is a known issue below |
 | Throughput: both directions at x4 and 24 Gb/s, back-to-back flits, one flit in 1,000 in error | `make test` (`tb_throughput`) | 200,043 flits delivered of 200,043 accepted by the far ends, none lost, duplicated or corrupted |
 | Correction: every single-symbol error of every interleave | `make test` (`fec_single`, `tb_correction`) | all corrected, in both directions |
 | Correction: 100,000 flits with two or three errors in one interleave | `make test` (`fec_multi`, `tb_correction`) | none delivered as good (66,980 uncorrectable, 33,019 miscorrected, 1 with a CRC error) |
-| Events lost in full merger queues, counted in EVENT_LOST | `make test` (`tb_event_lost_flit`, `tb_event_lost_merge`) | 155 and 68 events lost in the merger, in the queues of both checkers, both aligners, both NAK timers and the completion timer, and EVENT_LOST reads exactly these plus the log's losses (14,355 and 18,868) |
+| Events lost in full merger queues, counted in EVENT_LOST | `make test` (`tb_event_lost_flit`, `tb_event_lost_merge`, `tb_event_lost_shared`) | 155, 68 and 66 events lost in the merger, in the queues of both checkers, both aligners, both NAK timers, the completion timer, the CRC checker and the trigger, and EVENT_LOST reads exactly these plus the log's losses (14,355, 18,868 and 11,081) |
 | Reporting latency of link-level events, gap events included | `make test` (`tb_latency`) | 20 cycles at most, against 64, and gap events 4 cycles at most |
 | Reporting latency of checker violations on a link without holds, every width and rate, the other direction slow or stopped mid-flit | `make test` (`tb_order_latency_modes`) | 38 cycles at most, against 64 |
 | Reporting latency of checker violations with both directions at x4 and 24 Gb/s and 15.25 headers a flit | `make test` (`tb_order_full_rate`) | 59 cycles at most, against 64 |
@@ -421,19 +421,22 @@ Each line gives the issue and its reason.
   bound checker `a_tail_free` stops a test that breaks this.
 - The event log keeps 4 entries, so a burst overruns it sooner. Every event
   that does not fit is counted in EVENT_LOST and raises its interrupt.
-- Only the merger queues of the checkers, the aligners, the NAK timers and
-  the completion timer lose events in any test (`tb_event_lost_flit`,
-  `tb_event_lost_merge`). The queues of the CRC checker, the tracker, the
-  matchers, the framers, the trigger and the rebuilders never fill, so a
+- The merger queues of the tracker, the matchers, the framers and the
+  rebuilders lose no event in any test (the floods of `tb_event_lost_flit`,
+  `tb_event_lost_merge` and `tb_event_lost_shared` fill the others), so a
   register file that failed to count the losses of one of them would pass
   every test. In the floods tried, round robin served each of these queues
-  before its source's next event came. A one-entry queue refilled every four
-  cycles needs four or more other flit-shown queues to stay full over its
-  wait, and framing errors, which would add the framers, put the checker's
-  tables in doubt and take away most of its events.
-- Two queues lose an event at the same clock edge in only two cycles of
-  `tb_event_lost_flit` (seed 1), and only those show that EVENT_LOST adds
-  every loss of a cycle rather than one.
+  before its source's next event came. Their sources report at most one
+  event a flit, so such a queue loses only while many other flit-shown
+  queues stay full, and framing errors, which would add the framers, put
+  the checker's tables in doubt and take away most of its events.
+- Two merger queues lose an event at the same clock edge in only two
+  cycles of `tb_event_lost_flit` and two of `tb_event_lost_shared` (seed 1),
+  and only those show that EVENT_LOST adds every merger loss of a cycle
+  rather than one. In `tb_event_lost_shared` every cycle with a merger loss
+  also has a loss at the full log. These counts were taken once from a copy
+  of the register file that prints its loss inputs, and no make target
+  measures them.
 - `tb_txn_review_r6` and `tb_review_n20_five_codes` accept any EVENT_LOST at
   or above the event log's losses. Neither loses an event in the merger.
 - Writing TRIG_CTRL.ARM every three cycles on a state that fires at once
