@@ -2088,10 +2088,10 @@ occurrence is counted even when events are coalesced or lost. Events go
 through one merger that presents at most one event per cycle on
 ``lmon_host_event``, to the event log and to the interrupt logic. Each source
 has a queue whose depth follows the rate at which it can report, as the table
-below gives. An event equal in code, direction and sequence to the newest
-entry of its queue, arriving one to three cycles after the event that opened
-that entry (within one flit time), adds its count to that entry (saturating
-at 255) instead of taking a new one. The entry keeps the first event's
+below gives. In a queue that merges repeats, an event equal in code,
+direction and sequence to the newest entry of its queue, arriving one to three
+cycles after the event that opened that entry (within one flit time), adds its
+count to that entry (saturating at 255) instead of taking a new one. The entry keeps the first event's
 timestamp. An entry that has left the queue is never merged into. An entry
 leaves at the clock edge at which the merger takes it, and an event that
 arrives at that edge takes the room the entry frees instead of merging. An
@@ -2140,10 +2140,12 @@ event-lost interrupt. No event is dropped without being counted.
      - 4
 
 Only the queues of the aligners, rebuilders, checkers and timers merge
-repeats. The CRC checker, the tracker, the matchers, the framers and the
-trigger present at most one event per flit, so no repeat reaches their queues
-within one flit time, and those queues have no merge logic. These sources
-always present a count of 1, and their queues keep no count.
+repeats. The CRC checker, the tracker, the matchers and the framers present at
+most one event per flit. The trigger presents one EV_TRIGGER each time it
+fires, which ARM writes less than four cycles apart can repeat within one flit
+time. These queues have no merge logic, so a repeat takes its own entry or is
+counted in EVENT_LOST. These sources always present a count of 1, and their
+queues keep no count.
 
 A queue stores only the bits of an event's code and direction that its source
 can vary, because the code table above fixes the rest for each source.
@@ -5160,14 +5162,18 @@ made because a concrete case failed under the plan's rule.
        flops, more than the area line of the register file and events allows
        for the whole merger. Only the checkers present several events for one
        flit, so the other sources keep one or two entries.
-   * - Merge logic sits only in the queues of sources that can repeat an
-       event within one flit time
+   * - The queues of the CRC checker, tracker, matchers, framers and trigger
+       have no merge logic
      - The merge logic of all 16 queues took about 1,300 of the merger's
-       4,650 cells in synthesis of the merger alone. Leaving it out of the
-       seven queues whose sources present at most one event per flit saved
-       about 540 cells. The merger's bound checker asserts that no repeat
-       ever reaches those queues. Their sources always present a count of 1,
-       which the checker also asserts, so those queues keep no count either.
+       4,650 cells in synthesis of the merger alone. Leaving it out of these
+       seven queues saved about 540 cells. The CRC checker, the tracker, the
+       matchers and the framers present at most one event per flit, which the
+       top level's bound checker asserts. The trigger repeats EV_TRIGGER
+       within one flit time only when ARM is written less than four cycles
+       apart. Each such repeat takes its own entry or is counted in
+       EVENT_LOST, and the merger's bound checker checks it like any other
+       push or loss. These sources always present a count of 1, which the
+       checker also asserts, so their queues keep no count.
    * - The event log holds 4 entries
      - Each entry keeps 89 bits in flops. Halving the log from 16 entries
        saved 1,028 cells, and halving it again from 8 saved 583, in synthesis

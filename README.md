@@ -439,13 +439,6 @@ Each line gives the issue and its reason.
   measures them.
 - `tb_txn_review_r6` and `tb_review_n20_five_codes` accept any EVENT_LOST at
   or above the event log's losses. Neither loses an event in the merger.
-- Writing TRIG_CTRL.ARM every three cycles on a state that fires at once
-  makes the trigger present EV_TRIGGER every three cycles. "Events" says the
-  trigger presents at most one event per flit, and the merger's bound
-  checker `a_no_repeat` fails on such a repeat. Each EV_TRIGGER is still
-  presented or lost alone, and a lost one is counted in EVENT_LOST. No test
-  in the suite arms the trigger that often (`tb_event_lost_flit` arms it
-  every four cycles).
 - After more than 511 consecutive bad flits, or an outage of 4,096 data
   beats, a direction's state is placed again from the far end's
   acknowledgement. A direction whose opposite direction never sends a good
