@@ -2307,7 +2307,8 @@ The matches of the items of cycle t are evaluated in cycle t+1, and a trigger
 that they complete is high in cycle t+2. So an event on ``lmon_host_event``
 in cycle t that completes the last count raises ``lmon_host_trigger`` in
 cycle t+2. The trigger's own ``EV_TRIGGER`` also appears on
-``lmon_host_event`` and can match an event comparator after a later ARM.
+``lmon_host_event``, unless its merger queue is full, and can match an event
+comparator after a later ARM.
 
 .. list-table:: Trigger requests that meet
    :header-rows: 1

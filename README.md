@@ -439,6 +439,12 @@ Each line gives the issue and its reason.
   measures them.
 - `tb_txn_review_r6` and `tb_review_n20_five_codes` accept any EVENT_LOST at
   or above the event log's losses. Neither loses an event in the merger.
+- "Trigger requests that meet" gives no outcome for an ARM written in the
+  cycle in which the running sequence's last count is evaluated, when the
+  pulse that this count completes is due in the next cycle. Whether that
+  pulse and its EV_TRIGGER still come is left open, and no test writes ARM
+  in that cycle. A state that holds at once is evaluated in the cycle after
+  its arming write, before a back-to-back ARM can reach it.
 - After more than 511 consecutive bad flits, or an outage of 4,096 data
   beats, a direction's state is placed again from the far end's
   acknowledgement. A direction whose opposite direction never sends a good
