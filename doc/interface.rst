@@ -206,8 +206,8 @@ and with the merger idle they are presented in consecutive cycles, loss
 first. When the beat right after such a ``sod`` beat loses alignment again,
 the acquisition waits behind that loss as well. An acquisition that waits
 behind a loss is issued in the first cycle without one, counts every
-acquisition made until then, and carries the ``ts`` of the loss issued in the
-cycle before it.
+acquisition made until then (saturating at 255), and carries the ``ts`` of the
+loss issued in the cycle before it.
 
 A loss of alignment does not clear the direction's sequence state. Only an
 outage longer than ``RESEED_CFG.CYCLES`` data beats (reset value 2,048, which
