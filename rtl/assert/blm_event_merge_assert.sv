@@ -155,21 +155,22 @@ module blm_event_merge_assert
     assert property (coalesce[s] |-> (fill[s] != '0))
     else $error("blm_event_merge: source %0d merged into an empty queue", s);
 
-    // A queue merges every repeat its rule names, and a queue without merge logic must never
-    // meet one
+    // Merge every repeat the rule names. A queue without merge logic gives a repeat its own
+    // entry or counts it lost, as any other event.
     if (SourceMerge[s]) begin : g_merge
       a_merge_repeat :
       assert property (coalesce[s] == repeat_seen[s])
       else $error("blm_event_merge: source %0d did not merge a repeat", s);
     end else begin : g_no_merge
-      a_no_repeat :
-      assert property (!repeat_seen[s])
+      a_repeat_unmerged :
+      assert property (repeat_seen[s] |-> !coalesce[s] && (push[s] || lost[s]))
       else
         $error(
-            "blm_event_merge: source %0d repeats code %02h seq %0d within one flit time",
+            "blm_event_merge: source %0d merged or dropped a repeat of %02h seq %0d (outcome %b)",
             s,
-            unit_merge_event[s].code,
-            unit_merge_event[s].seq
+            $sampled(unit_merge_event[s].code),
+            $sampled(unit_merge_event[s].seq),
+            $sampled({push[s], coalesce[s], lost[s]})
         );
     end
 
