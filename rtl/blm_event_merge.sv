@@ -141,8 +141,8 @@ module blm_event_merge
       end
     end
 
-    // Merge with the newest entry unless it leaves in this cycle. A source that never repeats an
-    // event within one flit time has no merge logic, and its checker asserts that no repeat comes.
+    // Merge with the newest entry unless it leaves in this cycle. A queue without merge logic
+    // gives a repeat its own entry or loses it, as any other event.
     assign tail_open = (fill_q != '0) && (window_q != '0) && !(popped && fill_q == QueueFillW'(1));
     assign tail_match = row_key_q[tail_ptr] == stored_key;
     assign repeat_seen[s] = incoming.valid && tail_open && tail_match;

@@ -43,9 +43,10 @@ module blm_lmon
   localparam int unsigned SrcCheckTimer = 15;
   localparam logic [EventSources-1:0] TimeoutSources = 16'hE000;
 
-  // Only these sources can repeat an event within one flit time. The CRC checker, tracker,
-  // matchers, framers and trigger present at most one event per flit, so their queues get no
-  // merge logic.
+  // Queues with merge logic. The CRC checker, tracker, matchers and framers need none, because
+  // they present at most one event per flit. The trigger presents one EV_TRIGGER each time it
+  // fires, so ARM writes less than four cycles apart can repeat it within one flit time. Its
+  // queue has no merge logic either, and a repeat takes its own entry or is lost.
   localparam logic [EventSources-1:0] MergeSources = 16'hEC33;
 
   logic                              rst_sync_n;
