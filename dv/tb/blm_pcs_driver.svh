@@ -42,6 +42,9 @@ class blm_pcs_driver;
   // Ordered-set beats still to send while paused
   int os_while_paused;
 
+  // Send a data beat of noise with a start-of-data marker in every cycle, whatever the rate
+  bit marker_flood;
+
   // Totals
   longint flits;
   longint os_beats;
@@ -162,6 +165,12 @@ class blm_pcs_driver;
     bit cut_by_marker = 0;
 
     cycles++;
+    if (marker_flood) begin
+      drive(1, 0, 1, noise());
+      valid_cycles++;
+      return;
+    end
+
     credit += 5 * (int'(rate) + 1);
     valid = credit >= 17;
     if (valid) credit -= 17;

@@ -166,6 +166,10 @@ function automatic blm_test_base make_directed_test(string name, virtual blm_tb_
       blm_test_event_lost_shared test = new(vif);
       return test;
     end
+    "trigger_rearm_flood": begin
+      blm_test_trigger_rearm_flood test = new(vif);
+      return test;
+    end
     default: return make_txn_test(name, vif);
   endcase
 endfunction

@@ -32,6 +32,7 @@ package blm_tests_pkg;
   `include "blm_test_trigger_list.svh"
   `include "blm_test_event_lost.svh"
   `include "blm_test_event_lost_shared.svh"
+  `include "blm_test_trigger_rearm.svh"
   `include "blm_test_directed_list.svh"
   `include "blm_test_cover.svh"
   `include "blm_test_coverage.svh"
