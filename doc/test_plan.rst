@@ -855,6 +855,24 @@ other test.
        read exactly the log's losses plus all of them, and
        IRQ_STATUS.EVENT_LOST must be set. The test fails when the queue of
        the CRC checker, the trigger or either checker loses no event
+   * - ``tb_trigger_rearm_flood``
+     - State 0 with ALL set, no comparator, NEXT 0, FIRE set and a count of
+       0, at full size and reduced. After one start-of-data beat in each
+       direction, both directions send a data beat with a start-of-data
+       marker in every cycle, so each aligner loses and acquires alignment
+       in every beat and keeps its queue full, while TRIG_CTRL.ARM is
+       written on 220 back-to-back transfers. Each write must give one pulse
+       of ``lmon_host_trigger`` two cycles after its access phase. Every
+       ``EV_TRIGGER`` shown must have direction 0, sequence 0, a count of 1
+       and the cycle of its own pulse as ts, in pulse order, and the pulses
+       less those shown are the trigger's losses. An aligner loses its
+       ``ALIGN_LOST`` count less the counts of the ``EV_ALIGN_LOST`` shown,
+       and the two acquisition events it issues (the first beat's and the
+       one that waits behind the losses) less those shown. EVENT_LOST must
+       equal the log's losses plus these, and the test fails when no
+       ``EV_TRIGGER`` is lost, when no two shown ``EV_TRIGGER`` are less than
+       four cycles apart, or when an aligner shows no ``EV_ALIGN_LOST`` with a
+       count above 1
 
 Coverage
 --------
