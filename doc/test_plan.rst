@@ -868,11 +868,12 @@ other test.
        less those shown are the trigger's losses. An aligner loses its
        ``ALIGN_LOST`` count less the counts of the ``EV_ALIGN_LOST`` shown,
        and the two acquisition events it issues (the first beat's and the
-       one that waits behind the losses) less those shown. EVENT_LOST must
-       equal the log's losses plus these, and the test fails when no
+       one that waits behind the losses, which counts the flood's beats up
+       to 255 and carries the last one's cycle) less those shown. EVENT_LOST
+       must equal the log's losses plus these, and the test fails when no
        ``EV_TRIGGER`` is lost, when no two shown ``EV_TRIGGER`` are less than
-       four cycles apart, or when an aligner shows no ``EV_ALIGN_LOST`` with a
-       count above 1
+       four cycles apart, or when an aligner shows no ``EV_ALIGN_LOST`` with
+       a count above 1
 
 Coverage
 --------

@@ -38,6 +38,7 @@ class blm_test_trigger_rearm_flood extends blm_test_directed_base;
   // Acquisition events issued per direction: the lead beat's and the one that waits behind the
   // losses of the flood until its first cycle without one
   localparam int AcquisitionsIssued = 2;
+  localparam int MaxCount = 255;
 
   longint arm_at[$];
   longint pulse_at[$];
@@ -208,6 +209,9 @@ class blm_test_trigger_rearm_flood extends blm_test_directed_base;
     longint acquisitions = 0;
     longint lost;
 
+    // The waiting acquisition counts every flood beat, saturating
+    longint waited_count = marker_beats[d] - 1 > MaxCount ? MaxCount : marker_beats[d] - 1;
+
     foreach (seen_events[k]) begin
       event_t ev = seen_events[k].ev;
       longint ts = longint'(ev.ts);
@@ -226,9 +230,9 @@ class blm_test_trigger_rearm_flood extends blm_test_directed_base;
           fail($sformatf("first EV_ALIGN_ACQUIRED of dir %0d has ts %0d count %0d, expected the lead beat %0d and 1", d,
                          ts, ev.count, lead_at[d]));
         end
-        if (acquisitions > 1 && ts != flood_last[d]) begin
-          fail($sformatf("EV_ALIGN_ACQUIRED of dir %0d after the flood has ts %0d, expected the last loss at %0d", d, ts,
-                         flood_last[d]));
+        if (acquisitions > 1 && (ts != flood_last[d] || ev.count != waited_count)) begin
+          fail($sformatf("EV_ALIGN_ACQUIRED of dir %0d after the flood has ts %0d count %0d, expected the last loss %0d and %0d",
+                         d, ts, ev.count, flood_last[d], waited_count));
         end
       end
     end
