@@ -4,8 +4,10 @@
 // loses and acquires alignment in every beat and its one-entry merger queue stays full. Meanwhile
 // TRIG_CTRL.ARM is written on back-to-back transfers while state 0 fires at once, so EV_TRIGGER
 // repeats every two cycles and the trigger's queue overflows. Every ARM must give its own pulse
-// two cycles after its access phase, every EV_TRIGGER shown must belong to its own pulse, and
-// EVENT_LOST must count exactly the events lost by the log, the trigger and both aligners.
+// two cycles after its access phase, each pulse must show its own EV_TRIGGER or lose it as the
+// queue rules give, and EVENT_LOST must count exactly the events lost by the log, the trigger and
+// both aligners. Short trials follow, in which two ARM writes lose an EV_TRIGGER while the log
+// refuses nothing, so that the trigger's loss alone must raise IRQ_STATUS.EVENT_LOST.
 class blm_test_trigger_rearm_flood extends blm_test_directed_base;
 
   localparam logic [11:0] RegStateCount0 = 12'h194;
@@ -19,6 +21,11 @@ class blm_test_trigger_rearm_flood extends blm_test_directed_base;
   localparam int FloodAfterArm = 24;
   localparam int QuietCycles = 200;
   localparam int ReportEvery = 50;
+
+  // Trials of two ARM writes, each with one marker beat in both directions at its own lead
+  localparam int TrialLeads[6] = '{0, 1, 2, 3, 4, 5};
+  localparam int TrialArms = 2;
+  localparam int TrialSettle = 16;
 
   // Access phases of back-to-back writes are two cycles apart, and a state that holds at once
   // fires two cycles after the access phase of its ARM
@@ -48,6 +55,17 @@ class blm_test_trigger_rearm_flood extends blm_test_directed_base;
   longint marker_beats[NumDir];
   bit flooding;
 
+  // Trials
+  bit in_trial;
+  longint trial_beat[NumDir];
+  int trial_beats[NumDir];
+  int trigger_only_trials;
+
+  // Pulse-by-pulse walk of the trigger's queue
+  int walked_pulses;
+  int walked_events;
+  longint kept_at = -1;
+
   function new(virtual blm_tb_if vif);
     super.new("trigger_rearm_flood", vif);
   endfunction
@@ -64,6 +82,11 @@ class blm_test_trigger_rearm_flood extends blm_test_directed_base;
     if (vif.released !== 1'b1) return;
     for (int d = 0; d < NumDir; d++) begin
       if (vif.pcs_lmon_valid[d] !== 1'b1 || vif.pcs_lmon_sod[d] !== 1'b1) continue;
+      if (in_trial) begin
+        trial_beat[d] = env.now;
+        trial_beats[d]++;
+        continue;
+      end
       marker_beats[d]++;
       if (!flooding) begin
         lead_at[d] = env.now;
@@ -136,6 +159,16 @@ class blm_test_trigger_rearm_flood extends blm_test_directed_base;
     wait_cycles(QuietCycles);
     $display("[%0d] %s: flood ended, %0d and %0d marker beats, %0d pulses, %0d EV_TRIGGER shown", env.now, name,
              marker_beats[0], marker_beats[1], pulse_at.size(), shown_triggers());
+    check_flood();
+
+    // Trials of two ARM writes
+    foreach (TrialLeads[k]) run_trial(k, TrialLeads[k]);
+    $display("[%0d] %s: %0d of %0d trials lost an EV_TRIGGER and nothing else", env.now, name, trigger_only_trials,
+             $size(TrialLeads));
+    if (trigger_only_trials == 0) fail("no trial lost an EV_TRIGGER without another loss");
+
+    // Clear the last trial's EVENT_LOST cause, because the end checks expect it only from the log
+    expect_write(RegIrqStatus, 32'(1 << IrqEventLost));
     stop_steps();
   endtask
 
@@ -148,15 +181,15 @@ class blm_test_trigger_rearm_flood extends blm_test_directed_base;
     value = data;
   endtask
 
-  // Hold each ARM write to its pulse
-  function void check_pulses();
+  // Hold each ARM write of a range to its pulse
+  function void check_pulses(int first, int count);
     int late = 0;
     int spread = 0;
     if (pulse_at.size() != arm_at.size()) begin
       fail($sformatf("%0d ARM writes gave %0d trigger pulses, one each expected", arm_at.size(), pulse_at.size()));
     end
-    foreach (arm_at[k]) begin
-      if (k > 0 && arm_at[k] - arm_at[k-1] != ArmSpacing && spread++ < 4) begin
+    for (int k = first; k < first + count && k < arm_at.size(); k++) begin
+      if (k > first && arm_at[k] - arm_at[k-1] != ArmSpacing && spread++ < 4) begin
         fail($sformatf("ARM writes %0d and %0d have access phases in %0d and %0d, back-to-back transfers are %0d apart",
                        k - 1, k, arm_at[k-1], arm_at[k], ArmSpacing));
       end
@@ -167,39 +200,70 @@ class blm_test_trigger_rearm_flood extends blm_test_directed_base;
     end
   endfunction
 
-  // Take the shown EV_TRIGGER in order, each with the pulse of its ts, and return how many follow
-  // the previous one shown within one flit time
-  function int check_triggers(output longint shown);
-    int next_pulse = 0;
-    int close = 0;
+  // Walk the pulses up to upto against the EV_TRIGGER shown, in order. An entry presented in cycle
+  // P left the one-entry queue at the edge that ends cycle P-1, and the EV_TRIGGER of a pulse in
+  // cycle p arrives at the edge that ends cycle p, so it is lost exactly when the EV_TRIGGER kept
+  // before it is presented after cycle p+1.
+  longint kept_ts = -1;
+
+  function void walk_triggers(int upto, output longint shown, output longint lost, output int close);
     int wrong = 0;
-    longint previous = -1;
 
     shown = 0;
-    foreach (seen_events[k]) begin
-      event_t ev = seen_events[k].ev;
-      longint ts = longint'(ev.ts);
-      if (ev.code != EV_TRIGGER) continue;
-      shown++;
-      if ((ev.dir != 0 || ev.seq != 0 || ev.count != 1) && wrong++ < 4) begin
-        fail($sformatf("EV_TRIGGER at %0d has dir %0d seq %0d count %0d, expected dir 0 seq 0 count 1", seen_events[k].at,
-                       ev.dir, ev.seq, ev.count));
+    lost = 0;
+    close = 0;
+    while (walked_pulses < upto && walked_pulses < pulse_at.size()) begin
+      longint p = pulse_at[walked_pulses];
+      blm_seen_event next = null;
+      longint ts = -1;
+
+      // Find the next EV_TRIGGER shown
+      while (walked_events < seen_events.size() && seen_events[walked_events].ev.code != EV_TRIGGER) walked_events++;
+      if (walked_events < seen_events.size()) begin
+        next = seen_events[walked_events];
+        ts = longint'(next.ev.ts);
       end
-      while (next_pulse < pulse_at.size() && pulse_at[next_pulse] < ts) next_pulse++;
-      if (next_pulse == pulse_at.size() || pulse_at[next_pulse] != ts) begin
-        if (wrong++ < 4) fail($sformatf("EV_TRIGGER with ts %0d at %0d has no pulse of its own after the previous one shown",
-                                        ts, seen_events[k].at));
+
+      // Skip one that belongs to no pulse
+      if (next != null && ts < p) begin
+        if (wrong++ < 4) fail($sformatf("EV_TRIGGER with ts %0d at %0d belongs to no pulse", ts, next.at));
+        walked_events++;
         continue;
       end
-      if (seen_events[k].at < ts + PresentDelay && wrong++ < 4) begin
-        fail($sformatf("EV_TRIGGER with ts %0d is presented at %0d, less than %0d cycles after its pulse", ts,
-                       seen_events[k].at, PresentDelay));
+
+      if (kept_at > p + 1) begin
+        // The queue is still full, so the event is lost
+        lost++;
+        if (next != null && ts == p) begin
+          if (wrong++ < 4) fail($sformatf("pulse in cycle %0d shows its EV_TRIGGER at %0d, but the one kept before it was presented at %0d, after cycle %0d, so it must be lost",
+                                          p, next.at, kept_at, p + 1));
+          shown++;
+          kept_at = next.at;
+          kept_ts = p;
+          walked_events++;
+        end
+      end else if (next == null || ts != p) begin
+        // The queue has room, so the event must be shown
+        lost++;
+        if (wrong++ < 4) fail($sformatf("pulse in cycle %0d shows no EV_TRIGGER, but the one kept before it was presented at %0d, by cycle %0d",
+                                        p, kept_at, p + 1));
+      end else begin
+        shown++;
+        if ((next.ev.dir != 0 || next.ev.seq != 0 || next.ev.count != 1) && wrong++ < 4) begin
+          fail($sformatf("EV_TRIGGER at %0d has dir %0d seq %0d count %0d, expected dir 0 seq 0 count 1", next.at,
+                         next.ev.dir, next.ev.seq, next.ev.count));
+        end
+        if (next.at < p + PresentDelay && wrong++ < 4) begin
+          fail($sformatf("EV_TRIGGER with ts %0d is presented at %0d, less than %0d cycles after its pulse", p, next.at,
+                         PresentDelay));
+        end
+        if (kept_ts >= 0 && p - kept_ts < FlitCycles) close++;
+        kept_at = next.at;
+        kept_ts = p;
+        walked_events++;
       end
-      if (previous >= 0 && ts - previous < FlitCycles) close++;
-      previous = ts;
-      next_pulse++;
+      walked_pulses++;
     end
-    return close;
   endfunction
 
   // Find the events each aligner lost from its counters and the alignment events shown
@@ -252,8 +316,14 @@ class blm_test_trigger_rearm_flood extends blm_test_directed_base;
     return lost;
   endfunction
 
-  // The shadows hold the snapshot of the end checks, taken once the link was idle
-  virtual task check();
+  task read_checked(logic [11:0] addr, output logic [31:0] data);
+    bit slverr;
+    read_reg(addr, data, slverr);
+    if (slverr !== 1'b0) fail($sformatf("read at 0x%03h completes with pslverr", addr));
+  endtask
+
+  // Check the flood from a snapshot taken once the link was idle
+  task check_flood();
     longint lost_counter[NumDir];
     longint acquired_counter[NumDir];
     longint align_lost[NumDir];
@@ -264,24 +334,17 @@ class blm_test_trigger_rearm_flood extends blm_test_directed_base;
     int close;
     logic [31:0] event_lost;
     logic [31:0] irq_status;
-    bit slverr;
 
     if (seen_events.size() != env.sb.presented) begin
       fail($sformatf("%0d events presented since reset, but %0d seen while the test watched", env.sb.presented,
                      seen_events.size()));
     end
-    foreach (seen_events[k]) begin
-      if (!(seen_events[k].ev.code inside {EV_ALIGN_LOST, EV_ALIGN_ACQUIRED, EV_TRIGGER})) begin
-        fail($sformatf("event code %02h of dir %0d presented at %0d, only the aligners and the trigger may report",
-                       seen_events[k].ev.code, seen_events[k].ev.dir, seen_events[k].at));
-      end
-    end
+    expect_write(RegCtrl, (1 << CtrlEnable) | (1 << CtrlSnapshot));
 
     // Trigger
-    check_pulses();
-    close = check_triggers(shown);
-    trigger_lost = longint'(pulse_at.size()) - shown;
-    $display("%s: %0d ARM writes, %0d pulses, %0d EV_TRIGGER shown (%0d within one flit time of the one before), %0d lost",
+    check_pulses(0, arm_at.size());
+    walk_triggers(pulse_at.size(), shown, trigger_lost, close);
+    $display("%s: flood: %0d ARM writes, %0d pulses, %0d EV_TRIGGER shown (%0d within one flit time of the one before), %0d lost as the one-entry queue gives",
              name, arm_at.size(), pulse_at.size(), shown, close, trigger_lost);
 
     // Aligners
@@ -295,14 +358,12 @@ class blm_test_trigger_rearm_flood extends blm_test_directed_base;
     log_lost = env.sb.presented > EvlogDepth ? env.sb.presented - EvlogDepth : 0;
     expected = log_lost + trigger_lost + align_lost[0] + align_lost[1];
     if (expected > 65535) expected = 65535;
-    read_reg(RegEventLost, event_lost, slverr);
-    read_reg(RegIrqStatus, irq_status, slverr);
-    $display("%s: %0d events presented, %0d refused by the log, %0d EV_TRIGGER and %0d + %0d aligner events lost", name,
-             env.sb.presented, log_lost, trigger_lost, align_lost[0], align_lost[1]);
-    $display("%s: EVENT_LOST reads %0d, expected %0d", name, event_lost, expected);
-    if (slverr !== 1'b0 || longint'(event_lost) != expected) begin
-      fail($sformatf("EVENT_LOST reads %0d, expected %0d", event_lost, expected));
-    end
+    read_checked(RegEventLost, event_lost);
+    read_checked(RegIrqStatus, irq_status);
+    $display("%s: flood: %0d events presented, %0d refused by the log, %0d EV_TRIGGER and %0d + %0d aligner events lost",
+             name, env.sb.presented, log_lost, trigger_lost, align_lost[0], align_lost[1]);
+    $display("%s: flood: EVENT_LOST reads %0d, expected %0d", name, event_lost, expected);
+    if (longint'(event_lost) != expected) fail($sformatf("EVENT_LOST reads %0d, expected %0d", event_lost, expected));
     if (irq_status[IrqEventLost] !== 1'b1) fail($sformatf("IRQ_STATUS reads %03h, EVENT_LOST must be set", irq_status));
 
     // Require the flood to have done its work
@@ -314,6 +375,125 @@ class blm_test_trigger_rearm_flood extends blm_test_directed_base;
         fail($sformatf("no EV_ALIGN_LOST of dir %0d took in a repeat, so its queue was not kept full", d));
       end
     end
+  endtask
+
+  // One trial: both directions unaligned, a marker beat in each lead cycles after the first ARM
+  // write starts, and a second ARM write right behind the first. Its events must fit the log.
+  task run_trial(int index, int lead);
+    int first = arm_at.size();
+    int first_event = seen_events.size();
+    longint lost_counter[NumDir];
+    longint acquired_counter[NumDir];
+    longint align_lost = 0;
+    longint shown;
+    longint trigger_lost;
+    longint log_refused;
+    longint expected;
+    int close;
+    logic [31:0] event_lost;
+    logic [31:0] irq_status;
+    logic [31:0] log_count;
+    bit slverr;
+
+    // Unalign both directions without a report, then empty the log and clear the causes and counters
+    expect_write(RegCtrl, 32'h0);
+    restart_reporting();
+    read_checked(RegIrqStatus, irq_status);
+    if (irq_status[IrqEventLost] !== 1'b0) fail($sformatf("trial %0d: IRQ_STATUS reads %03h after its W1C", index, irq_status));
+    trial_beat = '{-1, -1};
+    trial_beats = '{0, 0};
+    in_trial = 1;
+
+    // Arm twice back to back while both directions acquire
+    fork
+      begin
+        for (int k = 0; k < TrialArms; k++) begin
+          write_reg(RegTrigCtrl, 32'(1 << TrigArm), slverr, 4'hF, k > 0, k < TrialArms - 1);
+          if (slverr !== 1'b0) fail($sformatf("trial %0d: ARM write %0d completes with pslverr", index, k));
+          arm_at.push_back(env.apb.last_ts);
+        end
+      end
+      begin
+        wait_cycles(lead);
+        set_markers(1);
+        @(stepped);
+        set_markers(0);
+      end
+    join
+    wait_cycles(TrialSettle);
+    in_trial = 0;
+
+    // Read the counters and the log
+    expect_write(RegCtrl, (1 << CtrlEnable) | (1 << CtrlSnapshot));
+    read_checked(RegEventLost, event_lost);
+    read_checked(RegEvlogStatus, log_count);
+    read_checked(RegIrqStatus, irq_status);
+    for (int d = 0; d < NumDir; d++) begin
+      read_counter(d, AlignLostOffset, lost_counter[d]);
+      read_counter(d, AlignAcquiredOffset, acquired_counter[d]);
+    end
+
+    // Trigger
+    check_pulses(first, TrialArms);
+    walk_triggers(first + TrialArms, shown, trigger_lost, close);
+
+    // Aligners, each acquiring once from unaligned
+    for (int d = 0; d < NumDir; d++) begin
+      longint loss_counts = 0;
+      longint acquisitions = 0;
+      for (int k = first_event; k < seen_events.size(); k++) begin
+        event_t ev = seen_events[k].ev;
+        if (ev.dir != d) continue;
+        if (ev.code == EV_ALIGN_LOST) loss_counts += ev.count;
+        if (ev.code == EV_ALIGN_ACQUIRED) begin
+          acquisitions++;
+          if (longint'(ev.ts) != trial_beat[d] || ev.count != 1) begin
+            fail($sformatf("trial %0d: EV_ALIGN_ACQUIRED of dir %0d has ts %0d count %0d, expected the marker beat %0d and 1",
+                           index, d, ev.ts, ev.count, trial_beat[d]));
+          end
+        end
+      end
+      if (trial_beats[d] != 1 || acquired_counter[d] != 1 || lost_counter[d] != 0) begin
+        fail($sformatf("trial %0d: dir %0d: ALIGN_ACQUIRED %0d and ALIGN_LOST %0d after %0d marker beats from unaligned, expected 1 and 0",
+                       index, d, acquired_counter[d], lost_counter[d], trial_beats[d]));
+      end
+      align_lost += lost_counter[d] - loss_counts + acquired_counter[d] - acquisitions;
+    end
+
+    // The log refuses only what finds it full, and EVENT_LOST adds every loss
+    log_refused = env.sb.presented > EvlogDepth ? env.sb.presented - EvlogDepth : 0;
+    expected = log_refused + trigger_lost + align_lost;
+    $display("[%0d] %s: trial %0d: marker beat %0d cycles after the first pulse, %0d pulses, %0d EV_TRIGGER shown, %0d lost, last kept presented %0d cycles after its pulse",
+             env.now, name, index, trial_beat[0] - pulse_at[first], TrialArms, shown, trigger_lost, kept_at - kept_ts);
+    $display("[%0d] %s: trial %0d: %0d aligner events lost, %0d events presented, log holds %0d", env.now, name, index,
+             align_lost, env.sb.presented, log_count);
+    $display("[%0d] %s: trial %0d: EVENT_LOST reads %0d, expected %0d, IRQ_STATUS.EVENT_LOST reads %0d", env.now, name,
+             index, event_lost, expected, irq_status[IrqEventLost]);
+    if (log_count != (log_refused > 0 ? EvlogDepth : env.sb.presented)) begin
+      fail($sformatf("trial %0d: EVLOG_STATUS reads %0d after %0d events presented to an empty log", index, log_count,
+                     env.sb.presented));
+    end
+    if (longint'(event_lost) != expected) begin
+      fail($sformatf("trial %0d: EVENT_LOST reads %0d, expected %0d", index, event_lost, expected));
+    end
+    if (irq_status[IrqEventLost] !== (expected > 0)) begin
+      fail($sformatf("trial %0d: IRQ_STATUS reads %03h with %0d events lost", index, irq_status, expected));
+    end
+    if (trigger_lost > 0 && align_lost == 0 && log_refused == 0) trigger_only_trials++;
+  endtask
+
+  // Every EV_TRIGGER shown must have been walked with its pulse
+  virtual task check();
+    foreach (seen_events[k]) begin
+      if (!(seen_events[k].ev.code inside {EV_ALIGN_LOST, EV_ALIGN_ACQUIRED, EV_TRIGGER})) begin
+        fail($sformatf("event code %02h of dir %0d presented at %0d, only the aligners and the trigger may report",
+                       seen_events[k].ev.code, seen_events[k].ev.dir, seen_events[k].at));
+      end
+      if (k >= walked_events && seen_events[k].ev.code == EV_TRIGGER) begin
+        fail($sformatf("EV_TRIGGER with ts %0d at %0d follows the last pulse", seen_events[k].ev.ts, seen_events[k].at));
+      end
+    end
+    if (walked_pulses != pulse_at.size()) fail($sformatf("%0d of %0d pulses walked", walked_pulses, pulse_at.size()));
   endtask
 
 endclass
