@@ -862,18 +862,30 @@ other test.
        marker in every cycle, so each aligner loses and acquires alignment
        in every beat and keeps its queue full, while TRIG_CTRL.ARM is
        written on 220 back-to-back transfers. Each write must give one pulse
-       of ``lmon_host_trigger`` two cycles after its access phase. Every
-       ``EV_TRIGGER`` shown must have direction 0, sequence 0, a count of 1
-       and the cycle of its own pulse as ts, in pulse order, and the pulses
-       less those shown are the trigger's losses. An aligner loses its
-       ``ALIGN_LOST`` count less the counts of the ``EV_ALIGN_LOST`` shown,
-       and the two acquisition events it issues (the first beat's and the
-       one that waits behind the losses, which counts the flood's beats up
-       to 255 and carries the last one's cycle) less those shown. EVENT_LOST
-       must equal the log's losses plus these, and the test fails when no
-       ``EV_TRIGGER`` is lost, when no two shown ``EV_TRIGGER`` are less than
-       four cycles apart, or when an aligner shows no ``EV_ALIGN_LOST`` with
-       a count above 1
+       of ``lmon_host_trigger`` two cycles after its access phase. The
+       pulses are walked in order against the ``EV_TRIGGER`` shown. The
+       ``EV_TRIGGER`` of a pulse in cycle p must be lost when the one kept
+       before it was presented after cycle p+1, and must be shown otherwise,
+       with direction 0, sequence 0, a count of 1 and p as ts. An aligner
+       loses its ``ALIGN_LOST`` count less the counts of the
+       ``EV_ALIGN_LOST`` shown, and the two acquisition events it issues
+       (the first beat's and the one that waits behind the losses, which
+       counts the flood's beats up to 255 and carries the last one's cycle)
+       less those shown. EVENT_LOST must equal the log's losses plus these,
+       and the test fails when no ``EV_TRIGGER`` is lost, when no two shown
+       ``EV_TRIGGER`` are less than four cycles apart, or when an aligner
+       shows no ``EV_ALIGN_LOST`` with a count above 1. Six short trials
+       follow. Each one clears CTRL.ENABLE and sets it again so that both
+       directions are unaligned, empties the log, clears IRQ_STATUS and the
+       counters, and then writes ARM twice back to back while one
+       start-of-data beat in each direction acquires alignment, at a
+       different distance from the pulses in each trial. At most four
+       events are presented, so the log refuses none and EVLOG_STATUS must
+       hold them all. The trigger's losses follow the same rule, every
+       aligner must count one acquisition and no loss, EVENT_LOST must equal
+       the trigger's and the aligners' losses, and IRQ_STATUS.EVENT_LOST
+       must be set exactly when that sum is above 0. The test fails when no
+       trial loses an ``EV_TRIGGER`` with no other loss
 
 Coverage
 --------
