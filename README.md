@@ -138,11 +138,12 @@ the current ones.
 
 | Figure | Target | Result |
 | --- | --- | --- |
-| Tests | `make test` | 271 of 284 pass, and each of the 13 failures is a known issue below |
+| Tests | `make test` | 273 of 286 pass, and each of the 13 failures is a known issue below |
 | Throughput: both directions at x4 and 24 Gb/s, back-to-back flits, one flit in 1,000 in error | `make test` (`tb_throughput`) | 200,043 flits delivered of 200,043 accepted by the far ends, none lost, duplicated or corrupted |
 | Correction: every single-symbol error of every interleave | `make test` (`fec_single`, `tb_correction`) | all corrected, in both directions |
 | Correction: 100,000 flits with two or three errors in one interleave | `make test` (`fec_multi`, `tb_correction`) | none delivered as good (66,980 uncorrectable, 33,019 miscorrected, 1 with a CRC error) |
 | Events lost in full merger queues, counted in EVENT_LOST | `make test` (`tb_event_lost_flit`, `tb_event_lost_merge`, `tb_event_lost_shared`) | 155, 68 and 66 events lost in the merger, in the queues of both checkers, both aligners, both NAK timers, the completion timer, the CRC checker and the trigger, and EVENT_LOST reads exactly these plus the log's losses (14,355, 18,868 and 11,081) |
+| TRIG_CTRL.ARM written on back-to-back transfers while both aligners keep their merger queues full | `make test` (`tb_trigger_rearm_flood`, at both sizes) | 220 pulses for 220 writes, 147 EV_TRIGGER shown and 73 lost, each where the one-entry queue rule puts it, and EVENT_LOST reads exactly 563 (73 of them the trigger's). In a trial where the log refuses nothing, one lost EV_TRIGGER alone sets IRQ_STATUS.EVENT_LOST |
 | Reporting latency of link-level events, gap events included | `make test` (`tb_latency`) | 20 cycles at most, against 64, and gap events 4 cycles at most |
 | Reporting latency of checker violations on a link without holds, every width and rate, the other direction slow or stopped mid-flit | `make test` (`tb_order_latency_modes`) | 38 cycles at most, against 64 |
 | Reporting latency of checker violations with both directions at x4 and 24 Gb/s and 15.25 headers a flit | `make test` (`tb_order_full_rate`) | 59 cycles at most, against 64 |
